@@ -1,0 +1,666 @@
+Forssa-IDX interface specification
+==================================
+
+Forssa-IDX is an ordered key-value index engine. It keeps up to 64 B+trees of
+64-bit unsigned keys and 64-bit values in host memory and executes commands
+that software posts as 64-byte descriptors in eight submission rings. Each
+command produces one 32-byte completion in the completion ring paired with its
+submission ring. Results are those of a serial execution of all commands in
+commit-sequence order, and commands of one ring on one tree take effect in ring
+order.
+
+Ports
+-----
+
+The block has one clock and one reset. All ports are synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset. Assertion is asynchronous. Release is synchronized
+       inside the block and takes effect two clock edges after ``rst_n`` rises.
+   * - ``s_axil_*``
+     - sub
+     - 12-bit address, 32-bit data
+     - AXI4-Lite subordinate for registers and doorbells. ``awprot`` and
+       ``arprot`` are ignored.
+   * - ``m_axi_*``
+     - man
+     - 48-bit address, 256-bit data, 6-bit ID
+     - AXI4 manager to host memory. Only INCR bursts of full 32-byte beats are
+       issued (``awsize`` and ``arsize`` are 5), ``awcache`` and ``arcache``
+       are ``0011`` and ``awprot`` and ``arprot`` are zero. There are no
+       ``lock``, ``qos``, ``region`` or user signals.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set.
+
+Memory transactions
+~~~~~~~~~~~~~~~~~~~
+
+The manager port uses its IDs as follows. Read data may interleave between
+IDs and responses on different IDs may come back in any order. Responses on
+one ID must keep AXI order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Transaction
+   * - 0 to 31
+     - Node reads, 16 beats (one 512-byte node), one per cache miss slot.
+   * - 32 to 39
+     - Descriptor fetches of ring ``ID - 32``, 2 to 32 beats.
+   * - 40 to 47
+     - Completion writes of ring ``ID - 40``, one beat each with a 32-byte
+       strobe.
+   * - 48
+     - Free-list refills and spills.
+   * - 49
+     - Scan output writes.
+   * - 56 to 59
+     - Node writes from the write-back buffer, 16 beats.
+
+No burst crosses a 4 KiB boundary. An ``SLVERR`` or ``DECERR`` response counts
+as an error, with the effect listed under `Errors`_. The manager may hold
+``rready`` low for a few cycles while an internal buffer is full.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned offsets. Byte strobes are honoured
+on every read-write register. Reads of unmapped offsets return zero and writes
+to them are ignored, both with an ``OKAY`` response. The software header
+in ``include/`` gives the same map.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x46580001``.
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Bit 0 ``ENABLE``: the engine takes new commands from enabled rings. Bit
+       1 ``FLUSH``: writing 1 starts a flush (ignored unless ``STATUS.IDLE``),
+       reads 1 while the flush runs. Reset value 0.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - Bit 0 ``IDLE``: no descriptor fetched and not completed, no command in
+       flight, no memory transaction outstanding and no flush running. Bit 1
+       ``FATAL``. Bit 2 ``FLUSH_BUSY``. Bit 3 ``REG_REJECT``: sticky, set when
+       a write that needs ``IDLE`` arrived while not idle, cleared by writing 1
+       to it (the only writable bit of this register).
+   * - 0x00C
+     - ``FATAL_CAUSE``
+     - RO
+     - Bit 0 node write error. Bit 1 completion write error. Bit 2 node read
+       error in an update's second pass or modification. Cleared only by
+       reset.
+   * - 0x010
+     - ``INT_STATUS``
+     - RW1C
+     - Bits 7:0 completion posted on ring n. Bits 15:8 fetch error on ring n.
+       Bit 16 fatal error.
+   * - 0x014
+     - ``INT_ENABLE``
+     - RW
+     - Same bit positions as ``INT_STATUS``. Reset value 0.
+   * - 0x020
+     - ``POOL_BASE_LO``
+     - RW
+     - Bits 31:9 of the node pool base address. Bits 8:0 read as zero.
+   * - 0x024
+     - ``POOL_BASE_HI``
+     - RW
+     - Bits 47:32 of the node pool base address in bits 15:0.
+   * - 0x028
+     - ``POOL_SIZE``
+     - RW
+     - Number of nodes in the pool, at most 2^26. Node ``i`` lives at
+       ``POOL_BASE + 512 * i``.
+   * - 0x02C
+     - ``BUMP``
+     - RW
+     - The allocator's next never-used node id. Writes are taken only while
+       ``STATUS.IDLE``, otherwise they set ``REG_REJECT``.
+   * - 0x030
+     - ``AVAILABLE``
+     - RO
+     - Nodes that can still be allocated, less reservations.
+   * - 0x034
+     - ``STACK_DEPTH``
+     - RO
+     - Free node ids on the free stack, on chip and spilled.
+   * - 0x038
+     - ``LIMBO_COUNT``
+     - RO
+     - Freed node ids waiting for their readers to finish.
+   * - 0x03C
+     - ``FREE_LIST_BASE_LO``
+     - RW
+     - Bits 31:7 of the free-list region base. Bits 6:0 read as zero.
+   * - 0x040
+     - ``FREE_LIST_BASE_HI``
+     - RW
+     - Bits 47:32 in bits 15:0.
+   * - 0x060
+     - ``TREE_SEL``
+     - RW
+     - Tree id (bits 5:0) that the next four registers address.
+   * - 0x064
+     - ``TREE_ROOT``
+     - RW
+     - Reads the root node id of the selected tree (all ones for an empty
+       tree). Writes go to a staging register.
+   * - 0x068
+     - ``TREE_INFO``
+     - RW
+     - Bits 3:0 height, bit 8 pin, bits 31:16 structure version (read only).
+       Reads return the selected tree. Writes go to staging registers. The
+       reset value of pin is 1 for every tree.
+   * - 0x06C
+     - ``TREE_CMD``
+     - WO
+     - Writing bit 0 copies the staged root, height and pin into the selected
+       tree, increments its structure version and clears its cached path.
+       Taken only while ``STATUS.IDLE``, otherwise it sets ``REG_REJECT``.
+   * - 0x070
+     - ``TREE_CSN``
+     - RO
+     - Commit sequence number of the selected tree.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 * n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``SQ_BASE_LO``
+     - RW
+     - Bits 31:6 of the submission ring base. Bits 5:0 read as zero.
+   * - 0x04
+     - ``SQ_BASE_HI``
+     - RW
+     - Bits 47:32 in bits 15:0.
+   * - 0x08
+     - ``SQ_SIZE``
+     - RW
+     - Log2 of the number of entries, 1 to 12. Other values disable fetching.
+   * - 0x0C
+     - ``SQ_TAIL``
+     - RW
+     - Doorbell. Index of the slot after the last posted descriptor, modulo
+       the ring size.
+   * - 0x10
+     - ``SQ_HEAD``
+     - RO
+     - Index of the next descriptor the engine will read. Slots before it
+       have been read and can be reused.
+   * - 0x14
+     - ``CQ_BASE_LO``
+     - RW
+     - Bits 31:5 of the completion ring base. Bits 4:0 read as zero.
+   * - 0x18
+     - ``CQ_BASE_HI``
+     - RW
+     - Bits 47:32 in bits 15:0.
+   * - 0x1C
+     - ``CQ_SIZE``
+     - RW
+     - Log2 of the number of entries, 1 to 12.
+   * - 0x20
+     - ``CQ_HEAD``
+     - RW
+     - Index of the next completion software will consume. Software writes it
+       after it has read entries, which returns their slots to the engine.
+   * - 0x24
+     - ``CQ_TAIL``
+     - RO
+     - Index of the next completion the engine will write.
+   * - 0x28
+     - ``RING_CTRL``
+     - RW
+     - Bit 0 ``ENABLE``. A 0 to 1 transition sets ``SQ_HEAD``, ``SQ_TAIL``,
+       ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1 and clears the ring's
+       fetch error. Base and size registers must be written only while the
+       ring is disabled and ``RING_STATUS.ACTIVE`` is 0.
+   * - 0x2C
+     - ``RING_STATUS``
+     - RO
+     - Bit 0 ``FETCH_ERROR``: a descriptor fetch of this ring failed and the
+       ring has stopped fetching. Bit 1 ``ACTIVE``: the ring has descriptors
+       fetched and not yet completed.
+
+A ring holds ``2^SQ_SIZE`` slots, so at most ``2^SQ_SIZE - 1`` descriptors can
+be posted at once (head equal to tail means empty). The engine fetches while
+the ring is enabled, ``CTRL.ENABLE`` is set, no fatal error is present and
+``SQ_HEAD`` differs from ``SQ_TAIL``.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+The completion ring holds ``2^CQ_SIZE`` entries and all of them can be used.
+The engine writes entry ``CQ_TAIL`` and advances it. Entry ``i`` carries the
+phase of the pass in which it was written: 1 on the first pass after the ring
+is enabled, 0 on the second, and so on. Software finds new entries by their
+phase and returns slots by writing ``CQ_HEAD``. The engine starts a command
+only when it holds a free completion slot for it, which it reserves, so
+retirement never waits for completion ring space. A full completion ring
+stalls only its own ring.
+
+The completion interrupt bit of a ring is set when the write response of one
+of its completion entries arrives, so an entry is in memory before software
+is told of it. Completions of one ring are written in ring order.
+
+Memory formats
+--------------
+
+All multi-byte fields are little-endian. Byte 0 of a structure is at the
+lowest address and at bits 7:0 of the first AXI beat.
+
+Descriptor
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0-7
+     - ``key``
+   * - 8-15
+     - ``upper_key`` (COUNT and SCAN)
+   * - 16-23
+     - ``value`` (INSERT)
+   * - 24-31
+     - ``out_addr``, the scan output buffer, 16-byte aligned, bits 63:48 zero
+   * - 32-33
+     - ``tag``, returned in the completion
+   * - 34
+     - ``opcode``
+   * - 35
+     - flags: bit 0 write the result register, bits 2:1 result register
+       index, bits 7:3 ignored
+   * - 36
+     - ``tree_a``, the tree of single-tree commands and the first input of
+       set operations
+   * - 37
+     - ``tree_b``, the second input of set operations
+   * - 38
+     - ``tree_out``, the output of set operations
+   * - 39
+     - ignored
+   * - 40-43
+     - ``max_count`` (SCAN)
+   * - 44-47
+     - ignored
+   * - 48-63
+     - four key composition fields of 32 bits, field 0 at bytes 48-51
+
+Fields a command does not use are ignored.
+
+Key composition
+~~~~~~~~~~~~~~~
+
+Each ring has four 128-bit result registers. Register ``r`` holds a key half
+(bits 63:0) and a value half (bits 127:64). A command that sets flag bit 0
+writes its completion's result key and value into its ring's register
+``flags[2:1]`` when it retires, whatever its status. Result registers are
+zero after reset and after a 0 to 1 transition of the ring's enable.
+
+A composition field has this layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - enable
+   * - 2:1
+     - source register
+   * - 3
+     - source half (0 key, 1 value)
+   * - 9:4
+     - source bit offset ``s``
+   * - 15:10
+     - destination bit offset ``d``
+   * - 22:16
+     - width ``w``, 1 to 64
+   * - 31:23
+     - ignored
+
+The key starts as the descriptor's ``key``. Enabled fields are applied in
+order 0 to 3, so a later field overwrites bits placed by an earlier one. With
+``m = 2^w - 1`` a field does::
+
+    bits = (half >> s) & m
+    key  = (key & ~(m << d)) | (bits << d)
+
+A field with ``w`` of 0 or over 64, ``s + w`` over 64, or ``d + w`` over 64
+makes the command INVALID. Only ``key`` is composed.
+
+A command that reads register ``r`` waits until every older command of its
+ring that writes ``r`` has retired, so it always sees the newest result. Only
+that ring waits.
+
+Completion
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0-7
+     - result ``key``
+   * - 8-15
+     - result ``value`` or count
+   * - 16-17
+     - ``tag``, copied from the descriptor
+   * - 18
+     - ``opcode``, copied from the descriptor
+   * - 19
+     - bits 3:0 ``status``, bit 4 ``replaced``, bits 6:5 zero, bit 7 phase
+   * - 20-23
+     - ``csn_a``, commit sequence number of ``tree_a``
+   * - 24-27
+     - ``csn_b``, of ``tree_b`` (set operations, else zero)
+   * - 28-31
+     - ``csn_out``, of ``tree_out`` (set operations, else zero)
+
+Node
+~~~~
+
+A node is 512 bytes at ``POOL_BASE + 512 * id``. Node id ``0xFFFFFFFF`` means
+none. The first 32 bytes are the header and 30 entries of 16 bytes follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0-7
+     - low fence key, inclusive
+   * - 8-15
+     - high fence key, exclusive
+   * - 16-19
+     - subtree count, the number of keys in this subtree
+   * - 20-23
+     - right link, the next node at the same level, or none at the right edge
+   * - 24
+     - level, 0 for a leaf
+   * - 25
+     - fill, 0 to 30
+   * - 26
+     - flags: bit 0 low fence is minus infinity, bit 1 high fence is plus
+       infinity, bit 2 dead
+   * - 27
+     - tree id
+   * - 28-31
+     - zero
+   * - 32 + 16i
+     - entry ``i``: key, then 8 bytes that hold the value in a leaf, or the
+       child id in bits 31:0 and the child's subtree count in bits 63:32 in an
+       internal node
+
+A well-formed tree obeys these rules, which the testbench's tree checker
+enforces:
+
+- Keys in a node strictly increase and lie within the node's fences.
+- In an internal node entry ``i``'s key equals the low fence of child ``i``,
+  and child ``i``'s high fence is entry ``i+1``'s key, or the node's high
+  fence for the last entry. The leftmost node of each level has a low fence
+  of minus infinity and the rightmost one a high fence of plus infinity.
+- Every leaf is at level 0 and the root is at level ``height - 1``.
+- Every node except the root holds at least 15 entries. A root holds at least
+  one entry, and an internal root at least two.
+- Each node's subtree count is exact, and so is the child count in each
+  internal entry. A leaf's count equals its fill.
+- Right links chain each level from left to right, and each node is reached
+  exactly once from the root.
+
+A tree with height 0 is empty and its root is none. Trees handed in through
+``TREE_CMD`` must obey these rules, must lie inside the pool and must use node
+ids below ``BUMP`` that are not on the free stack.
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Result when found (status OK)
+     - Otherwise
+   * - 0x01
+     - SEARCH ``key``
+     - key and its value
+     - NOT_FOUND, key echoed, value 0
+   * - 0x02
+     - INSERT ``key``, ``value``
+     - OK, key echoed, previous value and ``replaced`` set if the key
+       existed, else value 0
+     - NO_SPACE, tree unchanged
+   * - 0x03
+     - DELETE ``key``
+     - OK, key echoed, the removed value
+     - NOT_FOUND, key echoed, value 0
+   * - 0x04
+     - PRED ``key``
+     - largest key below ``key`` and its value
+     - NOT_FOUND, key echoed, value 0
+   * - 0x05
+     - SUCC ``key``
+     - smallest key above ``key`` and its value
+     - NOT_FOUND, key echoed, value 0
+   * - 0x06
+     - MIN
+     - smallest key and its value
+     - NOT_FOUND on an empty tree, key 0, value 0
+   * - 0x07
+     - MAX
+     - largest key and its value
+     - NOT_FOUND on an empty tree, key 0, value 0
+   * - 0x08
+     - COUNT ``key`` to ``upper_key``
+     - OK, key 0, value the number of keys ``k`` with
+       ``key <= k <= upper_key`` (0 when ``key > upper_key``)
+     -
+   * - 0x09
+     - SCAN ``key`` to ``upper_key``
+     - OK, key the last key written (0 if none), value the number of pairs
+       written to ``out_addr``, at most ``max_count``
+     - MEM_ERROR on an output write error
+   * - 0x0A
+     - UNION into ``tree_out``
+     - OK, key 0, value the output count
+     - see `Set operations`_
+   * - 0x0B
+     - INTERSECT into ``tree_out``
+     - as UNION
+     -
+   * - 0x0C
+     - DIFFERENCE into ``tree_out``, keys of ``tree_a`` not in ``tree_b``
+     - as UNION
+     -
+
+Keys compare as unsigned 64-bit numbers. Any other opcode, a tree id of 64 or
+more in a field the command uses, or a bad composition field completes
+INVALID with key 0, value 0 and all commit sequence numbers 0, and touches no
+tree. NO_SPACE, OUTPUT_NOT_EMPTY and MEM_ERROR completions carry key 0 and
+value 0. ``replaced`` is zero for every command but INSERT.
+
+SCAN writes 16-byte pairs (key, then value) in increasing key order from
+``out_addr``. In UNION, INTERSECT and DIFFERENCE a key present in both inputs
+takes its value from ``tree_a``.
+
+Set operations
+~~~~~~~~~~~~~~
+
+A set operation whose ``tree_out`` equals ``tree_a`` or ``tree_b`` completes
+INVALID. One whose output tree is not empty completes OUTPUT_NOT_EMPTY. If the
+nodes for the largest possible output cannot be reserved it completes
+NO_SPACE. In all three cases no tree changes. ``tree_a`` may equal ``tree_b``.
+
+Commands in this build
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engines for INSERT, DELETE, SCAN and the set operations are not part of
+this build. Their opcodes complete INVALID like an unknown opcode until those
+engines are added. Trees are handed in through ``TREE_CMD`` after they have
+been written to memory.
+
+Commit sequence numbers
+-----------------------
+
+Each tree has a 32-bit commit sequence number (CSN), zero after reset, that
+wraps. A command that changed a tree increments that tree's CSN when it
+retires and reports the new value. Every other command reports the tree's
+current CSN at its retirement. A failed write (NO_SPACE, or NOT_FOUND on a
+DELETE) does not increment. An INSERT that finds its key counts as a change
+whatever the old value. ``TREE_CMD`` leaves the CSN unchanged.
+
+Ordering
+--------
+
+Each command belongs to one class per tree it names:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Commands
+   * - point reader
+     - SEARCH
+   * - point writer
+     - INSERT, DELETE
+   * - tree reader
+     - PRED, SUCC, MIN, MAX, COUNT, SCAN, the inputs of a set operation
+   * - tree writer
+     - the output of a set operation
+
+Two commands on one tree conflict when both are point commands on one key and
+either writes, when one is a tree reader and the other writes, or when either
+is a tree writer. An INVALID command names no tree.
+
+Retirement is the linearization point. The engine guarantees:
+
+- Conflicting commands take effect in the order they were taken from the
+  rings, and commands are taken from one ring in ring order. Commands of one
+  ring on one tree are therefore ordered, conflicting or not, in the sense
+  that their CSNs never decrease in ring order.
+- Commands of one ring retire and complete in ring order.
+- For every tree, replaying the completed commands in CSN order, with commands
+  of equal CSN in any order among themselves, reproduces every result. A
+  command that reports CSN ``c`` on a tree saw exactly the writes numbered 1
+  to ``c``.
+- Commands of different rings that do not conflict may run and retire in any
+  order. The order of two non-conflicting commands of different rings is
+  free, and so is the order of two readers.
+
+Two commands with results that depend on the same key always observe writes
+in the same order. A reader never sees a write that has not retired.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Effect
+   * - Unknown opcode, tree id of 64 or more, bad composition field
+     - The command completes INVALID.
+   * - Error response on a descriptor fetch
+     - The ring stops fetching, sets ``RING_STATUS.FETCH_ERROR`` and
+       ``INT_STATUS`` bit ``8 + n``. Descriptors fetched earlier still
+       complete. ``SQ_HEAD`` stays at the first descriptor of the failed
+       fetch. Re-enabling the ring clears the error.
+   * - Error response on a node read for a lookup, PRED, SUCC, MIN, MAX,
+       COUNT, a scan or a set operation input
+     - That command completes MEM_ERROR. Other commands waiting for the same
+       node also complete MEM_ERROR. The node is not cached.
+   * - Error response on a node read in an update's second pass or
+       modification, on any node write or on any completion write
+     - Fatal. The engine stops taking commands from every ring, sets
+       ``STATUS.FATAL``, the cause bit and ``INT_STATUS`` bit 16. Commands
+       already in flight may complete. Only reset clears it.
+   * - Error response on a scan output write
+     - That scan completes MEM_ERROR.
+
+Reset
+-----
+
+The block has one clock domain and one reset. Reset clears every command in
+flight, every ring pointer and register, every tree table entry, every cache
+line and every allocator counter. Nodes that were dirty in the cache are lost,
+so every tree reads as empty after reset. To keep trees across a reset,
+software stops the rings, waits for ``STATUS.IDLE``, flushes, reads the tree
+table and ``BUMP``, resets the block and writes them back.
+
+While the synchronized reset is asserted, ``s_axil_awready``, ``s_axil_wready``
+and ``s_axil_arready`` are low, ``s_axil_bvalid`` and ``s_axil_rvalid`` are
+low, and ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
+``m_axi_rready`` and ``m_axi_bready`` are low. The register port accepts an
+access in the first cycle after the synchronized reset is released.
+
+The block forgets every AXI transaction it had outstanding when reset is
+asserted. It must therefore be reset only together with the memory path, or
+after software has stopped every ring and waited for ``STATUS.IDLE``, which
+guarantees that no transaction is outstanding. A reset while transactions
+are outstanding and the memory path keeps running is outside this
+specification.
+
+Latency and throughput
+----------------------
+
+These figures are the targets that the testbench measures at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+   * - Idle SEARCH in a resident tree of height four, from the handshake of
+       the last read beat of its descriptor to the first cycle of
+       ``m_axi_awvalid`` for its completion
+     - at most 48 cycles
+   * - Resident random SEARCH with 32 commands in flight, from one ring and
+       from eight
+     - at least one completion per 6 cycles
+   * - 70/30 SEARCH and INSERT mix at full load with splits
+     - no command over 600 cycles
+   * - SEARCH on a tree eight times the node cache with 150 ns memory latency
+     - at least 70% of AXI read bandwidth

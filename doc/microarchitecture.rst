@@ -1,0 +1,205 @@
+Forssa-IDX microarchitecture
+============================
+
+The engine is built from seven units on one clock. ``fx_frontend`` owns the
+registers, the rings and decode. ``fx_dispatch`` owns the 32 contexts, the
+hazard table and retirement. ``fx_search`` walks trees one node access per
+cycle. ``fx_nodecache`` holds the node data array, the tree table and the
+path cache. ``fx_memory`` is the only unit on the AXI4 port. ``fx_update`` and
+``fx_scanset`` join later and use ports that already exist on the cache and
+the memory unit. ``fx_top`` synchronizes the reset with ``fx_rst_sync`` and
+connects the units by name. Every struct named below is in ``fx_pkg``.
+
+::
+
+  AXI4-Lite -> fx_frontend -> fx_dispatch -> fx_search <-> fx_nodecache
+  irq       <-      ^              ^            |               ^
+                    |              +--results---+               |
+                    +-------------- fx_memory <-----------------+ -> AXI4
+
+Handshakes
+----------
+
+Every ``*_valid`` with a matching ``*_ready`` transfers in a cycle where both
+are high. A valid never depends combinationally on the matching ready, and
+once raised it stays high with its payload unchanged until the transfer. A
+``*_valid`` without a ready is taken by the receiver in the cycle it is high,
+and the receiver sizes its buffers so that it always can.
+
+Unit ports
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Payload
+     - Rule
+   * - ``fe_disp_op_valid``, ``disp_fe_op_ready``
+     - ``fx_op_t``
+     - One decoded command per cycle at most, in ring order within a ring.
+       The front end has already reserved a completion slot. ``invalid`` set
+       means the command completes INVALID, names no tree and still retires
+       in ring order.
+   * - ``disp_fe_retire_valid``, ``fe_disp_retire_ready``
+     - ``fx_retire_t``
+     - One retirement per cycle at most, in ring order within a ring. CSN
+       fields are the values the completion reports. The front end writes the
+       result register at this handshake.
+   * - ``fe_disp_halt``
+     - level
+     - While high the dispatcher takes no new command.
+   * - ``disp_fe_idle``
+     - level
+     - No context is in use.
+   * - ``fe_disp_csn_tree``, ``disp_fe_csn``
+     - tree id, CSN
+     - ``disp_fe_csn`` is the current CSN of the named tree, one cycle later.
+   * - ``disp_search_start_valid``, ``search_disp_start_ready``
+     - ``fx_start_t``
+     - A command whose hazards have cleared. Each context starts at most once
+       per command.
+   * - ``search_disp_result_valid``, ``disp_search_result_ready``
+     - ``fx_result_t``
+     - Exactly one result per start.
+   * - ``search_cache_tree_read_valid``, ``search_cache_tree_read_tree``
+     - tree id
+     - No ready. ``cache_search_tree_read`` (``fx_tree_read_t``) holds the
+       tree table entry and the path cache entry two cycles later.
+   * - ``search_cache_path_write_valid``
+     - ``fx_path_write_t``
+     - No ready. The cache stores the path unless the tree's version differs
+       from ``start_version`` or ``start_busy`` is set.
+   * - ``search_cache_req_valid``, ``cache_search_req_ready``
+     - ``fx_node_req_t``
+     - One node access per cycle. ``cache_search_req_ready`` comes from cache
+       state only.
+   * - ``cache_search_rsp_valid``
+     - ``fx_node_rsp_t``
+     - Exactly four cycles after each accepted request. ``RspHit`` carries
+       the node. ``RspParked`` means a miss is being filled and a wake for the
+       requester follows. ``RspRetry`` means the requester must issue again
+       later.
+   * - ``cache_wake_valid``
+     - ``fx_wake_t``
+     - Requesters whose parked miss has finished. The node is resident when
+       the wake is seen, or ``error`` is set and the node was not cached.
+       Every ``RspParked`` is followed by exactly one wake bit.
+   * - ``upd_cache_count_add_valid``, ``cache_upd_count_add_ready``
+     - ``fx_count_add_t``
+     - Adds ``delta`` to the header count and to the child count of one
+       entry, atomically in the cache pipeline, in order with reads and
+       writes of the same node.
+   * - ``upd_cache_write_valid``, ``cache_upd_write_ready``
+     - ``fx_node_write_t``
+     - Whole-node write. The line becomes dirty.
+   * - ``upd_cache_tree_update_valid``
+     - ``fx_tree_update_t``
+     - Root and height change, or the start or end of a structure change
+       (version increment, busy count, path cache entry cleared).
+   * - ``fe_cache_tree_write_valid``, ``fe_cache_tree_sel``
+     - ``fx_tree_write_t``
+     - Register write of one tree table entry. Increments the version and
+       clears the path. ``cache_fe_tree_read`` shows the entry of
+       ``fe_cache_tree_sel`` one cycle later.
+   * - ``fe_cache_flush_start``, ``cache_fe_flush_busy``
+     - pulse, level
+     - Writes back every dirty line. Busy until the last write-back has been
+       taken by the memory unit.
+   * - ``cache_mem_miss_valid``, ``mem_cache_miss_ready``
+     - ``fx_miss_t``
+     - Node read for one cache miss slot (MSHR), AXI ID equal to the slot.
+   * - ``mem_cache_fill_valid``, ``cache_mem_fill_ready``
+     - ``fx_fill_t``
+     - Eight 64-byte bank words per miss, banks 0 to 7 in order within a
+       miss, interleaved across misses. ``last`` marks bank 7 and ``error``
+       on it reports any error beat of the read.
+   * - ``cache_mem_wb_valid``, ``mem_cache_wb_ready``
+     - ``fx_writeback_t``
+     - Dirty node into the write-back buffer of four nodes. A later miss on
+       the same id is served from the buffer until the write response.
+   * - ``fe_mem_fetch_valid``, ``mem_fe_fetch_ready``
+     - ``fx_fetch_req_t``
+     - Descriptor fetch, ``len`` is beats minus one, ID ``32 + ring``.
+   * - ``mem_fe_fetch_beat_valid``
+     - ``fx_fetch_beat_t``
+     - No ready. One beat of a fetch, in order within a ring. ``error`` is
+       that beat's response.
+   * - ``fe_mem_cpl_valid``, ``mem_fe_cpl_ready``
+     - ``fx_cpl_write_t``
+     - One completion entry, ID ``40 + ring``.
+   * - ``mem_fe_cpl_done_valid``
+     - ``fx_cpl_done_t``
+     - Write response of a completion entry, in order within a ring.
+   * - ``fe_cfg``
+     - ``fx_cfg_t``
+     - Pool and free-list configuration registers.
+   * - ``mem_fe_alloc_status``, ``fe_mem_bump_write_valid``
+     - ``fx_alloc_status_t``, node id
+     - Allocator counters, and a register write of the bump pointer.
+   * - ``mem_fe_fatal``
+     - ``fx_fatal_t``
+     - One-cycle pulses of fatal causes.
+   * - ``mem_fe_idle``
+     - level
+     - No request queued and no AXI transaction outstanding.
+   * - ``upd_mem_reserve_valid``, ``mem_upd_reserve_ok``
+     - count
+     - Reserves nodes against the available count, answered in the same
+       cycle.
+   * - ``upd_mem_unreserve_valid``
+     - count
+     - Returns unused reservations.
+   * - ``upd_mem_alloc_valid``, ``mem_upd_alloc_ready``
+     - ``mem_upd_alloc_id``
+     - Takes one reserved node id.
+
+Latency budget
+--------------
+
+The 48-cycle target for an idle SEARCH of a resident height-four tree is
+split between the units as follows. Cycle counts are from a handshake (or a
+valid without ready) on one side of a unit to the first cycle of the valid on
+the other side, with no other traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - From
+     - To
+     - Cycles
+   * - memory
+     - last descriptor beat on ``m_axi_r*``
+     - ``mem_fe_fetch_beat_valid``
+     - 1
+   * - front end
+     - ``mem_fe_fetch_beat_valid`` with ``last``
+     - ``fe_disp_op_valid``
+     - 3
+   * - dispatch
+     - ``fe_disp_op`` handshake
+     - ``disp_search_start_valid``
+     - 2
+   * - search
+     - ``disp_search_start`` handshake
+     - ``search_disp_result_valid``
+     - 3 + 8 per level
+   * - dispatch
+     - ``search_disp_result`` handshake
+     - ``disp_fe_retire_valid``
+     - 3
+   * - front end
+     - ``disp_fe_retire`` handshake
+     - ``fe_mem_cpl_valid``
+     - 1
+   * - memory
+     - ``fe_mem_cpl`` handshake
+     - ``m_axi_awvalid``
+     - 1
+
+The sum is 46 cycles at height four. One level of the search loop is eight
+cycles: arbitration, the four cycles of the cache (tag read, tag compare,
+bank read, data register), the 30 compares, and two stages of priority
+select. The child id from the second select stage goes straight back to
+arbitration.
