@@ -1,0 +1,2 @@
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeram7_256x256.sv

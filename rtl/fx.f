@@ -1,0 +1,9 @@
+rtl/fx_pkg.sv
+rtl/fx_rst_sync.sv
+rtl/fx_ram_sp.sv
+rtl/fx_frontend.sv
+rtl/fx_dispatch.sv
+rtl/fx_search.sv
+rtl/fx_nodecache.sv
+rtl/fx_memory.sv
+rtl/fx_top.sv
