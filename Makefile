@@ -1,41 +1,87 @@
 # Forssa-IDX build and test targets
+.DEFAULT_GOAL := all
 include tools/tools.mk
 
 BUILD := build
 SEEDS ?= 1 2 3
+TOP_SEEDS ?= 1 2
 UNIT_TESTS := frontend dispatch nodecache search memory
+TOP_TESTS ?= smoke lookup_random
+TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
+TB_LIST := dv/tb/tb.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module fx_top rtl/lint.vlt
+MUTANT_UNITS ?= $(UNIT_TESTS)
 
-.PHONY: all lint test elab units $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all ci lint test elab units top targets random-state model mutants \
+	$(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS))
 
 all: lint test elab
 
+ci: lint elab test mutants
+
 # Lint of the shipped file list
 lint:
-	@mkdir -p $(BUILD)/lint
 	$(VERILATOR_LINT) -f $(RTL_LIST) -f $(MACRO_LIST)
 	slang --top fx_top -f $(RTL_LIST) -f $(MACRO_LIST)
 
-# Unit tests, each seed in turn; a run counts only with its closing PASSED line
+# Elaboration check for latches, loops and bad nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	@if $(call elab_run,$(RTL_LIST),fx_top,$(BUILD)/elab/elab.log); then \
+	  echo "elab passed"; else cat $(BUILD)/elab/elab.log; exit 1; fi
+
+# A run counts only if the simulator exits cleanly and the log closes with PASSED
+define check_run
+if $(1) && grep -q '^PASSED' $(2); then echo "$(3) passed"; \
+else echo "$(3) FAILED, see $(2)"; tail -20 $(2); exit 1; fi
+endef
+
 units: $(addprefix unit-,$(UNIT_TESTS))
 
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@for seed in $(SEEDS); do \
 	  log=$(BUILD)/unit/$*/seed$$seed.log; \
-	  if $(call sim_run,dv/units/$*/tb.f,tb_fx_$*,$$seed,,$$log) && grep -q '^PASSED' $$log; then \
-	    echo "unit $* seed $$seed passed"; \
-	  else \
-	    echo "unit $* seed $$seed FAILED, see $$log"; tail -20 $$log; exit 1; \
-	  fi; \
+	  $(call check_run,$(call sim_run,-f dv/units/$*/tb.f,tb_fx_$*,$$seed,,$$log),$$log,unit $* seed $$seed); \
 	done
 
-test: units
+TOP_FILES := -f $(RTL_LIST) -f $(MACRO_LIST) -f $(TB_LIST)
 
-# Elaboration check for latches, loops and bad nets
-elab:
-	@mkdir -p $(BUILD)/elab
-	$(call elab_run,$(RTL_LIST),fx_top,$(BUILD)/elab/elab.log) || (cat $(BUILD)/elab/elab.log; exit 1)
-	@echo "elab passed"
+top: $(addprefix top-,$(TOP_TESTS))
+targets: $(addprefix top-,$(TARGET_TESTS))
+
+$(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS)): top-%:
+	@mkdir -p $(BUILD)/top/$*
+	@for seed in $(TOP_SEEDS); do \
+	  log=$(BUILD)/top/$*/seed$$seed.log; \
+	  $(call check_run,$(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log),$$log,top $* seed $$seed); \
+	done
+
+# Lookups from a random start state of every design flop
+random-state:
+	@mkdir -p $(BUILD)/top/random_state
+	@for seed in $(TOP_SEEDS); do \
+	  log=$(BUILD)/top/random_state/seed$$seed.log; \
+	  $(call check_run,$(call sim_run_random_state,$(TOP_FILES),tb_fx_top,$$seed,+TEST=smoke,$$log,fx_top),$$log,random state seed $$seed); \
+	done
+
+test: units top targets random-state
+
+# Protocol models, outside CI
+model:
+	@mkdir -p $(BUILD)/model
+	@for spec in model/*.m; do \
+	  name=$$(basename $$spec .m); \
+	  rumur --output $(BUILD)/model/$$name.c $$spec && \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
+	  $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; \
+	  status=$$?; tail -5 $(BUILD)/model/$$name.log; \
+	  if [ $$status -ne 0 ]; then echo "model $$name FAILED"; exit 1; fi; \
+	  echo "model $$name passed"; \
+	done
+
+# Planted faults of the units whose own tests pass
+mutants:
+	@SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' sh dv/mutants/run.sh $(MUTANT_UNITS)

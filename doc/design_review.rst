@@ -1,0 +1,163 @@
+Design review
+=============
+
+The architecture was reviewed before design work began by reviewers who had
+no part in it and saw only the requirements and the plan. Each of them worked
+concrete cases through the plan to break it: commands meeting on the same
+state, full queues, errors and resets in mid-operation, and recomputed
+budgets. A second reading of the plan later added five more cases. Every
+finding below was checked against the plan, and the plan was changed where it
+failed. The last column names the test or run that covers the finding in this
+repository. Where the unit concerned is not part of this build, the column
+says so, and the rule is already in the specification so that the unit is
+built to it.
+
+Findings of the first review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A DELETE borrows from a sibling leaf that it has not latched while an
+       INSERT into that sibling is in progress. The delete writes the sibling
+       back from a stale image, so the inserted key is lost and the counts are
+       one off.
+     - corruption
+     - Siblings are latched through the search pipeline while their parent is
+       still held. The update slot parks on a held sibling, and the node
+       datapath never waits on a latch. A level's latches are released once
+       its nodes are written, so a slot never holds more than ten.
+     - Update engine not in this build. The protocol model checks sibling
+       latching (``make model``).
+   * - The last key of a root leaf is deleted. The root leaf counted as always
+       safe, so the anchor latch was released, and the root was then set to
+       none while an INSERT that held the anchor wrote into the dead leaf.
+     - corruption
+     - A root leaf is safe for a delete only with at least two keys. Freed
+       roots are marked dead. The second pass checks tree id, level, dead flag
+       and fences under every latch and restarts from the anchor on a
+       mismatch.
+     - Update engine not in this build. Modelled in the protocol model.
+   * - A merged node's dead image sits in the write-back buffer while its id
+       leaves limbo and a set operation writes the reused id straight to
+       memory. The older dead image lands last.
+     - corruption
+     - Every node write goes through the write-back buffer, in order. An id
+       leaves limbo only once its line is invalid and no write-back of it is
+       pending.
+     - Node reclaim and the set engine are not in this build. The memory
+       unit's own test checks that a miss after a write-back of the same id
+       is served from the buffer.
+   * - The hazard compare and the dependency row write are a cycle apart. A
+       release that falls between them is lost, so the waiter hangs, or two
+       conflicting commands run together. Parking on a node latch has the
+       same gap.
+     - hang or wrong result
+     - At the row write the compare vector is masked with the contexts that
+       still hold hazards, and the command one stage ahead is bypassed into
+       the compare. A park re-checks the release in the cycle it is
+       registered.
+     - The cycle-level dispatcher model (``make model``), the dispatcher's
+       unit test at every retire offset, the top-level same-key test, and an
+       assertion that no dependency bit names a free context.
+   * - A 70/30 mix on one tree makes every insert take the anchor and root
+       latches. With wake-all hand-off and fair arbitration the root
+       saturates and waits are unbounded, past 600 cycles.
+     - performance
+     - Latched accesses and count-adds are served first, then the oldest
+       command. A released latch goes to the oldest parked slot. Safety is
+       decided at the data register stage, and the root latch clears when its
+       count-add issues.
+     - Update engine not in this build. The 600-cycle target run joins with
+       it.
+   * - Contexts that wait for an update slot after their first pass keep
+       their limbo mask bits. Deletes fill limbo, every entry names a waiting
+       context, and every delete hangs.
+     - hang
+     - Mask bits belong to a traversal pass and clear at the pass's last node
+       access. A delete reserves its limbo entries when it takes its slot.
+     - Node reclaim not in this build. Modelled in the protocol model.
+   * - A node read error halfway up a split cascade completes MEM_ERROR and
+       dispatch goes on, with counts too high and nodes leaked.
+     - corruption
+     - A read error in a second pass or a modification halts dispatch like a
+       write error. Read errors elsewhere complete the command MEM_ERROR.
+     - Lookups: the top-level node read error test. Second pass: update
+       engine not in this build.
+   * - The free stack kept 64 ids on chip but moved 128-id bursts, so a spill
+       followed by a refill lost ids or read lines back before the write had
+       landed.
+     - corruption
+     - 128 ids on chip, 32-id bursts, refill below 32, spill above 96, and a
+       refill waits for the response of any spill to the same lines.
+     - Free stack not in this build.
+   * - A four-entry descriptor buffer per ring gave one ring about one command
+       per 16 cycles against 66 cycles of fetch latency, so single-ring
+       traffic missed the six-cycle target.
+     - performance
+     - 32 descriptor entries shared by the rings, at most 16 per ring, with
+       fetches issued ahead of drain.
+     - The one-ring and eight-ring throughput tests.
+   * - The latency table gave seven stages per level while the clock budget
+       needed two stages each for select and for the rank sum, about 51
+       cycles against 48.
+     - performance
+     - The rank mask comes from the compare vector, the rank sum runs beside
+       select and outside the loop, eight stages per level, 43 cycles.
+     - The idle height-four latency test, and the search unit's own latency
+       check.
+
+Cases of the second reading
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An INSERT finds its key in leaf X in its first pass, then waits for an
+       update slot with its limbo bit clear. A DELETE merges X away and X
+       leaves limbo. The INSERT then latches X, which misses and is read back
+       from memory, where it still looks live, and the value goes into a free
+       node.
+     - corruption
+     - See the protocol model document for the rule adopted.
+     - Update engine not in this build. Modelled in the protocol model.
+   * - Two rings whose completion rings are full each fetch 16 descriptors
+       and take all 32 shared entries. A third ring, whose result the first
+       two rings' software waits for, can no longer fetch, so the hang is
+       permanent.
+     - hang
+     - Two descriptor entries are reserved for each ring and the other 16 are
+       shared. One ring can still hold 16.
+     - The front end's unit test and the top-level blocked-rings test.
+   * - A reset in mid-traffic while the memory path keeps running. Responses
+       and the rest of a write burst from before the reset are taken for new
+       ones, so the wrong node is filled.
+     - corruption
+     - RREADY and BREADY are held low in reset. The specification allows a
+       reset only together with the memory path, or once the rings are
+       stopped and the engine is idle.
+     - The top-level reset test checks the ready signals during reset.
+   * - Flush, reset and restore loses every id on the free stack, because the
+       stack depth cannot be written back and the on-chip part of the stack
+       was never saved. The pool no longer balances.
+     - corruption
+     - Flush will also spill the on-chip stack, and the stack depth becomes
+       writable with the bump pointer.
+     - Free stack not in this build.
+   * - One free node. INSERT A reserves it as its worst case while INSERT B,
+       whose leaf is full, fails its reservation and completes NO_SPACE. A
+       then gives the node back unused. Both inserts would succeed in either
+       serial order.
+     - wrong result
+     - See the protocol model document for the rule adopted.
+     - Update engine not in this build. Modelled in the protocol model.

@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Runs the planted faults of the named units, each on its own copy of the tree
+set -uo pipefail
+table=dv/mutants/mutants.tsv
+build=build/mutants
+jobs=${MUTANT_JOBS:-$(nproc)}
+pattern=${SIM_BUILD_ERROR:?}
+mkdir -p "$build"
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local dir="$build/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv tools Makefile "$dir"/
+  local text
+  text=$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')
+  if [[ "$text" != "$old" ]]; then
+    echo "$id line gone"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$dir/$file" | sed 's/[^ ].*//')
+  awk -v n="$line" -v text="$indent$new" 'FNR == n { print text; next } { print }' "$dir/$file" > "$dir/$file.new"
+  mv "$dir/$file.new" "$dir/$file"
+  timeout 900 make -C "$dir" "$test" SEEDS=1 > "$dir/run.log" 2>&1
+  local status=$?
+  if [[ $status -eq 0 ]]; then
+    echo "$id survived"
+  elif [[ $status -eq 124 ]]; then
+    echo "$id timed out"
+  elif grep -Eq -- "$pattern" "$dir"/build/unit/*/seed1.log 2>/dev/null; then
+    echo "$id build error"
+  else
+    echo "$id killed"
+  fi
+}
+export -f run_one
+export build
+
+units=" $* "
+awk -F '\t' -v units="$units" 'NR > 1 && index(units, " " $2 " ") > 0' "$table" |
+  while IFS=$'\t' read -r id unit class file line old new test waiver; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+  done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ > "$build/results.txt"
+
+sort "$build/results.txt"
+killed=$(grep -c ' killed$' "$build/results.txt" || true)
+other=$(grep -vc ' killed$' "$build/results.txt" || true)
+waived=$(awk -F '\t' 'NR > 1 && $9 != ""' "$table" | cut -f1 | grep -cFf - <(grep -v ' killed$' "$build/results.txt" | cut -d' ' -f1) || true)
+echo "mutants: $killed passed, $((other - waived)) failed"
+[[ $((other - waived)) -eq 0 ]]
