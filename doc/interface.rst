@@ -104,7 +104,9 @@ Global registers
      - RW
      - Bit 0 ``ENABLE``: the engine takes new commands from enabled rings. Bit
        1 ``FLUSH``: writing 1 starts a flush (ignored unless ``STATUS.IDLE``),
-       reads 1 while the flush runs. Reset value 0.
+       reads 1 while the flush runs. A flush writes every dirty node back to
+       the pool and spills the on-chip part of the free stack to the
+       free-list region. Reset value 0.
    * - 0x008
      - ``STATUS``
      - RO
@@ -152,8 +154,11 @@ Global registers
      - Nodes that can still be allocated, less reservations.
    * - 0x034
      - ``STACK_DEPTH``
-     - RO
-     - Free node ids on the free stack, on chip and spilled.
+     - RW
+     - Free node ids on the free stack, on chip and spilled. Writes are taken
+       only while ``STATUS.IDLE``, otherwise they set ``REG_REJECT``. A write
+       sets the depth of the spilled stack in the free-list region and
+       empties the on-chip part.
    * - 0x038
      - ``LIMBO_COUNT``
      - RO
@@ -534,13 +539,15 @@ INVALID. One whose output tree is not empty completes OUTPUT_NOT_EMPTY. If the
 nodes for the largest possible output cannot be reserved it completes
 NO_SPACE. In all three cases no tree changes. ``tree_a`` may equal ``tree_b``.
 
-Commands in this build
-~~~~~~~~~~~~~~~~~~~~~~
+Features not in this build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engines for INSERT, DELETE, SCAN and the set operations are not part of
 this build. Their opcodes complete INVALID like an unknown opcode until those
 engines are added. Trees are handed in through ``TREE_CMD`` after they have
-been written to memory.
+been written to memory. The free stack and limbo come with node reclaim, so
+``STACK_DEPTH`` and ``LIMBO_COUNT`` read zero and writes to ``STACK_DEPTH``
+are ignored.
 
 Commit sequence numbers
 -----------------------
@@ -628,7 +635,8 @@ flight, every ring pointer and register, every tree table entry, every cache
 line and every allocator counter. Nodes that were dirty in the cache are lost,
 so every tree reads as empty after reset. To keep trees across a reset,
 software stops the rings, waits for ``STATUS.IDLE``, flushes, reads the tree
-table and ``BUMP``, resets the block and writes them back.
+table, ``BUMP`` and ``STACK_DEPTH``, resets the block and writes them back.
+The free stack then continues from the free-list region.
 
 While the synchronized reset is asserted, ``s_axil_awready``, ``s_axil_wready``
 and ``s_axil_arready`` are low, ``s_axil_bvalid`` and ``s_axil_rvalid`` are
