@@ -47,7 +47,12 @@ module fx_ram_sp #(
     logic [MacroAddrWidth-1:0] macro_addr;
 
     assign wdata_padded = PaddedWidth'(wdata);
-    assign macro_addr = addr[MacroAddrWidth-1:0];
+
+    if (AddrWidth >= MacroAddrWidth) begin : g_addr_full
+      assign macro_addr = addr[MacroAddrWidth-1:0];
+    end else begin : g_addr_short
+      assign macro_addr = MacroAddrWidth'(addr);
+    end
 
     if (Rows > 1) begin : g_row_sel
       assign row_sel = RowWidth'(addr >> MacroAddrWidth);
