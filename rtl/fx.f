@@ -5,5 +5,11 @@ rtl/fx_frontend.sv
 rtl/fx_dispatch.sv
 rtl/fx_search.sv
 rtl/fx_nodecache.sv
+rtl/fx_memory_fifo.sv
+rtl/fx_memory_skid.sv
+rtl/fx_memory_read.sv
+rtl/fx_memory_wbuf.sv
+rtl/fx_memory_write.sv
+rtl/fx_memory_alloc.sv
 rtl/fx_memory.sv
 rtl/fx_top.sv

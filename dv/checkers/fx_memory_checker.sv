@@ -1,0 +1,306 @@
+// Protocol and invariant checks of the memory unit
+module fx_memory_checker
+  import fx_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                m_axi_awvalid,
+    input logic                                m_axi_awready,
+    input logic             [  AxiIdWidth-1:0] m_axi_awid,
+    input logic             [AxiAddrWidth-1:0] m_axi_awaddr,
+    input logic             [ AxiLenWidth-1:0] m_axi_awlen,
+    input logic                                m_axi_wvalid,
+    input logic                                m_axi_wready,
+    input logic             [AxiDataWidth-1:0] m_axi_wdata,
+    input logic             [AxiStrbWidth-1:0] m_axi_wstrb,
+    input logic                                m_axi_wlast,
+    input logic                                m_axi_bvalid,
+    input logic                                m_axi_bready,
+    input logic             [  AxiIdWidth-1:0] m_axi_bid,
+    input logic             [             1:0] m_axi_bresp,
+    input logic                                m_axi_arvalid,
+    input logic                                m_axi_arready,
+    input logic             [  AxiIdWidth-1:0] m_axi_arid,
+    input logic             [AxiAddrWidth-1:0] m_axi_araddr,
+    input logic             [ AxiLenWidth-1:0] m_axi_arlen,
+    input logic                                m_axi_rvalid,
+    input logic                                m_axi_rready,
+    input logic             [  AxiIdWidth-1:0] m_axi_rid,
+    input logic             [AxiDataWidth-1:0] m_axi_rdata,
+    input logic             [             1:0] m_axi_rresp,
+    input logic                                m_axi_rlast,
+    input logic                                cache_mem_miss_valid,
+    input fx_miss_t                            cache_mem_miss,
+    input logic                                mem_cache_miss_ready,
+    input logic                                mem_cache_fill_valid,
+    input fx_fill_t                            mem_cache_fill,
+    input logic                                cache_mem_fill_ready,
+    input logic                                cache_mem_wb_valid,
+    input logic                                mem_cache_wb_ready,
+    input logic                                fe_mem_fetch_valid,
+    input fx_fetch_req_t                       fe_mem_fetch,
+    input logic                                mem_fe_fetch_ready,
+    input logic                                fe_mem_cpl_valid,
+    input logic                                mem_fe_cpl_ready,
+    input fx_alloc_status_t                    mem_fe_alloc_status,
+    input logic             [             2:0] wbuf_occupancy
+);
+
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned BeatBytes = 32;
+  localparam int unsigned MaxPoolSize = 1 << 26;
+  localparam int unsigned WQueueDepth = 16;
+
+  logic ar_take;
+  logic aw_take;
+  logic w_take;
+  logic r_take;
+  logic fill_take;
+  logic [NumMshrs-1:0] node_read_busy_q;
+  logic [BankIdxWidth-1:0] fill_bank_q[NumMshrs];
+  logic [AxiLenWidth-1:0] w_len_q[WQueueDepth];
+  logic [3:0] w_write_ptr_q;
+  logic [3:0] w_read_ptr_q;
+  logic [4:0] w_count_q;
+  logic [AxiLenWidth-1:0] w_beat_q;
+  logic [AxiLenWidth-1:0] w_len_head;
+  logic w_expect_last;
+  logic [7:0] reads_open_q;
+  logic [7:0] writes_open_q;
+
+  assign ar_take = m_axi_arvalid && m_axi_arready;
+  assign aw_take = m_axi_awvalid && m_axi_awready;
+  assign w_take = m_axi_wvalid && m_axi_wready;
+  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign fill_take = mem_cache_fill_valid && cache_mem_fill_ready;
+
+  // Reset values of the manager valids
+  assert_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready && !m_axi_bready);
+
+  // Channel stability
+  assert_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ));
+  assert_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+  assert_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+  assert_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
+      $stable(
+      {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
+  ));
+  assert_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      {m_axi_bid, m_axi_bresp}
+  ));
+
+  // Unit handshakes
+  assert_fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_cache_fill_valid && !cache_mem_fill_ready |=> mem_cache_fill_valid &&
+      $stable(
+      mem_cache_fill
+  ));
+  assert_miss_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_mem_miss_valid && !mem_cache_miss_ready |=> cache_mem_miss_valid &&
+      $stable(
+      cache_mem_miss
+  ));
+  assert_fetch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_mem_fetch_valid && !mem_fe_fetch_ready |=> fe_mem_fetch_valid &&
+      $stable(
+      fe_mem_fetch
+  ));
+  assert_wb_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_mem_wb_valid && !mem_cache_wb_ready |=> cache_mem_wb_valid);
+  assert_cpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_mem_cpl_valid && !mem_fe_cpl_ready |=> fe_mem_cpl_valid);
+
+  // Bursts stay inside a 4 KiB page
+  assert_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (32'(m_axi_araddr[11:0]) + (32'(m_axi_arlen) + 1) * BeatBytes) <=
+      PageBytes);
+  assert_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> (32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * BeatBytes) <=
+      PageBytes);
+  assert_fetch_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_mem_fetch_valid |-> (32'(fe_mem_fetch.addr[11:0]) + (32'(fe_mem_fetch.len) + 1) *
+      BeatBytes) <= PageBytes);
+
+  // Burst lengths by ID range
+  assert_ar_node_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && (m_axi_arid < AxiIdFetchBase) |-> m_axi_arlen == AxiLenWidth'(BeatsPerNode - 1));
+  assert_aw_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> (m_axi_awid[5:3] == 3'b101 && m_axi_awlen == '0) ||
+      (m_axi_awid[5:2] == 4'b1110 && m_axi_awlen == AxiLenWidth'(BeatsPerNode - 1)));
+  assert_full_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1);
+
+  // WLAST against the AW lengths in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_write_ptr_q <= '0;
+      w_read_ptr_q <= '0;
+      w_count_q <= '0;
+      w_beat_q <= '0;
+    end else begin
+      if (aw_take) begin
+        w_len_q[w_write_ptr_q] <= m_axi_awlen;
+        w_write_ptr_q <= w_write_ptr_q + 4'd1;
+      end
+      if (w_take) begin
+        if (m_axi_wlast) begin
+          w_beat_q <= '0;
+          w_read_ptr_q <= w_read_ptr_q + 4'd1;
+        end else begin
+          w_beat_q <= w_beat_q + AxiLenWidth'(1);
+        end
+      end
+      w_count_q <= w_count_q + 5'(aw_take) - 5'(w_take && m_axi_wlast);
+    end
+  end
+
+  assign w_len_head = w_len_q[w_read_ptr_q];
+  assign w_expect_last = (w_beat_q == w_len_head);
+
+  assert_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_count_q != '0);
+  assert_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_take && (w_count_q != '0) |-> m_axi_wlast == w_expect_last);
+  assert_w_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) w_count_q <= 5'(WQueueDepth));
+
+  // Open transactions stay within the counters, 32 node reads and 32 fetches at most
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open_q  <= '0;
+      writes_open_q <= '0;
+    end else begin
+      reads_open_q  <= reads_open_q + 8'(ar_take) - 8'(r_take && m_axi_rlast);
+      writes_open_q <= writes_open_q + 8'(aw_take) - 8'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  assert_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open_q <= 8'd64);
+  assert_writes_open :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open_q <= 8'd64);
+
+  // One read per node slot, fills in bank order
+  for (genvar slot = 0; slot < NumMshrs; slot++) begin : g_slot
+    logic set_busy;
+    logic clear_busy;
+    logic fill_here;
+    assign set_busy   = ar_take && (m_axi_arid == AxiIdWidth'(slot));
+    assign clear_busy = r_take && m_axi_rlast && (m_axi_rid == AxiIdWidth'(slot));
+    assign fill_here  = fill_take && (mem_cache_fill.mshr == MshrIdxWidth'(slot));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        node_read_busy_q[slot] <= 1'b0;
+      end else if (set_busy || clear_busy) begin
+        node_read_busy_q[slot] <= set_busy;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_bank_q[slot] <= '0;
+      end else if (fill_here) begin
+        fill_bank_q[slot] <= fill_bank_q[slot] + BankIdxWidth'(1);
+      end
+    end
+
+    assert_one_read :
+    assert property (@(posedge clk) disable iff (!rst_n) set_busy |-> !node_read_busy_q[slot]);
+    assert_read_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        r_take && (m_axi_rid == AxiIdWidth'(slot)) |-> node_read_busy_q[slot]);
+    assert_bank_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_here |-> (mem_cache_fill.bank == fill_bank_q[slot]) &&
+        (mem_cache_fill.last == (mem_cache_fill.bank == BankIdxWidth'(NumBanks - 1))));
+  end
+
+  // Buffer and allocator bounds
+  assert_wbuf_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_occupancy <= 3'd4);
+  assert_wb_ready_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbuf_occupancy == 3'd4 |-> !mem_cache_wb_ready);
+  assert_available :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_fe_alloc_status.available <= NodeIdWidth'(MaxPoolSize));
+
+endmodule
+
+bind fx_memory fx_memory_checker u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_awid          (m_axi_awid),
+    .m_axi_awaddr        (m_axi_awaddr),
+    .m_axi_awlen         (m_axi_awlen),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_wdata         (m_axi_wdata),
+    .m_axi_wstrb         (m_axi_wstrb),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .m_axi_bid           (m_axi_bid),
+    .m_axi_bresp         (m_axi_bresp),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_arready       (m_axi_arready),
+    .m_axi_arid          (m_axi_arid),
+    .m_axi_araddr        (m_axi_araddr),
+    .m_axi_arlen         (m_axi_arlen),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .m_axi_rid           (m_axi_rid),
+    .m_axi_rdata         (m_axi_rdata),
+    .m_axi_rresp         (m_axi_rresp),
+    .m_axi_rlast         (m_axi_rlast),
+    .cache_mem_miss_valid(cache_mem_miss_valid),
+    .cache_mem_miss      (cache_mem_miss),
+    .mem_cache_miss_ready(mem_cache_miss_ready),
+    .mem_cache_fill_valid(mem_cache_fill_valid),
+    .mem_cache_fill      (mem_cache_fill),
+    .cache_mem_fill_ready(cache_mem_fill_ready),
+    .cache_mem_wb_valid  (cache_mem_wb_valid),
+    .mem_cache_wb_ready  (mem_cache_wb_ready),
+    .fe_mem_fetch_valid  (fe_mem_fetch_valid),
+    .fe_mem_fetch        (fe_mem_fetch),
+    .mem_fe_fetch_ready  (mem_fe_fetch_ready),
+    .fe_mem_cpl_valid    (fe_mem_cpl_valid),
+    .mem_fe_cpl_ready    (mem_fe_cpl_ready),
+    .mem_fe_alloc_status (mem_fe_alloc_status),
+    .wbuf_occupancy      (wbuf_occupancy)
+);

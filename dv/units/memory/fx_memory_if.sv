@@ -1,0 +1,75 @@
+`timescale 1ns / 1ps
+// Signals of the memory unit under test
+interface fx_memory_if (
+  input logic clk
+);
+  import fx_pkg::*;
+
+  logic                    rst_n;
+  logic                    m_axi_awvalid;
+  logic                    m_axi_awready;
+  logic [  AxiIdWidth-1:0] m_axi_awid;
+  logic [AxiAddrWidth-1:0] m_axi_awaddr;
+  logic [ AxiLenWidth-1:0] m_axi_awlen;
+  logic [             2:0] m_axi_awsize;
+  logic [             1:0] m_axi_awburst;
+  logic [             3:0] m_axi_awcache;
+  logic [             2:0] m_axi_awprot;
+  logic                    m_axi_wvalid;
+  logic                    m_axi_wready;
+  logic [AxiDataWidth-1:0] m_axi_wdata;
+  logic [AxiStrbWidth-1:0] m_axi_wstrb;
+  logic                    m_axi_wlast;
+  logic                    m_axi_bvalid;
+  logic                    m_axi_bready;
+  logic [  AxiIdWidth-1:0] m_axi_bid;
+  logic [             1:0] m_axi_bresp;
+  logic                    m_axi_arvalid;
+  logic                    m_axi_arready;
+  logic [  AxiIdWidth-1:0] m_axi_arid;
+  logic [AxiAddrWidth-1:0] m_axi_araddr;
+  logic [ AxiLenWidth-1:0] m_axi_arlen;
+  logic [             2:0] m_axi_arsize;
+  logic [             1:0] m_axi_arburst;
+  logic [             3:0] m_axi_arcache;
+  logic [             2:0] m_axi_arprot;
+  logic                    m_axi_rvalid;
+  logic                    m_axi_rready;
+  logic [  AxiIdWidth-1:0] m_axi_rid;
+  logic [AxiDataWidth-1:0] m_axi_rdata;
+  logic [             1:0] m_axi_rresp;
+  logic                    m_axi_rlast;
+  logic                    cache_mem_miss_valid;
+  fx_miss_t                cache_mem_miss;
+  logic                    mem_cache_miss_ready;
+  logic                    mem_cache_fill_valid;
+  fx_fill_t                mem_cache_fill;
+  logic                    cache_mem_fill_ready;
+  logic                    cache_mem_wb_valid;
+  fx_writeback_t           cache_mem_wb;
+  logic                    mem_cache_wb_ready;
+  logic                    fe_mem_fetch_valid;
+  fx_fetch_req_t           fe_mem_fetch;
+  logic                    mem_fe_fetch_ready;
+  logic                    mem_fe_fetch_beat_valid;
+  fx_fetch_beat_t          mem_fe_fetch_beat;
+  logic                    fe_mem_cpl_valid;
+  fx_cpl_write_t           fe_mem_cpl;
+  logic                    mem_fe_cpl_ready;
+  logic                    mem_fe_cpl_done_valid;
+  fx_cpl_done_t            mem_fe_cpl_done;
+  fx_cfg_t                 fe_cfg;
+  fx_alloc_status_t        mem_fe_alloc_status;
+  logic                    fe_mem_bump_write_valid;
+  logic [ NodeIdWidth-1:0] fe_mem_bump_write;
+  fx_fatal_t               mem_fe_fatal;
+  logic                    mem_fe_idle;
+  logic                    upd_mem_reserve_valid;
+  logic [ NodeIdWidth-1:0] upd_mem_reserve_count;
+  logic                    mem_upd_reserve_ok;
+  logic                    upd_mem_unreserve_valid;
+  logic [ NodeIdWidth-1:0] upd_mem_unreserve_count;
+  logic                    upd_mem_alloc_valid;
+  logic                    mem_upd_alloc_ready;
+  logic [ NodeIdWidth-1:0] mem_upd_alloc_id;
+endinterface

@@ -1,0 +1,680 @@
+`timescale 1ns / 1ps
+// Models and drivers of the memory unit testbench
+package fx_memory_tb_pkg;
+  import fx_pkg::*;
+
+  typedef bit [AxiDataWidth-1:0] beat_t;
+  typedef bit [NodeBits-1:0] image_t;
+
+  localparam longint unsigned PoolBase = 64'h0000_1000_0000;
+  localparam longint unsigned DescBase = 64'h0000_2000_0000;
+  localparam longint unsigned CplBase = 64'h0000_3000_0000;
+  localparam longint unsigned RingSpan = 64'h1_0000;
+
+  // Shared error and mismatch count
+  class tb_log;
+    static int errors = 0;
+    static longint unsigned cycle = 0;
+
+    static function void fail(string text);
+      errors++;
+      $error("cycle %0d: %s", cycle, text);
+    endfunction
+  endclass
+
+  function automatic int unsigned chance(int unsigned percent);
+    return (($urandom % 100) < percent) ? 1 : 0;
+  endfunction
+
+  // One AXI burst as the subordinate sees it
+  class axi_burst;
+    int unsigned id;
+    longint unsigned addr;
+    int unsigned len;
+    int unsigned beat;
+    longint unsigned ready_cycle;
+    beat_t data[$];
+    bit error[$];
+    bit any_error;
+  endclass
+
+  // AXI4 subordinate over a sparse memory
+  class memory_model;
+    virtual fx_memory_if vif;
+    beat_t mem[longint unsigned];
+    bit read_error_ids[int unsigned];
+    bit write_error_ids[int unsigned];
+    bit region_errors;
+    int unsigned latency;
+    int unsigned jitter;
+    int unsigned ar_ready_pct;
+    int unsigned aw_ready_pct;
+    int unsigned w_ready_pct;
+    int unsigned r_valid_pct;
+    int unsigned b_valid_pct;
+    axi_burst reads[$];
+    axi_burst writes[$];
+    axi_burst responses[$];
+    axi_burst r_current;
+    axi_burst b_current;
+    longint unsigned r_beats;
+    int unsigned node_write_errors;
+    int unsigned cpl_write_errors;
+    int unsigned node_writes;
+    bit cpl_b_error[NumRings][$];
+    longint unsigned cpl_b_addr[NumRings][$];
+
+    function new(virtual fx_memory_if vif);
+      this.vif = vif;
+      latency = 60;
+      jitter = 20;
+      ar_ready_pct = 80;
+      aw_ready_pct = 80;
+      w_ready_pct = 80;
+      r_valid_pct = 85;
+      b_valid_pct = 80;
+      region_errors = 1;
+      r_beats = 0;
+    endfunction
+
+    static function beat_t initial_beat(longint unsigned index);
+      beat_t value;
+      for (int word = 0; word < 8; word++) begin
+        value[word*32+:32] = 32'(index * 64'h9E37_79B1) ^ (32'(word) * 32'h85EB_CA6B) ^
+            32'(index >> 32);
+      end
+      return value;
+    endfunction
+
+    function beat_t read_beat(longint unsigned addr);
+      longint unsigned index = addr >> 5;
+      if (mem.exists(index)) return mem[index];
+      return initial_beat(index);
+    endfunction
+
+    function image_t read_node(int unsigned node);
+      image_t image;
+      for (int beat = 0; beat < BeatsPerNode; beat++) begin
+        image[beat*AxiDataWidth+:AxiDataWidth] = read_beat(PoolBase + 512 * node + 32 * beat);
+      end
+      return image;
+    endfunction
+
+    // Error injection by address
+    function bit read_error(longint unsigned addr);
+      if (addr >= PoolBase && addr < DescBase) begin
+        int unsigned node = int'((addr - PoolBase) >> 9);
+        int unsigned beat = int'((addr >> 5) & 15);
+        return read_error_ids.exists(node) && (beat == node % 16);
+      end
+      if (addr >= DescBase && addr < CplBase) return region_errors && ((addr >> 5) % 61 == 7);
+      return 0;
+    endfunction
+
+    function bit write_error(longint unsigned addr);
+      if (addr >= PoolBase && addr < DescBase) begin
+        return write_error_ids.exists(int'((addr - PoolBase) >> 9));
+      end
+      if (addr >= CplBase) return region_errors && ((addr >> 5) % 53 == 5);
+      return 0;
+    endfunction
+
+    function bit busy();
+      return (reads.size() != 0) || (writes.size() != 0) || (responses.size() != 0);
+    endfunction
+
+    function void reset();
+      reads.delete();
+      writes.delete();
+      responses.delete();
+      r_current = null;
+      b_current = null;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        cpl_b_error[ring].delete();
+        cpl_b_addr[ring].delete();
+      end
+      vif.m_axi_arready = 0;
+      vif.m_axi_awready = 0;
+      vif.m_axi_wready = 0;
+      vif.m_axi_rvalid = 0;
+      vif.m_axi_bvalid = 0;
+    endfunction
+
+    // Oldest burst of each ID that is due, picked at random
+    function axi_burst pick(ref axi_burst list[$]);
+      axi_burst due[$];
+      bit [63:0] seen = '0;
+      foreach (list[index]) begin
+        if (!seen[list[index].id]) begin
+          seen[list[index].id] = 1;
+          if (list[index].ready_cycle <= tb_log::cycle) due.push_back(list[index]);
+        end
+      end
+      if (due.size() == 0) return null;
+      return due[$urandom % due.size()];
+    endfunction
+
+    function void remove(ref axi_burst list[$], input axi_burst burst);
+      foreach (list[index]) begin
+        if (list[index] == burst) begin
+          list.delete(index);
+          return;
+        end
+      end
+    endfunction
+
+    task automatic step();
+      axi_burst burst;
+
+      // Address channels
+      if (vif.m_axi_arvalid && vif.m_axi_arready) begin
+        burst = new();
+        burst.id = vif.m_axi_arid;
+        burst.addr = vif.m_axi_araddr;
+        burst.len = vif.m_axi_arlen;
+        burst.beat = 0;
+        burst.ready_cycle = tb_log::cycle + latency + ((jitter != 0) ? $urandom % jitter : 0);
+        if (vif.m_axi_arsize != 3'd5 || vif.m_axi_arburst != AxiBurstIncr ||
+            vif.m_axi_arcache != 4'b0011 || vif.m_axi_arprot != 3'd0) begin
+          tb_log::fail("AR attributes wrong");
+        end
+        for (int beat = 0; beat <= burst.len; beat++) begin
+          burst.data.push_back(read_beat(burst.addr + 32 * beat));
+          burst.error.push_back(read_error(burst.addr + 32 * beat));
+        end
+        reads.push_back(burst);
+      end
+      if (vif.m_axi_awvalid && vif.m_axi_awready) begin
+        burst = new();
+        burst.id = vif.m_axi_awid;
+        burst.addr = vif.m_axi_awaddr;
+        burst.len = vif.m_axi_awlen;
+        burst.beat = 0;
+        burst.any_error = 0;
+        if (vif.m_axi_awsize != 3'd5 || vif.m_axi_awburst != AxiBurstIncr ||
+            vif.m_axi_awcache != 4'b0011 || vif.m_axi_awprot != 3'd0) begin
+          tb_log::fail("AW attributes wrong");
+        end
+        writes.push_back(burst);
+      end
+
+      // Write data lands at once, the response follows later
+      if (vif.m_axi_wvalid && vif.m_axi_wready) begin
+        if (writes.size() == 0) begin
+          tb_log::fail("W beat without AW");
+        end else begin
+          burst = writes[0];
+          if (vif.m_axi_wstrb != '1) tb_log::fail("partial write strobe");
+          if (vif.m_axi_wlast != (burst.beat == burst.len)) begin
+            tb_log::fail($sformatf("WLAST %0d on beat %0d of len %0d", vif.m_axi_wlast,
+                                   burst.beat, burst.len));
+          end
+          burst.data.push_back(vif.m_axi_wdata);
+          burst.any_error |= write_error(burst.addr + 32 * burst.beat);
+          burst.beat++;
+          if (burst.beat > burst.len) begin
+            void'(writes.pop_front());
+            burst.ready_cycle = tb_log::cycle + 5 + $urandom % 30;
+            responses.push_back(burst);
+          end
+        end
+      end
+
+      // Read data, interleaved across IDs
+      if (vif.m_axi_rvalid && vif.m_axi_rready) begin
+        r_beats++;
+        r_current.beat++;
+        if (r_current.beat > r_current.len) remove(reads, r_current);
+        r_current = null;
+      end
+      if (r_current == null) begin
+        burst = chance(r_valid_pct) ? pick(reads) : null;
+        if (burst != null) begin
+          r_current = burst;
+          vif.m_axi_rvalid <= 1;
+          vif.m_axi_rid <= AxiIdWidth'(burst.id);
+          vif.m_axi_rdata <= burst.data[burst.beat];
+          vif.m_axi_rresp <= burst.error[burst.beat] ? AxiRespSlvErr : AxiRespOkay;
+          vif.m_axi_rlast <= (burst.beat == burst.len);
+        end else begin
+          vif.m_axi_rvalid <= 0;
+          vif.m_axi_rdata <= 'x;
+        end
+      end
+
+      // Write responses
+      if (vif.m_axi_bvalid && vif.m_axi_bready) begin
+        if (b_current.id >= AxiIdCplBase && b_current.id < AxiIdCplBase + NumRings) begin
+          cpl_b_error[b_current.id-AxiIdCplBase].push_back(b_current.any_error);
+          cpl_b_addr[b_current.id-AxiIdCplBase].push_back(b_current.addr);
+          if (b_current.any_error) cpl_write_errors++;
+        end else begin
+          node_writes++;
+          if (b_current.any_error) node_write_errors++;
+        end
+        remove(responses, b_current);
+        b_current = null;
+      end
+      if (b_current == null) begin
+        burst = chance(b_valid_pct) ? pick(responses) : null;
+        if (burst != null) begin
+          // Data lands when the response is chosen, so writes on different IDs land in any order
+          foreach (burst.data[beat]) mem[(burst.addr>>5)+beat] = burst.data[beat];
+          b_current = burst;
+          vif.m_axi_bvalid <= 1;
+          vif.m_axi_bid <= AxiIdWidth'(burst.id);
+          vif.m_axi_bresp <= burst.any_error ? AxiRespSlvErr : AxiRespOkay;
+        end else begin
+          vif.m_axi_bvalid <= 0;
+        end
+      end
+
+      vif.m_axi_arready <= chance(ar_ready_pct);
+      vif.m_axi_awready <= chance(aw_ready_pct);
+      vif.m_axi_wready <= chance(w_ready_pct);
+    endtask
+  endclass
+
+  // Node cache side: misses, fills and write-backs against a reference image per node
+  class cache_driver;
+    virtual fx_memory_if vif;
+    memory_model memory;
+    image_t reference[int unsigned];
+    bit slot_busy[NumMshrs];
+    int unsigned slot_node[NumMshrs];
+    image_t slot_image[NumMshrs];
+    bit slot_error[NumMshrs];
+    int unsigned slot_bank[NumMshrs];
+    bit slot_read[NumMshrs];
+    int unsigned node_misses[int unsigned];
+    int unsigned node_range;
+    int unsigned miss_pct;
+    int unsigned wb_pct;
+    int unsigned fill_ready_pct;
+    bit enable;
+    int unsigned misses;
+    int unsigned fills_done;
+    int unsigned forwarded;
+    int unsigned error_fills;
+    int unsigned writebacks;
+
+    function new(virtual fx_memory_if vif, memory_model memory);
+      this.vif = vif;
+      this.memory = memory;
+      node_range = 48;
+      miss_pct = 40;
+      wb_pct = 15;
+      fill_ready_pct = 80;
+      enable = 1;
+    endfunction
+
+    function image_t image_of(int unsigned node);
+      if (reference.exists(node)) return reference[node];
+      return memory.read_node(node);
+    endfunction
+
+    function int unsigned busy_slots();
+      int unsigned count = 0;
+      foreach (slot_busy[slot]) count += slot_busy[slot];
+      return count;
+    endfunction
+
+    function void reset();
+      foreach (slot_busy[slot]) slot_busy[slot] = 0;
+      node_misses.delete();
+      // Write-backs that had not reached memory are lost with the reset
+      foreach (reference[node]) reference[node] = memory.read_node(node);
+      vif.cache_mem_miss_valid = 0;
+      vif.cache_mem_wb_valid = 0;
+      vif.cache_mem_fill_ready = 0;
+    endfunction
+
+    function void saw_read(int unsigned slot);
+      slot_read[slot] = 1;
+    endfunction
+
+    task automatic step();
+      fx_fill_t fill;
+      fx_miss_t miss;
+      int unsigned node;
+      int unsigned slot;
+
+      // Accepted miss
+      if (vif.cache_mem_miss_valid && vif.mem_cache_miss_ready) begin
+        slot = vif.cache_mem_miss.mshr;
+        node = vif.cache_mem_miss.id;
+        slot_image[slot] = image_of(node);
+        slot_error[slot] = 0;
+        for (int beat = 0; beat < BeatsPerNode; beat++) begin
+          slot_error[slot] |= memory.read_error(PoolBase + 512 * node + 32 * beat);
+        end
+        slot_bank[slot] = 0;
+        slot_read[slot] = 0;
+        misses++;
+        vif.cache_mem_miss_valid <= 0;
+      end
+
+      // Accepted write-back
+      if (vif.cache_mem_wb_valid && vif.mem_cache_wb_ready) begin
+        reference[vif.cache_mem_wb.id] = vif.cache_mem_wb.node;
+        writebacks++;
+        vif.cache_mem_wb_valid <= 0;
+      end
+
+      // Fill words against the image taken at the miss
+      if (vif.mem_cache_fill_valid && vif.cache_mem_fill_ready) begin
+        fill = vif.mem_cache_fill;
+        slot = fill.mshr;
+        if (!slot_busy[slot]) begin
+          tb_log::fail($sformatf("fill for idle slot %0d", slot));
+        end else begin
+          if (fill.bank != slot_bank[slot] || fill.last != (slot_bank[slot] == 7)) begin
+            tb_log::fail($sformatf("slot %0d fill bank %0d last %0d, expected bank %0d", slot,
+                                   fill.bank, fill.last, slot_bank[slot]));
+          end
+          if (fill.data != slot_image[slot][slot_bank[slot]*BankBits+:BankBits]) begin
+            tb_log::fail($sformatf("slot %0d node %0d bank %0d data mismatch", slot,
+                                   slot_node[slot], slot_bank[slot]));
+          end
+          if (fill.last) begin
+            if (fill.error != slot_error[slot]) begin
+              tb_log::fail($sformatf("slot %0d node %0d fill error %0d, expected %0d", slot,
+                                     slot_node[slot], fill.error, slot_error[slot]));
+            end
+            error_fills += fill.error;
+            if (!slot_read[slot]) forwarded++;
+            slot_busy[slot] = 0;
+            node_misses.delete(slot_node[slot]);
+            fills_done++;
+          end
+          slot_bank[slot]++;
+        end
+      end
+
+      // New miss on an idle slot, never a node already missing or on its way back
+      if (enable && !vif.cache_mem_miss_valid && chance(miss_pct)) begin
+        node = $urandom % node_range;
+        slot = $urandom % NumMshrs;
+        for (int step = 0; step < NumMshrs && slot_busy[slot]; step++) begin
+          slot = (slot + 1) % NumMshrs;
+        end
+        if (!slot_busy[slot] && !node_misses.exists(node) &&
+            !(vif.cache_mem_wb_valid && vif.cache_mem_wb.id == node)) begin
+          miss.mshr = MshrIdxWidth'(slot);
+          miss.id = node;
+          slot_busy[slot] = 1;
+          slot_node[slot] = node;
+          node_misses[node] = 1;
+          vif.cache_mem_miss_valid <= 1;
+          vif.cache_mem_miss <= miss;
+        end
+      end
+
+      // New write-back of a node that is not being read
+      if (enable && !vif.cache_mem_wb_valid && wb_pct != 0 && chance(wb_pct)) begin
+        fx_writeback_t wb;
+        node = $urandom % node_range;
+        if (!node_misses.exists(node) && !memory.read_error_ids.exists(node)) begin
+          wb.id = node;
+          for (int word = 0; word < NodeBits / 32; word++) wb.node[word*32+:32] = $urandom;
+          vif.cache_mem_wb_valid <= 1;
+          vif.cache_mem_wb <= wb;
+        end
+      end
+
+      vif.cache_mem_fill_ready <= chance(fill_ready_pct);
+    endtask
+  endclass
+
+  // Front end side: descriptor fetches and completion writes
+  class fe_driver;
+    virtual fx_memory_if vif;
+    memory_model memory;
+    longint unsigned fetch_addr[NumRings][$];
+    bit fetch_last[NumRings][$];
+    longint unsigned cpl_addr[NumRings][$];
+    beat_t cpl_data[NumRings][$];
+    int unsigned cpl_slot[NumRings];
+    int unsigned fetch_pct;
+    int unsigned cpl_pct;
+    bit enable;
+    int unsigned fetch_beats;
+    int unsigned fetch_errors;
+    int unsigned cpl_done;
+    int unsigned cpl_errors;
+
+    function new(virtual fx_memory_if vif, memory_model memory);
+      this.vif = vif;
+      this.memory = memory;
+      fetch_pct = 10;
+      cpl_pct = 15;
+      enable = 1;
+    endfunction
+
+    // The front end holds at most 32 descriptors, so at most 32 fetches and completions are open
+    function int unsigned open_fetches();
+      int unsigned count = 0;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        foreach (fetch_last[ring][index]) count += fetch_last[ring][index];
+      end
+      return count;
+    endfunction
+
+    function int unsigned open_completions();
+      int unsigned count = 0;
+      for (int ring = 0; ring < NumRings; ring++) count += cpl_addr[ring].size();
+      return count;
+    endfunction
+
+    function bit busy();
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (fetch_addr[ring].size() != 0 || cpl_addr[ring].size() != 0) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void reset();
+      for (int ring = 0; ring < NumRings; ring++) begin
+        fetch_addr[ring].delete();
+        fetch_last[ring].delete();
+        cpl_addr[ring].delete();
+        cpl_data[ring].delete();
+      end
+      vif.fe_mem_fetch_valid = 0;
+      vif.fe_mem_cpl_valid = 0;
+    endfunction
+
+    task automatic step();
+      fx_fetch_req_t fetch;
+      fx_fetch_beat_t beat;
+      fx_cpl_write_t cpl;
+      int unsigned ring;
+
+      // Accepted fetch, one expected beat per address
+      if (vif.fe_mem_fetch_valid && vif.mem_fe_fetch_ready) begin
+        fetch = vif.fe_mem_fetch;
+        for (int index = 0; index <= fetch.len; index++) begin
+          fetch_addr[fetch.ring].push_back(fetch.addr + 32 * index);
+          fetch_last[fetch.ring].push_back(index == fetch.len);
+        end
+        vif.fe_mem_fetch_valid <= 0;
+      end
+
+      // Fetch beats in order within a ring
+      if (vif.mem_fe_fetch_beat_valid) begin
+        beat = vif.mem_fe_fetch_beat;
+        if (fetch_addr[beat.ring].size() == 0) begin
+          tb_log::fail($sformatf("unexpected fetch beat on ring %0d", beat.ring));
+        end else begin
+          longint unsigned addr = fetch_addr[beat.ring].pop_front();
+          bit last = fetch_last[beat.ring].pop_front();
+          if (beat.data != memory.read_beat(addr) || beat.last != last ||
+              beat.error != memory.read_error(addr)) begin
+            tb_log::fail($sformatf("ring %0d fetch beat at %h wrong", beat.ring, addr));
+          end
+          fetch_errors += beat.error;
+          fetch_beats++;
+        end
+      end
+
+      // Accepted completion entry
+      if (vif.fe_mem_cpl_valid && vif.mem_fe_cpl_ready) begin
+        cpl = vif.fe_mem_cpl;
+        cpl_addr[cpl.ring].push_back(cpl.addr);
+        cpl_data[cpl.ring].push_back(cpl.data);
+        vif.fe_mem_cpl_valid <= 0;
+      end
+
+      // Completion responses in ring order, the entry already in memory
+      if (vif.mem_fe_cpl_done_valid) begin
+        ring = vif.mem_fe_cpl_done.ring;
+        if (cpl_addr[ring].size() == 0 || memory.cpl_b_addr[ring].size() == 0) begin
+          tb_log::fail($sformatf("unexpected completion done on ring %0d", ring));
+        end else begin
+          longint unsigned addr = cpl_addr[ring].pop_front();
+          beat_t data = cpl_data[ring].pop_front();
+          longint unsigned b_addr = memory.cpl_b_addr[ring].pop_front();
+          bit b_error = memory.cpl_b_error[ring].pop_front();
+          if (b_addr != addr) begin
+            tb_log::fail($sformatf("ring %0d done for %h, expected %h", ring, b_addr, addr));
+          end
+          if (memory.read_beat(addr) != data) begin
+            tb_log::fail($sformatf("ring %0d completion at %h not in memory", ring, addr));
+          end
+          if (vif.mem_fe_cpl_done.error != b_error) begin
+            tb_log::fail($sformatf("ring %0d completion error flag wrong", ring));
+          end
+          cpl_errors += vif.mem_fe_cpl_done.error;
+          cpl_done++;
+        end
+      end
+
+      // New fetch inside one 4 KiB page
+      if (enable && !vif.fe_mem_fetch_valid && chance(fetch_pct) &&
+          open_fetches() < DescPoolEntries - 1) begin
+        longint unsigned offset;
+        int unsigned room;
+        fetch.ring = RingIdWidth'($urandom % NumRings);
+        offset = 32 * ($urandom % (RingSpan / 32));
+        room = int'((4096 - (offset % 4096)) / 32);
+        if (room < 2) offset -= 32;
+        room = int'((4096 - (offset % 4096)) / 32);
+        fetch.addr = AxiAddrWidth'(DescBase + fetch.ring * RingSpan + offset);
+        fetch.len = AxiLenWidth'(1 + $urandom % 31);
+        if (fetch.len > room - 1) fetch.len = AxiLenWidth'(room - 1);
+        vif.fe_mem_fetch_valid <= 1;
+        vif.fe_mem_fetch <= fetch;
+      end
+
+      // New completion entry at the ring's next slot
+      if (enable && !vif.fe_mem_cpl_valid && chance(cpl_pct) &&
+          open_completions() < DescPoolEntries - 1) begin
+        ring = $urandom % NumRings;
+        cpl.ring = RingIdWidth'(ring);
+        cpl.addr = AxiAddrWidth'(CplBase + ring * RingSpan + 32 * (cpl_slot[ring] % 256));
+        for (int word = 0; word < 8; word++) cpl.data[word*32+:32] = $urandom;
+        cpl_slot[ring]++;
+        vif.fe_mem_cpl_valid <= 1;
+        vif.fe_mem_cpl <= cpl;
+      end
+    endtask
+  endclass
+
+  // Allocator requests against a counter model
+  class alloc_driver;
+    virtual fx_memory_if vif;
+    longint pool_size;
+    longint bump;
+    longint reserved;
+    bit enable;
+    int unsigned quiet;
+    int unsigned reserves_ok;
+    int unsigned reserves_refused;
+    int unsigned allocs;
+
+    function new(virtual fx_memory_if vif);
+      this.vif = vif;
+    endfunction
+
+    function longint available();
+      longint value = pool_size - bump - reserved;
+      return (value < 0) ? 0 : value;
+    endfunction
+
+    function void reset();
+      bump = 0;
+      reserved = 0;
+      quiet = 3;
+      vif.upd_mem_reserve_valid = 0;
+      vif.upd_mem_unreserve_valid = 0;
+      vif.upd_mem_alloc_valid = 0;
+      vif.fe_mem_bump_write_valid = 0;
+    endfunction
+
+    task automatic step();
+      bit reserve_valid = vif.upd_mem_reserve_valid;
+      longint count = vif.upd_mem_reserve_count;
+      bit expect_ok;
+
+      // Status and same-cycle answer, skipped while a recount settles
+      if (quiet == 0) begin
+        if (vif.mem_fe_alloc_status.bump != 32'(bump) ||
+            vif.mem_fe_alloc_status.available != 32'(available()) ||
+            vif.mem_fe_alloc_status.stack_depth != 0 || vif.mem_fe_alloc_status.limbo_count != 0) begin
+          tb_log::fail($sformatf("alloc status bump %0d available %0d, expected %0d %0d",
+                                 vif.mem_fe_alloc_status.bump,
+                                 vif.mem_fe_alloc_status.available, bump, available()));
+        end
+        if (vif.mem_upd_alloc_ready != (bump < pool_size && reserved > 0)) begin
+          tb_log::fail("alloc ready wrong");
+        end
+        expect_ok = reserve_valid && (count <= available());
+        if (vif.mem_upd_reserve_ok != expect_ok) begin
+          tb_log::fail($sformatf("reserve %0d answered %0d with %0d available", count,
+                                 vif.mem_upd_reserve_ok, available()));
+        end
+      end else begin
+        quiet--;
+      end
+
+      if (vif.fe_mem_bump_write_valid) begin
+        bump = vif.fe_mem_bump_write;
+        quiet = 2;
+      end
+      if (reserve_valid && vif.mem_upd_reserve_ok) begin
+        reserved += count;
+        reserves_ok++;
+      end else if (reserve_valid) begin
+        reserves_refused++;
+      end
+      if (vif.upd_mem_unreserve_valid) reserved -= vif.upd_mem_unreserve_count;
+      if (vif.upd_mem_alloc_valid && vif.mem_upd_alloc_ready) begin
+        if (vif.mem_upd_alloc_id != 32'(bump)) begin
+          tb_log::fail($sformatf("alloc id %0d, expected %0d", vif.mem_upd_alloc_id, bump));
+        end
+        bump++;
+        reserved--;
+        allocs++;
+      end
+
+      // Next requests, within the protocol of the update engine
+      vif.fe_mem_bump_write_valid <= 0;
+      vif.upd_mem_reserve_valid <= 0;
+      vif.upd_mem_unreserve_valid <= 0;
+      vif.upd_mem_alloc_valid <= 0;
+      if (enable && quiet == 0) begin
+        if (chance(30)) begin
+          vif.upd_mem_reserve_valid <= 1;
+          vif.upd_mem_reserve_count <= 32'($urandom % 8 + ((chance(5) != 0) ? available() : 0));
+        end
+        if (reserved > 0 && chance(15)) begin
+          vif.upd_mem_unreserve_valid <= 1;
+          vif.upd_mem_unreserve_count <= 32'($urandom % (reserved + 1));
+        end else if (reserved > 0 && chance(40)) begin
+          vif.upd_mem_alloc_valid <= 1;
+        end
+      end
+    endtask
+  endclass
+
+endpackage

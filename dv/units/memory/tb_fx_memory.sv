@@ -1,0 +1,374 @@
+`timescale 1ns / 1ps
+// Unit testbench of the memory unit
+module tb_fx_memory;
+  import fx_pkg::*;
+  import fx_memory_tb_pkg::*;
+
+  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam int unsigned MinFills = 1500;
+  localparam int unsigned MinFetchBeats = 2000;
+  localparam int unsigned MinCompletions = 500;
+  localparam int unsigned MinWritebacks = 300;
+  localparam int unsigned BandwidthWindow = 4000;
+  localparam real BandwidthTarget = 0.70;
+
+  logic clk;
+  fx_memory_if bus (.clk(clk));
+
+  memory_model memory;
+  cache_driver cache;
+  fe_driver frontend;
+  alloc_driver alloc;
+  bit running;
+  bit bandwidth_window;
+  longint unsigned bandwidth_cycles;
+  longint unsigned bandwidth_beats;
+  int unsigned node_error_pulses;
+  int unsigned cpl_error_pulses;
+  int unsigned fast_cpl_checks;
+  int unsigned reset_checks;
+  bit cpl_watch;
+  logic [AxiIdWidth-1:0] cpl_watch_id;
+
+  fx_memory u_dut (
+    .clk                    (clk),
+    .rst_n                  (bus.rst_n),
+    .m_axi_awvalid          (bus.m_axi_awvalid),
+    .m_axi_awready          (bus.m_axi_awready),
+    .m_axi_awid             (bus.m_axi_awid),
+    .m_axi_awaddr           (bus.m_axi_awaddr),
+    .m_axi_awlen            (bus.m_axi_awlen),
+    .m_axi_awsize           (bus.m_axi_awsize),
+    .m_axi_awburst          (bus.m_axi_awburst),
+    .m_axi_awcache          (bus.m_axi_awcache),
+    .m_axi_awprot           (bus.m_axi_awprot),
+    .m_axi_wvalid           (bus.m_axi_wvalid),
+    .m_axi_wready           (bus.m_axi_wready),
+    .m_axi_wdata            (bus.m_axi_wdata),
+    .m_axi_wstrb            (bus.m_axi_wstrb),
+    .m_axi_wlast            (bus.m_axi_wlast),
+    .m_axi_bvalid           (bus.m_axi_bvalid),
+    .m_axi_bready           (bus.m_axi_bready),
+    .m_axi_bid              (bus.m_axi_bid),
+    .m_axi_bresp            (bus.m_axi_bresp),
+    .m_axi_arvalid          (bus.m_axi_arvalid),
+    .m_axi_arready          (bus.m_axi_arready),
+    .m_axi_arid             (bus.m_axi_arid),
+    .m_axi_araddr           (bus.m_axi_araddr),
+    .m_axi_arlen            (bus.m_axi_arlen),
+    .m_axi_arsize           (bus.m_axi_arsize),
+    .m_axi_arburst          (bus.m_axi_arburst),
+    .m_axi_arcache          (bus.m_axi_arcache),
+    .m_axi_arprot           (bus.m_axi_arprot),
+    .m_axi_rvalid           (bus.m_axi_rvalid),
+    .m_axi_rready           (bus.m_axi_rready),
+    .m_axi_rid              (bus.m_axi_rid),
+    .m_axi_rdata            (bus.m_axi_rdata),
+    .m_axi_rresp            (bus.m_axi_rresp),
+    .m_axi_rlast            (bus.m_axi_rlast),
+    .cache_mem_miss_valid   (bus.cache_mem_miss_valid),
+    .cache_mem_miss         (bus.cache_mem_miss),
+    .mem_cache_miss_ready   (bus.mem_cache_miss_ready),
+    .mem_cache_fill_valid   (bus.mem_cache_fill_valid),
+    .mem_cache_fill         (bus.mem_cache_fill),
+    .cache_mem_fill_ready   (bus.cache_mem_fill_ready),
+    .cache_mem_wb_valid     (bus.cache_mem_wb_valid),
+    .cache_mem_wb           (bus.cache_mem_wb),
+    .mem_cache_wb_ready     (bus.mem_cache_wb_ready),
+    .fe_mem_fetch_valid     (bus.fe_mem_fetch_valid),
+    .fe_mem_fetch           (bus.fe_mem_fetch),
+    .mem_fe_fetch_ready     (bus.mem_fe_fetch_ready),
+    .mem_fe_fetch_beat_valid(bus.mem_fe_fetch_beat_valid),
+    .mem_fe_fetch_beat      (bus.mem_fe_fetch_beat),
+    .fe_mem_cpl_valid       (bus.fe_mem_cpl_valid),
+    .fe_mem_cpl             (bus.fe_mem_cpl),
+    .mem_fe_cpl_ready       (bus.mem_fe_cpl_ready),
+    .mem_fe_cpl_done_valid  (bus.mem_fe_cpl_done_valid),
+    .mem_fe_cpl_done        (bus.mem_fe_cpl_done),
+    .fe_cfg                 (bus.fe_cfg),
+    .mem_fe_alloc_status    (bus.mem_fe_alloc_status),
+    .fe_mem_bump_write_valid(bus.fe_mem_bump_write_valid),
+    .fe_mem_bump_write      (bus.fe_mem_bump_write),
+    .mem_fe_fatal           (bus.mem_fe_fatal),
+    .mem_fe_idle            (bus.mem_fe_idle),
+    .upd_mem_reserve_valid  (bus.upd_mem_reserve_valid),
+    .upd_mem_reserve_count  (bus.upd_mem_reserve_count),
+    .mem_upd_reserve_ok     (bus.mem_upd_reserve_ok),
+    .upd_mem_unreserve_valid(bus.upd_mem_unreserve_valid),
+    .upd_mem_unreserve_count(bus.upd_mem_unreserve_count),
+    .upd_mem_alloc_valid    (bus.upd_mem_alloc_valid),
+    .mem_upd_alloc_ready    (bus.mem_upd_alloc_ready),
+    .mem_upd_alloc_id       (bus.mem_upd_alloc_id)
+  );
+
+  // 400 MHz
+  initial begin
+    clk = 0;
+    forever #1.25 clk = !clk;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    tb_log::cycle++;
+    if (tb_log::cycle > WatchdogCycles) $fatal(1, "watchdog: test did not finish");
+  end
+
+  // Manager outputs stay quiet through reset
+  task automatic check_reset_ports();
+    reset_checks++;
+    if (bus.m_axi_awvalid !== 1'b0 || bus.m_axi_wvalid !== 1'b0 || bus.m_axi_arvalid !== 1'b0 ||
+        bus.m_axi_rready !== 1'b0 || bus.m_axi_bready !== 1'b0) begin
+      tb_log::fail("AXI valid or ready not low in reset");
+    end
+  endtask
+
+  // Per-cycle models
+  always @(posedge clk) begin
+    if (running && bus.rst_n) begin
+      if (bus.m_axi_arvalid && bus.m_axi_arready && bus.m_axi_arid < AxiIdFetchBase) begin
+        cache.saw_read(bus.m_axi_arid);
+      end
+      if (bandwidth_window) begin
+        bandwidth_cycles++;
+        bandwidth_beats += (bus.m_axi_rvalid && bus.m_axi_rready);
+      end
+      node_error_pulses += bus.mem_fe_fatal.node_write_error;
+      cpl_error_pulses += bus.mem_fe_fatal.cpl_write_error;
+      if (bus.mem_fe_fatal.modify_read_error) tb_log::fail("modify read error pulse");
+      if (bus.mem_fe_idle && memory.busy()) begin
+        tb_log::fail($sformatf("idle with AXI transactions open (%0d reads, %0d writes, %0d responses)",
+                               memory.reads.size(), memory.writes.size(), memory.responses.size()));
+      end
+
+      // Completion handshake to AW in one cycle when the AW channel is free
+      if (cpl_watch) begin
+        fast_cpl_checks++;
+        if (!bus.m_axi_awvalid || bus.m_axi_awid != cpl_watch_id) begin
+          tb_log::fail("completion AW not valid one cycle after the handshake");
+        end
+      end
+      cpl_watch = bus.fe_mem_cpl_valid && bus.mem_fe_cpl_ready && !bus.m_axi_awvalid;
+      cpl_watch_id = AxiIdCplBase | AxiIdWidth'(bus.fe_mem_cpl.ring);
+
+      memory.step();
+      cache.step();
+      frontend.step();
+      alloc.step();
+    end
+  end
+
+  task automatic apply_reset(int unsigned cycles);
+    running = 0;
+    #0.3 bus.rst_n = 0;
+    #0.1 check_reset_ports();
+    memory.reset();
+    cache.reset();
+    frontend.reset();
+    alloc.reset();
+    cpl_watch = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      #0.1 check_reset_ports();
+    end
+    @(negedge clk);
+    bus.rst_n = 1;
+    @(posedge clk);
+    running = 1;
+  endtask
+
+  task automatic run(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Stop new requests and wait until every request has its answer and the unit is idle
+  task automatic drain(string phase);
+    longint unsigned limit = tb_log::cycle + 20000;
+    cache.enable = 0;
+    frontend.enable = 0;
+    alloc.enable = 0;
+    while ((cache.busy_slots() != 0 || frontend.busy() || memory.busy() ||
+            !bus.mem_fe_idle) && tb_log::cycle < limit) begin
+      @(posedge clk);
+    end
+    if (!bus.mem_fe_idle || cache.busy_slots() != 0 || frontend.busy()) begin
+      tb_log::fail($sformatf("%s: did not drain (slots %0d, idle %0d %0d %0d %0d)", phase,
+                             cache.busy_slots(), bus.mem_fe_idle, u_dut.read_idle,
+                             u_dut.write_idle, u_dut.wbuf_idle));
+    end
+  endtask
+
+  // Every written node in memory equals its newest write-back
+  task automatic check_images(string phase);
+    foreach (cache.reference[node]) begin
+      if (memory.read_node(node) != cache.reference[node]) begin
+        tb_log::fail($sformatf("%s: node %0d in memory differs from its newest write-back",
+                               phase, node));
+      end
+    end
+  endtask
+
+  task automatic set_traffic(bit enable);
+    cache.enable = enable;
+    frontend.enable = enable;
+  endtask
+
+  // Directed allocator sequence
+  task automatic alloc_directed();
+    fx_cfg_t cfg = bus.fe_cfg;
+    alloc.enable = 0;
+    cfg.pool_size = 100;
+    bus.fe_cfg <= cfg;
+    alloc.pool_size = 100;
+    alloc.quiet = 3;
+    run(4);
+    if (bus.mem_fe_alloc_status.available != 100) tb_log::fail("available after pool size");
+    bus.upd_mem_reserve_valid <= 1;
+    bus.upd_mem_reserve_count <= 100;
+    run(1);
+    bus.upd_mem_reserve_count <= 1;
+    run(1);
+    bus.upd_mem_reserve_valid <= 0;
+    bus.upd_mem_unreserve_valid <= 1;
+    bus.upd_mem_unreserve_count <= 40;
+    run(1);
+    bus.upd_mem_unreserve_valid <= 0;
+    bus.upd_mem_alloc_valid <= 1;
+    run(3);
+    bus.upd_mem_alloc_valid <= 0;
+    run(2);
+    bus.fe_mem_bump_write_valid <= 1;
+    bus.fe_mem_bump_write <= 90;
+    run(1);
+    bus.fe_mem_bump_write_valid <= 0;
+    run(4);
+    // Bump past the pool size clamps the count at zero
+    bus.fe_mem_bump_write_valid <= 1;
+    bus.fe_mem_bump_write <= 200;
+    run(1);
+    bus.fe_mem_bump_write_valid <= 0;
+    run(4);
+    bus.fe_mem_bump_write_valid <= 1;
+    bus.fe_mem_bump_write <= 10;
+    run(1);
+    bus.fe_mem_bump_write_valid <= 0;
+    run(4);
+    cfg.pool_size = 1000;
+    bus.fe_cfg <= cfg;
+    alloc.pool_size = 1000;
+    alloc.quiet = 3;
+    run(4);
+    alloc.enable = 1;
+  endtask
+
+  initial begin
+    fx_cfg_t cfg;
+    real bandwidth;
+
+    memory = new(bus);
+    cache = new(bus, memory);
+    frontend = new(bus, memory);
+    alloc = new(bus);
+    running = 0;
+    bandwidth_window = 0;
+    bus.rst_n = 1;
+    cfg.pool_base = AxiAddrWidth'(PoolBase);
+    cfg.pool_size = 1 << 20;
+    cfg.free_list_base = '0;
+    bus.fe_cfg = cfg;
+    alloc.pool_size = cfg.pool_size;
+    bus.fe_mem_bump_write = '0;
+    bus.upd_mem_reserve_count = '0;
+    bus.upd_mem_unreserve_count = '0;
+
+    // Error injection by node id
+    memory.read_error_ids[5] = 1;
+    memory.read_error_ids[17] = 1;
+    memory.read_error_ids[30] = 1;
+    memory.write_error_ids[9] = 1;
+    memory.write_error_ids[40] = 1;
+
+    apply_reset(5);
+    alloc_directed();
+
+    // Random traffic with interleaving, backpressure and errors
+    set_traffic(1);
+    run(25000);
+    drain("random");
+    check_images("random");
+
+    // Reset in the middle of traffic, then traffic again
+    set_traffic(1);
+    alloc.enable = 1;
+    run(3000);
+    apply_reset(4);
+    alloc.pool_size = bus.fe_cfg.pool_size;
+    set_traffic(1);
+    alloc.enable = 1;
+    run(8000);
+    drain("after reset");
+    check_images("after reset");
+
+    // Forwarding under pressure: a few nodes, many write-backs
+    cache.node_range = 8;
+    cache.wb_pct = 40;
+    cache.miss_pct = 50;
+    cache.enable = 1;
+    run(8000);
+    drain("forwarding");
+    check_images("forwarding");
+
+    // Read bandwidth with every slot busy at 60 cycles of latency
+    memory.latency = 60;
+    memory.jitter = 0;
+    memory.ar_ready_pct = 100;
+    memory.r_valid_pct = 100;
+    memory.region_errors = 0;
+    cache.node_range = 1 << 16;
+    cache.wb_pct = 0;
+    cache.miss_pct = 100;
+    cache.fill_ready_pct = 100;
+    cache.enable = 1;
+    run(1000);
+    bandwidth_window = 1;
+    run(BandwidthWindow);
+    bandwidth_window = 0;
+    drain("bandwidth");
+    bandwidth = real'(bandwidth_beats) / real'(bandwidth_cycles);
+    $display("read bandwidth: %0d beats in %0d cycles, %.1f%% of the R channel, 32 slots, latency %0d",
+             bandwidth_beats, bandwidth_cycles, 100.0 * bandwidth, memory.latency);
+    if (bandwidth < BandwidthTarget) tb_log::fail("read bandwidth below 70%");
+
+    // Totals
+    if (node_error_pulses != memory.node_write_errors) begin
+      tb_log::fail($sformatf("node write error pulses %0d, expected %0d", node_error_pulses,
+                             memory.node_write_errors));
+    end
+    if (cpl_error_pulses != memory.cpl_write_errors) begin
+      tb_log::fail($sformatf("completion write error pulses %0d, expected %0d", cpl_error_pulses,
+                             memory.cpl_write_errors));
+    end
+    $display("fills %0d (forwarded %0d, with error %0d), write-backs %0d, node writes %0d",
+             cache.fills_done, cache.forwarded, cache.error_fills, cache.writebacks,
+             memory.node_writes);
+    $display("fetch beats %0d (error %0d), completions %0d (error %0d), fast AW checks %0d",
+             frontend.fetch_beats, frontend.fetch_errors, frontend.cpl_done, frontend.cpl_errors,
+             fast_cpl_checks);
+    $display("node write errors %0d, reserves %0d ok %0d refused, allocations %0d, reset checks %0d",
+             node_error_pulses, alloc.reserves_ok, alloc.reserves_refused, alloc.allocs,
+             reset_checks);
+    if (cache.fills_done < MinFills || cache.forwarded == 0 || cache.error_fills == 0 ||
+        cache.writebacks < MinWritebacks || frontend.fetch_beats < MinFetchBeats ||
+        frontend.fetch_errors == 0 || frontend.cpl_done < MinCompletions ||
+        frontend.cpl_errors == 0 || node_error_pulses == 0 || fast_cpl_checks == 0 ||
+        alloc.allocs == 0 || alloc.reserves_refused == 0) begin
+      tb_log::fail("too few transactions or an event class never happened");
+    end
+    if (tb_log::errors == 0) begin
+      $display("PASSED tb_fx_memory");
+    end else begin
+      $display("FAILED tb_fx_memory with %0d errors", tb_log::errors);
+    end
+    $finish;
+  end
+
+endmodule

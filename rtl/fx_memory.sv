@@ -1,0 +1,265 @@
+// Memory unit, the only manager on the AXI4 port. Node misses and descriptor
+// fetches are read through fx_memory_read, completion entries and node writes
+// go out through fx_memory_write, and every node write passes the four-node
+// buffer in fx_memory_wbuf, which also serves misses on nodes still in it.
+// fx_memory_alloc holds the allocator counters.
+module fx_memory
+  import fx_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // AXI4 manager
+    output logic                                m_axi_awvalid,
+    input  logic                                m_axi_awready,
+    output logic             [  AxiIdWidth-1:0] m_axi_awid,
+    output logic             [AxiAddrWidth-1:0] m_axi_awaddr,
+    output logic             [ AxiLenWidth-1:0] m_axi_awlen,
+    output logic             [             2:0] m_axi_awsize,
+    output logic             [             1:0] m_axi_awburst,
+    output logic             [             3:0] m_axi_awcache,
+    output logic             [             2:0] m_axi_awprot,
+    output logic                                m_axi_wvalid,
+    input  logic                                m_axi_wready,
+    output logic             [AxiDataWidth-1:0] m_axi_wdata,
+    output logic             [AxiStrbWidth-1:0] m_axi_wstrb,
+    output logic                                m_axi_wlast,
+    input  logic                                m_axi_bvalid,
+    output logic                                m_axi_bready,
+    input  logic             [  AxiIdWidth-1:0] m_axi_bid,
+    input  logic             [             1:0] m_axi_bresp,
+    output logic                                m_axi_arvalid,
+    input  logic                                m_axi_arready,
+    output logic             [  AxiIdWidth-1:0] m_axi_arid,
+    output logic             [AxiAddrWidth-1:0] m_axi_araddr,
+    output logic             [ AxiLenWidth-1:0] m_axi_arlen,
+    output logic             [             2:0] m_axi_arsize,
+    output logic             [             1:0] m_axi_arburst,
+    output logic             [             3:0] m_axi_arcache,
+    output logic             [             2:0] m_axi_arprot,
+    input  logic                                m_axi_rvalid,
+    output logic                                m_axi_rready,
+    input  logic             [  AxiIdWidth-1:0] m_axi_rid,
+    input  logic             [AxiDataWidth-1:0] m_axi_rdata,
+    input  logic             [             1:0] m_axi_rresp,
+    input  logic                                m_axi_rlast,
+    // Node cache
+    input  logic                                cache_mem_miss_valid,
+    input  fx_miss_t                            cache_mem_miss,
+    output logic                                mem_cache_miss_ready,
+    output logic                                mem_cache_fill_valid,
+    output fx_fill_t                            mem_cache_fill,
+    input  logic                                cache_mem_fill_ready,
+    input  logic                                cache_mem_wb_valid,
+    input  fx_writeback_t                       cache_mem_wb,
+    output logic                                mem_cache_wb_ready,
+    // Front end
+    input  logic                                fe_mem_fetch_valid,
+    input  fx_fetch_req_t                       fe_mem_fetch,
+    output logic                                mem_fe_fetch_ready,
+    output logic                                mem_fe_fetch_beat_valid,
+    output fx_fetch_beat_t                      mem_fe_fetch_beat,
+    input  logic                                fe_mem_cpl_valid,
+    input  fx_cpl_write_t                       fe_mem_cpl,
+    output logic                                mem_fe_cpl_ready,
+    output logic                                mem_fe_cpl_done_valid,
+    output fx_cpl_done_t                        mem_fe_cpl_done,
+    input  fx_cfg_t                             fe_cfg,
+    output fx_alloc_status_t                    mem_fe_alloc_status,
+    input  logic                                fe_mem_bump_write_valid,
+    input  logic             [ NodeIdWidth-1:0] fe_mem_bump_write,
+    output fx_fatal_t                           mem_fe_fatal,
+    output logic                                mem_fe_idle,
+    // Update engine
+    input  logic                                upd_mem_reserve_valid,
+    input  logic             [ NodeIdWidth-1:0] upd_mem_reserve_count,
+    output logic                                mem_upd_reserve_ok,
+    input  logic                                upd_mem_unreserve_valid,
+    input  logic             [ NodeIdWidth-1:0] upd_mem_unreserve_count,
+    input  logic                                upd_mem_alloc_valid,
+    output logic                                mem_upd_alloc_ready,
+    output logic             [ NodeIdWidth-1:0] mem_upd_alloc_id
+);
+
+  localparam int unsigned WbufEntries = 4;
+  localparam int unsigned EntryWidth = $clog2(WbufEntries);
+  localparam int unsigned RamAddrWidth = EntryWidth + BankIdxWidth;
+  localparam int unsigned OccupancyWidth = $clog2(WbufEntries + 1);
+
+  // Miss match and forwarding
+  logic wbuf_read_match_valid;
+  logic [EntryWidth-1:0] wbuf_read_match_entry;
+  logic read_wbuf_forward_valid;
+  logic [EntryWidth-1:0] read_wbuf_forward_entry;
+  logic [MshrIdxWidth-1:0] read_wbuf_forward_mshr;
+  logic wbuf_read_forward_ready;
+  logic wbuf_read_word_valid;
+  fx_fill_t wbuf_read_word;
+  logic read_wbuf_word_ready;
+
+  // Node writes
+  logic wbuf_write_issue_valid;
+  logic [EntryWidth-1:0] wbuf_write_issue_entry;
+  logic [AxiAddrWidth-1:0] wbuf_write_issue_addr;
+  logic write_wbuf_issue_ready;
+  logic write_wbuf_row_valid;
+  logic [RamAddrWidth-1:0] write_wbuf_row;
+  logic [BankBits-1:0] wbuf_write_row_data;
+  logic write_wbuf_done_valid;
+  logic [EntryWidth-1:0] write_wbuf_done_entry;
+
+  // Status
+  logic [OccupancyWidth-1:0] wbuf_occupancy;
+  logic read_idle;
+  logic write_idle;
+  logic wbuf_idle;
+  logic write_node_error;
+  logic write_cpl_error;
+  logic [AxiAddrWidth-1:0] unused_free_list_base;
+
+  fx_memory_read #(
+      .EntryWidth(EntryWidth)
+  ) u_read (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_pool_base          (fe_cfg.pool_base),
+      .cache_mem_miss_valid   (cache_mem_miss_valid),
+      .cache_mem_miss         (cache_mem_miss),
+      .mem_cache_miss_ready   (mem_cache_miss_ready),
+      .wbuf_read_match_valid  (wbuf_read_match_valid),
+      .wbuf_read_match_entry  (wbuf_read_match_entry),
+      .read_wbuf_forward_valid(read_wbuf_forward_valid),
+      .read_wbuf_forward_entry(read_wbuf_forward_entry),
+      .read_wbuf_forward_mshr (read_wbuf_forward_mshr),
+      .wbuf_read_forward_ready(wbuf_read_forward_ready),
+      .wbuf_read_word_valid   (wbuf_read_word_valid),
+      .wbuf_read_word         (wbuf_read_word),
+      .read_wbuf_word_ready   (read_wbuf_word_ready),
+      .mem_cache_fill_valid   (mem_cache_fill_valid),
+      .mem_cache_fill         (mem_cache_fill),
+      .cache_mem_fill_ready   (cache_mem_fill_ready),
+      .fe_mem_fetch_valid     (fe_mem_fetch_valid),
+      .fe_mem_fetch           (fe_mem_fetch),
+      .mem_fe_fetch_ready     (mem_fe_fetch_ready),
+      .mem_fe_fetch_beat_valid(mem_fe_fetch_beat_valid),
+      .mem_fe_fetch_beat      (mem_fe_fetch_beat),
+      .m_axi_arvalid          (m_axi_arvalid),
+      .m_axi_arready          (m_axi_arready),
+      .m_axi_arid             (m_axi_arid),
+      .m_axi_araddr           (m_axi_araddr),
+      .m_axi_arlen            (m_axi_arlen),
+      .m_axi_arsize           (m_axi_arsize),
+      .m_axi_arburst          (m_axi_arburst),
+      .m_axi_arcache          (m_axi_arcache),
+      .m_axi_arprot           (m_axi_arprot),
+      .m_axi_rvalid           (m_axi_rvalid),
+      .m_axi_rready           (m_axi_rready),
+      .m_axi_rid              (m_axi_rid),
+      .m_axi_rdata            (m_axi_rdata),
+      .m_axi_rresp            (m_axi_rresp),
+      .m_axi_rlast            (m_axi_rlast),
+      .read_idle              (read_idle)
+  );
+
+  fx_memory_wbuf #(
+      .Entries(WbufEntries)
+  ) u_wbuf (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_pool_base          (fe_cfg.pool_base),
+      .cache_mem_wb_valid     (cache_mem_wb_valid),
+      .cache_mem_wb           (cache_mem_wb),
+      .mem_cache_wb_ready     (mem_cache_wb_ready),
+      .miss_id                (cache_mem_miss.id),
+      .wbuf_read_match_valid  (wbuf_read_match_valid),
+      .wbuf_read_match_entry  (wbuf_read_match_entry),
+      .read_wbuf_forward_valid(read_wbuf_forward_valid),
+      .read_wbuf_forward_entry(read_wbuf_forward_entry),
+      .read_wbuf_forward_mshr (read_wbuf_forward_mshr),
+      .wbuf_read_forward_ready(wbuf_read_forward_ready),
+      .wbuf_read_word_valid   (wbuf_read_word_valid),
+      .wbuf_read_word         (wbuf_read_word),
+      .read_wbuf_word_ready   (read_wbuf_word_ready),
+      .wbuf_write_issue_valid (wbuf_write_issue_valid),
+      .wbuf_write_issue_entry (wbuf_write_issue_entry),
+      .wbuf_write_issue_addr  (wbuf_write_issue_addr),
+      .write_wbuf_issue_ready (write_wbuf_issue_ready),
+      .write_wbuf_row_valid   (write_wbuf_row_valid),
+      .write_wbuf_row         (write_wbuf_row),
+      .wbuf_write_row_data    (wbuf_write_row_data),
+      .write_wbuf_done_valid  (write_wbuf_done_valid),
+      .write_wbuf_done_entry  (write_wbuf_done_entry),
+      .wbuf_occupancy         (wbuf_occupancy),
+      .wbuf_idle              (wbuf_idle)
+  );
+
+  fx_memory_write #(
+      .EntryWidth(EntryWidth)
+  ) u_write (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fe_mem_cpl_valid      (fe_mem_cpl_valid),
+      .fe_mem_cpl            (fe_mem_cpl),
+      .mem_fe_cpl_ready      (mem_fe_cpl_ready),
+      .mem_fe_cpl_done_valid (mem_fe_cpl_done_valid),
+      .mem_fe_cpl_done       (mem_fe_cpl_done),
+      .wbuf_write_issue_valid(wbuf_write_issue_valid),
+      .wbuf_write_issue_entry(wbuf_write_issue_entry),
+      .wbuf_write_issue_addr (wbuf_write_issue_addr),
+      .write_wbuf_issue_ready(write_wbuf_issue_ready),
+      .write_wbuf_row_valid  (write_wbuf_row_valid),
+      .write_wbuf_row        (write_wbuf_row),
+      .wbuf_write_row_data   (wbuf_write_row_data),
+      .write_wbuf_done_valid (write_wbuf_done_valid),
+      .write_wbuf_done_entry (write_wbuf_done_entry),
+      .write_node_error      (write_node_error),
+      .write_cpl_error       (write_cpl_error),
+      .m_axi_awvalid         (m_axi_awvalid),
+      .m_axi_awready         (m_axi_awready),
+      .m_axi_awid            (m_axi_awid),
+      .m_axi_awaddr          (m_axi_awaddr),
+      .m_axi_awlen           (m_axi_awlen),
+      .m_axi_awsize          (m_axi_awsize),
+      .m_axi_awburst         (m_axi_awburst),
+      .m_axi_awcache         (m_axi_awcache),
+      .m_axi_awprot          (m_axi_awprot),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .m_axi_bvalid          (m_axi_bvalid),
+      .m_axi_bready          (m_axi_bready),
+      .m_axi_bid             (m_axi_bid),
+      .m_axi_bresp           (m_axi_bresp),
+      .write_idle            (write_idle)
+  );
+
+  fx_memory_alloc u_alloc (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_pool_size          (fe_cfg.pool_size),
+      .fe_mem_bump_write_valid(fe_mem_bump_write_valid),
+      .fe_mem_bump_write      (fe_mem_bump_write),
+      .mem_fe_alloc_status    (mem_fe_alloc_status),
+      .upd_mem_reserve_valid  (upd_mem_reserve_valid),
+      .upd_mem_reserve_count  (upd_mem_reserve_count),
+      .mem_upd_reserve_ok     (mem_upd_reserve_ok),
+      .upd_mem_unreserve_valid(upd_mem_unreserve_valid),
+      .upd_mem_unreserve_count(upd_mem_unreserve_count),
+      .upd_mem_alloc_valid    (upd_mem_alloc_valid),
+      .mem_upd_alloc_ready    (mem_upd_alloc_ready),
+      .mem_upd_alloc_id       (mem_upd_alloc_id)
+  );
+
+  // The free-list region is used once the free stack is built
+  assign unused_free_list_base = fe_cfg.free_list_base;
+
+  // Fatal causes, one-cycle pulses from registered responses
+  assign mem_fe_fatal.modify_read_error = 1'b0;
+  assign mem_fe_fatal.node_write_error = write_node_error;
+  assign mem_fe_fatal.cpl_write_error = write_cpl_error;
+
+  // The buffer counts as busy while it holds any node
+  assign mem_fe_idle = read_idle && write_idle && wbuf_idle && (wbuf_occupancy == '0);
+
+endmodule

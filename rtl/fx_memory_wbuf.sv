@@ -1,0 +1,377 @@
+// Write-back buffer of four nodes. A dirty node is taken into a staging
+// register and copied into the buffer RAM one 64-byte row per cycle, then
+// queued for its AXI write in arrival order. A node write waits for the write
+// response of any older entry with the same id, and the newest entry of an id
+// serves cache misses until its own response arrives.
+module fx_memory_wbuf
+  import fx_pkg::*;
+#(
+    parameter int unsigned Entries = 4,
+    localparam int unsigned EntryWidth = $clog2(Entries),
+    localparam int unsigned RowWidth = $clog2(NumBanks),
+    localparam int unsigned RamAddrWidth = EntryWidth + RowWidth,
+    localparam int unsigned OccupancyWidth = $clog2(Entries + 1)
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic          [  AxiAddrWidth-1:0] cfg_pool_base,
+    // Write-backs from the cache
+    input  logic                               cache_mem_wb_valid,
+    input  fx_writeback_t                      cache_mem_wb,
+    output logic                               mem_cache_wb_ready,
+    // Match of an incoming miss
+    input  logic          [   NodeIdWidth-1:0] miss_id,
+    output logic                               wbuf_read_match_valid,
+    output logic          [    EntryWidth-1:0] wbuf_read_match_entry,
+    // Forwarding
+    input  logic                               read_wbuf_forward_valid,
+    input  logic          [    EntryWidth-1:0] read_wbuf_forward_entry,
+    input  logic          [  MshrIdxWidth-1:0] read_wbuf_forward_mshr,
+    output logic                               wbuf_read_forward_ready,
+    output logic                               wbuf_read_word_valid,
+    output fx_fill_t                           wbuf_read_word,
+    input  logic                               read_wbuf_word_ready,
+    // Node writes
+    output logic                               wbuf_write_issue_valid,
+    output logic          [    EntryWidth-1:0] wbuf_write_issue_entry,
+    output logic          [  AxiAddrWidth-1:0] wbuf_write_issue_addr,
+    input  logic                               write_wbuf_issue_ready,
+    input  logic                               write_wbuf_row_valid,
+    input  logic          [  RamAddrWidth-1:0] write_wbuf_row,
+    output logic          [      BankBits-1:0] wbuf_write_row_data,
+    input  logic                               write_wbuf_done_valid,
+    input  logic          [    EntryWidth-1:0] write_wbuf_done_entry,
+    output logic          [OccupancyWidth-1:0] wbuf_occupancy,
+    output logic                               wbuf_idle
+);
+
+  // Addressed as the full macro depth, the upper half stays unused
+  localparam int unsigned BufferDepth = 2 * Entries * NumBanks;
+
+  // Entry state
+  logic [Entries-1:0] entry_valid_q;
+  logic [Entries-1:0] entry_newest_q;
+  logic [Entries-1:0] entry_filled_q;
+  logic [Entries-1:0] entry_done_q;
+  logic [NodeIdWidth-1:0] entry_id_q[Entries];
+  logic [Entries-1:0] entry_blocker_q[Entries];
+  logic [Entries-1:0] entry_same_wb;
+  logic [Entries-1:0] entry_same_miss;
+  logic [Entries-1:0] entry_held;
+  logic [Entries-1:0] entry_release;
+  logic [Entries-1:0] done_vector;
+  logic [EntryWidth-1:0] alloc_entry;
+  logic alloc_any;
+  logic wb_take;
+
+  // Staging and copy
+  logic stage_busy_q;
+  logic [EntryWidth-1:0] stage_entry_q;
+  logic [RowWidth-1:0] stage_row_q;
+  logic [NodeBits-1:0] stage_node_q;
+  logic copy_go;
+  logic copy_end;
+  logic stage_busy_en;
+
+  // Issue queue
+  logic issue_push;
+  logic issue_pop;
+  logic issue_empty;
+  logic [EntryWidth-1:0] issue_head;
+  logic [OccupancyWidth-1:0] issue_count;
+
+  // Forward engine
+  logic forward_busy_q;
+  logic [EntryWidth-1:0] forward_entry_q;
+  logic [MshrIdxWidth-1:0] forward_mshr_q;
+  logic [BankIdxWidth-1:0] forward_bank_q;
+  logic forward_wait_q;
+  logic forward_word_valid_q;
+  logic [BankBits-1:0] forward_word_q;
+  logic forward_take;
+  logic forward_read;
+  logic forward_word_take;
+  logic forward_busy_en;
+  logic forward_word_valid_en;
+
+  // Buffer RAM
+  logic ram_ce;
+  logic ram_we;
+  logic [RamAddrWidth-1:0] ram_addr;
+  logic [BankBits-1:0] ram_rdata;
+
+  // Allocation of the lowest free entry
+  always_comb begin
+    alloc_entry = '0;
+    alloc_any   = 1'b0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (!entry_valid_q[entry]) begin
+        alloc_entry = EntryWidth'(entry);
+        alloc_any   = 1'b1;
+      end
+    end
+  end
+
+  assign mem_cache_wb_ready = !stage_busy_q && alloc_any;
+  assign wb_take = cache_mem_wb_valid && mem_cache_wb_ready;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_compare
+    assign entry_same_wb[entry] = entry_valid_q[entry] && (entry_id_q[entry] == cache_mem_wb.id);
+    assign entry_same_miss[entry] = entry_valid_q[entry] && entry_newest_q[entry] &&
+        !entry_done_q[entry] && (entry_id_q[entry] == miss_id);
+  end
+
+  // Miss match, a write-back taken in the same cycle counts as older
+  always_comb begin
+    wbuf_read_match_valid = 1'b0;
+    wbuf_read_match_entry = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entry_same_miss[entry]) begin
+        wbuf_read_match_valid = 1'b1;
+        wbuf_read_match_entry = EntryWidth'(entry);
+      end
+    end
+    if (wb_take && (cache_mem_wb.id == miss_id)) begin
+      wbuf_read_match_valid = 1'b1;
+      wbuf_read_match_entry = alloc_entry;
+    end
+  end
+
+  assign done_vector = write_wbuf_done_valid ? (Entries'(1) << write_wbuf_done_entry) : '0;
+
+  // An entry whose write has its response stays while a forward still reads it
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+    logic alloc_here;
+    logic done_here;
+    logic valid_en;
+    logic newest_en;
+    logic filled_en;
+    logic done_en;
+    logic blocker_en;
+
+    assign entry_held[entry] =
+        (read_wbuf_forward_valid && (read_wbuf_forward_entry == EntryWidth'(entry))) ||
+        (forward_busy_q && (forward_entry_q == EntryWidth'(entry)));
+    assign entry_release[entry] = entry_valid_q[entry] && entry_done_q[entry] && !entry_held[entry];
+    assign alloc_here = wb_take && (alloc_entry == EntryWidth'(entry));
+    assign done_here = write_wbuf_done_valid && (write_wbuf_done_entry == EntryWidth'(entry));
+
+    assign valid_en = alloc_here || entry_release[entry];
+    assign newest_en = alloc_here || (wb_take && entry_same_wb[entry]);
+    assign filled_en = alloc_here || (copy_end && (stage_entry_q == EntryWidth'(entry)));
+    assign done_en = alloc_here || done_here;
+    assign blocker_en = alloc_here || write_wbuf_done_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_valid_q[entry] <= 1'b0;
+      end else if (valid_en) begin
+        entry_valid_q[entry] <= alloc_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_newest_q[entry] <= 1'b0;
+      end else if (newest_en) begin
+        entry_newest_q[entry] <= alloc_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_filled_q[entry] <= 1'b0;
+      end else if (filled_en) begin
+        entry_filled_q[entry] <= !alloc_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_done_q[entry] <= 1'b0;
+      end else if (done_en) begin
+        entry_done_q[entry] <= !alloc_here;
+      end
+    end
+
+    // Older writes of the same id that must be answered first
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_blocker_q[entry] <= '0;
+      end else if (blocker_en) begin
+        if (alloc_here) begin
+          entry_blocker_q[entry] <= entry_same_wb & ~entry_done_q & ~done_vector;
+        end else begin
+          entry_blocker_q[entry] <= entry_blocker_q[entry] & ~done_vector;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        entry_id_q[entry] <= cache_mem_wb.id;
+      end
+    end
+  end
+
+  // Staging register, shifted down one row per copy
+  assign stage_busy_en = wb_take || copy_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_busy_q <= 1'b0;
+    end else if (stage_busy_en) begin
+      stage_busy_q <= wb_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_row_q <= '0;
+    end else if (copy_go) begin
+      stage_row_q <= stage_row_q + RowWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_take) begin
+      stage_entry_q <= alloc_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_take) begin
+      stage_node_q <= cache_mem_wb.node;
+    end else if (copy_go) begin
+      stage_node_q <= stage_node_q >> BankBits;
+    end
+  end
+
+  // One RAM access per cycle: node write rows, then copies, then forwards
+  assign copy_go = stage_busy_q && !write_wbuf_row_valid;
+  assign copy_end = copy_go && (stage_row_q == '1);
+  assign forward_read = forward_busy_q && entry_filled_q[forward_entry_q] && !forward_wait_q &&
+      !forward_word_valid_q && !write_wbuf_row_valid && !copy_go;
+
+  assign ram_ce = write_wbuf_row_valid || copy_go || forward_read;
+  assign ram_we = copy_go;
+
+  always_comb begin
+    if (write_wbuf_row_valid) begin
+      ram_addr = write_wbuf_row;
+    end else if (copy_go) begin
+      ram_addr = {stage_entry_q, stage_row_q};
+    end else begin
+      ram_addr = {forward_entry_q, forward_bank_q};
+    end
+  end
+
+  fx_ram_sp #(
+      .Depth(BufferDepth),
+      .Width(BankBits)
+  ) u_buffer (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr ({1'b0, ram_addr}),
+      .wdata(stage_node_q[BankBits-1:0]),
+      .rdata(ram_rdata)
+  );
+
+  assign wbuf_write_row_data = ram_rdata;
+
+  // Issue queue in arrival order
+  assign issue_push = wb_take;
+  assign wbuf_write_issue_valid = !issue_empty && entry_filled_q[issue_head] &&
+      (entry_blocker_q[issue_head] == '0);
+  assign wbuf_write_issue_entry = issue_head;
+  assign wbuf_write_issue_addr = fx_node_addr(cfg_pool_base, entry_id_q[issue_head]);
+  assign issue_pop = wbuf_write_issue_valid && write_wbuf_issue_ready;
+
+  fx_memory_fifo #(
+      .Width(EntryWidth),
+      .Depth(Entries)
+  ) u_issue_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (issue_push),
+      .push_data(alloc_entry),
+      .pop      (issue_pop),
+      .head_data(issue_head),
+      .empty    (issue_empty),
+      .count    (issue_count)
+  );
+
+  // Forward engine, one miss at a time
+  assign wbuf_read_forward_ready = !forward_busy_q;
+  assign forward_take = read_wbuf_forward_valid && wbuf_read_forward_ready;
+  assign forward_word_take = forward_word_valid_q && read_wbuf_word_ready;
+  assign forward_busy_en = forward_take ||
+      (forward_word_take && (forward_bank_q == BankIdxWidth'(NumBanks - 1)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_busy_q <= 1'b0;
+    end else if (forward_busy_en) begin
+      forward_busy_q <= forward_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_take) begin
+      forward_entry_q <= read_wbuf_forward_entry;
+      forward_mshr_q  <= read_wbuf_forward_mshr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_bank_q <= '0;
+    end else if (forward_word_take) begin
+      forward_bank_q <= forward_bank_q + BankIdxWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_wait_q <= 1'b0;
+    end else begin
+      forward_wait_q <= forward_read;
+    end
+  end
+
+  assign forward_word_valid_en = forward_wait_q || forward_word_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_word_valid_q <= 1'b0;
+    end else if (forward_word_valid_en) begin
+      forward_word_valid_q <= forward_wait_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_wait_q) begin
+      forward_word_q <= ram_rdata;
+    end
+  end
+
+  assign wbuf_read_word_valid = forward_word_valid_q;
+  assign wbuf_read_word.mshr  = forward_mshr_q;
+  assign wbuf_read_word.bank  = forward_bank_q;
+  assign wbuf_read_word.last  = (forward_bank_q == BankIdxWidth'(NumBanks - 1));
+  assign wbuf_read_word.error = 1'b0;
+  assign wbuf_read_word.data  = forward_word_q;
+
+  // Occupancy and idle
+  always_comb begin
+    wbuf_occupancy = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      wbuf_occupancy = wbuf_occupancy + OccupancyWidth'(entry_valid_q[entry]);
+    end
+  end
+
+  assign wbuf_idle = (entry_valid_q == '0) && !stage_busy_q && (issue_count == '0) &&
+      !forward_busy_q;
+
+endmodule

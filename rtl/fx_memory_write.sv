@@ -1,0 +1,359 @@
+// Write side of the memory unit. Completion entries and node writes from the
+// write-back buffer share one AW slice, and W beats follow in AW order from a
+// small beat queue. Write responses are routed by BID to the front end or back
+// to the buffer.
+module fx_memory_write
+  import fx_pkg::*;
+#(
+    parameter  int unsigned EntryWidth   = 2,
+    localparam int unsigned RamAddrWidth = EntryWidth + BankIdxWidth
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Completion entries
+    input  logic                             fe_mem_cpl_valid,
+    input  fx_cpl_write_t                    fe_mem_cpl,
+    output logic                             mem_fe_cpl_ready,
+    output logic                             mem_fe_cpl_done_valid,
+    output fx_cpl_done_t                     mem_fe_cpl_done,
+    // Write-back buffer
+    input  logic                             wbuf_write_issue_valid,
+    input  logic          [  EntryWidth-1:0] wbuf_write_issue_entry,
+    input  logic          [AxiAddrWidth-1:0] wbuf_write_issue_addr,
+    output logic                             write_wbuf_issue_ready,
+    output logic                             write_wbuf_row_valid,
+    output logic          [RamAddrWidth-1:0] write_wbuf_row,
+    input  logic          [    BankBits-1:0] wbuf_write_row_data,
+    output logic                             write_wbuf_done_valid,
+    output logic          [  EntryWidth-1:0] write_wbuf_done_entry,
+    // Errors
+    output logic                             write_node_error,
+    output logic                             write_cpl_error,
+    // AXI4 write channels
+    output logic                             m_axi_awvalid,
+    input  logic                             m_axi_awready,
+    output logic          [  AxiIdWidth-1:0] m_axi_awid,
+    output logic          [AxiAddrWidth-1:0] m_axi_awaddr,
+    output logic          [ AxiLenWidth-1:0] m_axi_awlen,
+    output logic          [             2:0] m_axi_awsize,
+    output logic          [             1:0] m_axi_awburst,
+    output logic          [             3:0] m_axi_awcache,
+    output logic          [             2:0] m_axi_awprot,
+    output logic                             m_axi_wvalid,
+    input  logic                             m_axi_wready,
+    output logic          [AxiDataWidth-1:0] m_axi_wdata,
+    output logic          [AxiStrbWidth-1:0] m_axi_wstrb,
+    output logic                             m_axi_wlast,
+    input  logic                             m_axi_bvalid,
+    output logic                             m_axi_bready,
+    input  logic          [  AxiIdWidth-1:0] m_axi_bid,
+    input  logic          [             1:0] m_axi_bresp,
+    output logic                             write_idle
+);
+
+  localparam int unsigned CplDepth = 4;
+  localparam int unsigned CplCountWidth = $clog2(CplDepth + 1);
+  localparam int unsigned JobDepth = 8;
+  localparam int unsigned JobCountWidth = $clog2(JobDepth + 1);
+  localparam int unsigned BeatDepth = 2;
+  localparam int unsigned BeatCountWidth = $clog2(BeatDepth + 1);
+  localparam int unsigned OutstandingWidth = 7;
+  localparam logic [AxiLenWidth-1:0] NodeLen = AxiLenWidth'(BeatsPerNode - 1);
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [AxiLenWidth-1:0]  len;
+  } aw_req_t;
+
+  // One W job per AW, a completion beat or a node from the buffer
+  typedef struct packed {
+    logic node;
+    logic [EntryWidth-1:0] entry;
+  } w_job_t;
+
+  // Two beats per queue slot, one for a completion entry
+  typedef struct packed {
+    logic pair;
+    logic last;
+    logic [BankBits-1:0] data;
+  } w_slot_t;
+
+  // AW arbitration
+  logic cpl_space;
+  logic cpl_want;
+  logic aw_in_ready;
+  logic aw_grant_cpl;
+  logic aw_grant_node;
+  logic aw_prefer_cpl_q;
+  logic aw_prefer_en;
+  logic aw_in_valid;
+  aw_req_t aw_in;
+  aw_req_t aw_out;
+  logic aw_out_valid;
+  logic aw_take;
+
+  // Completion data and W jobs
+  logic [CplBits-1:0] cpl_head;
+  logic cpl_empty;
+  logic cpl_pop;
+  logic [CplCountWidth-1:0] cpl_count;
+  w_job_t job_push_data;
+  w_job_t job_head;
+  logic job_empty;
+  logic job_pop;
+  logic [JobCountWidth-1:0] job_count;
+
+  // W feeder and beat queue
+  logic [BankIdxWidth-1:0] feed_row_q;
+  logic feed_wait_q;
+  logic feed_wait_last_q;
+  logic feed_room;
+  logic feed_cpl;
+  logic feed_node;
+  logic beat_push;
+  w_slot_t beat_push_data;
+  w_slot_t beat_head;
+  logic beat_empty;
+  logic beat_pop;
+  logic [BeatCountWidth-1:0] beat_count;
+  logic beat_half_q;
+  logic beat_half_en;
+  logic w_take;
+
+  // Responses
+  logic run_q;
+  logic b_take;
+  logic b_valid_q;
+  logic [AxiIdWidth-1:0] b_id_q;
+  logic b_error_q;
+  logic b_cpl;
+  logic b_node;
+  logic [OutstandingWidth-1:0] outstanding_q;
+  logic outstanding_en;
+  logic unused_bresp;
+
+  // AW arbitration, alternating when both wait
+  assign cpl_space = (cpl_count < CplCountWidth'(CplDepth));
+  assign cpl_want = fe_mem_cpl_valid && cpl_space;
+  assign aw_grant_cpl = aw_in_ready && cpl_want && (!wbuf_write_issue_valid || aw_prefer_cpl_q);
+  assign aw_grant_node = aw_in_ready && wbuf_write_issue_valid && (!cpl_want || !aw_prefer_cpl_q);
+  assign mem_fe_cpl_ready = aw_grant_cpl;
+  assign write_wbuf_issue_ready = aw_grant_node;
+  assign aw_prefer_en = aw_grant_cpl || aw_grant_node;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_prefer_cpl_q <= 1'b1;
+    end else if (aw_prefer_en) begin
+      aw_prefer_cpl_q <= aw_grant_node;
+    end
+  end
+
+  assign aw_in_valid = aw_grant_cpl || aw_grant_node;
+
+  always_comb begin
+    if (aw_grant_cpl) begin
+      aw_in.id   = AxiIdCplBase | AxiIdWidth'(fe_mem_cpl.ring);
+      aw_in.addr = fe_mem_cpl.addr;
+      aw_in.len  = '0;
+    end else begin
+      aw_in.id   = AxiIdNodeWriteBase | AxiIdWidth'(wbuf_write_issue_entry);
+      aw_in.addr = wbuf_write_issue_addr;
+      aw_in.len  = NodeLen;
+    end
+  end
+
+  fx_memory_skid #(
+      .Width($bits(aw_req_t))
+  ) u_aw_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_in_valid),
+      .in_ready (aw_in_ready),
+      .in_data  (aw_in),
+      .out_valid(aw_out_valid),
+      .out_ready(m_axi_awready),
+      .out_data (aw_out)
+  );
+
+  assign m_axi_awvalid = aw_out_valid;
+  assign m_axi_awid = aw_out.id;
+  assign m_axi_awaddr = aw_out.addr;
+  assign m_axi_awlen = aw_out.len;
+  assign m_axi_awsize = 3'd5;
+  assign m_axi_awburst = AxiBurstIncr;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot = 3'd0;
+  assign aw_take = aw_out_valid && m_axi_awready;
+
+  // Completion data waits here until its AW has gone
+  fx_memory_fifo #(
+      .Width(CplBits),
+      .Depth(CplDepth)
+  ) u_cpl_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (aw_grant_cpl),
+      .push_data(fe_mem_cpl.data),
+      .pop      (cpl_pop),
+      .head_data(cpl_head),
+      .empty    (cpl_empty),
+      .count    (cpl_count)
+  );
+
+  // W jobs in AW order, queued at the AW handshake
+  assign job_push_data.node = (aw_out.id[AxiIdWidth-1:EntryWidth] ==
+      AxiIdNodeWriteBase[AxiIdWidth-1:EntryWidth]);
+  assign job_push_data.entry = aw_out.id[EntryWidth-1:0];
+
+  fx_memory_fifo #(
+      .Width($bits(w_job_t)),
+      .Depth(JobDepth)
+  ) u_job_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (aw_take),
+      .push_data(job_push_data),
+      .pop      (job_pop),
+      .head_data(job_head),
+      .empty    (job_empty),
+      .count    (job_count)
+  );
+
+  // W feeder, the buffer row arrives one cycle after its read
+  assign feed_room = (32'(beat_count) + 32'(feed_wait_q)) < BeatDepth;
+  assign feed_cpl = !job_empty && !job_head.node && feed_room && !feed_wait_q;
+  assign feed_node = !job_empty && job_head.node && feed_room;
+  assign cpl_pop = feed_cpl;
+  assign job_pop = feed_cpl || (feed_node && (feed_row_q == '1));
+
+  assign write_wbuf_row_valid = feed_node;
+  assign write_wbuf_row = {job_head.entry, feed_row_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_row_q <= '0;
+    end else if (feed_node) begin
+      feed_row_q <= feed_row_q + BankIdxWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_wait_q <= 1'b0;
+    end else begin
+      feed_wait_q <= feed_node;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (feed_node) begin
+      feed_wait_last_q <= (feed_row_q == '1);
+    end
+  end
+
+  assign beat_push = feed_wait_q || feed_cpl;
+
+  always_comb begin
+    if (feed_wait_q) begin
+      beat_push_data.pair = 1'b1;
+      beat_push_data.last = feed_wait_last_q;
+      beat_push_data.data = wbuf_write_row_data;
+    end else begin
+      beat_push_data.pair = 1'b0;
+      beat_push_data.last = 1'b1;
+      beat_push_data.data = BankBits'(cpl_head);
+    end
+  end
+
+  fx_memory_fifo #(
+      .Width($bits(w_slot_t)),
+      .Depth(BeatDepth)
+  ) u_beat_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (beat_push),
+      .push_data(beat_push_data),
+      .pop      (beat_pop),
+      .head_data(beat_head),
+      .empty    (beat_empty),
+      .count    (beat_count)
+  );
+
+  // W channel, low half of a slot first
+  assign m_axi_wvalid = !beat_empty;
+  assign m_axi_wdata = beat_half_q ? beat_head.data[BankBits-1:AxiDataWidth] :
+      beat_head.data[AxiDataWidth-1:0];
+  assign m_axi_wstrb = '1;
+  assign m_axi_wlast = beat_head.last && (beat_half_q || !beat_head.pair);
+  assign w_take = m_axi_wvalid && m_axi_wready;
+  assign beat_pop = w_take && (beat_half_q || !beat_head.pair);
+  assign beat_half_en = w_take && beat_head.pair;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_half_q <= 1'b0;
+    end else if (beat_half_en) begin
+      beat_half_q <= !beat_half_q;
+    end
+  end
+
+  // Write responses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_bready = run_q;
+  assign b_take = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= b_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_take) begin
+      b_id_q <= m_axi_bid;
+      b_error_q <= m_axi_bresp[1];
+    end
+  end
+
+  assign unused_bresp = m_axi_bresp[0];
+
+  assign b_cpl = b_valid_q && (b_id_q[AxiIdWidth-1:RingIdWidth] ==
+      AxiIdCplBase[AxiIdWidth-1:RingIdWidth]);
+  assign b_node = b_valid_q && (b_id_q[AxiIdWidth-1:EntryWidth] ==
+      AxiIdNodeWriteBase[AxiIdWidth-1:EntryWidth]);
+
+  assign mem_fe_cpl_done_valid = b_cpl;
+  assign mem_fe_cpl_done.ring = b_id_q[RingIdWidth-1:0];
+  assign mem_fe_cpl_done.error = b_error_q;
+  assign write_wbuf_done_valid = b_node;
+  assign write_wbuf_done_entry = b_id_q[EntryWidth-1:0];
+  assign write_cpl_error = b_cpl && b_error_q;
+  assign write_node_error = b_node && b_error_q;
+
+  // Outstanding writes
+  assign outstanding_en = aw_take ^ b_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (outstanding_en) begin
+      outstanding_q <= aw_take ? outstanding_q + OutstandingWidth'(1) :
+          outstanding_q - OutstandingWidth'(1);
+    end
+  end
+
+  assign write_idle = !aw_out_valid && cpl_empty && (job_count == '0) && !feed_wait_q &&
+      beat_empty && (outstanding_q == '0) && !b_valid_q;
+
+endmodule
