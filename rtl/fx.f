@@ -3,6 +3,10 @@ rtl/fx_rst_sync.sv
 rtl/fx_ram_sp.sv
 rtl/fx_frontend.sv
 rtl/fx_dispatch.sv
+rtl/fx_search_pkg.sv
+rtl/fx_search_arbiter.sv
+rtl/fx_search_compare.sv
+rtl/fx_search_select.sv
 rtl/fx_search.sv
 rtl/fx_nodecache.sv
 rtl/fx_memory_fifo.sv

@@ -1,0 +1,163 @@
+Search pipeline
+===============
+
+``fx_search`` walks B+trees for SEARCH, MIN, MAX, SUCC, PRED and COUNT. It
+keeps the descent state of all 32 contexts in its own registers and shares
+one node port to the cache between them, so a context that waits for its node
+costs nothing while the others issue. Each access goes round a loop of eight
+stages, and the loop takes a new access in every cycle from whichever context
+is ready.
+
+The unit is split into these files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fx_search_pkg.sv``
+     - Stage records, context record and the select modes
+   * - ``fx_search.sv``
+     - Context registers, start, arbitration, request register, result and
+       path write-back
+   * - ``fx_search_arbiter.sv``
+     - Age matrix with oldest-first grants for accesses and for results
+   * - ``fx_search_compare.sv``
+     - 30 key compares and the header checks
+   * - ``fx_search_select.sv``
+     - Two select stages, rank sum and the decision for the context
+
+Loop of one level
+-----------------
+
+Take a request accepted by the cache in cycle ``t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - ``t-1``
+     - Arbitration picks the oldest ready context and loads the request
+       register.
+   * - ``t`` to ``t+3``
+     - The cache pipeline. The context's fields (key, level, mode, opcode,
+       node id) move along a shift register beside it.
+   * - ``t+4``
+     - The response arrives. The compare stage tests every entry against the
+       key and checks the header, and registers the result with the node's
+       entries.
+   * - ``t+5``
+     - First select stage: each group of five entries gives its candidate for
+       the selected entry, its right and left neighbours and a rank partial
+       sum.
+   * - ``t+6``
+     - Second select stage: the groups are combined and the context register
+       is written with the next node id, or the result.
+   * - ``t+7``
+     - The context is ready again and arbitration can issue it.
+
+A key-directed access computes ``c_i = (i < fill) && (key_i <= K)``, with
+``c_0`` forced in an internal node. Keys increase within a node, so ``c`` is a
+run of ones from entry 0 and the selected entry ``s`` is where the run ends.
+We therefore select with the one-hot vector ``c_i && !c_{i+1}``, and its
+neighbours with the same vector shifted by one entry, which keeps each select
+stage to an AND-OR tree. MIN and MAX use the same datapath with ``c`` set to
+entry 0 only, or to every used entry. The checker asserts that ``c`` is always
+a run, which also catches a node whose keys do not increase.
+
+The rank of an internal node is the sum of the child counts of entries 0 to
+``s-1``, and the mask of entry ``i`` is ``c_{i+1}``. The first select stage
+adds five counts per group and the second adds the six group sums. The sum is
+added to the context's total one cycle later, outside the loop, so the adders
+never hold up the next access.
+
+Starts and latency
+------------------
+
+A start reads the tree table in the cycle of its handshake, and the entry
+arrives two cycles later. That cycle decides the first node: the root at
+level ``height-1``, or for SEARCH the lowest cached path level whose fences
+hold the key when the path entry's version equals the tree's version and the
+tree's busy count is zero. Commands that need no node access (an empty tree,
+PRED of key 0, COUNT with ``key > upper_key``) finish in that cycle.
+
+With no other traffic, the first request is accepted four cycles after the
+start handshake and a leaf result goes from the second select stage straight
+into the result register, so a depth-four lookup from the root takes 35
+cycles from the start handshake to ``search_disp_result_valid``. The
+testbench measures exactly 35. A lookup that starts at a cached leaf takes 11.
+
+Results leave through a single register. Contexts that finished while the
+register was full wait in the done state and are sent oldest first, ahead of
+new leaf results.
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Descent key
+     - At the leaf
+   * - SEARCH ``K``
+     - ``K``
+     - OK with the value if an entry equals ``K``, else NOT_FOUND. The path is
+       written back.
+   * - MIN, MAX
+     - none, entry 0 or the last entry at every level
+     - the selected entry
+   * - SUCC ``K``
+     - ``K``
+     - entry ``s+1``, or entry 0 of the right neighbour when ``s+1`` is past
+       the fill
+   * - PRED ``K``
+     - ``K-1``
+     - entry ``s``, or the last entry below the deepest left alternative
+   * - COUNT ``lo`` to ``hi``
+     - ``hi``, then ``lo-1``
+     - the number of entries not above the key
+
+PRED records, at every internal level where ``s > 0``, child ``s-1`` and its
+level. When the leaf has no entry below the key, the context descends again
+from the deepest such child, taking the last entry at every level. For
+example, with leaves ``[10 20]`` and ``[40 50]`` and a fence of 30 between
+them, PRED 35 reaches the second leaf with no entry at or below 34 and then
+returns 20 from the first.
+
+COUNT runs the descent for ``hi`` and adds, then the descent for ``lo-1``
+and subtracts, so the total is ``rank_le(hi) - rank_lt(lo)``. The second
+descent is skipped for ``lo`` of 0. The full key range reads the root
+header's count in one access.
+
+Special cases
+-------------
+
+An access whose header names another tree or level, is dead, or has a low
+fence above the key restarts the command from the tree table. A key at or
+above the high fence follows the right link at the same level, or restarts
+when there is none. Both happen only while a writer changes the tree, so
+only SEARCH can see them. The checker asserts that the tree readers never
+restart or move right, because the dispatcher keeps writers away from them.
+A restart re-runs the whole command, which keeps the PRED alternative and
+the COUNT total consistent.
+
+``RspRetry`` puts the context back among the ready ones. ``RspParked`` parks
+it until its bit appears on ``cache_wake``, and it then issues the same
+access again. A wake with ``error`` completes every woken context with
+MEM_ERROR, key 0 and value 0.
+
+Testbench
+---------
+
+The unit testbench builds its own trees (heights 0 to 5, fills of 15 to 30
+below the root, exact counts, fences placed anywhere between neighbouring
+leaf keys) and keeps a reference map per tree. Expected results come from
+that map alone. The cache model answers four cycles after each accepted
+request, parks, retries and stalls at random, wakes parked contexts after up
+to 40 cycles and can fail a fill. Directed parts measure the latency and the
+port use with 32 contexts, start from a cached path and check that stale or
+busy entries are ignored, and make a node dead, raise a fence or change a
+level for one access to force a restart, as well as route a key one node to
+the left to force a right move.

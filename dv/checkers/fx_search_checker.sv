@@ -1,0 +1,169 @@
+// Assertions of the search pipeline, bound into fx_search
+module fx_search_checker
+  import fx_pkg::*;
+  import fx_search_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                   disp_search_start_valid,
+    input fx_start_t                              disp_search_start,
+    input logic                                   search_disp_start_ready,
+    input logic                                   search_disp_result_valid,
+    input fx_result_t                             search_disp_result,
+    input logic                                   disp_search_result_ready,
+    input logic                                   search_cache_tree_read_valid,
+    input logic                                   search_cache_req_valid,
+    input fx_node_req_t                           search_cache_req,
+    input logic                                   cache_search_req_ready,
+    input logic                                   cache_search_rsp_valid,
+    input fx_node_rsp_t                           cache_search_rsp,
+    input logic                                   cache_wake_valid,
+    input fx_wake_t                               cache_wake,
+    input logic                 [NumContexts-1:0] issue_grant,
+    input logic                 [NumContexts-1:0] result_grant,
+    input logic                                   compare_valid_q,
+    input logic                 [NodeEntries-1:0] compare_take,
+    input logic                                   update_valid,
+    input fx_search_update_t                      update,
+    input logic                 [            7:0] update_opcode,
+    input logic                                   update_beyond,
+    input fx_search_ctx_state_e                   ctx_state_q                 [NumContexts]
+);
+
+  logic start_fire;
+  logic result_fire;
+  logic req_fire;
+  logic reader_race;
+
+  assign start_fire = disp_search_start_valid && search_disp_start_ready;
+  assign result_fire = search_disp_result_valid && disp_search_result_ready;
+  assign req_fire = search_cache_req_valid && cache_search_req_ready;
+  assign reader_race = update_valid && (update_opcode != OpSearch) &&
+      ((update.action == ActRestart) || update_beyond);
+
+  // Commands in flight per context
+  logic [NumContexts-1:0] busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      if (start_fire) busy_q[disp_search_start.ctx] <= 1'b1;
+      if (result_fire) busy_q[search_disp_result.ctx] <= 1'b0;
+    end
+  end
+
+  // Handshakes
+  start_opcode_a :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_search_start_valid |-> fx_is_search_op(
+      disp_search_start.opcode
+  ));
+
+  start_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_fire |-> !busy_q[disp_search_start.ctx]);
+
+  result_owed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_disp_result_valid |-> busy_q[search_disp_result.ctx]);
+
+  result_flags_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_disp_result_valid |-> !search_disp_result.changed && !search_disp_result.replaced);
+
+  result_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_disp_result_valid && !disp_search_result_ready |=>
+      search_disp_result_valid && $stable(
+      search_disp_result
+  ));
+
+  req_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_cache_req_valid && !cache_search_req_ready |=>
+      search_cache_req_valid && $stable(
+      search_cache_req
+  ));
+
+  req_owner_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_cache_req_valid |-> search_cache_req.requester < RequesterWidth'(NumContexts));
+
+  tree_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> search_cache_tree_read_valid);
+
+  // Cache answers four cycles after each accepted access
+  rsp_timing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> ##4 cache_search_rsp_valid);
+
+  rsp_requester_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_fire |-> ##4 cache_search_rsp.requester == $past(
+      search_cache_req.requester, 4
+  ));
+
+  rsp_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_search_rsp_valid |-> $past(
+      req_fire, 4
+  ));
+
+  // Arbitration
+  issue_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_grant));
+
+  result_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(result_grant));
+
+  // Keys in a node increase, so the compare vector is a run of ones from entry 0
+  compare_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_valid_q |-> ((compare_take + NodeEntries'(1)) & compare_take) == '0);
+
+  // Tree readers run without writers of their tree
+  reader_race_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !reader_race);
+
+  // Wakes only for parked contexts, or one parked in the same cycle
+  for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+    wake_parked_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cache_wake_valid && cache_wake.mask[c] |-> (ctx_state_q[c] == CtxParked) ||
+        (cache_search_rsp_valid && (cache_search_rsp.outcome == RspParked) &&
+         (cache_search_rsp.requester == RequesterWidth'(c))));
+
+    idle_free_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !busy_q[c] && !(start_fire && (disp_search_start.ctx == CtxIdWidth'(c))) |->
+        ctx_state_q[c] == CtxFree);
+  end
+
+endmodule
+
+bind fx_search fx_search_checker u_fx_search_checker (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .disp_search_start_valid     (disp_search_start_valid),
+    .disp_search_start           (disp_search_start),
+    .search_disp_start_ready     (search_disp_start_ready),
+    .search_disp_result_valid    (search_disp_result_valid),
+    .search_disp_result          (search_disp_result),
+    .disp_search_result_ready    (disp_search_result_ready),
+    .search_cache_tree_read_valid(search_cache_tree_read_valid),
+    .search_cache_req_valid      (search_cache_req_valid),
+    .search_cache_req            (search_cache_req),
+    .cache_search_req_ready      (cache_search_req_ready),
+    .cache_search_rsp_valid      (cache_search_rsp_valid),
+    .cache_search_rsp            (cache_search_rsp),
+    .cache_wake_valid            (cache_wake_valid),
+    .cache_wake                  (cache_wake),
+    .issue_grant                 (issue_grant),
+    .result_grant                (result_grant),
+    .compare_valid_q             (compare_valid_q),
+    .compare_take                (compare_q.take),
+    .update_valid                (update_valid),
+    .update                      (update),
+    .update_opcode               (u_select.select_q.issue.opcode),
+    .update_beyond               (u_select.select_q.beyond),
+    .ctx_state_q                 (ctx_state_q)
+);

@@ -1,0 +1,882 @@
+// Unit testbench of the search pipeline
+module tb_fx_search;
+  import fx_pkg::*;
+
+  localparam int unsigned TestTrees = 9;
+  localparam int unsigned EmptyTree = 0;
+  localparam int unsigned LeafTree = 1;
+  localparam int unsigned DeepTree = 4;
+  localparam int unsigned TallTree = 5;
+  localparam int unsigned EdgeTree = 6;
+  localparam int unsigned PathTree = 8;
+  localparam int unsigned MaxFanout = NodeEntries;
+  localparam int unsigned WatchdogCycles = 4000000;
+  localparam int unsigned LatencyLimitDepthFour = 35;
+
+  logic clk;
+  logic rst_n;
+
+  logic                   disp_search_start_valid;
+  fx_start_t              disp_search_start;
+  logic                   search_disp_start_ready;
+  logic                   search_disp_result_valid;
+  fx_result_t             search_disp_result;
+  logic                   disp_search_result_ready;
+  logic                   search_cache_tree_read_valid;
+  logic [TreeIdWidth-1:0] search_cache_tree_read_tree;
+  fx_tree_read_t          cache_search_tree_read;
+  logic                   search_cache_path_write_valid;
+  fx_path_write_t         search_cache_path_write;
+  logic                   search_cache_req_valid;
+  fx_node_req_t           search_cache_req;
+  logic                   cache_search_req_ready;
+  logic                   cache_search_rsp_valid;
+  fx_node_rsp_t           cache_search_rsp;
+  logic                   cache_wake_valid;
+  fx_wake_t               cache_wake;
+
+  fx_search u_dut (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .disp_search_start_valid      (disp_search_start_valid),
+    .disp_search_start            (disp_search_start),
+    .search_disp_start_ready      (search_disp_start_ready),
+    .search_disp_result_valid     (search_disp_result_valid),
+    .search_disp_result           (search_disp_result),
+    .disp_search_result_ready     (disp_search_result_ready),
+    .search_cache_tree_read_valid (search_cache_tree_read_valid),
+    .search_cache_tree_read_tree  (search_cache_tree_read_tree),
+    .cache_search_tree_read       (cache_search_tree_read),
+    .search_cache_path_write_valid(search_cache_path_write_valid),
+    .search_cache_path_write      (search_cache_path_write),
+    .search_cache_req_valid       (search_cache_req_valid),
+    .search_cache_req             (search_cache_req),
+    .cache_search_req_ready       (cache_search_req_ready),
+    .cache_search_rsp_valid       (cache_search_rsp_valid),
+    .cache_search_rsp             (cache_search_rsp),
+    .cache_wake_valid             (cache_wake_valid),
+    .cache_wake                   (cache_wake)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  longint unsigned cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Tree images and reference maps
+  fx_node_t                     node_mem     [int unsigned];
+  fx_node_t                     node_fix     [int unsigned];
+  fx_tree_entry_t               tree_tab     [NumTrees];
+  fx_path_entry_t               path_tab     [NumTrees];
+  logic           [ValueWidth-1:0] ref_map   [TestTrees][logic [KeyWidth-1:0]];
+  logic           [KeyWidth-1:0]   ref_keys  [TestTrees][$];
+  int unsigned                  next_node_id;
+  int unsigned                  level_nodes  [TestTrees][MaxHeight][$];
+
+  // Cache model settings
+  int unsigned park_percent;
+  int unsigned retry_percent;
+  int unsigned stall_percent;
+  int unsigned error_percent;
+  int unsigned backpressure_percent;
+  int unsigned resident_percent;
+  bit          resident       [int unsigned];
+
+  // Scoreboard
+  bit              outstanding   [NumContexts];
+  fx_start_t       started       [NumContexts];
+  fx_status_e      expect_status [NumContexts];
+  logic [63:0]     expect_key    [NumContexts];
+  logic [63:0]     expect_value  [NumContexts];
+  bit              expect_error  [NumContexts];
+  longint unsigned start_cycle   [NumContexts];
+  longint unsigned last_latency  [NumContexts];
+  int unsigned     tree_reads    [NumContexts];
+  int unsigned     first_req_id  [NumContexts];
+  bit              first_req_seen[NumContexts];
+  int unsigned     errors;
+  int unsigned     completed;
+  int unsigned     op_counts     [8'h10];
+  int unsigned     req_fires;
+
+  // B+tree builder
+  function automatic int unsigned power(int unsigned base, int unsigned exponent);
+    power = 1;
+    for (int unsigned i = 0; i < exponent; i++) power = power * base;
+  endfunction
+
+  function automatic void split_sizes(int unsigned n, int unsigned groups, ref int unsigned sizes[$]);
+    int unsigned spare;
+    sizes.delete();
+    if (groups == 1) begin
+      sizes.push_back(n);
+      return;
+    end
+    for (int unsigned g = 0; g < groups; g++) sizes.push_back(MinFill);
+    spare = n - groups * MinFill;
+    while (spare > 0) begin
+      int unsigned g;
+      g = $urandom_range(groups - 1);
+      if (sizes[g] < MaxFanout) begin
+        sizes[g]++;
+        spare--;
+      end
+    end
+  endfunction
+
+  // Builds tree t of the given height from its reference keys
+  function automatic void build_tree(int unsigned t, int unsigned height);
+    logic [KeyWidth-1:0] item_key[$];
+    logic [63:0]         item_value[$];
+    int unsigned         item_count[$];
+    int unsigned         n;
+    for (int l = 0; l < MaxHeight; l++) level_nodes[t][l].delete();
+    tree_tab[t] = '0;
+    tree_tab[t].root = NodeNone;
+    tree_tab[t].version = 16'(t * 7 + 1);
+    tree_tab[t].pin = 1'b1;
+    path_tab[t] = '0;
+    if (height == 0) return;
+    for (int i = 0; i < ref_keys[t].size(); i++) begin
+      item_key.push_back(ref_keys[t][i]);
+      item_value.push_back(ref_map[t][ref_keys[t][i]]);
+      item_count.push_back(1);
+    end
+    for (int unsigned level = 0; level < height; level++) begin
+      int unsigned sizes[$];
+      int unsigned groups;
+      int unsigned lo;
+      int unsigned hi;
+      int unsigned base;
+      int unsigned ids[$];
+      logic [KeyWidth-1:0] fences[$];
+      logic [KeyWidth-1:0] next_key[$];
+      logic [63:0] next_value[$];
+      int unsigned next_count[$];
+      n = item_key.size();
+      if (level == height - 1) begin
+        groups = 1;
+        if (n > MaxFanout || (level > 0 && n < 2)) $fatal(1, "tree %0d cannot be built at height %0d", t, height);
+      end else begin
+        int unsigned above;
+        above = height - 2 - level;
+        lo = (n + MaxFanout - 1) / MaxFanout;
+        hi = n / MinFill;
+        if (above == 0) begin
+          if (lo < 2) lo = 2;
+          if (hi > MaxFanout) hi = MaxFanout;
+        end else begin
+          if (lo < 2 * power(MinFill, above)) lo = 2 * power(MinFill, above);
+          if (hi > power(MaxFanout, above + 1)) hi = power(MaxFanout, above + 1);
+        end
+        if (lo > hi) $fatal(1, "tree %0d with %0d items at level %0d has no shape", t, n, level);
+        groups = $urandom_range(hi, lo);
+      end
+      split_sizes(n, groups, sizes);
+      for (int unsigned g = 0; g < groups; g++) begin
+        ids.push_back(next_node_id);
+        next_node_id += 1 + $urandom_range(3);
+      end
+      // Leaf fences fall anywhere between neighbouring keys, as after deletes
+      fences.delete();
+      base = 0;
+      for (int unsigned g = 0; g < groups; g++) begin
+        logic [KeyWidth-1:0] gap;
+        fences.push_back(item_key[base]);
+        if (level == 0 && g > 0 && $urandom_range(1)) begin
+          gap = item_key[base] - item_key[base-1];
+          fences[g] = item_key[base] - (random_key() % gap);
+        end
+        base += sizes[g];
+      end
+      base = 0;
+      for (int unsigned g = 0; g < groups; g++) begin
+        fx_node_t node;
+        int unsigned total;
+        node = '0;
+        total = 0;
+        for (int unsigned e = 0; e < sizes[g]; e++) begin
+          node.entries[e].key = item_key[base+e];
+          if (level == 0) begin
+            node.entries[e].value = item_value[base+e];
+            total += 1;
+          end else begin
+            node.entries[e].value = {item_count[base+e][31:0], item_value[base+e][31:0]};
+            total += item_count[base+e];
+          end
+        end
+        node.header.low_fence = fences[g];
+        node.header.high_fence = (g + 1 < groups) ? fences[g+1] : '0;
+        node.header.flags.low_inf = g == 0;
+        node.header.flags.high_inf = g + 1 == groups;
+        node.header.count = total;
+        node.header.right = (g + 1 < groups) ? ids[g+1] : NodeNone;
+        node.header.level = LevelWidth'(level);
+        node.header.fill = FillWidth'(sizes[g]);
+        node.header.tree = TreeIdWidth'(t);
+        node_mem[ids[g]] = node;
+        level_nodes[t][level].push_back(ids[g]);
+        next_key.push_back(fences[g]);
+        next_value.push_back({32'd0, ids[g]});
+        next_count.push_back(total);
+        base += sizes[g];
+      end
+      item_key = next_key;
+      item_value = next_value;
+      item_count = next_count;
+    end
+    tree_tab[t].root = item_value[0][31:0];
+    tree_tab[t].height = HeightWidth'(height);
+  endfunction
+
+  function automatic logic [63:0] random_key();
+    return {$urandom, $urandom};
+  endfunction
+
+  // Fills the reference map of tree t with n distinct keys
+  function automatic void make_keys(int unsigned t, int unsigned n, int unsigned style);
+    logic [KeyWidth-1:0] key;
+    ref_map[t].delete();
+    ref_keys[t].delete();
+    if (style == 1) begin
+      ref_map[t][64'd0] = random_key();
+      ref_map[t]['1] = random_key();
+    end
+    while (ref_map[t].num() < n) begin
+      if (style == 2) key = 64'($urandom_range(4 * n)) * 3;
+      else key = random_key();
+      ref_map[t][key] = random_key();
+    end
+    if (ref_map[t].first(key)) begin
+      do ref_keys[t].push_back(key); while (ref_map[t].next(key));
+    end
+  endfunction
+
+  // Reference results
+  function automatic int unsigned rank_le(int unsigned t, logic [63:0] x);
+    int unsigned lo;
+    int unsigned hi;
+    lo = 0;
+    hi = ref_keys[t].size();
+    while (lo < hi) begin
+      int unsigned mid;
+      mid = (lo + hi) / 2;
+      if (ref_keys[t][mid] <= x) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  task automatic expected(input fx_start_t start, output fx_status_e status, output logic [63:0] key,
+                          output logic [63:0] value);
+    int unsigned t;
+    logic [63:0] k;
+    t = start.tree_a;
+    k = start.key;
+    status = StatusNotFound;
+    key = k;
+    value = '0;
+    unique case (start.opcode)
+      OpSearch: begin
+        if (ref_map[t].exists(k)) begin
+          status = StatusOk;
+          value = ref_map[t][k];
+        end
+      end
+      OpMin: begin
+        key = '0;
+        if (ref_map[t].first(k)) begin
+          status = StatusOk;
+          key = k;
+          value = ref_map[t][k];
+        end
+      end
+      OpMax: begin
+        key = '0;
+        if (ref_map[t].last(k)) begin
+          status = StatusOk;
+          key = k;
+          value = ref_map[t][k];
+        end
+      end
+      OpSucc: begin
+        if (ref_map[t].next(k)) begin
+          status = StatusOk;
+          key = k;
+          value = ref_map[t][k];
+        end
+      end
+      OpPred: begin
+        if (ref_map[t].prev(k)) begin
+          status = StatusOk;
+          key = k;
+          value = ref_map[t][k];
+        end
+      end
+      default: begin
+        status = StatusOk;
+        key = '0;
+        if (start.key <= start.upper_key) begin
+          value = rank_le(t, start.upper_key);
+          if (start.key != 0) value = value - rank_le(t, start.key - 1);
+        end
+      end
+    endcase
+  endtask
+
+  // Tree table and path cache port
+  fx_tree_read_t tree_read_stage;
+  always @(posedge clk) begin
+    if (search_cache_tree_read_valid) begin
+      tree_read_stage.tree <= tree_tab[search_cache_tree_read_tree];
+      tree_read_stage.path <= path_tab[search_cache_tree_read_tree];
+    end else begin
+      tree_read_stage <= 'x;
+    end
+    cache_search_tree_read <= tree_read_stage;
+    if (search_cache_path_write_valid) begin
+      if (tree_tab[search_cache_path_write.tree].version == search_cache_path_write.start_version &&
+          !search_cache_path_write.start_busy) begin
+        path_tab[search_cache_path_write.tree].version = search_cache_path_write.start_version;
+        path_tab[search_cache_path_write.tree].levels = search_cache_path_write.levels;
+      end
+    end
+  end
+
+  // Node access port
+  typedef struct {
+    bit valid;
+    fx_node_req_t req;
+  } pending_req_t;
+
+  typedef struct {
+    longint unsigned due;
+    int unsigned requester;
+    int unsigned id;
+    bit error;
+  } pending_wake_t;
+
+  pending_req_t  req_stage[3];
+  pending_wake_t wakes[$];
+  bit            wake_error_next[NumRequesters];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_search_req_ready <= 1'b0;
+      cache_search_rsp_valid <= 1'b0;
+      cache_wake_valid <= 1'b0;
+      foreach (req_stage[i]) req_stage[i].valid = 1'b0;
+    end else begin
+      fx_wake_t wake;
+      pending_wake_t keep[$];
+
+      // Response for the access accepted four cycles ago
+      cache_search_rsp_valid <= req_stage[2].valid;
+      cache_search_rsp <= 'x;
+      if (req_stage[2].valid) begin
+        fx_node_rsp_t rsp;
+        int unsigned id;
+        id = req_stage[2].req.id;
+        rsp.requester = req_stage[2].req.requester;
+        rsp.node = 'x;
+        if (!node_mem.exists(id)) begin
+          $error("access to node %0d that no tree holds", id);
+          errors++;
+          rsp.outcome = RspRetry;
+        end else if (!resident.exists(id) && ($urandom_range(99) < park_percent)) begin
+          pending_wake_t w;
+          rsp.outcome = RspParked;
+          w.due = cycle + 1 + $urandom_range(40);
+          w.requester = req_stage[2].req.requester;
+          w.id = id;
+          w.error = $urandom_range(99) < error_percent;
+          wakes.push_back(w);
+        end else if ($urandom_range(99) < retry_percent) begin
+          rsp.outcome = RspRetry;
+        end else begin
+          rsp.outcome = RspHit;
+          rsp.node = node_mem[id];
+          if (node_fix.exists(id)) begin
+            node_mem[id] = node_fix[id];
+            node_fix.delete(id);
+          end
+        end
+        cache_search_rsp <= rsp;
+      end
+      req_stage[2] = req_stage[1];
+      req_stage[1] = req_stage[0];
+      req_stage[0].valid = search_cache_req_valid && cache_search_req_ready;
+      req_stage[0].req = search_cache_req;
+
+      // Wakes that are due
+      wake = '0;
+      keep.delete();
+      foreach (wakes[i]) begin
+        if (wakes[i].due <= cycle && (!wake.mask[wakes[i].requester]) &&
+            (wake.mask == '0 || wake.error == wakes[i].error)) begin
+          wake.mask[wakes[i].requester] = 1'b1;
+          wake.error = wakes[i].error;
+          if (wakes[i].error) begin
+            if (outstanding[wakes[i].requester]) expect_error[wakes[i].requester] = 1'b1;
+          end else begin
+            resident[wakes[i].id] = 1'b1;
+          end
+        end else begin
+          keep.push_back(wakes[i]);
+        end
+      end
+      wakes = keep;
+      cache_wake_valid <= wake.mask != '0;
+      cache_wake <= wake;
+
+      cache_search_req_ready <= $urandom_range(99) >= stall_percent;
+    end
+  end
+
+  // Monitors
+  always @(posedge clk) begin
+    if (rst_n && search_cache_req_valid && cache_search_req_ready) begin
+      int unsigned c;
+      c = search_cache_req.requester;
+      req_fires++;
+      if (!first_req_seen[c]) begin
+        first_req_seen[c] = 1'b1;
+        first_req_id[c] = search_cache_req.id;
+      end
+    end
+    if (rst_n && search_cache_tree_read_valid && !(disp_search_start_valid && search_disp_start_ready)) begin
+      // A restart of some context; counted against every one in flight of that tree
+      for (int c = 0; c < NumContexts; c++) begin
+        if (outstanding[c] && started[c].tree_a == search_cache_tree_read_tree) tree_reads[c]++;
+      end
+    end
+  end
+
+  // Results
+  always @(posedge clk) begin
+    if (rst_n && search_disp_result_valid && disp_search_result_ready) begin
+      int unsigned c;
+      fx_result_t r;
+      r = search_disp_result;
+      c = r.ctx;
+      if (!outstanding[c]) begin
+        $error("result for context %0d that has no command", c);
+        errors++;
+      end else begin
+        fx_status_e s;
+        logic [63:0] k;
+        logic [63:0] v;
+        s = expect_status[c];
+        k = expect_key[c];
+        v = expect_value[c];
+        if (expect_error[c]) begin
+          s = StatusMemError;
+          k = '0;
+          v = '0;
+        end
+        if (r.status != s || r.key != k || r.value != v || r.changed || r.replaced) begin
+          $error("ctx %0d op %0h tree %0d key %h upper %h: got %s %h %h, expected %s %h %h", c,
+                 started[c].opcode, started[c].tree_a, started[c].key, started[c].upper_key,
+                 r.status.name(), r.key, r.value, s.name(), k, v);
+          errors++;
+        end
+        outstanding[c] = 1'b0;
+        last_latency[c] = cycle - start_cycle[c];
+        completed++;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) disp_search_result_ready <= 1'b0;
+    else disp_search_result_ready <= $urandom_range(99) >= backpressure_percent;
+  end
+
+  // Command driver
+  fx_start_t start_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_search_start_valid <= 1'b0;
+    end else begin
+      if (disp_search_start_valid && search_disp_start_ready) begin
+        int unsigned c;
+        c = disp_search_start.ctx;
+        start_cycle[c] = cycle;
+        tree_reads[c] = 1;
+        first_req_seen[c] = 1'b0;
+        void'(start_queue.pop_front());
+      end
+      if (start_queue.size() != 0) begin
+        disp_search_start_valid <= 1'b1;
+        disp_search_start <= start_queue[0];
+      end else begin
+        disp_search_start_valid <= 1'b0;
+        disp_search_start <= 'x;
+      end
+    end
+  end
+
+  function automatic int free_context();
+    int unsigned candidates[$];
+    for (int c = 0; c < NumContexts; c++) if (!outstanding[c]) candidates.push_back(c);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  task automatic send(input int unsigned c, input logic [7:0] opcode, input int unsigned t,
+                      input logic [63:0] key, input logic [63:0] upper);
+    fx_start_t s;
+    s = '0;
+    s.ctx = CtxIdWidth'(c);
+    s.opcode = opcode;
+    s.tree_a = TreeIdWidth'(t);
+    s.key = key;
+    s.upper_key = upper;
+    started[c] = s;
+    expected(s, expect_status[c], expect_key[c], expect_value[c]);
+    expect_error[c] = 1'b0;
+    outstanding[c] = 1'b1;
+    op_counts[opcode[3:0]]++;
+    start_queue.push_back(s);
+  endtask
+
+  function automatic logic [63:0] query_key(int unsigned t);
+    int unsigned n;
+    int unsigned pick;
+    n = ref_keys[t].size();
+    pick = $urandom_range(99);
+    if (n != 0 && pick < 40) return ref_keys[t][$urandom_range(n - 1)];
+    if (n != 0 && pick < 55) return ref_keys[t][$urandom_range(n - 1)] + 1;
+    if (n != 0 && pick < 70) return ref_keys[t][$urandom_range(n - 1)] - 1;
+    if (n != 0 && pick < 80) begin
+      // First key or low fence of a leaf, where PRED and SUCC cross leaves
+      fx_node_t leaf;
+      leaf = node_mem[level_nodes[t][0][$urandom_range(level_nodes[t][0].size() - 1)]];
+      if (pick < 75) return leaf.entries[0].key;
+      return leaf.header.low_fence;
+    end
+    if (pick < 83) return '0;
+    if (pick < 87) return '1;
+    if (n != 0 && pick < 90) return ref_keys[t][0];
+    if (n != 0 && pick < 94) return ref_keys[t][n-1];
+    return random_key();
+  endfunction
+
+  task automatic random_op(input int unsigned c, input int unsigned t);
+    logic [7:0] opcode;
+    logic [63:0] key;
+    logic [63:0] upper;
+    int unsigned pick;
+    pick = $urandom_range(5);
+    opcode = (pick == 0) ? OpSearch : (pick == 1) ? OpMin : (pick == 2) ? OpMax :
+        (pick == 3) ? OpSucc : (pick == 4) ? OpPred : OpCount;
+    key = query_key(t);
+    upper = query_key(t);
+    if (opcode == OpCount) begin
+      pick = $urandom_range(9);
+      if (pick == 0) begin
+        key = '0;
+        upper = '1;
+      end else if (pick < 8 && key > upper) begin
+        logic [63:0] swap;
+        swap = key;
+        key = upper;
+        upper = swap;
+      end
+    end
+    send(c, opcode, t, key, upper);
+  endtask
+
+  task automatic wait_idle(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (1) begin
+      bit busy;
+      busy = start_queue.size() != 0;
+      foreach (outstanding[c]) busy |= outstanding[c];
+      if (!busy) break;
+      @(posedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "commands still outstanding after %0d cycles", limit);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic set_quiet();
+    park_percent = 0;
+    retry_percent = 0;
+    stall_percent = 0;
+    error_percent = 0;
+    backpressure_percent = 0;
+  endtask
+
+  task automatic set_noisy(input bit with_errors);
+    park_percent = 30;
+    retry_percent = 10;
+    stall_percent = 15;
+    error_percent = with_errors ? 10 : 0;
+    backpressure_percent = 25;
+  endtask
+
+  // Random mixes of every command from up to 32 contexts
+  task automatic random_phase(input int unsigned ops, input bit with_errors);
+    int unsigned sent;
+    set_noisy(with_errors);
+    resident.delete();
+    sent = 0;
+    while (sent < ops) begin
+      int c;
+      c = free_context();
+      if (c >= 0 && start_queue.size() < 2) begin
+        random_op(c, $urandom_range(TestTrees - 1));
+        sent++;
+      end
+      @(posedge clk);
+    end
+    wait_idle(200000);
+  endtask
+
+  // Idle SEARCH of a resident depth-four tree from the root
+  task automatic latency_phase();
+    longint unsigned worst;
+    set_quiet();
+    worst = 0;
+    for (int i = 0; i < 20; i++) begin
+      path_tab[DeepTree].version = tree_tab[DeepTree].version - 1;
+      send(0, OpSearch, DeepTree, query_key(DeepTree), '0);
+      wait_idle(1000);
+      if (first_req_id[0] != tree_tab[DeepTree].root) begin
+        $error("depth-four lookup did not start at the root");
+        errors++;
+      end
+      if (last_latency[0] > worst) worst = last_latency[0];
+    end
+    $display("LATENCY resident depth-four SEARCH, start handshake to result valid: %0d cycles (limit %0d)",
+             worst, LatencyLimitDepthFour);
+    if (worst > LatencyLimitDepthFour) begin
+      $error("depth-four latency %0d over %0d cycles", worst, LatencyLimitDepthFour);
+      errors++;
+    end
+  endtask
+
+  // 32 contexts of resident lookups keep the node port busy every cycle
+  task automatic throughput_phase();
+    longint unsigned first;
+    longint unsigned span;
+    int unsigned fires;
+    int unsigned rounds;
+    set_quiet();
+    rounds = 40;
+    fires = req_fires;
+    first = cycle;
+    for (int r = 0; r < rounds; r++) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        while (outstanding[c] || start_queue.size() > 1) @(posedge clk);
+        send(c, OpSearch, DeepTree, query_key(DeepTree), '0);
+      end
+    end
+    wait_idle(100000);
+    span = cycle - first;
+    fires = req_fires - fires;
+    $display("THROUGHPUT %0d node accesses in %0d cycles with 32 contexts (%0d per 100 cycles)", fires,
+             span, fires * 100 / span);
+    if (fires * 100 < span * 90) begin
+      $error("node port use below 90 percent");
+      errors++;
+    end
+  endtask
+
+  // Cached path start, and stale or busy entries that must be ignored
+  task automatic path_phase();
+    int unsigned leaf;
+    fx_node_t node;
+    set_quiet();
+    send(1, OpSearch, PathTree, ref_keys[PathTree][20], '0);
+    wait_idle(1000);
+    leaf = path_tab[PathTree].levels[0].id;
+    if (!path_tab[PathTree].levels[0].valid || path_tab[PathTree].version != tree_tab[PathTree].version) begin
+      $error("no path written back by a SEARCH");
+      errors++;
+    end
+    node = node_mem[leaf];
+    send(1, OpSearch, PathTree, node.entries[node.header.fill-1].key, '0);
+    wait_idle(1000);
+    if (first_req_id[1] != leaf) begin
+      $error("SEARCH inside the cached leaf started at node %0d, not %0d", first_req_id[1], leaf);
+      errors++;
+    end
+    $display("PATH cached-leaf SEARCH latency %0d cycles", last_latency[1]);
+
+    // Stale version
+    tree_tab[PathTree].version++;
+    send(1, OpSearch, PathTree, node.entries[0].key, '0);
+    wait_idle(1000);
+    if (first_req_id[1] != tree_tab[PathTree].root) begin
+      $error("stale path entry used");
+      errors++;
+    end
+
+    // Change in progress
+    send(1, OpSearch, PathTree, node.entries[0].key, '0);
+    wait_idle(1000);
+    if (first_req_id[1] != leaf) begin
+      $error("fresh path entry not used");
+      errors++;
+    end
+    tree_tab[PathTree].busy = 1;
+    send(1, OpSearch, PathTree, node.entries[0].key, '0);
+    wait_idle(1000);
+    if (first_req_id[1] != tree_tab[PathTree].root) begin
+      $error("path entry used while a change was in progress");
+      errors++;
+    end
+    tree_tab[PathTree].busy = 0;
+
+    // Key outside every cached level
+    send(1, OpSearch, PathTree, '1, '0);
+    wait_idle(1000);
+    if (path_tab[PathTree].levels[2].valid == 1'b0) begin
+      $error("height-three path has no level 2");
+      errors++;
+    end
+  endtask
+
+  // Right-link move and restarts of a point lookup
+  task automatic race_phase();
+    int unsigned parent;
+    int unsigned slot;
+    int unsigned left;
+    int unsigned right;
+    logic [63:0] key;
+    fx_node_t saved;
+    fx_node_t changed;
+    set_quiet();
+
+    // Parent routes the key one node too far left, as after a split
+    parent = level_nodes[PathTree][1][0];
+    saved = node_mem[parent];
+    slot = 1;
+    left = saved.entries[0].value[31:0];
+    right = saved.entries[1].value[31:0];
+    key = node_mem[right].entries[0].key;
+    changed = saved;
+    changed.entries[1].key = key + 1;
+    node_mem[parent] = changed;
+    tree_tab[PathTree].version++;
+    send(2, OpSearch, PathTree, key, '0);
+    wait_idle(1000);
+    node_mem[parent] = saved;
+    $display("RACE right-link move key %h: %0d cycles", key, last_latency[2]);
+    if (last_latency[2] < 8 * (tree_tab[PathTree].height + 1)) begin
+      $error("no right-link move seen");
+      errors++;
+    end
+
+    // Dead leaf on the first visit
+    $display("RACE dead leaf at cycle %0d", cycle);
+    tree_tab[PathTree].version++;
+    changed = node_mem[left];
+    changed.header.flags.dead = 1'b1;
+    node_fix[left] = node_mem[left];
+    node_mem[left] = changed;
+    send(2, OpSearch, PathTree, node_mem[left].entries[3].key, '0);
+    wait_idle(1000);
+    if (tree_reads[2] != 2) begin
+      $error("dead node gave %0d tree reads, expected 2", tree_reads[2]);
+      errors++;
+    end
+
+    // Low fence above the key on the first visit
+    $display("RACE fence at cycle %0d", cycle);
+    tree_tab[PathTree].version++;
+    changed = node_mem[right];
+    changed.header.low_fence = changed.entries[5].key;
+    node_fix[right] = node_mem[right];
+    node_mem[right] = changed;
+    send(2, OpSearch, PathTree, node_mem[right].entries[2].key, '0);
+    wait_idle(1000);
+    if (tree_reads[2] != 2) begin
+      $error("fence miss gave %0d tree reads, expected 2", tree_reads[2]);
+      errors++;
+    end
+
+    // Wrong level on the first visit
+    tree_tab[PathTree].version++;
+    changed = node_mem[parent];
+    changed.header.level = 3'd5;
+    node_fix[parent] = node_mem[parent];
+    node_mem[parent] = changed;
+    send(2, OpSearch, PathTree, node_mem[right].entries[7].key + 1, '0);
+    wait_idle(1000);
+    if (tree_reads[2] != 2) begin
+      $error("level mismatch gave %0d tree reads, expected 2", tree_reads[2]);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int unsigned random_ops;
+    int unsigned sizes[TestTrees];
+    int unsigned heights[TestTrees];
+    bit tall;
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    completed = 0;
+    req_fires = 0;
+    next_node_id = 5 + $urandom_range(100);
+    foreach (outstanding[c]) outstanding[c] = 1'b0;
+    foreach (first_req_seen[c]) first_req_seen[c] = 1'b0;
+    foreach (tree_tab[t]) begin
+      tree_tab[t] = '0;
+      tree_tab[t].root = NodeNone;
+      path_tab[t] = '0;
+    end
+    if (!$value$plusargs("OPS=%d", random_ops)) random_ops = 3000;
+    tall = !$test$plusargs("NO_TALL");
+
+    // Tree shapes
+    sizes = '{0, 1 + $urandom_range(29), 31 + $urandom_range(500), 500 + $urandom_range(3000),
+              7000 + $urandom_range(4000), 102000, 1 + $urandom_range(29), 460 + $urandom_range(100),
+              700 + $urandom_range(2000)};
+    heights = '{0, 1, 2, 3, 4, 5, 1, 3, 3};
+    if (!tall) begin
+      sizes[TallTree] = 7000;
+      heights[TallTree] = 4;
+    end
+    for (int t = 0; t < TestTrees; t++) begin
+      make_keys(t, sizes[t], (t == EdgeTree || t == 7) ? 1 : (t == 2 ? 2 : 0));
+      build_tree(t, heights[t]);
+      $display("TREE %0d keys %0d height %0d root %0d", t, ref_keys[t].size(), tree_tab[t].height,
+               tree_tab[t].root);
+    end
+    if (ref_keys[EmptyTree].size() != 0 || tree_tab[EmptyTree].height != 0) $fatal(1, "tree 0 must be empty");
+    set_quiet();
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    latency_phase();
+    throughput_phase();
+    path_phase();
+    race_phase();
+    random_phase(random_ops, 1'b0);
+    random_phase(random_ops / 4, 1'b1);
+
+    $display("completed %0d commands: SEARCH %0d MIN %0d MAX %0d SUCC %0d PRED %0d COUNT %0d", completed,
+             op_counts[OpSearch], op_counts[OpMin], op_counts[OpMax], op_counts[OpSucc], op_counts[OpPred],
+             op_counts[OpCount]);
+    if (errors == 0 && completed >= random_ops + random_ops / 4) $display("PASSED tb_fx_search");
+    else $error("FAILED with %0d errors, %0d commands completed", errors, completed);
+    $finish;
+  end
+
+  initial begin
+    wait (cycle == WatchdogCycles);
+    $fatal(1, "watchdog: %0d cycles", WatchdogCycles);
+  end
+
+endmodule

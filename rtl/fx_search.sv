@@ -1,0 +1,563 @@
+// Search pipeline. Up to 32 contexts walk their trees one node access per
+// cycle: a start reads the tree table and path cache, arbitration issues the
+// oldest ready context's access to the node cache, and four cycles later the
+// node is compared and selected in three stages, which hands the next node id
+// straight back to arbitration. A level costs eight cycles and every context
+// keeps its own descent state, so accesses of different contexts interleave.
+module fx_search
+  import fx_pkg::*;
+  import fx_search_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic       disp_search_start_valid,
+    // Set-operation and scan fields of a start are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fx_start_t  disp_search_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       search_disp_start_ready,
+    output logic       search_disp_result_valid,
+    output fx_result_t search_disp_result,
+    input  logic       disp_search_result_ready,
+
+    output logic                             search_cache_tree_read_valid,
+    output logic           [TreeIdWidth-1:0] search_cache_tree_read_tree,
+    input  fx_tree_read_t                    cache_search_tree_read,
+    output logic                             search_cache_path_write_valid,
+    output fx_path_write_t                   search_cache_path_write,
+    output logic                             search_cache_req_valid,
+    output fx_node_req_t                     search_cache_req,
+    input  logic                             cache_search_req_ready,
+    input  logic                             cache_search_rsp_valid,
+    input  fx_node_rsp_t                     cache_search_rsp,
+    input  logic                             cache_wake_valid,
+    input  fx_wake_t                         cache_wake
+);
+
+  localparam int unsigned TreeReadDelay = 2;
+
+  // Context registers
+  fx_search_ctx_state_e                   ctx_state_q [NumContexts];
+  fx_search_ctx_state_e                   ctx_state_d [NumContexts];
+  fx_search_context_t                     ctx_data_q  [NumContexts];
+  fx_search_context_t                     ctx_data_d  [NumContexts];
+  logic                 [NumContexts-1:0] ctx_data_we;
+  logic                 [NumContexts-1:0] ctx_ready;
+  logic                 [NumContexts-1:0] ctx_done;
+  logic                 [NumContexts-1:0] ctx_restart;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_ready[c]   = ctx_state_q[c] == CtxReady;
+      ctx_done[c]    = ctx_state_q[c] == CtxDone;
+      ctx_restart[c] = ctx_state_q[c] == CtxRestart;
+    end
+  end
+
+  // Start and restart share the tree table port
+  logic                  start_ready_q;
+  logic                  start_fire;
+  logic [CtxIdWidth-1:0] start_ctx;
+  logic                  restart_fire;
+  logic [CtxIdWidth-1:0] restart_ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ready_q <= 1'b0;
+    end else begin
+      start_ready_q <= 1'b1;
+    end
+  end
+
+  assign search_disp_start_ready = start_ready_q && !(|ctx_restart);
+  assign start_fire = disp_search_start_valid && search_disp_start_ready;
+  assign start_ctx = disp_search_start.ctx;
+
+  always_comb begin
+    restart_ctx = '0;
+    for (int c = NumContexts - 1; c >= 0; c--) begin
+      if (ctx_restart[c]) begin
+        restart_ctx = CtxIdWidth'(c);
+      end
+    end
+  end
+
+  assign restart_fire = start_ready_q && (|ctx_restart);
+  assign search_cache_tree_read_valid = start_fire || restart_fire;
+  assign search_cache_tree_read_tree = start_fire ? disp_search_start.tree_a :
+      ctx_data_q[restart_ctx].tree;
+
+  // Tree table read in flight
+  logic [TreeReadDelay-1:0]                 tree_valid_q;
+  logic [TreeReadDelay-1:0][CtxIdWidth-1:0] tree_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_valid_q <= '0;
+    end else begin
+      tree_valid_q <= {tree_valid_q[TreeReadDelay-2:0], search_cache_tree_read_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tree_ctx_q <= {tree_ctx_q[TreeReadDelay-2:0], start_fire ? start_ctx : restart_ctx};
+  end
+
+  // Descent start from the tree table and path cache
+  logic                                  tree_valid;
+  logic                 [CtxIdWidth-1:0] tree_ctx;
+  fx_search_context_t                    tree_data;
+  fx_search_ctx_state_e                  tree_state;
+
+  assign tree_valid = tree_valid_q[TreeReadDelay-1];
+  assign tree_ctx   = tree_ctx_q[TreeReadDelay-1];
+
+  always_comb begin
+    // The pin bit matters to the cache only
+    /* verilator lint_off UNUSEDSIGNAL */
+    fx_tree_entry_t                entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    fx_path_entry_t                path;
+    logic                          empty;
+    logic                          usable;
+    logic           [KeyWidth-1:0] key;
+
+    entry = cache_search_tree_read.tree;
+    path = cache_search_tree_read.path;
+    empty = entry.height == '0;
+    usable = (path.version == entry.version) && (entry.busy == '0);
+    tree_data = ctx_data_q[tree_ctx];
+    key = tree_data.op_key;
+
+    tree_data.root = entry.root;
+    tree_data.root_level = LevelWidth'(entry.height - HeightWidth'(1));
+    tree_data.id = entry.root;
+    tree_data.level = tree_data.root_level;
+    tree_data.key = key;
+    tree_data.mode = ModeKey;
+    tree_data.alt_valid = 1'b0;
+    tree_data.lower = 1'b0;
+    tree_data.lower_pending = key != '0;
+    tree_data.total = '0;
+    tree_data.start_version = entry.version;
+    tree_data.start_busy = entry.busy != '0;
+    tree_data.path = path.levels;
+    tree_data.status = StatusNotFound;
+    tree_data.result_key = key;
+    tree_data.result_value = '0;
+    tree_state = empty ? CtxDone : CtxReady;
+
+    unique case (tree_data.opcode)
+      OpSearch: begin
+        // Lowest cached level whose fences hold the key
+        for (int l = PathLevels - 1; l >= 0; l--) begin
+          if (usable && path.levels[l].valid && (HeightWidth'(l) < entry.height) &&
+              (path.levels[l].low_inf || (path.levels[l].low_fence <= key)) &&
+              (path.levels[l].high_inf || (key < path.levels[l].high_fence))) begin
+            tree_data.id = path.levels[l].id;
+            tree_data.level = LevelWidth'(l);
+          end
+        end
+      end
+      OpMin, OpMax: begin
+        tree_data.mode = (tree_data.opcode == OpMin) ? ModeFirst : ModeLast;
+        tree_data.result_key = '0;
+      end
+      OpSucc: begin
+      end
+      OpPred: begin
+        tree_data.key = key - KeyWidth'(1);
+        if (key == '0) begin
+          tree_state = CtxDone;
+        end
+      end
+      OpCount: begin
+        tree_data.key = tree_data.upper_key;
+        tree_data.status = StatusOk;
+        tree_data.result_key = '0;
+        if (key > tree_data.upper_key) begin
+          tree_state = CtxDone;
+        end else if ((key == '0) && (tree_data.upper_key == '1)) begin
+          tree_data.mode = ModeHeader;
+        end
+      end
+      default: begin
+        tree_state = CtxDone;
+        tree_data.status = StatusInvalid;
+        tree_data.result_key = '0;
+      end
+    endcase
+  end
+
+  // Arbitration
+  logic [NumContexts-1:0] issue_grant;
+  logic [NumContexts-1:0] result_grant;
+
+  fx_search_arbiter u_arbiter (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_fire    (start_fire),
+      .start_ctx     (start_ctx),
+      .issue_request (ctx_ready),
+      .issue_grant   (issue_grant),
+      .result_request(ctx_done),
+      .result_grant  (result_grant)
+  );
+
+  // Request register
+  logic             req_valid_q;
+  fx_search_issue_t req_issue_q;
+  fx_search_issue_t issue_pick;
+  logic             issue_load;
+  logic             req_fire;
+
+  always_comb begin
+    issue_pick = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (issue_grant[c]) begin
+        issue_pick.ctx = CtxIdWidth'(c);
+        issue_pick.opcode = ctx_data_q[c].opcode;
+        issue_pick.mode = ctx_data_q[c].mode;
+        issue_pick.tree = ctx_data_q[c].tree;
+        issue_pick.level = ctx_data_q[c].level;
+        issue_pick.id = ctx_data_q[c].id;
+        issue_pick.key = ctx_data_q[c].key;
+        issue_pick.op_key = ctx_data_q[c].op_key;
+        issue_pick.alt_valid = ctx_data_q[c].alt_valid;
+        issue_pick.alt_id = ctx_data_q[c].alt_id;
+        issue_pick.alt_level = ctx_data_q[c].alt_level;
+      end
+    end
+  end
+
+  assign req_fire   = req_valid_q && cache_search_req_ready;
+  assign issue_load = (!req_valid_q || cache_search_req_ready) && (|ctx_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (!req_valid_q || cache_search_req_ready) begin
+      req_valid_q <= |ctx_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_load) begin
+      req_issue_q <= issue_pick;
+    end
+  end
+
+  assign search_cache_req_valid     = req_valid_q;
+  assign search_cache_req.requester = RequesterWidth'(req_issue_q.ctx);
+  assign search_cache_req.kind      = AccessRead;
+  assign search_cache_req.id        = req_issue_q.id;
+
+  // Access fields kept beside the cache pipeline
+  logic             [CachePipeDepth-1:0] shadow_valid_q;
+  fx_search_issue_t                      shadow_issue_q [CachePipeDepth];
+  fx_search_issue_t                      rsp_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid_q <= '0;
+    end else begin
+      shadow_valid_q <= {shadow_valid_q[CachePipeDepth-2:0], req_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_fire) begin
+      shadow_issue_q[0] <= req_issue_q;
+    end
+    for (int s = 1; s < CachePipeDepth; s++) begin
+      if (shadow_valid_q[s-1]) begin
+        shadow_issue_q[s] <= shadow_issue_q[s-1];
+      end
+    end
+  end
+
+  assign rsp_issue = shadow_issue_q[CachePipeDepth-1];
+
+  // Compare and select
+  logic                compare_valid_q;
+  fx_search_compared_t compare_q;
+  logic                update_valid;
+  fx_search_update_t   update;
+
+  fx_search_compare u_compare (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsp_valid      (cache_search_rsp_valid),
+      .rsp            (cache_search_rsp),
+      .rsp_issue      (rsp_issue),
+      .compare_valid_q(compare_valid_q),
+      .compare_q      (compare_q)
+  );
+
+  fx_search_select u_select (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .compare_valid_q(compare_valid_q),
+      .compare_q      (compare_q),
+      .update_valid   (update_valid),
+      .update         (update)
+  );
+
+  // Count accumulation after the select stages
+  logic                  tally_valid_q;
+  logic [CtxIdWidth-1:0] tally_ctx_q;
+  logic                  tally_finish_q;
+  logic [CountWidth-1:0] tally_amount_q;
+  logic                  tally_load;
+  logic [CountWidth-1:0] tally_sum;
+
+  assign tally_load = update_valid && update.tally;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tally_valid_q <= 1'b0;
+    end else begin
+      tally_valid_q <= tally_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tally_load) begin
+      tally_ctx_q    <= update.ctx;
+      tally_finish_q <= update.action == ActCount;
+      tally_amount_q <= update.amount;
+    end
+  end
+
+  assign tally_sum = ctx_data_q[tally_ctx_q].lower ?
+      ctx_data_q[tally_ctx_q].total - tally_amount_q :
+      ctx_data_q[tally_ctx_q].total + tally_amount_q;
+
+  // Result register
+  logic                        result_valid_q;
+  fx_result_t                  result_q;
+  logic                        result_free;
+  logic                        result_from_ctx;
+  logic                        result_bypass;
+  logic       [CtxIdWidth-1:0] result_ctx;
+  fx_result_t                  result_d;
+
+  assign result_free = !result_valid_q || disp_search_result_ready;
+  assign result_from_ctx = result_free && (|ctx_done);
+  assign result_bypass   = result_free && !(|ctx_done) && update_valid &&
+      (update.action == ActResult);
+
+  always_comb begin
+    result_ctx = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (result_grant[c]) begin
+        result_ctx = CtxIdWidth'(c);
+      end
+    end
+    result_d.changed  = 1'b0;
+    result_d.replaced = 1'b0;
+    if (result_from_ctx) begin
+      result_d.ctx    = result_ctx;
+      result_d.status = ctx_data_q[result_ctx].status;
+      result_d.key    = ctx_data_q[result_ctx].result_key;
+      result_d.value  = ctx_data_q[result_ctx].result_value;
+    end else begin
+      result_d.ctx    = update.ctx;
+      result_d.status = update.status;
+      result_d.key    = update.key;
+      result_d.value  = update.value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else if (result_free) begin
+      result_valid_q <= result_from_ctx || result_bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_from_ctx || result_bypass) begin
+      result_q <= result_d;
+    end
+  end
+
+  assign search_disp_result_valid = result_valid_q;
+  assign search_disp_result       = result_q;
+
+  // Path write-back one cycle after the leaf, once level 0 is stored
+  logic                            publish_valid_q;
+  logic           [CtxIdWidth-1:0] publish_ctx_q;
+  logic                            path_valid_q;
+  fx_path_write_t                  path_q;
+  logic                            publish_load;
+
+  assign publish_load = update_valid && update.path_publish;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      publish_valid_q <= 1'b0;
+      path_valid_q    <= 1'b0;
+    end else begin
+      publish_valid_q <= publish_load;
+      path_valid_q    <= publish_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (publish_load) begin
+      publish_ctx_q <= update.ctx;
+    end
+    if (publish_valid_q) begin
+      path_q.tree          <= ctx_data_q[publish_ctx_q].tree;
+      path_q.start_version <= ctx_data_q[publish_ctx_q].start_version;
+      path_q.start_busy    <= ctx_data_q[publish_ctx_q].start_busy;
+      path_q.levels        <= ctx_data_q[publish_ctx_q].path;
+    end
+  end
+
+  assign search_cache_path_write_valid = path_valid_q;
+  assign search_cache_path_write       = path_q;
+
+  // Context updates, at most one event per context and cycle
+  logic                  rsp_requeue;
+  logic                  rsp_park;
+  logic [CtxIdWidth-1:0] rsp_ctx;
+
+  assign rsp_ctx     = rsp_issue.ctx;
+  assign rsp_park    = cache_search_rsp_valid && (cache_search_rsp.outcome == RspParked);
+  assign rsp_requeue = cache_search_rsp_valid && (cache_search_rsp.outcome == RspRetry);
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_state_d[c] = ctx_state_q[c];
+      ctx_data_d[c]  = ctx_data_q[c];
+      ctx_data_we[c] = 1'b0;
+    end
+
+    // New command
+    if (start_fire) begin
+      ctx_state_d[start_ctx]          = CtxTreeRead;
+      ctx_data_d[start_ctx].opcode    = disp_search_start.opcode;
+      ctx_data_d[start_ctx].tree      = disp_search_start.tree_a;
+      ctx_data_d[start_ctx].op_key    = disp_search_start.key;
+      ctx_data_d[start_ctx].upper_key = disp_search_start.upper_key;
+      ctx_data_we[start_ctx]          = 1'b1;
+    end
+
+    if (restart_fire) begin
+      ctx_state_d[restart_ctx] = CtxTreeRead;
+    end
+
+    // Tree table entry arrives
+    if (tree_valid) begin
+      ctx_state_d[tree_ctx] = tree_state;
+      ctx_data_d[tree_ctx]  = tree_data;
+      ctx_data_we[tree_ctx] = 1'b1;
+    end
+
+    // Access issued
+    for (int c = 0; c < NumContexts; c++) begin
+      if (issue_load && issue_grant[c]) begin
+        ctx_state_d[c] = CtxIssued;
+      end
+    end
+
+    // Miss and retry
+    if (rsp_park) begin
+      ctx_state_d[rsp_ctx] = CtxParked;
+    end
+    if (rsp_requeue) begin
+      ctx_state_d[rsp_ctx] = CtxReady;
+    end
+
+    // Wake of parked contexts
+    for (int c = 0; c < NumContexts; c++) begin
+      if (cache_wake_valid && cache_wake.mask[c] && (ctx_state_d[c] == CtxParked)) begin
+        if (cache_wake.error) begin
+          ctx_state_d[c]             = CtxDone;
+          ctx_data_d[c].status       = StatusMemError;
+          ctx_data_d[c].result_key   = '0;
+          ctx_data_d[c].result_value = '0;
+          ctx_data_we[c]             = 1'b1;
+        end else begin
+          ctx_state_d[c] = CtxReady;
+        end
+      end
+    end
+
+    // Node selected
+    if (update_valid) begin
+      ctx_data_we[update.ctx] = 1'b1;
+      ctx_data_d[update.ctx].id = update.id;
+      ctx_data_d[update.ctx].level = update.level;
+      ctx_data_d[update.ctx].mode = update.mode;
+      if (update.path_write) begin
+        ctx_data_d[update.ctx].path[update.path_level] = update.seen;
+      end
+      if (update.alt_write) begin
+        ctx_data_d[update.ctx].alt_valid = 1'b1;
+        ctx_data_d[update.ctx].alt_id = update.alt_id;
+        ctx_data_d[update.ctx].alt_level = update.alt_level;
+      end
+      unique case (update.action)
+        ActDescend, ActRight: ctx_state_d[update.ctx] = CtxReady;
+        ActRestart: ctx_state_d[update.ctx] = CtxRestart;
+        ActCount: ctx_state_d[update.ctx] = CtxAccumulate;
+        default: begin
+          ctx_state_d[update.ctx] = result_bypass ? CtxFree : CtxDone;
+          ctx_data_d[update.ctx].status = update.status;
+          ctx_data_d[update.ctx].result_key = update.key;
+          ctx_data_d[update.ctx].result_value = update.value;
+        end
+      endcase
+    end
+
+    // Count totals, and the lower bound's descent after the upper one
+    if (tally_valid_q) begin
+      ctx_data_we[tally_ctx_q] = 1'b1;
+      ctx_data_d[tally_ctx_q].total = tally_sum;
+      if (tally_finish_q) begin
+        if (!ctx_data_q[tally_ctx_q].lower && ctx_data_q[tally_ctx_q].lower_pending) begin
+          ctx_state_d[tally_ctx_q] = CtxReady;
+          ctx_data_d[tally_ctx_q].lower = 1'b1;
+          ctx_data_d[tally_ctx_q].key = ctx_data_q[tally_ctx_q].op_key - KeyWidth'(1);
+          ctx_data_d[tally_ctx_q].id = ctx_data_q[tally_ctx_q].root;
+          ctx_data_d[tally_ctx_q].level = ctx_data_q[tally_ctx_q].root_level;
+          ctx_data_d[tally_ctx_q].mode = ModeKey;
+        end else begin
+          ctx_state_d[tally_ctx_q] = CtxDone;
+          ctx_data_d[tally_ctx_q].status = StatusOk;
+          ctx_data_d[tally_ctx_q].result_key = '0;
+          ctx_data_d[tally_ctx_q].result_value = ValueWidth'(tally_sum);
+        end
+      end
+    end
+
+    // Result handed to the dispatcher
+    if (result_from_ctx) begin
+      ctx_state_d[result_ctx] = CtxFree;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        ctx_state_q[c] <= CtxFree;
+      end
+    end else begin
+      ctx_state_q <= ctx_state_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumContexts; c++) begin
+      if (ctx_data_we[c]) begin
+        ctx_data_q[c] <= ctx_data_d[c];
+      end
+    end
+  end
+
+endmodule
