@@ -39,7 +39,7 @@ export -f run_one
 export build
 
 units=" $* "
-awk -F '\t' -v units="$units" 'NR > 1 && index(units, " " $2 " ") > 0' "$table" |
+awk -F '\t' -v units="$units" '$1 ~ /^M[0-9]+$/ && index(units, " " $2 " ") > 0' "$table" |
   while IFS=$'\t' read -r id unit class file line old new test waiver; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
   done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ > "$build/results.txt"
@@ -47,6 +47,6 @@ awk -F '\t' -v units="$units" 'NR > 1 && index(units, " " $2 " ") > 0' "$table" 
 sort "$build/results.txt"
 killed=$(grep -c ' killed$' "$build/results.txt" || true)
 other=$(grep -vc ' killed$' "$build/results.txt" || true)
-waived=$(awk -F '\t' 'NR > 1 && $9 != ""' "$table" | cut -f1 | grep -cFf - <(grep -v ' killed$' "$build/results.txt" | cut -d' ' -f1) || true)
+waived=$(awk -F '\t' '$1 ~ /^M[0-9]+$/ && $9 != ""' "$table" | cut -f1 | grep -cFf - <(grep -v ' killed$' "$build/results.txt" | cut -d' ' -f1) || true)
 echo "mutants: $killed passed, $((other - waived)) failed"
 [[ $((other - waived)) -eq 0 ]]
