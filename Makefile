@@ -5,7 +5,7 @@ include tools/tools.mk
 BUILD := build
 SEEDS ?= 1 2 3
 TOP_SEEDS ?= 1 2
-UNIT_TESTS := frontend dispatch nodecache search memory
+UNIT_TESTS := frontend dispatch nodecache search memory update_datapath
 TOP_TESTS ?= smoke lookup_random
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth
 RTL_LIST := rtl/fx.f
@@ -84,4 +84,4 @@ model:
 
 # Planted faults of the units whose own tests pass
 mutants:
-	@SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' sh dv/mutants/run.sh $(MUTANT_UNITS)
+	@SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' bash dv/mutants/run.sh $(MUTANT_UNITS)

@@ -4,7 +4,7 @@ set -uo pipefail
 table=dv/mutants/mutants.tsv
 build=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
-pattern=${SIM_BUILD_ERROR:?}
+: "${SIM_BUILD_ERROR:?}"
 mkdir -p "$build"
 
 run_one() {
@@ -29,7 +29,7 @@ run_one() {
     echo "$id survived"
   elif [[ $status -eq 124 ]]; then
     echo "$id timed out"
-  elif grep -Eq -- "$pattern" "$dir"/build/unit/*/seed1.log 2>/dev/null; then
+  elif grep -Eq -- "$SIM_BUILD_ERROR" "$dir"/build/unit/*/seed1.log 2>/dev/null; then
     echo "$id build error"
   else
     echo "$id killed"
