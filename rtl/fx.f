@@ -1,6 +1,10 @@
 rtl/fx_pkg.sv
 rtl/fx_rst_sync.sv
 rtl/fx_ram_sp.sv
+rtl/fx_frontend_csr.sv
+rtl/fx_frontend_fetch.sv
+rtl/fx_frontend_decode.sv
+rtl/fx_frontend_cpl.sv
 rtl/fx_frontend.sv
 rtl/fx_dispatch.sv
 rtl/fx_search_pkg.sv

@@ -1,0 +1,238 @@
+Front end
+=========
+
+The front end owns the register port, the eight submission and completion
+rings, descriptor fetch, decode with key composition, and the completion
+writes. It is built from four blocks under ``fx_frontend``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Contents
+   * - ``fx_frontend_csr``
+     - AXI4-Lite subordinate, global and ring registers, interrupt status,
+       tree table staging, fatal causes and ``STATUS.IDLE``.
+   * - ``fx_frontend_fetch``
+     - Fetch scheduling, the 32-entry descriptor pool, per-ring order queues,
+       ``SQ_HEAD`` and fetch errors.
+   * - ``fx_frontend_decode``
+     - Ring selection, owed result registers, key composition, command checks
+       and the queue to the dispatcher.
+   * - ``fx_frontend_cpl``
+     - Retirement, result registers, completion slots, ``CQ_TAIL``, the phase
+       and the completion output register.
+
+Normal operation
+----------------
+
+A doorbell write moves ``SQ_TAIL``. Every cycle the fetch block works out,
+for each ring, the largest burst it may issue now. The burst is bounded by
+the posted descriptors, the ring's wrap, the next 4 KiB boundary, 16
+descriptors, the ring's limit of 16 pool entries and the free pool space. The
+next cycle one ring is chosen round robin, its fetch pointer moves on and the
+burst's entries are reserved. A cycle later the request goes to the memory
+unit. A ring can have several bursts outstanding, because entries are
+reserved at issue and not at drain, so a single ring covers the fetch latency
+with up to 16 descriptors in flight.
+
+Beats of one ring arrive in order. Beat 0 of a descriptor takes the lowest
+free pool entry and beat 1 lands in the same entry. The entry then joins the
+ring's order queue. Descriptors stay invisible to decode until the last beat
+of their burst has arrived without error, and at that point ``SQ_HEAD``
+advances by the burst's length.
+
+Decode works in two stages. In the select stage a ring is eligible when its
+oldest committed descriptor has a completion slot and reads no result
+register that an older command of the same ring still owes. One eligible
+ring is chosen round robin, the slot is reserved, the pool entry is read and
+freed, and the owed count of the register the command writes goes up. The
+owed count rises at select rather than at the dispatcher handshake, so a
+younger command one stage behind still sees it. In the compose stage the key
+is built and the command is checked, and the result goes into a three-entry
+queue whose head drives ``fe_disp_op_valid``. The select stage only fires
+when the queue and the stage behind it have room, and never in a cycle where
+a fetch beat writes the pool.
+
+At the retire handshake the completion block writes the result register when
+``result_write`` is set, builds the completion entry with the ring's phase and
+puts it in the output register with the address of the ring's ``CQ_TAIL``
+slot. The slot address is kept per ring and advanced on each completion, so
+the handshake needs no add. The write response from the memory unit sets the
+ring's completion interrupt bit and ends the command.
+
+Latency
+-------
+
+With the engine idle the front end meets these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - ``mem_fe_fetch_beat_valid`` with ``last``
+     - ``fe_disp_op_valid``
+     - 3
+   * - ``disp_fe_retire`` handshake
+     - ``fe_mem_cpl_valid``
+     - 1
+
+Decode passes one command per cycle when the pool holds descriptors of
+several rings. Fetch bursts leave the issue logic at most every third cycle,
+which is well ahead of the memory port because every burst carries at least
+two beats.
+
+Descriptor pool
+---------------
+
+The pool holds 32 entries. Beat 0 and beat 1 sit in two one-port RAMs of 64
+rows by 256 bits, side by side, so a descriptor is read in one cycle. Only
+rows 0 to 31 are used, because the RAM wrapper addresses its 64-row macro
+with six address bits and needs a depth of at least 64. The composition
+fields are copied into flops when beat 1 arrives, with the shift already
+folded into one rotation and the field checks done. The compose stage
+therefore waits for the pool read only in its final merge.
+
+Each ring keeps two entries for itself, and the remaining 16 are shared. A
+ring may take a new entry when its count is below two, or when the shared
+part has room. The shared count is the sum over rings of the entries above
+two. Two rings whose completion rings are full can therefore hold at most
+all 16 shared entries plus their own four, and every other ring still has
+its two.
+
+Key composition
+---------------
+
+A composition field takes bits ``s`` to ``s + w - 1`` of a result register
+half and places them at bit ``d``. We do this as one rotation right by
+``s - d`` (modulo 64) followed by a mask of bits ``d`` to ``d + w - 1``.
+Fields are merged in order 0 to 3, so a later field wins. As an example, a
+field with ``s = 8``, ``d = 0`` and ``w = 16`` takes bits 23:8 of the source
+into bits 15:0 of the key and leaves bits 63:16 of the descriptor's key in
+place.
+
+Commands that complete INVALID still go to the dispatcher with ``invalid``
+set, and only ``ring``, ``tag``, ``opcode``, ``result_write`` and
+``result_index`` are meaningful in them. A command is INVALID for an unknown
+opcode, an opcode whose engine is not in this build, a bad composition field,
+``tree_a`` of 64 or more, or, for the set operations, any tree id of 64 or
+more or ``tree_out`` equal to an input. The opcodes of this build are listed
+in one function, ``opcode_in_build``, in the decode block.
+
+Completion slots
+----------------
+
+Each ring counts the slots it has reserved and not yet seen returned, and
+decode may reserve while that count is below ``2^CQ_SIZE``. Software returns
+slots by writing ``CQ_HEAD``. We read the new head relative to ``CQ_TAIL``:
+the written entries from the head up to the tail are unread and every other
+written entry is returned. A head equal to the tail therefore returns every
+written entry, which is what software means after it has drained a full ring.
+A write of an unchanged head while the ring is full of unread entries would
+be taken the same way, so software must write ``CQ_HEAD`` only after it has
+read entries.
+
+Errors, enable and reset
+------------------------
+
+An error beat stops the ring's fetching and sets ``FETCH_ERROR`` and
+``INT_STATUS`` bit ``8 + n``. Entries already taken by the failed burst are
+freed at once, its reservations and those of any later burst are dropped, and
+every beat still owed to the ring is discarded as it arrives. ``SQ_HEAD``
+stays at the first descriptor of the failed burst. Descriptors of earlier
+bursts still decode and complete. The ring fetches again only after a 0 to 1
+transition of its enable and after the discarded beats have all arrived.
+
+A 0 to 1 transition of ``RING_CTRL.ENABLE`` clears ``SQ_TAIL`` and
+``CQ_HEAD`` at the write and, one cycle later, the fetch pointer, ``SQ_HEAD``,
+``CQ_TAIL``, the phase (to 1), the fetch error and the ring's four result
+registers. ``RING_CTRL.ENABLE`` gates only fetching. Descriptors already
+fetched still decode and complete, so ``RING_STATUS.ACTIVE`` falls once a
+disabled ring has drained. ``CTRL.ENABLE`` gates fetching and decode for all
+rings.
+
+A pulse on ``mem_fe_fatal`` sets ``FATAL_CAUSE``, ``STATUS.FATAL`` and
+``INT_STATUS`` bit 16 and raises ``fe_disp_halt``. Fetch issue and decode
+stop, while retirement and completion writes continue. Only reset clears the
+cause.
+
+The register port holds its ready signals and responses low while reset is
+asserted, and its ready signals are gated by the reset input, so an access
+is taken in the first cycle after release.
+
+Register details
+----------------
+
+The register map is the one in the interface specification. These points are
+left open there and are fixed as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Behaviour
+   * - ``SQ_SIZE``, ``CQ_SIZE``
+     - Bits 7:0 are stored. A value outside 1 to 12 in either register stops
+       fetching for the ring, and a bad ``CQ_SIZE`` also gives no completion
+       slots.
+   * - ``SQ_TAIL``, ``CQ_HEAD``
+     - Bits 11:0 are stored and used modulo the ring size.
+   * - ``POOL_SIZE``
+     - All 32 bits are stored.
+   * - ``TREE_SEL``
+     - Bits 5:0.
+   * - ``TREE_ROOT``, ``TREE_INFO`` staging
+     - Reset to root ``0xFFFFFFFF``, height 0 and pin 1.
+   * - ``CTRL.FLUSH``
+     - Reads 1 for two cycles after the start pulse and then follows
+       ``cache_fe_flush_busy``, so it never reads 0 before the cache has
+       answered.
+   * - ``BUMP``
+     - A partial write merges the strobed bytes into the current allocator
+       value.
+
+``STATUS.IDLE`` is the front end holding no descriptor, reservation,
+outstanding fetch, command in flight or pending completion write, with
+``disp_fe_idle``, ``mem_fe_idle`` and no flush.
+
+Assertions
+----------
+
+A checker bound into ``fx_frontend`` asserts the following. The AXI4-Lite
+ready signals and responses stay low in reset. Every valid with a ready, on
+either side, stays high with a stable payload until it is taken. Fetch
+bursts have an even beat count of at most 32, are 64-byte aligned and stay
+inside one 4 KiB page. A retirement that writes a result register finds that
+register owed. The pool holds at most 32 entries, at most 16 per ring and at
+most 16 shared. Each ring's reserved completion slots stay within
+``2^CQ_SIZE`` and cover its written entries.
+
+Verification
+------------
+
+The unit testbench drives the register port, models the memory unit and the
+dispatcher, and checks every command against a reference model written from
+the interface specification. The memory model answers fetches from a host
+memory image with random latency, interleaves the rings' beats, can put an
+error on one beat, and answers completion writes after a random delay. The
+dispatcher model applies random backpressure, retires in ring order with
+random results and delays, and records results so that the model composes
+later keys from them. Each seed runs these parts in order:
+
+- reset, with an access offered during reset and taken in the first cycle
+  after release
+- the register map, byte strobes, unmapped offsets, tree registers, bump,
+  flush and ``REG_REJECT``
+- idle latency of decode and of completion issue
+- two rings with full two-entry completion rings and 24 posted descriptors
+  each, while a third ring must complete 10 commands
+- at least 3,000 random commands over all eight rings with random ring
+  sizes, bases near page boundaries, random composition and INVALID cases
+- a fetch error on one ring while another keeps running, then re-enable
+- interrupt status against the responses sent, and the ``irq`` level
+- a fatal cause, after which no fetch or command may appear
+
+A run passes only with no error and at least the minimum number of
+completions (``+MIN_OPS``, 3,000 by default).

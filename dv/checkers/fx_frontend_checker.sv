@@ -1,0 +1,190 @@
+// Assertions bound into the front end
+module fx_frontend_checker
+  import fx_pkg::*;
+#(
+  localparam int unsigned EntryCountWidth = $clog2(DescPerRingMax + 1),
+  localparam int unsigned OwedWidth = CtxIdWidth + 2,
+  localparam int unsigned SlotWidth = RingSizeLog2Max + 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Register port
+  input logic                     s_axil_awvalid,
+  input logic                     s_axil_awready,
+  input logic [LiteAddrWidth-1:0] s_axil_awaddr,
+  input logic                     s_axil_wvalid,
+  input logic                     s_axil_wready,
+  input logic [LiteDataWidth-1:0] s_axil_wdata,
+  input logic [              3:0] s_axil_wstrb,
+  input logic                     s_axil_bvalid,
+  input logic                     s_axil_bready,
+  input logic                     s_axil_arvalid,
+  input logic                     s_axil_arready,
+  input logic [LiteAddrWidth-1:0] s_axil_araddr,
+  input logic                     s_axil_rvalid,
+  input logic                     s_axil_rready,
+  input logic [LiteDataWidth-1:0] s_axil_rdata,
+
+  // Unit handshakes
+  input logic          fe_disp_op_valid,
+  input fx_op_t        fe_disp_op,
+  input logic          disp_fe_op_ready,
+  input logic          disp_fe_retire_valid,
+  input fx_retire_t    disp_fe_retire,
+  input logic          fe_disp_retire_ready,
+  input logic          fe_mem_fetch_valid,
+  input fx_fetch_req_t fe_mem_fetch,
+  input logic          mem_fe_fetch_ready,
+  input logic          fe_mem_cpl_valid,
+  input fx_cpl_write_t fe_mem_cpl,
+  input logic          mem_fe_cpl_ready,
+
+  // Internal state
+  input logic [      OwedWidth-1:0] owed_count [NumRings][NumResultRegs],
+  input logic [EntryCountWidth-1:0] ring_count [NumRings],
+  input logic [DescPoolEntries-1:0] pool_free,
+  input logic [      SlotWidth-1:0] cq_used    [NumRings],
+  input logic [      SlotWidth-1:0] cq_written [NumRings],
+  input logic [                3:0] cq_log2    [NumRings],
+  input logic [       NumRings-1:0] cq_size_ok
+);
+
+  localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
+
+  // Register port quiet in reset
+  a_lite_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  // Register port stability
+  a_lite_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid);
+  a_lite_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
+  a_lite_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid &&
+                   $stable(s_axil_awaddr));
+  a_lite_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(s_axil_wdata) &&
+                   $stable(s_axil_wstrb));
+  a_lite_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid &&
+                   $stable(s_axil_araddr));
+
+  // Unit handshakes hold until taken
+  a_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fe_disp_op_valid && !disp_fe_op_ready |=> fe_disp_op_valid &&
+                   $stable(fe_disp_op));
+  a_fetch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fe_mem_fetch_valid && !mem_fe_fetch_ready |=> fe_mem_fetch_valid &&
+                   $stable(fe_mem_fetch));
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fe_mem_cpl_valid && !mem_fe_cpl_ready |=> fe_mem_cpl_valid &&
+                   $stable(fe_mem_cpl));
+  a_retire_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   disp_fe_retire_valid && !fe_disp_retire_ready |=> disp_fe_retire_valid &&
+                   $stable(disp_fe_retire));
+
+  // Fetch bursts
+  a_fetch_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fe_mem_fetch_valid |-> fe_mem_fetch.len[0] &&
+                   (fe_mem_fetch.len < AxiLenWidth'(DescPerRingMax * BeatsPerDesc)) &&
+                   (fe_mem_fetch.addr[5:0] == 6'd0) &&
+                   ({1'b0, fe_mem_fetch.addr[11:0]} + {fe_mem_fetch.len, 5'd0} < 13'h1000));
+
+  // Owed counts never go below zero
+  a_owed_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   disp_fe_retire_valid && fe_disp_retire_ready && disp_fe_retire.result_write |->
+                   owed_count[disp_fe_retire.ring][disp_fe_retire.result_index] != '0);
+
+  // Pool occupancy
+  logic [$clog2(DescPoolEntries + 1)-1:0] pool_total;
+  logic [$clog2(DescPoolEntries + 1)-1:0] pool_shared;
+
+  always_comb begin
+    pool_total = '0;
+    pool_shared = '0;
+    for (int ring = 0; ring < NumRings; ring++) begin
+      pool_total = pool_total + $bits(pool_total)'(ring_count[ring]);
+      if (ring_count[ring] > EntryCountWidth'(DescPerRingReserved)) begin
+        pool_shared = pool_shared +
+            $bits(pool_shared)'(ring_count[ring] - EntryCountWidth'(DescPerRingReserved));
+      end
+    end
+  end
+
+  a_pool_total :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_total <= DescPoolEntries);
+  a_pool_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_shared <= SharedEntries);
+  a_pool_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $countones(~pool_free) <= pool_total);
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring
+    logic [SlotWidth-1:0] capacity;
+    assign capacity = SlotWidth'(1) << cq_log2[ring];
+
+    a_ring_entries :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_count[ring] <= DescPerRingMax);
+
+    // Completion credits never negative
+    a_cq_used :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cq_size_ok[ring] |-> cq_used[ring] <= capacity);
+    a_cq_written :
+    assert property (@(posedge clk) disable iff (!rst_n) cq_written[ring] <= cq_used[ring]);
+  end
+
+endmodule
+
+bind fx_frontend fx_frontend_checker u_checker (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .s_axil_awvalid      (s_axil_awvalid),
+  .s_axil_awready      (s_axil_awready),
+  .s_axil_awaddr       (s_axil_awaddr),
+  .s_axil_wvalid       (s_axil_wvalid),
+  .s_axil_wready       (s_axil_wready),
+  .s_axil_wdata        (s_axil_wdata),
+  .s_axil_wstrb        (s_axil_wstrb),
+  .s_axil_bvalid       (s_axil_bvalid),
+  .s_axil_bready       (s_axil_bready),
+  .s_axil_arvalid      (s_axil_arvalid),
+  .s_axil_arready      (s_axil_arready),
+  .s_axil_araddr       (s_axil_araddr),
+  .s_axil_rvalid       (s_axil_rvalid),
+  .s_axil_rready       (s_axil_rready),
+  .s_axil_rdata        (s_axil_rdata),
+  .fe_disp_op_valid    (fe_disp_op_valid),
+  .fe_disp_op          (fe_disp_op),
+  .disp_fe_op_ready    (disp_fe_op_ready),
+  .disp_fe_retire_valid(disp_fe_retire_valid),
+  .disp_fe_retire      (disp_fe_retire),
+  .fe_disp_retire_ready(fe_disp_retire_ready),
+  .fe_mem_fetch_valid  (fe_mem_fetch_valid),
+  .fe_mem_fetch        (fe_mem_fetch),
+  .mem_fe_fetch_ready  (mem_fe_fetch_ready),
+  .fe_mem_cpl_valid    (fe_mem_cpl_valid),
+  .fe_mem_cpl          (fe_mem_cpl),
+  .mem_fe_cpl_ready    (mem_fe_cpl_ready),
+  .owed_count          (u_decode.owed_q),
+  .ring_count          (fetch_ring_count),
+  .pool_free           (u_fetch.free_q),
+  .cq_used             (u_cpl.used_q),
+  .cq_written          (u_cpl.written_q),
+  .cq_log2             (csr_cq_log2),
+  .cq_size_ok          (csr_cq_size_ok)
+);
