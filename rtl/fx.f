@@ -12,6 +12,11 @@ rtl/fx_search_arbiter.sv
 rtl/fx_search_compare.sv
 rtl/fx_search_select.sv
 rtl/fx_search.sv
+rtl/fx_nodecache_fifo.sv
+rtl/fx_nodecache_data.sv
+rtl/fx_nodecache_tags.sv
+rtl/fx_nodecache_mshr.sv
+rtl/fx_nodecache_tree.sv
 rtl/fx_nodecache.sv
 rtl/fx_memory_fifo.sv
 rtl/fx_memory_skid.sv

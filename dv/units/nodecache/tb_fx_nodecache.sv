@@ -1,0 +1,306 @@
+// Unit testbench of the node cache
+module tb_fx_nodecache;
+  import fx_pkg::*;
+  import fx_nodecache_tb_pkg::*;
+
+  localparam int unsigned RandomCycles = 40000;
+  localparam int unsigned DrainCycles = 20000;
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned PinCheckInterval = 16;
+
+  logic clk;
+  longint unsigned cycles;
+  fx_nodecache_env env;
+
+  fx_nodecache_tb_if tb_if (.clk(clk));
+
+  fx_nodecache u_dut (
+      .clk                          (clk),
+      .rst_n                        (tb_if.rst_n),
+      .search_cache_tree_read_valid (tb_if.search_cache_tree_read_valid),
+      .search_cache_tree_read_tree  (tb_if.search_cache_tree_read_tree),
+      .cache_search_tree_read       (tb_if.cache_search_tree_read),
+      .search_cache_path_write_valid(tb_if.search_cache_path_write_valid),
+      .search_cache_path_write      (tb_if.search_cache_path_write),
+      .search_cache_req_valid       (tb_if.search_cache_req_valid),
+      .search_cache_req             (tb_if.search_cache_req),
+      .cache_search_req_ready       (tb_if.cache_search_req_ready),
+      .cache_search_rsp_valid       (tb_if.cache_search_rsp_valid),
+      .cache_search_rsp             (tb_if.cache_search_rsp),
+      .cache_wake_valid             (tb_if.cache_wake_valid),
+      .cache_wake                   (tb_if.cache_wake),
+      .upd_cache_count_add_valid    (tb_if.upd_cache_count_add_valid),
+      .upd_cache_count_add          (tb_if.upd_cache_count_add),
+      .cache_upd_count_add_ready    (tb_if.cache_upd_count_add_ready),
+      .upd_cache_write_valid        (tb_if.upd_cache_write_valid),
+      .upd_cache_write              (tb_if.upd_cache_write),
+      .cache_upd_write_ready        (tb_if.cache_upd_write_ready),
+      .upd_cache_tree_update_valid  (tb_if.upd_cache_tree_update_valid),
+      .upd_cache_tree_update        (tb_if.upd_cache_tree_update),
+      .fe_cache_tree_write_valid    (tb_if.fe_cache_tree_write_valid),
+      .fe_cache_tree_sel            (tb_if.fe_cache_tree_sel),
+      .fe_cache_tree_write          (tb_if.fe_cache_tree_write),
+      .cache_fe_tree_read           (tb_if.cache_fe_tree_read),
+      .fe_cache_flush_start         (tb_if.fe_cache_flush_start),
+      .cache_fe_flush_busy          (tb_if.cache_fe_flush_busy),
+      .cache_mem_miss_valid         (tb_if.cache_mem_miss_valid),
+      .cache_mem_miss               (tb_if.cache_mem_miss),
+      .mem_cache_miss_ready         (tb_if.mem_cache_miss_ready),
+      .mem_cache_fill_valid         (tb_if.mem_cache_fill_valid),
+      .mem_cache_fill               (tb_if.mem_cache_fill),
+      .cache_mem_fill_ready         (tb_if.cache_mem_fill_ready),
+      .cache_mem_wb_valid           (tb_if.cache_mem_wb_valid),
+      .cache_mem_wb                 (tb_if.cache_mem_wb),
+      .mem_cache_wb_ready           (tb_if.mem_cache_wb_ready)
+  );
+
+  bind fx_nodecache fx_nodecache_checker u_checker (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .search_cache_req_valid(search_cache_req_valid),
+      .search_cache_req      (search_cache_req),
+      .cache_search_req_ready(cache_search_req_ready),
+      .cache_search_rsp_valid(cache_search_rsp_valid),
+      .cache_search_rsp      (cache_search_rsp),
+      .cache_wake_valid      (cache_wake_valid),
+      .cache_wake            (cache_wake),
+      .cache_mem_miss_valid  (cache_mem_miss_valid),
+      .cache_mem_miss        (cache_mem_miss),
+      .mem_cache_miss_ready  (mem_cache_miss_ready),
+      .cache_mem_wb_valid    (cache_mem_wb_valid),
+      .cache_mem_wb          (cache_mem_wb),
+      .mem_cache_wb_ready    (mem_cache_wb_ready),
+      .mshr_valid            (u_mshr.valid_q),
+      .mshr_id               (u_mshr.id_q),
+      .line_pinned           (u_tags.pinned_q)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WatchdogCycles) begin
+        $fatal(1, "watchdog: the test did not finish in %0d cycles", WatchdogCycles);
+      end
+    end
+  end
+
+  // Slot trace of one node, +trace_id=HEX
+  bit [NodeIdWidth-1:0] trace_id;
+  bit trace_on;
+  initial trace_on = $value$plusargs("trace_id=%h", trace_id);
+
+  always @(posedge clk) begin
+    if (trace_on && tb_if.rst_n && u_dut.op_valid_s1 && (u_dut.op_id_s1 == trace_id)) begin
+      $display("%0t trace %0h: kind %s hit %b way %0d mshr %b/%0d alloc %b victim %0d dirty %b",
+               $time, trace_id, u_dut.op_kind_s1.name(), u_dut.hit, u_dut.hit_way,
+               u_dut.mshr_lookup_hit, u_dut.mshr_lookup_idx, u_dut.do_alloc, u_dut.victim_way,
+               u_dut.victim_dirty);
+    end
+    if (trace_on && tb_if.rst_n && u_dut.victim_read_s1 &&
+        (u_dut.set_s1 == trace_id[SetIdxWidth-1:0])) begin
+      $display("%0t trace %0h: victim read of %0h way %0d by %s of %0h", $time, trace_id, {
+               u_dut.row_tag[u_dut.victim_source_way], u_dut.set_s1}, u_dut.victim_source_way,
+               u_dut.op_kind_s1.name(), u_dut.op_id_s1);
+    end
+    if (trace_on && tb_if.cache_mem_wb_valid && tb_if.mem_cache_wb_ready &&
+        (tb_if.cache_mem_wb.id == trace_id)) begin
+      $display("%0t trace %0h: write-back, %s the reference", $time, trace_id,
+               (tb_if.cache_mem_wb.node === env.golden[trace_id]) ? "equal to" : "differs from");
+    end
+    if (trace_on && tb_if.upd_cache_count_add_valid && tb_if.cache_upd_count_add_ready &&
+        (tb_if.upd_cache_count_add.id == trace_id)) begin
+      $display("%0t trace %0h: count-add taken", $time, trace_id);
+    end
+    if (trace_on && tb_if.upd_cache_write_valid && tb_if.cache_upd_write_ready &&
+        (tb_if.upd_cache_write.id == trace_id)) begin
+      $display("%0t trace %0h: node write taken", $time, trace_id);
+    end
+    if (trace_on && tb_if.search_cache_req_valid && tb_if.cache_search_req_ready &&
+        (tb_if.search_cache_req.id == trace_id)) begin
+      $display("%0t trace %0h: read by %0d", $time, trace_id, tb_if.search_cache_req.requester);
+    end
+  end
+
+  // Causes of RspRetry
+  int unsigned retry_no_slot;
+  int unsigned retry_no_way;
+  int unsigned retry_victim_busy;
+  always @(posedge clk) begin
+    if (tb_if.rst_n && u_dut.rsp_valid_s1 && (u_dut.rsp_outcome_s1 == RspRetry)) begin
+      if (!u_dut.mshr_free_valid) begin
+        retry_no_slot++;
+      end else if (!u_dut.victim_valid) begin
+        retry_no_way++;
+      end else begin
+        retry_victim_busy++;
+      end
+    end
+  end
+
+  // A pinned way is never chosen as a victim
+  int unsigned victim_checks;
+  always @(posedge clk) begin
+    if (tb_if.rst_n && u_dut.op_valid_s1 &&
+        (u_dut.do_alloc || u_dut.do_write_install || u_dut.do_evict)) begin
+      victim_checks++;
+      if (u_dut.row_pinned[u_dut.victim_way]) begin
+        report($sformatf(
+               "pinned way %0d of set %0d chosen as victim", u_dut.victim_way, u_dut.set_s1));
+      end
+    end
+  end
+
+  // A pinned line holds a node of the top two levels of a pinned tree. The
+  // check runs between edges so that the reference and the design agree on
+  // which node writes have been taken.
+  int unsigned pinned_seen;
+  always @(negedge clk) begin
+    if (tb_if.rst_n && (env != null) && ((cycles % PinCheckInterval) == 0) && !env.write_valid &&
+        !u_dut.write_hold_q) begin
+      for (int set = 0; set < CacheSets; set++) begin
+        for (int way = 0; way < CacheWays; way++) begin
+          if (u_dut.u_tags.pinned_q[set][way]) begin
+            bit [NodeIdWidth-1:0] id;
+            fx_node_t node;
+            pinned_seen++;
+            id = {u_dut.u_tags.tag_q[set][way], SetIdxWidth'(set)};
+            if (!u_dut.u_tags.valid_q[set][way] || !env.golden.exists(id)) begin
+              report($sformatf("pinned way %0d of set %0d holds no known node", way, set));
+            end else begin
+              node = env.golden[id];
+              if (!pin_rule(env.trees.entry[node.header.tree], node.header.level)) begin
+                report($sformatf("node %0h is pinned against the pin rule", id));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic wait_quiet(input string phase);
+    int unsigned waited;
+    waited = 0;
+    while (!env.quiet()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DrainCycles) begin
+        $fatal(1, "%s: traffic did not drain", phase);
+      end
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic run_flush(output int unsigned written);
+    int unsigned start_count;
+    int unsigned waited;
+    start_count = env.mem.writebacks;
+    @(negedge clk);
+    env.flush_pulse = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 4) begin
+        $fatal(1, "flush did not start");
+      end
+    end while (!tb_if.cache_fe_flush_busy);
+    waited = 0;
+    while (tb_if.cache_fe_flush_busy) begin
+      @(negedge clk);
+      waited++;
+      if (waited > DrainCycles) begin
+        $fatal(1, "flush did not finish");
+      end
+    end
+    repeat (4) @(posedge clk);
+    written = env.mem.writebacks - start_count;
+  endtask
+
+  initial begin
+    int unsigned flushed;
+    int unsigned flushed_again;
+    int unsigned mismatches;
+    bit enough;
+
+    tb_if.rst_n = 1'b0;
+    env = new(tb_if);
+    env.drive();
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    tb_if.rst_n = 1'b1;
+
+    fork
+      forever begin
+        @(posedge clk);
+        env.sample();
+      end
+      forever begin
+        @(negedge clk);
+        env.drive();
+      end
+    join_none
+
+    // Tree setup, then random traffic
+    repeat (16) @(posedge clk);
+    env.tree_traffic_on = 1'b1;
+    env.traffic_on = 1'b1;
+    repeat (RandomCycles) @(posedge clk);
+    env.traffic_on = 1'b0;
+    env.tree_traffic_on = 1'b0;
+    wait_quiet("random traffic");
+
+    // Flush writes back every changed node, a second flush finds nothing
+    run_flush(flushed);
+    mismatches = env.compare_memory();
+    run_flush(flushed_again);
+    if (flushed_again != 0) begin
+      report($sformatf("second flush wrote back %0d nodes", flushed_again));
+    end
+
+    // Reads after the flush still return the reference nodes
+    env.traffic_on = 1'b1;
+    repeat (2000) @(posedge clk);
+    env.traffic_on = 1'b0;
+    wait_quiet("reads after flush");
+    run_flush(flushed_again);
+    void'(env.compare_memory());
+
+    $display("accepts %0d hits %0d parks %0d retries %0d wakes %0d (shared %0d, errors %0d)",
+             env.accepts, env.hits, env.parks, env.retries, env.wakes, env.shared_wakes,
+             env.wake_errors);
+    $display("misses %0d fill errors %0d write-backs %0d flushed %0d", env.mem.misses,
+             env.mem.fill_errors, env.mem.writebacks, flushed);
+    $display(
+        "count-adds %0d node writes %0d tree reads %0d path stores %0d refused %0d dropped %0d",
+        env.count_adds, env.node_writes, env.tree_reads, env.trees.stores, env.trees.refusals,
+        env.trees.collisions);
+    $display("retries without a miss slot %0d without a way %0d behind a victim %0d",
+             retry_no_slot, retry_no_way, retry_victim_busy);
+    $display("victim checks %0d pinned line observations %0d", victim_checks, pinned_seen);
+
+    enough = (env.hits >= 2000) && (env.parks >= 200) && (env.mem.misses >= 100) &&
+        (env.parks > env.mem.misses) && (env.mem.writebacks >= 20) && (flushed >= 1) &&
+        (env.count_adds >= 50) && (env.node_writes >= 20) && (env.tree_reads >= 1000) &&
+        (env.trees.stores >= 50) && (env.trees.refusals >= 50) && (pinned_seen > 0) &&
+        (victim_checks >= 100) && (env.mem.fill_errors > 0);
+    if (!enough) begin
+      report("too few accesses or events for a meaningful run");
+    end
+    if ((tb_errors == 0) && (mismatches == 0) && enough) begin
+      $display("PASSED tb_fx_nodecache after %0d cycles", cycles);
+    end else begin
+      $display("FAILED tb_fx_nodecache with %0d errors", tb_errors);
+    end
+    $finish;
+  end
+
+endmodule
