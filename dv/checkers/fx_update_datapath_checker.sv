@@ -1,0 +1,150 @@
+// Assertions of the update datapath, attached with bind
+module fx_update_datapath_checker
+  import fx_pkg::*;
+  import fx_update_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                              ctrl_dp_cmd_valid,
+    input fx_update_cmd_t                    ctrl_dp_cmd,
+    input logic                              dp_ctrl_cmd_ready,
+    input logic                              dp_ctrl_result_valid,
+    input fx_update_result_t                 dp_ctrl_result,
+    input logic                              ctrl_dp_result_ready,
+    input logic                              edit_valid_s1,
+    input fx_update_op_t                     edit_op_s1,
+    input logic              [FillWidth-1:0] edit_fill_s1,
+    input fx_node_t                          edit_sibling_s1,
+    input fx_node_t                          edit_parent_s1
+);
+
+  localparam int unsigned Depth = 6;
+  localparam int unsigned InFlightWidth = 4;
+
+  logic                     cmd_fire;
+  logic                     result_fire;
+  logic                     leaf_edit;
+  logic                     child_edit;
+  logic                     borrow_s1;
+  logic                     merge_s1;
+  logic                     from_left_s1;
+  logic [    FillWidth-1:0] sibling_fill_s1;
+  logic [    FillWidth-1:0] parent_fill_s1;
+  logic [InFlightWidth-1:0] in_flight_q;
+
+  assign cmd_fire = ctrl_dp_cmd_valid && dp_ctrl_cmd_ready;
+  assign result_fire = dp_ctrl_result_valid && ctrl_dp_result_ready;
+  assign leaf_edit = (ctrl_dp_cmd.op.edit == EditLeafPut) || (ctrl_dp_cmd.op.edit == EditLeafRemove);
+  assign child_edit = (ctrl_dp_cmd.op.edit == EditChildCount) ||
+      (ctrl_dp_cmd.op.edit == EditChildSplit) || (ctrl_dp_cmd.op.edit == EditChildBorrow) ||
+      (ctrl_dp_cmd.op.edit == EditChildMerge);
+  assign borrow_s1 = (edit_op_s1.step == StepBorrowLeft) || (edit_op_s1.step == StepBorrowRight);
+  assign merge_s1 = (edit_op_s1.step == StepMergeLeft) || (edit_op_s1.step == StepMergeRight);
+  assign from_left_s1 = (edit_op_s1.step == StepBorrowLeft) || (edit_op_s1.step == StepMergeLeft);
+  assign sibling_fill_s1 = edit_sibling_s1.header.fill;
+  assign parent_fill_s1 = edit_parent_s1.header.fill;
+
+  // Commands in the pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else if (cmd_fire != result_fire) begin
+      in_flight_q <= cmd_fire ? in_flight_q + 1'b1 : in_flight_q - 1'b1;
+    end
+  end
+
+  // Handshakes
+  cmd_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_dp_cmd_valid |-> !$isunknown(
+      ctrl_dp_cmd
+  ));
+
+  result_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_result_valid |-> !$isunknown(
+      dp_ctrl_result
+  ));
+
+  result_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_result_valid &&
+                   !ctrl_dp_result_ready |=> dp_ctrl_result_valid && $stable(
+      dp_ctrl_result
+  ));
+
+  ready_from_result_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_cmd_ready ==
+                   (!dp_ctrl_result_valid || ctrl_dp_result_ready));
+
+  in_flight_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= InFlightWidth'(Depth));
+
+  result_has_cmd_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_result_valid |-> in_flight_q != '0);
+
+  // Commands the datapath is defined for
+  edit_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_dp_cmd_valid &&
+                   (ctrl_dp_cmd.op.step != StepNewLeaf) |->
+                   (!leaf_edit || (ctrl_dp_cmd.node.header.level == '0)) &&
+                   (!child_edit || (ctrl_dp_cmd.node.header.level != '0)));
+
+  split_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 &&
+                   (edit_op_s1.step == StepSplit) |-> edit_fill_s1 == FillWidth'(EditEntries));
+
+  new_root_after_split_a :
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 &&
+                   (edit_op_s1.parent_mode == ParentNewRoot) |-> edit_op_s1.step == StepSplit);
+
+  borrow_donor_a :
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 && borrow_s1 |->
+                   (sibling_fill_s1 > FillWidth'(MinFill)) && (edit_fill_s1 < FillWidth'(NodeEntries)));
+
+  merge_fits_a :
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 && merge_s1 |->
+                   (edit_fill_s1 + sibling_fill_s1) <= FillWidth'(NodeEntries));
+
+  parent_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 &&
+                   (edit_op_s1.step == StepSplit) && (edit_op_s1.parent_mode == ParentUpdate) |->
+                   parent_fill_s1 < FillWidth'(NodeEntries));
+
+  parent_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 && (borrow_s1 || merge_s1) |->
+                   (edit_op_s1.parent_mode == ParentUpdate) &&
+                   (from_left_s1 ? (edit_op_s1.parent_index != '0) :
+                    (FillWidth'(edit_op_s1.parent_index) + 1'b1 < parent_fill_s1)));
+
+  // Written images
+  for (genvar k = 0; k < UpdateImages; k++) begin : g_image
+    image_fill_a :
+    assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_result_valid &&
+                     dp_ctrl_result.images[k].write |->
+                     dp_ctrl_result.images[k].node.header.fill <= FillWidth'(NodeEntries));
+
+    image_id_a :
+    assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_result_valid &&
+                     dp_ctrl_result.images[k].write |-> dp_ctrl_result.images[k].id != NodeNone);
+  end
+
+  first_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_result_valid |->
+                   dp_ctrl_result.images[ImageFirst].write);
+
+endmodule
+
+bind fx_update_datapath fx_update_datapath_checker u_fx_update_datapath_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_dp_cmd_valid   (ctrl_dp_cmd_valid),
+    .ctrl_dp_cmd         (ctrl_dp_cmd),
+    .dp_ctrl_cmd_ready   (dp_ctrl_cmd_ready),
+    .dp_ctrl_result_valid(dp_ctrl_result_valid),
+    .dp_ctrl_result      (dp_ctrl_result),
+    .ctrl_dp_result_ready(ctrl_dp_result_ready),
+    .edit_valid_s1       (edit_valid_s1),
+    .edit_op_s1          (edit_op_s1),
+    .edit_fill_s1        (edit_fill_s1),
+    .edit_sibling_s1     (edit_sibling_s1),
+    .edit_parent_s1      (edit_parent_s1)
+);

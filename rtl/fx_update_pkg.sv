@@ -1,0 +1,140 @@
+// Command and result records of the update datapath
+package fx_update_pkg;
+  import fx_pkg::*;
+
+  localparam int unsigned UpdateImages = 3;
+  localparam int unsigned SlotIdWidth = 3;
+  localparam int unsigned EditEntries = NodeEntries + 1;
+  localparam int unsigned SplitLeftEntries = 16;
+  localparam int unsigned SplitRightEntries = EditEntries - SplitLeftEntries;
+
+  // Write order positions of the result images
+  localparam int unsigned ImageFirst = 0;
+  localparam int unsigned ImageParent = 1;
+  localparam int unsigned ImageLast = 2;
+
+  // Entry edit of the node image
+  typedef enum logic [2:0] {
+    EditNone = 3'd0,
+    EditLeafPut = 3'd1,
+    EditLeafRemove = 3'd2,
+    EditChildCount = 3'd3,
+    EditChildSplit = 3'd4,
+    EditChildBorrow = 3'd5,
+    EditChildMerge = 3'd6
+  } fx_update_edit_e;
+
+  // Structure step after the edit
+  typedef enum logic [2:0] {
+    StepNone = 3'd0,
+    StepSplit = 3'd1,
+    StepBorrowLeft = 3'd2,
+    StepBorrowRight = 3'd3,
+    StepMergeLeft = 3'd4,
+    StepMergeRight = 3'd5,
+    StepNewLeaf = 3'd6
+  } fx_update_step_e;
+
+  // What happens to the parent image
+  typedef enum logic [1:0] {
+    ParentNone = 2'd0,
+    ParentUpdate = 2'd1,
+    ParentNewRoot = 2'd2
+  } fx_update_parent_e;
+
+  typedef struct packed {
+    logic [SlotIdWidth-1:0]   slot;
+    fx_update_edit_e          edit;
+    fx_update_step_e          step;
+    fx_update_parent_e        parent_mode;
+    logic                     node_root;
+    logic                     parent_root;
+    logic [TreeIdWidth-1:0]   tree;
+    logic [KeyWidth-1:0]      key;
+    logic [ValueWidth-1:0]    value;
+    logic [EntryIdxWidth-1:0] index;
+    logic [CountWidth-1:0]    index_count;
+    logic [KeyWidth-1:0]      child_key;
+    logic [NodeIdWidth-1:0]   child_id;
+    logic [CountWidth-1:0]    child_count;
+    logic [EntryIdxWidth-1:0] parent_index;
+    logic [NodeIdWidth-1:0]   node_id;
+    logic [NodeIdWidth-1:0]   sibling_id;
+    logic [NodeIdWidth-1:0]   parent_id;
+    logic [NodeIdWidth-1:0]   new_id;
+    logic [NodeIdWidth-1:0]   root_id;
+  } fx_update_op_t;
+
+  typedef struct packed {
+    fx_update_op_t op;
+    fx_node_t      parent;
+    fx_node_t      sibling;
+    fx_node_t      node;
+  } fx_update_cmd_t;
+
+  typedef struct packed {
+    logic                   write;
+    logic [NodeIdWidth-1:0] id;
+    fx_node_t               node;
+  } fx_update_image_t;
+
+  typedef struct packed {
+    logic [SlotIdWidth-1:0]              slot;
+    logic                                found;
+    logic [ValueWidth-1:0]               found_value;
+    logic [KeyWidth-1:0]                 separator;
+    logic [CountWidth-1:0]               left_count;
+    logic [CountWidth-1:0]               right_count;
+    logic                                root_collapse;
+    logic                                root_empty;
+    logic [NodeIdWidth-1:0]              root_child;
+    fx_update_image_t [UpdateImages-1:0] images;
+  } fx_update_result_t;
+
+  // Shape stage fields that travel beside the images
+  typedef struct packed {
+    logic [SlotIdWidth-1:0]   slot;
+    logic                     found;
+    logic [ValueWidth-1:0]    found_value;
+    logic [KeyWidth-1:0]      separator;
+    logic                     left_from_last;
+    logic                     right_valid;
+    logic                     right_from_last;
+    logic                     patch_parent;
+    logic [EntryIdxWidth-1:0] patch_index;
+    logic                     root_collapse;
+    logic                     root_empty;
+    logic [NodeIdWidth-1:0]   root_child;
+  } fx_update_shape_t;
+
+  // Header of a rebuilt image, count filled in later
+  function automatic fx_node_header_t fx_update_header(
+      input logic [KeyWidth-1:0] low_fence, input logic low_inf,
+      input logic [KeyWidth-1:0] high_fence, input logic high_inf,
+      input logic [NodeIdWidth-1:0] right, input logic [LevelWidth-1:0] level,
+      input logic [FillWidth-1:0] fill, input logic [TreeIdWidth-1:0] tree, input logic dead);
+    fx_node_header_t header;
+    header = '0;
+    header.low_fence = low_fence;
+    header.high_fence = high_fence;
+    header.right = right;
+    header.level = level;
+    header.fill = fill;
+    header.flags.low_inf = low_inf;
+    header.flags.high_inf = high_inf;
+    header.flags.dead = dead;
+    header.tree = tree;
+    return header;
+  endfunction
+
+  // Entries at or past the fill read as zero in every image we build
+  function automatic fx_node_t fx_update_trim(input fx_node_t node);
+    fx_node_t trimmed;
+    trimmed = node;
+    for (int i = 0; i < NodeEntries; i++) begin
+      if (FillWidth'(i) >= node.header.fill) trimmed.entries[i] = '0;
+    end
+    return trimmed;
+  endfunction
+
+endpackage
