@@ -409,6 +409,13 @@ package fx_pkg;
     logic error;
   } fx_cpl_done_t;
 
+  // Scan output beat, scan engine to memory unit
+  typedef struct packed {
+    logic [AxiAddrWidth-1:0] addr;
+    logic [AxiStrbWidth-1:0] strb;
+    logic [AxiDataWidth-1:0] data;
+  } fx_scan_write_t;
+
   // Configuration registers that other units read
   typedef struct packed {
     logic [AxiAddrWidth-1:0] pool_base;
