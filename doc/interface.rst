@@ -536,8 +536,9 @@ Set operations
 
 A set operation whose ``tree_out`` equals ``tree_a`` or ``tree_b`` completes
 INVALID. One whose output tree is not empty completes OUTPUT_NOT_EMPTY. If the
-nodes for the largest possible output cannot be reserved it completes
-NO_SPACE. In all three cases no tree changes. ``tree_a`` may equal ``tree_b``.
+nodes that the output needs cannot be reserved it completes NO_SPACE. In all
+three cases no tree changes. ``tree_a`` may equal ``tree_b``. An empty result
+leaves the output tree empty and does not count as a change.
 
 Features not in this build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
