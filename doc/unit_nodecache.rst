@@ -17,9 +17,15 @@ The unit is split into these files:
    * - Module
      - Contents
    * - ``fx_nodecache``
-     - Slot choice, the access pipeline, holding registers, flush walk
+     - Slot choice, bank access, output and write-back stages, flush walk,
+       invalidation, miss queue
+   * - ``fx_nodecache_hold``
+     - Holding registers of one count-add and one node write
+   * - ``fx_nodecache_decide``
+     - Tag compare stage: stage 1 registers, hit, victim choice, line and
+       miss-slot changes
    * - ``fx_nodecache_tags``
-     - Tags and line state in flops
+     - Tags, line state and young bits in flops
    * - ``fx_nodecache_mshr``
      - 32 miss slots with an id CAM
    * - ``fx_nodecache_data``
@@ -65,11 +71,12 @@ while the fill for its node is in flight finds the miss slot and merges into
 it. A request after the install finds the tag.
 
 The slot goes, in this order, to the write half of a count-add, to a fill
-word, to a count-add or node write (older first), to a flush read and last to
-a node request. ``cache_search_req_ready`` is low when any of the others takes
-the slot. It is computed from flops only, which is why fill words first pass
-through a two-entry FIFO and count-adds and node writes through one-entry
-holding registers.
+word, to a count-add or node write (older first), to a flush read, to an
+invalidation and last to a node request. ``cache_search_req_ready`` is low
+when any of the others takes the slot. It is computed from flops only, which
+is why fill words first pass through a two-entry FIFO, count-adds and node
+writes through one-entry holding registers and invalidations through a
+request register.
 
 Misses and wakes
 ----------------
@@ -89,12 +96,21 @@ A node request that misses gets one of three outcomes.
    * - Otherwise
      - ``RspRetry``
 
-The victim is the first invalid way that is neither pinned nor filling, or
-else the pseudo-LRU choice among those ways. A dirty victim is read in the
+The victim is the first invalid way that is neither pinned, filling nor
+young, or else the pseudo-LRU choice among those ways. A dirty victim is read in the
 same slot and goes to the memory unit on ``cache_mem_wb``. Misses wait in a
 queue of slot numbers and are not shown on ``cache_mem_miss`` while a victim
 is still between the banks and the memory unit, so a later miss on the
 victim's id is always served from the write-back buffer.
+
+A line is young from its install until the second tick of a free-running
+counter that ticks every 8 cycles, so for 9 to 16 cycles. Young ways are not
+victims. We need this because in a crowded set the newly filled way is often
+the only one that is neither pinned nor filling, and without the window the
+next miss in the set evicts it before the woken requesters return, which can
+repeat without end. The window covers the wake latency of three cycles and a
+few cycles of arbitration in the requester. A set whose ways are all pinned,
+filling or young answers ``RspRetry``.
 
 Each fill word takes a slot and writes one bank. The header word (bank 0)
 records the tree and level in the miss slot. The last word installs the tag,
@@ -168,6 +184,38 @@ never lost, and a clear in the same cycle as a store wins.
 ``cache_fe_tree_read`` shows the current entry of the tree selected in the
 previous cycle.
 
+Invalidation
+------------
+
+The memory unit invalidates a freed node when it leaves limbo.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``mem_cache_inval_valid``
+     - in
+     - Request, held with its id until ready
+   * - ``mem_cache_inval_id``
+     - in
+     - Node id
+   * - ``cache_mem_inval_ready``
+     - out
+     - One-cycle pulse once the line is gone
+
+The request is registered and takes a slot after flush reads and before node
+requests. In the tag compare stage a resident line of the id is made invalid,
+clean and unpinned, and a dirty line's data is dropped because the node is
+dead. Ready rises in the next cycle, so every access accepted after the
+handshake misses on the id. The slot does nothing and the request waits when
+a miss slot for the id is open (until that slot's last fill word) or when any
+write-back is between the banks and ``cache_mem_wb`` (until that write-back
+has been taken), so the handshake never happens while the node can still come
+back from memory or leave towards it. Invalidations are accepted at most one
+every four cycles.
+
 Flush
 -----
 
@@ -176,17 +224,39 @@ dirty ways are read one at a time through the write-back register and their
 dirty bits cleared. ``cache_fe_flush_busy`` stays high until the walk has
 passed the last set and the last write-back has been taken. Lines made dirty
 behind the walk are not written, so a flush is only meaningful while the
-engine is idle.
+engine is idle. A flush read takes its slot only when the slot before it is
+not a flush read, and it checks again in the tag compare stage that the line
+is dirty and the write-back register is free.
 
 Verification
 ------------
 
 The unit testbench drives 32 requesters (contexts and four requesters above
 31), count-adds, node writes, tree table and path traffic and a memory model
-with random latency, interleaved fills, read errors and backpressure. Hits
+with random latency, interleaved fills, read errors and backpressure. The
+requesters are served oldest access first, as in the search unit. The memory
+model also holds write-backs back for stretches of up to 64 cycles, so that a
+miss shown before its victim's write-back reads the stale image. Hits
 are compared with a reference image of every node that includes the
 count-adds and node writes accepted before the read. After the random phase
 the test flushes the cache and compares memory with the reference image, and
-a second flush must write nothing. The bound checker asserts the response
+a second flush must write nothing.
+
+The testbench keeps, for every node, the images of the count-adds and node
+writes accepted since its last write-back. A write-back must match one of
+them, and a write-back of a node with none fails. Because equal images of two
+changes leave open which one was written, the changes after the last match
+stay certainly unwritten, and a flush that leaves such a change fails. Every
+requester must finish an access (a hit or a wake with ``error``) within 2,000
+cycles of random traffic.
+
+The invalidation test makes twelve lines resident, dirties eight of them with
+a node write or a count-add, and invalidates all twelve. The next read of
+each must miss and return the memory image. It then invalidates four nodes
+while a miss on each is open, and four while a flush write-back of each is
+held by the memory model. The bound checker asserts that an invalidation is
+never taken while a miss slot for the id is open or a write-back of the id is
+shown. The bound checker asserts the response
 latency, one wake per parked response, unique miss slot ids, the pinned-way
-limit and stable outgoing handshakes.
+limit, stable handshakes and the invalidation rules above. The testbench
+also checks that no pinned or young way is chosen as a victim.

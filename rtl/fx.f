@@ -17,6 +17,8 @@ rtl/fx_nodecache_data.sv
 rtl/fx_nodecache_tags.sv
 rtl/fx_nodecache_mshr.sv
 rtl/fx_nodecache_tree.sv
+rtl/fx_nodecache_hold.sv
+rtl/fx_nodecache_decide.sv
 rtl/fx_nodecache.sv
 rtl/fx_memory_fifo.sv
 rtl/fx_memory_skid.sv

@@ -1,8 +1,9 @@
 // Node cache: tags, data banks, miss slots, tree table and path cache. Every
-// node access, fill word, count-add, node write and flush read takes one slot
-// of a four-cycle pipeline (tag compare, bank access, data register, output),
-// and all line and miss-slot state changes happen in the tag compare stage,
-// so hits, merges into a miss slot and installs are seen in slot order.
+// node access, fill word, count-add, node write, flush read and invalidation
+// takes one slot of a four-cycle pipeline (tag compare, bank access, data
+// register, output), and all line and miss-slot state changes happen in the
+// tag compare stage, so hits, merges into a miss slot and installs are seen in
+// slot order.
 module fx_nodecache
   import fx_pkg::*;
 (
@@ -41,15 +42,18 @@ module fx_nodecache
     input  logic                             fe_cache_flush_start,
     output logic                             cache_fe_flush_busy,
 
-    output logic          cache_mem_miss_valid,
-    output fx_miss_t      cache_mem_miss,
-    input  logic          mem_cache_miss_ready,
-    input  logic          mem_cache_fill_valid,
-    input  fx_fill_t      mem_cache_fill,
-    output logic          cache_mem_fill_ready,
-    output logic          cache_mem_wb_valid,
-    output fx_writeback_t cache_mem_wb,
-    input  logic          mem_cache_wb_ready
+    output logic                            cache_mem_miss_valid,
+    output fx_miss_t                        cache_mem_miss,
+    input  logic                            mem_cache_miss_ready,
+    input  logic                            mem_cache_fill_valid,
+    input  fx_fill_t                        mem_cache_fill,
+    output logic                            cache_mem_fill_ready,
+    output logic                            cache_mem_wb_valid,
+    output fx_writeback_t                   cache_mem_wb,
+    input  logic                            mem_cache_wb_ready,
+    input  logic                            mem_cache_inval_valid,
+    input  logic          [NodeIdWidth-1:0] mem_cache_inval_id,
+    output logic                            cache_mem_inval_ready
 );
 
   localparam int unsigned TagBits = NodeIdWidth - SetIdxWidth;
@@ -57,106 +61,29 @@ module fx_nodecache
   localparam int unsigned NumLines = CacheSets * CacheWays;
   localparam int unsigned LineIdxWidth = $clog2(NumLines);
   localparam int unsigned FillQueueDepth = 2;
-  localparam int unsigned PinCountWidth = $clog2(CacheWays + 1);
-
-  typedef enum logic [2:0] {
-    KindRead = 3'd0,
-    KindFill = 3'd1,
-    KindCountRead = 3'd2,
-    KindCountWrite = 3'd3,
-    KindNodeWrite = 3'd4,
-    KindFlush = 3'd5
-  } kind_e;
-
-  // Tree-PLRU: bit 0 picks the half, bits 1-2 the quarter, bits 3-6 the way.
-  // A set bit points the victim at the upper side.
-  function automatic logic [WayIdxWidth-1:0] plru_victim(input logic [PlruBits-1:0] plru,
-                                                         input logic [CacheWays-1:0] eligible);
-    logic [1:0] half_ok;
-    logic [1:0] quarter_ok;
-    logic [1:0] pair_ok;
-    logic [WayIdxWidth-1:0] way;
-    half_ok = {|eligible[7:4], |eligible[3:0]};
-    way[2] = half_ok[1] && (plru[0] || !half_ok[0]);
-    quarter_ok = {|eligible[{way[2], 2'd2}+:2], |eligible[{way[2], 2'd0}+:2]};
-    way[1] = quarter_ok[1] && (plru[{2'd0, way[2]}+3'd1] || !quarter_ok[0]);
-    pair_ok = eligible[{way[2], way[1], 1'b0}+:2];
-    way[0] = pair_ok[1] && (plru[{1'b0, way[2], way[1]}+3'd3] || !pair_ok[0]);
-    plru_victim = way;
-  endfunction
-
-  function automatic logic [PlruBits-1:0] plru_touch(input logic [PlruBits-1:0] plru,
-                                                     input logic [WayIdxWidth-1:0] way);
-    logic [PlruBits-1:0] next;
-    next = plru;
-    next[0] = !way[2];
-    next[{2'd0, way[2]}+3'd1] = !way[1];
-    next[{1'b0, way[2], way[1]}+3'd3] = !way[0];
-    plru_touch = next;
-  endfunction
-
-  function automatic logic pin_rule(input logic pin, input logic [HeightWidth-1:0] height,
-                                    input logic [LevelWidth-1:0] level);
-    pin_rule = pin && ((HeightWidth + 1)'(level) + (HeightWidth + 1)'(2) >=
-                       (HeightWidth + 1)'(height));
-  endfunction
-
-  function automatic logic [PinCountWidth-1:0] count_ones(input logic [CacheWays-1:0] bits);
-    logic [PinCountWidth-1:0] count;
-    count = '0;
-    for (int way = 0; way < CacheWays; way++) begin
-      count = count + PinCountWidth'(bits[way]);
-    end
-    count_ones = count;
-  endfunction
-
-  function automatic logic [WayIdxWidth-1:0] first_way(input logic [CacheWays-1:0] bits);
-    logic [WayIdxWidth-1:0] way;
-    way = '0;
-    for (int index = CacheWays - 1; index >= 0; index--) begin
-      if (bits[index]) begin
-        way = WayIdxWidth'(index);
-      end
-    end
-    first_way = way;
-  endfunction
-
-  // Header field pickers, the rest of the header is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [TreeIdWidth-1:0] header_tree(input fx_node_header_t header);
-    header_tree = header.tree;
-  endfunction
-
-  function automatic logic [LevelWidth-1:0] header_level(input fx_node_header_t header);
-    header_level = header.level;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot of stage 0
   logic fill_queue_empty;
   logic fill_queue_full;
   fx_fill_t fill_queue_head;
-  logic count_hold_q;
   logic count_parked_q;
-  logic count_busy_q;
-  logic [MshrIdxWidth-1:0] count_mshr_q;
   fx_count_add_t count_q;
-  logic write_hold_q;
   logic write_parked_q;
-  logic write_busy_q;
-  logic [MshrIdxWidth-1:0] write_mshr_q;
   fx_node_write_t write_q;
+  logic count_first_q;
+  logic count_want;
+  logic write_want;
   logic flush_scan_q;
   logic flush_busy_q;
   logic [SetIdxWidth-1:0] flush_set_q;
   logic [CacheWays-1:0] flush_dirty;
-  logic count_first_q;
-  logic same_node;
-  logic count_gate;
-  logic write_gate;
-  logic count_want;
-  logic write_want;
   logic flush_want;
+  logic inval_req_q;
+  logic inval_wait_q;
+  logic inval_ready_q;
+  logic [NodeIdWidth-1:0] inval_id_q;
+  logic [MshrIdxWidth-1:0] inval_mshr_q;
+  logic inval_want;
   logic release_block;
   logic bubble_s0;
   logic take_count_write_s0;
@@ -164,6 +91,7 @@ module fx_nodecache
   logic take_count_s0;
   logic take_write_s0;
   logic take_flush_s0;
+  logic take_inval_s0;
   logic search_accept_s0;
   logic wb_idle;
 
@@ -172,36 +100,25 @@ module fx_nodecache
 
   // Stage 1, tag compare
   logic op_valid_s1;
-  kind_e op_kind_s1;
   logic [NodeIdWidth-1:0] op_id_s1;
   logic [RequesterWidth-1:0] op_requester_s1;
-  logic [WayIdxWidth-1:0] op_way_s1;
-  fx_fill_t op_fill_s1;
+  fx_fill_t fill_s1;
   logic [SetIdxWidth-1:0] set_s1;
   logic [TagBits-1:0] tag_s1;
+  logic fill_slot_s1;
+  logic count_read_slot_s1;
+  logic count_write_slot_s1;
+  logic flush_slot_s1;
+  logic inval_slot_s1;
   logic [CacheWays-1:0] row_valid;
   logic [CacheWays-1:0] row_filling;
   logic [CacheWays-1:0] row_dirty;
   logic [CacheWays-1:0] row_pinned;
+  logic [CacheWays-1:0] row_young;
   logic [CacheWays-1:0][TagBits-1:0] row_tag;
   logic [CacheWays-1:0][TreeIdWidth-1:0] row_tree;
   logic [CacheWays-1:0][LevelWidth-1:0] row_level;
   logic [PlruBits-1:0] row_plru;
-  logic [CacheWays-1:0] hit_ways;
-  logic [CacheWays-1:0] want_pin;
-  logic [CacheWays-1:0] eligible;
-  logic hit;
-  logic [WayIdxWidth-1:0] hit_way;
-  logic victim_valid;
-  logic [WayIdxWidth-1:0] victim_way;
-  logic victim_dirty;
-  logic alloc_ok;
-  logic pin_room;
-  logic [TreeIdWidth-1:0] fill_tree;
-  logic [LevelWidth-1:0] fill_level;
-  logic [TreeIdWidth-1:0] write_tree;
-  logic [LevelWidth-1:0] write_level;
-  logic write_pin;
 
   logic mshr_lookup_hit;
   logic [MshrIdxWidth-1:0] mshr_lookup_idx;
@@ -214,33 +131,30 @@ module fx_nodecache
   logic [NumMshrs-1:0][LevelWidth-1:0] mshr_level;
 
   // Stage 1 decisions
-  logic do_hit;
-  logic do_alloc;
-  logic do_install;
-  logic do_fill_drop;
-  logic do_write_install;
-  logic do_evict;
-  logic do_flush_line;
   logic row_write;
   logic [CacheWays-1:0] row_valid_next;
   logic [CacheWays-1:0] row_filling_next;
   logic [CacheWays-1:0] row_dirty_next;
   logic [CacheWays-1:0] row_pinned_next;
+  logic [CacheWays-1:0] row_young_set;
+  logic [CacheWays-1:0] row_young_clear;
   logic [PlruBits-1:0] row_plru_next;
   logic tag_write;
+  logic [WayIdxWidth-1:0] way_s1;
   logic attr_write;
-  logic [WayIdxWidth-1:0] attr_way;
   logic [TreeIdWidth-1:0] attr_tree;
   logic [LevelWidth-1:0] attr_level;
   logic mshr_alloc;
+  logic [WayIdxWidth-1:0] mshr_alloc_way;
   logic [NumRequesters-1:0] mshr_alloc_waiters;
   logic mshr_merge;
   logic mshr_attr;
+  logic [TreeIdWidth-1:0] mshr_attr_tree;
+  logic [LevelWidth-1:0] mshr_attr_level;
   logic mshr_release;
-  logic [WayIdxWidth-1:0] way_s1;
-  logic [WayIdxWidth-1:0] victim_source_way;
   logic bank_read_s1;
   logic victim_read_s1;
+  logic [NodeIdWidth-1:0] victim_id_s1;
   logic rsp_valid_s1;
   fx_node_rsp_e rsp_outcome_s1;
   logic count_hit_s1;
@@ -251,6 +165,8 @@ module fx_nodecache
   logic write_park_s1;
   logic fill_last_s1;
   logic wake_valid_s1;
+  logic inval_done_s1;
+  logic inval_wait_s1;
 
   // Stage 2, bank access
   logic op_valid_s2;
@@ -319,7 +235,6 @@ module fx_nodecache
       .tree_height                  (tree_height)
   );
 
-
   // Fill words wait here so that the slot choice depends on flops only
   fx_nodecache_fifo #(
       .Depth(FillQueueDepth),
@@ -337,86 +252,35 @@ module fx_nodecache
 
   assign cache_mem_fill_ready = !fill_queue_full;
 
-  // Count-add and node write holding registers
-  assign cache_upd_count_add_ready = !count_hold_q;
-  assign cache_upd_write_ready = !write_hold_q;
-
-  always_ff @(posedge clk) begin
-    if (upd_cache_count_add_valid && cache_upd_count_add_ready) begin
-      count_q <= upd_cache_count_add;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (upd_cache_write_valid && cache_upd_write_ready) begin
-      write_q <= upd_cache_write;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_hold_q   <= 1'b0;
-      count_busy_q   <= 1'b0;
-      count_parked_q <= 1'b0;
-      count_mshr_q   <= '0;
-    end else begin
-      if ((upd_cache_count_add_valid && cache_upd_count_add_ready) || count_write_s2) begin
-        count_hold_q <= !count_write_s2;
-      end
-      if (take_count_s0 || count_stop_s1 || count_write_s2) begin
-        count_busy_q <= take_count_s0;
-      end
-      if (count_park_s1 || (fill_last_s1 && (op_fill_s1.mshr == count_mshr_q))) begin
-        count_parked_q <= count_park_s1;
-      end
-      if (count_park_s1) begin
-        count_mshr_q <= mshr_lookup_hit ? mshr_lookup_idx : mshr_free_idx;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_hold_q   <= 1'b0;
-      write_busy_q   <= 1'b0;
-      write_parked_q <= 1'b0;
-      write_mshr_q   <= '0;
-    end else begin
-      if ((upd_cache_write_valid && cache_upd_write_ready) || node_write_s2) begin
-        write_hold_q <= !node_write_s2;
-      end
-      if (take_write_s0 || write_stop_s1 || node_write_s2) begin
-        write_busy_q <= take_write_s0;
-      end
-      if (write_park_s1 || (fill_last_s1 && (op_fill_s1.mshr == write_mshr_q))) begin
-        write_parked_q <= write_park_s1;
-      end
-      if (write_park_s1) begin
-        write_mshr_q <= mshr_lookup_idx;
-      end
-    end
-  end
-
-  // Age of the two holding registers, so that a count-add and a node write
-  // enter the pipeline in the order that they arrived
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_first_q <= 1'b0;
-    end else begin
-      if (count_write_s2) begin
-        count_first_q <= 1'b0;
-      end
-      if (node_write_s2) begin
-        count_first_q <= 1'b1;
-      end
-      if (upd_cache_write_valid && cache_upd_write_ready && !count_hold_q) begin
-        count_first_q <= 1'b0;
-      end
-      if (upd_cache_count_add_valid && cache_upd_count_add_ready && !write_hold_q) begin
-        count_first_q <= 1'b1;
-      end
-    end
-  end
+  fx_nodecache_hold u_hold (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .upd_cache_count_add_valid(upd_cache_count_add_valid),
+      .upd_cache_count_add      (upd_cache_count_add),
+      .cache_upd_count_add_ready(cache_upd_count_add_ready),
+      .upd_cache_write_valid    (upd_cache_write_valid),
+      .upd_cache_write          (upd_cache_write),
+      .cache_upd_write_ready    (cache_upd_write_ready),
+      .take_count_s0            (take_count_s0),
+      .take_write_s0            (take_write_s0),
+      .count_stop_s1            (count_stop_s1),
+      .count_park_s1            (count_park_s1),
+      .count_park_mshr_s1       (mshr_lookup_hit ? mshr_lookup_idx : mshr_free_idx),
+      .write_stop_s1            (write_stop_s1),
+      .write_park_s1            (write_park_s1),
+      .write_park_mshr_s1       (mshr_lookup_idx),
+      .fill_last_s1             (fill_last_s1),
+      .fill_mshr_s1             (fill_s1.mshr),
+      .count_write_s2           (count_write_s2),
+      .node_write_s2            (node_write_s2),
+      .count_q                  (count_q),
+      .write_q                  (write_q),
+      .count_parked_q           (count_parked_q),
+      .write_parked_q           (write_parked_q),
+      .count_want               (count_want),
+      .write_want               (write_want),
+      .count_first_q            (count_first_q)
+  );
 
   // Flush walk, one set at a time
   assign wb_idle = !wb_valid_q && !victim_s2 && !victim_s3;
@@ -430,14 +294,13 @@ module fx_nodecache
       if (fe_cache_flush_start) begin
         flush_scan_q <= 1'b1;
         flush_set_q  <= '0;
-      end else if (flush_scan_q && (flush_dirty == '0) &&
-                   !(op_valid_s1 && (op_kind_s1 == KindFlush))) begin
+      end else if (flush_scan_q && (flush_dirty == '0) && !flush_slot_s1) begin
         flush_scan_q <= (flush_set_q != SetIdxWidth'(CacheSets - 1));
         flush_set_q  <= flush_set_q + 1'b1;
       end
       if (fe_cache_flush_start) begin
         flush_busy_q <= 1'b1;
-      end else if (!flush_scan_q && wb_idle && !(op_valid_s1 && (op_kind_s1 == KindFlush))) begin
+      end else if (!flush_scan_q && wb_idle && !flush_slot_s1) begin
         flush_busy_q <= 1'b0;
       end
     end
@@ -445,24 +308,47 @@ module fx_nodecache
 
   assign cache_fe_flush_busy = flush_busy_q;
 
+  // Invalidation of a freed node. The request is registered, takes a slot
+  // and raises ready for one cycle once the tag compare stage has dropped the
+  // line. It waits for the release of an open miss slot on the same id.
+  always_ff @(posedge clk) begin
+    if (mem_cache_inval_valid && !inval_req_q && !inval_ready_q) begin
+      inval_id_q <= mem_cache_inval_id;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inval_req_q   <= 1'b0;
+      inval_wait_q  <= 1'b0;
+      inval_ready_q <= 1'b0;
+      inval_mshr_q  <= '0;
+    end else begin
+      if ((mem_cache_inval_valid && !inval_req_q && !inval_ready_q) || inval_done_s1) begin
+        inval_req_q <= !inval_done_s1;
+      end
+      inval_ready_q <= inval_done_s1;
+      if (inval_wait_s1 || (fill_last_s1 && (fill_s1.mshr == inval_mshr_q))) begin
+        inval_wait_q <= inval_wait_s1;
+      end
+      if (inval_wait_s1) begin
+        inval_mshr_q <= mshr_lookup_idx;
+      end
+    end
+  end
+
+  assign cache_mem_inval_ready = inval_ready_q;
+  assign inval_want = inval_req_q && !inval_wait_q && !inval_slot_s1 && wb_idle;
+
   // Slot choice. A count-add holds the slot two cycles after its read so
   // that no access to its line reads the bank before the add is written.
   assign take_count_write_s0 = op_valid_s2 && count_hit_s2;
-  assign bubble_s0 = op_valid_s1 && (op_kind_s1 == KindCountRead);
-  // The younger of a count-add and a node write to one node waits while the
-  // older is parked, or it could reach the line in the cycle after the install.
-  assign same_node = (count_q.id == write_q.id);
-  assign count_gate = !(write_hold_q && write_parked_q && !count_first_q && same_node);
-  assign write_gate = !(count_hold_q && count_parked_q && count_first_q && same_node);
-  assign count_want = count_hold_q && !count_parked_q && !count_busy_q && count_gate;
-  assign write_want = write_hold_q && !write_parked_q && !write_busy_q && write_gate;
-  assign flush_want = flush_scan_q && (flush_dirty != '0) && wb_idle &&
-      !(op_valid_s1 && (op_kind_s1 == KindFlush));
+  assign bubble_s0 = count_read_slot_s1;
+  assign flush_want = flush_scan_q && (flush_dirty != '0) && wb_idle && !flush_slot_s1;
 
   // Hold node accesses back while a parked count-add or node write is being
   // released, so that it enters the pipeline ahead of later reads.
-  assign release_block = op_valid_s1 && (op_kind_s1 == KindFill) && op_fill_s1.last &&
-      (count_parked_q || write_parked_q);
+  assign release_block = fill_slot_s1 && fill_s1.last && (count_parked_q || write_parked_q);
 
   assign take_fill_s0 = !take_count_write_s0 && !bubble_s0 && !fill_queue_empty;
   assign take_count_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && count_want &&
@@ -471,92 +357,133 @@ module fx_nodecache
       (!count_first_q || !count_want);
   assign take_flush_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
       !count_want && !write_want && flush_want;
+  assign take_inval_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
+      !count_want && !write_want && !flush_want && inval_want;
 
   assign cache_search_req_ready = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
-      !count_want && !write_want && !flush_want && !release_block;
+      !count_want && !write_want && !flush_want && !inval_want && !release_block;
   assign search_accept_s0 = search_cache_req_valid && cache_search_req_ready;
 
-  // Stage 1 registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_valid_s1 <= 1'b0;
-      op_kind_s1  <= KindRead;
-    end else begin
-      op_valid_s1 <= take_count_write_s0 || take_fill_s0 || take_count_s0 || take_write_s0 ||
-          take_flush_s0 || search_accept_s0;
-      if (take_count_write_s0) begin
-        op_kind_s1 <= KindCountWrite;
-      end else if (take_fill_s0) begin
-        op_kind_s1 <= KindFill;
-      end else if (take_count_s0) begin
-        op_kind_s1 <= KindCountRead;
-      end else if (take_write_s0) begin
-        op_kind_s1 <= KindNodeWrite;
-      end else if (take_flush_s0) begin
-        op_kind_s1 <= KindFlush;
-      end else if (search_accept_s0) begin
-        op_kind_s1 <= KindRead;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_count_write_s0) begin
-      op_id_s1  <= NodeIdWidth'(line_s2[LineIdxWidth-1:WayIdxWidth]);
-      op_way_s1 <= line_s2[WayIdxWidth-1:0];
-    end else if (take_fill_s0) begin
-      op_id_s1  <= mshr_id[fill_queue_head.mshr];
-      op_way_s1 <= mshr_way[fill_queue_head.mshr];
-    end else if (take_count_s0) begin
-      op_id_s1 <= count_q.id;
-    end else if (take_write_s0) begin
-      op_id_s1 <= write_q.id;
-    end else if (take_flush_s0) begin
-      op_id_s1  <= NodeIdWidth'(flush_set_q);
-      op_way_s1 <= first_way(flush_dirty);
-    end else if (search_accept_s0) begin
-      op_id_s1 <= search_cache_req.id;
-      op_requester_s1 <= search_cache_req.requester;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_fill_s0) begin
-      op_fill_s1 <= fill_queue_head;
-    end
-  end
-
-  // Line state
-  assign set_s1 = op_id_s1[SetIdxWidth-1:0];
-  assign tag_s1 = op_id_s1[NodeIdWidth-1:SetIdxWidth];
+  fx_nodecache_decide u_decide (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .take_count_write_s0(take_count_write_s0),
+      .take_fill_s0       (take_fill_s0),
+      .take_count_s0      (take_count_s0),
+      .take_write_s0      (take_write_s0),
+      .take_flush_s0      (take_flush_s0),
+      .take_inval_s0      (take_inval_s0),
+      .search_accept_s0   (search_accept_s0),
+      .count_line_s0      (line_s2),
+      .fill_head_s0       (fill_queue_head),
+      .mshr_id            (mshr_id),
+      .mshr_way           (mshr_way),
+      .count_id_s0        (count_q.id),
+      .write_id_s0        (write_q.id),
+      .flush_set_s0       (flush_set_q),
+      .flush_dirty_s0     (flush_dirty),
+      .inval_id_s0        (inval_id_q),
+      .search_id_s0       (search_cache_req.id),
+      .search_requester_s0(search_cache_req.requester),
+      .row_valid          (row_valid),
+      .row_filling        (row_filling),
+      .row_dirty          (row_dirty),
+      .row_pinned         (row_pinned),
+      .row_young          (row_young),
+      .row_tag            (row_tag),
+      .row_tree           (row_tree),
+      .row_level          (row_level),
+      .row_plru           (row_plru),
+      .tree_pin           (tree_pin),
+      .tree_height        (tree_height),
+      .mshr_lookup_hit    (mshr_lookup_hit),
+      .mshr_free_valid    (mshr_free_valid),
+      .mshr_waiters       (mshr_waiters),
+      .mshr_tree          (mshr_tree),
+      .mshr_level         (mshr_level),
+      .wb_idle            (wb_idle),
+      .miss_queue_full    (miss_queue_full),
+      .write_tree         (write_q.node.header.tree),
+      .write_level        (write_q.node.header.level),
+      .op_valid_s1        (op_valid_s1),
+      .op_id_s1           (op_id_s1),
+      .op_requester_s1    (op_requester_s1),
+      .fill_s1            (fill_s1),
+      .set_s1             (set_s1),
+      .tag_s1             (tag_s1),
+      .fill_slot_s1       (fill_slot_s1),
+      .count_read_slot_s1 (count_read_slot_s1),
+      .count_write_slot_s1(count_write_slot_s1),
+      .flush_slot_s1      (flush_slot_s1),
+      .inval_slot_s1      (inval_slot_s1),
+      .row_write          (row_write),
+      .row_valid_next     (row_valid_next),
+      .row_filling_next   (row_filling_next),
+      .row_dirty_next     (row_dirty_next),
+      .row_pinned_next    (row_pinned_next),
+      .row_young_set      (row_young_set),
+      .row_young_clear    (row_young_clear),
+      .row_plru_next      (row_plru_next),
+      .tag_write          (tag_write),
+      .way_s1             (way_s1),
+      .attr_write         (attr_write),
+      .attr_tree          (attr_tree),
+      .attr_level         (attr_level),
+      .mshr_alloc         (mshr_alloc),
+      .mshr_alloc_way     (mshr_alloc_way),
+      .mshr_alloc_waiters (mshr_alloc_waiters),
+      .mshr_merge         (mshr_merge),
+      .mshr_attr          (mshr_attr),
+      .mshr_attr_tree     (mshr_attr_tree),
+      .mshr_attr_level    (mshr_attr_level),
+      .mshr_release       (mshr_release),
+      .bank_read_s1       (bank_read_s1),
+      .victim_read_s1     (victim_read_s1),
+      .victim_id_s1       (victim_id_s1),
+      .rsp_valid_s1       (rsp_valid_s1),
+      .rsp_outcome_s1     (rsp_outcome_s1),
+      .count_hit_s1       (count_hit_s1),
+      .count_stop_s1      (count_stop_s1),
+      .count_park_s1      (count_park_s1),
+      .write_go_s1        (write_go_s1),
+      .write_stop_s1      (write_stop_s1),
+      .write_park_s1      (write_park_s1),
+      .fill_last_s1       (fill_last_s1),
+      .wake_valid_s1      (wake_valid_s1),
+      .inval_done_s1      (inval_done_s1),
+      .inval_wait_s1      (inval_wait_s1)
+  );
 
   fx_nodecache_tags u_tags (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .read_set        (set_s1),
-      .read_valid      (row_valid),
-      .read_filling    (row_filling),
-      .read_dirty      (row_dirty),
-      .read_pinned     (row_pinned),
-      .read_tag        (row_tag),
-      .read_tree       (row_tree),
-      .read_level      (row_level),
-      .read_plru       (row_plru),
-      .flush_set       (flush_set_q),
-      .flush_dirty     (flush_dirty),
-      .write_valid     (row_write),
-      .write_line_valid(row_valid_next),
-      .write_filling   (row_filling_next),
-      .write_dirty     (row_dirty_next),
-      .write_pinned    (row_pinned_next),
-      .write_plru      (row_plru_next),
-      .tag_write_valid (tag_write),
-      .tag_write_way   (way_s1),
-      .tag_write_tag   (tag_s1),
-      .attr_write_valid(attr_write),
-      .attr_write_way  (attr_way),
-      .attr_write_tree (attr_tree),
-      .attr_write_level(attr_level)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .read_set         (set_s1),
+      .read_valid       (row_valid),
+      .read_filling     (row_filling),
+      .read_dirty       (row_dirty),
+      .read_pinned      (row_pinned),
+      .read_young       (row_young),
+      .read_tag         (row_tag),
+      .read_tree        (row_tree),
+      .read_level       (row_level),
+      .read_plru        (row_plru),
+      .flush_set        (flush_set_q),
+      .flush_dirty      (flush_dirty),
+      .write_valid      (row_write),
+      .write_line_valid (row_valid_next),
+      .write_filling    (row_filling_next),
+      .write_dirty      (row_dirty_next),
+      .write_pinned     (row_pinned_next),
+      .write_plru       (row_plru_next),
+      .write_young_set  (row_young_set),
+      .write_young_clear(row_young_clear),
+      .tag_write_valid  (tag_write),
+      .tag_write_way    (way_s1),
+      .tag_write_tag    (tag_s1),
+      .attr_write_valid (attr_write),
+      .attr_write_way   (way_s1),
+      .attr_write_tree  (attr_tree),
+      .attr_write_level (attr_level)
   );
 
   fx_nodecache_mshr u_mshr (
@@ -575,200 +502,18 @@ module fx_nodecache
       .alloc_valid    (mshr_alloc),
       .alloc_idx      (mshr_free_idx),
       .alloc_id       (op_id_s1),
-      .alloc_way      (victim_way),
+      .alloc_way      (mshr_alloc_way),
       .alloc_waiters  (mshr_alloc_waiters),
       .merge_valid    (mshr_merge),
       .merge_idx      (mshr_lookup_idx),
       .merge_requester(op_requester_s1),
       .attr_valid     (mshr_attr),
-      .attr_idx       (op_fill_s1.mshr),
-      .attr_tree      (fill_tree),
-      .attr_level     (fill_level),
+      .attr_idx       (fill_s1.mshr),
+      .attr_tree      (mshr_attr_tree),
+      .attr_level     (mshr_attr_level),
       .release_valid  (mshr_release),
-      .release_idx    (op_fill_s1.mshr)
+      .release_idx    (fill_s1.mshr)
   );
-
-  // Tag compare, pin rule and victim choice
-  always_comb begin
-    for (int way = 0; way < CacheWays; way++) begin
-      hit_ways[way] = row_valid[way] && (row_tag[way] == tag_s1);
-      want_pin[way] = pin_rule(tree_pin[row_tree[way]], tree_height[row_tree[way]], row_level[way]);
-    end
-  end
-
-  assign hit = |hit_ways;
-  assign hit_way = first_way(hit_ways);
-  assign pin_room = count_ones(row_pinned) < PinCountWidth'(MaxPinnedWays);
-  assign eligible = ~row_pinned & ~row_filling;
-  assign victim_valid = |eligible;
-  assign victim_way = (|(eligible & ~row_valid)) ? first_way(
-      eligible & ~row_valid
-  ) : plru_victim(
-      row_plru, eligible
-  );
-  assign victim_dirty = row_valid[victim_way] && row_dirty[victim_way];
-  assign alloc_ok = mshr_free_valid && !miss_queue_full && victim_valid && (!victim_dirty || wb_idle);
-
-  assign fill_tree = header_tree(op_fill_s1.data[$bits(fx_node_header_t)-1:0]);
-  assign fill_level = header_level(op_fill_s1.data[$bits(fx_node_header_t)-1:0]);
-  assign write_tree = write_q.node.header.tree;
-  assign write_level = write_q.node.header.level;
-  assign write_pin = pin_rule(tree_pin[write_tree], tree_height[write_tree], write_level);
-
-  // Outcome of the slot in the tag compare stage
-  always_comb begin
-    do_hit = 1'b0;
-    do_alloc = 1'b0;
-    do_install = 1'b0;
-    do_fill_drop = 1'b0;
-    do_write_install = 1'b0;
-    do_evict = 1'b0;
-    do_flush_line = 1'b0;
-    rsp_valid_s1 = 1'b0;
-    rsp_outcome_s1 = RspRetry;
-    mshr_merge = 1'b0;
-    mshr_attr = 1'b0;
-    mshr_release = 1'b0;
-    mshr_alloc_waiters = '0;
-    count_hit_s1 = 1'b0;
-    count_stop_s1 = 1'b0;
-    count_park_s1 = 1'b0;
-    write_go_s1 = 1'b0;
-    write_stop_s1 = 1'b0;
-    write_park_s1 = 1'b0;
-    fill_last_s1 = 1'b0;
-    wake_valid_s1 = 1'b0;
-    if (op_valid_s1) begin
-      unique case (op_kind_s1)
-        KindRead: begin
-          rsp_valid_s1 = 1'b1;
-          if (hit) begin
-            rsp_outcome_s1 = RspHit;
-            do_hit = 1'b1;
-          end else if (mshr_lookup_hit) begin
-            rsp_outcome_s1 = RspParked;
-            mshr_merge = 1'b1;
-          end else if (alloc_ok) begin
-            rsp_outcome_s1 = RspParked;
-            do_alloc = 1'b1;
-            mshr_alloc_waiters = NumRequesters'(1) << op_requester_s1;
-          end
-        end
-        KindFill: begin
-          mshr_attr = (op_fill_s1.bank == '0);
-          if (op_fill_s1.last) begin
-            fill_last_s1 = 1'b1;
-            mshr_release = 1'b1;
-            wake_valid_s1 = (mshr_waiters[op_fill_s1.mshr] != '0);
-            do_install = !op_fill_s1.error;
-            do_fill_drop = op_fill_s1.error;
-          end
-        end
-        KindCountRead: begin
-          if (hit) begin
-            count_hit_s1 = 1'b1;
-            do_hit = 1'b1;
-          end else begin
-            count_stop_s1 = 1'b1;
-            count_park_s1 = mshr_lookup_hit || alloc_ok;
-            do_alloc = !mshr_lookup_hit && alloc_ok;
-          end
-        end
-        KindNodeWrite: begin
-          if (hit) begin
-            write_go_s1 = 1'b1;
-            do_hit = 1'b1;
-          end else if (mshr_lookup_hit) begin
-            write_stop_s1 = 1'b1;
-            write_park_s1 = 1'b1;
-          end else if (victim_valid && !victim_dirty) begin
-            write_go_s1 = 1'b1;
-            do_write_install = 1'b1;
-          end else begin
-            write_stop_s1 = 1'b1;
-            do_evict = victim_valid && wb_idle;
-          end
-        end
-        KindFlush: begin
-          do_flush_line = row_valid[op_way_s1] && row_dirty[op_way_s1] && wb_idle;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  assign attr_way = way_s1;
-
-  // Row update
-  always_comb begin
-    row_write = do_hit || do_alloc || do_install || do_fill_drop || do_write_install ||
-        do_evict || do_flush_line;
-    row_valid_next = row_valid;
-    row_filling_next = row_filling;
-    row_dirty_next = row_dirty;
-    row_pinned_next = row_pinned;
-    row_plru_next = row_plru;
-    tag_write = 1'b0;
-    attr_write = 1'b0;
-    attr_tree = write_tree;
-    attr_level = write_level;
-    mshr_alloc = 1'b0;
-    bank_read_s1 = 1'b0;
-    victim_read_s1 = 1'b0;
-    victim_source_way = victim_way;
-    way_s1 = op_way_s1;
-
-    if (do_hit) begin
-      way_s1 = hit_way;
-      row_plru_next = plru_touch(row_plru, hit_way);
-      bank_read_s1 = (op_kind_s1 != KindNodeWrite);
-      if (op_kind_s1 == KindNodeWrite) begin
-        attr_write = 1'b1;
-        row_pinned_next[hit_way] = write_pin && (row_pinned[hit_way] || pin_room);
-      end else begin
-        row_pinned_next[hit_way] = want_pin[hit_way] && (row_pinned[hit_way] || pin_room);
-      end
-      if (op_kind_s1 != KindRead) begin
-        row_dirty_next[hit_way] = 1'b1;
-      end
-    end
-
-    if (do_alloc || do_write_install || do_evict) begin
-      way_s1 = victim_way;
-      victim_read_s1 = victim_dirty;
-      row_valid_next[victim_way] = do_write_install;
-      row_filling_next[victim_way] = do_alloc;
-      row_dirty_next[victim_way] = do_write_install;
-      row_pinned_next[victim_way] = do_write_install && write_pin && pin_room;
-      if (!do_evict) begin
-        row_plru_next = plru_touch(row_plru, victim_way);
-        tag_write = 1'b1;
-      end
-      mshr_alloc = do_alloc;
-      attr_write = do_write_install;
-    end
-
-    if (do_install || do_fill_drop) begin
-      row_valid_next[op_way_s1] = do_install;
-      row_filling_next[op_way_s1] = 1'b0;
-      row_dirty_next[op_way_s1] = 1'b0;
-      row_pinned_next[op_way_s1] = do_install && pin_room && pin_rule(
-        tree_pin[mshr_tree[op_fill_s1.mshr]],
-        tree_height[mshr_tree[op_fill_s1.mshr]],
-        mshr_level[op_fill_s1.mshr]
-      );
-      attr_write = do_install;
-      attr_tree = mshr_tree[op_fill_s1.mshr];
-      attr_level = mshr_level[op_fill_s1.mshr];
-    end
-
-    if (do_flush_line) begin
-      victim_source_way = op_way_s1;
-      victim_read_s1 = 1'b1;
-      row_dirty_next[op_way_s1] = 1'b0;
-    end
-  end
 
   // Stage 2 registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -787,25 +532,25 @@ module fx_nodecache
       victim_s2 <= victim_read_s1;
       rsp_valid_s2 <= rsp_valid_s1;
       count_hit_s2 <= count_hit_s1;
-      count_write_s2 <= op_valid_s1 && (op_kind_s1 == KindCountWrite);
+      count_write_s2 <= count_write_slot_s1;
       node_write_s2 <= write_go_s1;
-      fill_write_s2 <= op_valid_s1 && (op_kind_s1 == KindFill);
+      fill_write_s2 <= fill_slot_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (op_valid_s1) begin
       line_s2 <= {set_s1, way_s1};
-      victim_id_s2 <= {row_tag[victim_source_way], set_s1};
+      victim_id_s2 <= victim_id_s1;
       rsp_outcome_s2 <= rsp_outcome_s1;
       rsp_requester_s2 <= op_requester_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op_valid_s1 && (op_kind_s1 == KindFill)) begin
-      fill_bank_s2 <= op_fill_s1.bank;
-      fill_data_s2 <= op_fill_s1.data;
+    if (fill_slot_s1) begin
+      fill_bank_s2 <= fill_s1.bank;
+      fill_data_s2 <= fill_s1.data;
     end
   end
 
@@ -928,8 +673,8 @@ module fx_nodecache
 
   always_ff @(posedge clk) begin
     if (wake_valid_s1) begin
-      wake_s2.error <= op_fill_s1.error;
-      wake_s2.mask  <= mshr_waiters[op_fill_s1.mshr];
+      wake_s2.error <= fill_s1.error;
+      wake_s2.mask  <= mshr_waiters[fill_s1.mshr];
     end
   end
 

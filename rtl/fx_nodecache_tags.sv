@@ -1,12 +1,16 @@
 // Tags, line state, node attributes and pseudo-LRU of the node cache. Every
 // field is a flop so that the tag compare stage reads and writes one set in
 // the same cycle. Only that stage writes, which makes it the single ordering
-// point for hits, misses and installs.
+// point for hits, misses and installs. A line stays young for two ticks of a
+// shared age counter after its install, so its waiters can reach it before
+// the next miss in the set may evict it.
 module fx_nodecache_tags
   import fx_pkg::*;
 #(
-    localparam int unsigned TagBits  = NodeIdWidth - SetIdxWidth,
-    localparam int unsigned PlruBits = CacheWays - 1
+    parameter int unsigned YoungTickCycles = 8,
+    localparam int unsigned TagBits = NodeIdWidth - SetIdxWidth,
+    localparam int unsigned PlruBits = CacheWays - 1,
+    localparam int unsigned TickWidth = (YoungTickCycles > 1) ? $clog2(YoungTickCycles) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +21,7 @@ module fx_nodecache_tags
     output logic [  CacheWays-1:0]                  read_filling,
     output logic [  CacheWays-1:0]                  read_dirty,
     output logic [  CacheWays-1:0]                  read_pinned,
+    output logic [  CacheWays-1:0]                  read_young,
     output logic [  CacheWays-1:0][    TagBits-1:0] read_tag,
     output logic [  CacheWays-1:0][TreeIdWidth-1:0] read_tree,
     output logic [  CacheWays-1:0][ LevelWidth-1:0] read_level,
@@ -33,6 +38,8 @@ module fx_nodecache_tags
     input logic [  CacheWays-1:0] write_dirty,
     input logic [  CacheWays-1:0] write_pinned,
     input logic [   PlruBits-1:0] write_plru,
+    input logic [  CacheWays-1:0] write_young_set,
+    input logic [  CacheWays-1:0] write_young_clear,
     input logic                   tag_write_valid,
     input logic [WayIdxWidth-1:0] tag_write_way,
     input logic [    TagBits-1:0] tag_write_tag,
@@ -47,6 +54,10 @@ module fx_nodecache_tags
   logic [CacheWays-1:0] dirty_q[CacheSets];
   logic [CacheWays-1:0] pinned_q[CacheSets];
   logic [PlruBits-1:0] plru_q[CacheSets];
+  logic [CacheWays-1:0] young_q[CacheSets];
+  logic [CacheWays-1:0] aging_q[CacheSets];
+  logic [TickWidth-1:0] tick_count_q;
+  logic tick;
   logic [CacheWays-1:0][TagBits-1:0] tag_q[CacheSets];
   logic [CacheWays-1:0][TreeIdWidth-1:0] tree_q[CacheSets];
   logic [CacheWays-1:0][LevelWidth-1:0] level_q[CacheSets];
@@ -55,15 +66,47 @@ module fx_nodecache_tags
   assign read_filling = filling_q[read_set];
   assign read_dirty = dirty_q[read_set];
   assign read_pinned = pinned_q[read_set];
+  assign read_young = young_q[read_set];
   assign read_plru = plru_q[read_set];
   assign read_tag = tag_q[read_set];
   assign read_tree = tree_q[read_set];
   assign read_level = level_q[read_set];
   assign flush_dirty = dirty_q[flush_set];
 
+  // Age tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= '0;
+    end else begin
+      tick_count_q <= (tick_count_q == TickWidth'(YoungTickCycles - 1)) ? '0 : tick_count_q + 1'b1;
+    end
+  end
+
+  assign tick = (tick_count_q == '0);
+
   for (genvar set = 0; set < CacheSets; set++) begin : g_set
     logic row_enable;
+    logic [CacheWays-1:0] young_set;
+    logic [CacheWays-1:0] young_keep;
+    logic [CacheWays-1:0] young_next;
+
     assign row_enable = write_valid && (read_set == SetIdxWidth'(set));
+
+    // A young line turns aging at the first tick and old at the second
+    assign young_set = row_enable ? write_young_set : '0;
+    assign young_keep = young_q[set] & ~(row_enable ? write_young_clear : '0) &
+        ~(tick ? aging_q[set] : '0);
+    assign young_next = young_set | young_keep;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        young_q[set] <= '0;
+        aging_q[set] <= '0;
+      end else if (tick || row_enable) begin
+        young_q[set] <= young_next;
+        aging_q[set] <= young_keep & (aging_q[set] | (tick ? '1 : '0)) & ~young_set;
+      end
+    end
 
     // Line state and replacement order
     always_ff @(posedge clk or negedge rst_n) begin

@@ -130,6 +130,9 @@ module fx_top
   logic          cache_mem_wb_valid;
   fx_writeback_t cache_mem_wb;
   logic          mem_cache_wb_ready;
+  logic          mem_cache_inval_valid;
+  logic [NodeIdWidth-1:0] mem_cache_inval_id;
+  logic          cache_mem_inval_ready;
 
   // Front end and memory unit
   logic             fe_mem_fetch_valid;
@@ -178,6 +181,8 @@ module fx_top
   assign upd_mem_unreserve_valid = 1'b0;
   assign upd_mem_unreserve_count = '0;
   assign upd_mem_alloc_valid = 1'b0;
+  assign mem_cache_inval_valid = 1'b0;
+  assign mem_cache_inval_id = '0;
 
   fx_frontend u_frontend (
     .clk                    (clk),
@@ -317,7 +322,10 @@ module fx_top
     .cache_mem_fill_ready         (cache_mem_fill_ready),
     .cache_mem_wb_valid           (cache_mem_wb_valid),
     .cache_mem_wb                 (cache_mem_wb),
-    .mem_cache_wb_ready           (mem_cache_wb_ready)
+    .mem_cache_wb_ready           (mem_cache_wb_ready),
+    .mem_cache_inval_valid        (mem_cache_inval_valid),
+    .mem_cache_inval_id           (mem_cache_inval_id),
+    .cache_mem_inval_ready        (cache_mem_inval_ready)
   );
 
   fx_memory u_memory (

@@ -5,19 +5,22 @@ module fx_nodecache_checker
     input logic clk,
     input logic rst_n,
 
-    input logic          search_cache_req_valid,
-    input fx_node_req_t  search_cache_req,
-    input logic          cache_search_req_ready,
-    input logic          cache_search_rsp_valid,
-    input fx_node_rsp_t  cache_search_rsp,
-    input logic          cache_wake_valid,
-    input fx_wake_t      cache_wake,
-    input logic          cache_mem_miss_valid,
-    input fx_miss_t      cache_mem_miss,
-    input logic          mem_cache_miss_ready,
-    input logic          cache_mem_wb_valid,
-    input fx_writeback_t cache_mem_wb,
-    input logic          mem_cache_wb_ready,
+    input logic                            search_cache_req_valid,
+    input fx_node_req_t                    search_cache_req,
+    input logic                            cache_search_req_ready,
+    input logic                            cache_search_rsp_valid,
+    input fx_node_rsp_t                    cache_search_rsp,
+    input logic                            cache_wake_valid,
+    input fx_wake_t                        cache_wake,
+    input logic                            cache_mem_miss_valid,
+    input fx_miss_t                        cache_mem_miss,
+    input logic                            mem_cache_miss_ready,
+    input logic                            cache_mem_wb_valid,
+    input fx_writeback_t                   cache_mem_wb,
+    input logic                            mem_cache_wb_ready,
+    input logic                            mem_cache_inval_valid,
+    input logic          [NodeIdWidth-1:0] mem_cache_inval_id,
+    input logic                            cache_mem_inval_ready,
 
     // Miss slots and pinned ways
     input logic [ NumMshrs-1:0]                  mshr_valid,
@@ -31,6 +34,8 @@ module fx_nodecache_checker
   logic [NumRequesters-1:0] parked_q;
   logic [NumRequesters-1:0] parked_left;
   logic mshr_duplicate;
+  logic inval_accept;
+  logic inval_mshr_open;
   logic pin_overflow;
 
   assign search_accept = search_cache_req_valid && cache_search_req_ready;
@@ -56,6 +61,12 @@ module fx_nodecache_checker
         if (mshr_valid[first] && mshr_valid[second] && (mshr_id[first] == mshr_id[second])) begin
           mshr_duplicate = 1'b1;
         end
+      end
+    end
+    inval_mshr_open = 1'b0;
+    for (int slot = 0; slot < NumMshrs; slot++) begin
+      if (mshr_valid[slot] && (mshr_id[slot] == mem_cache_inval_id)) begin
+        inval_mshr_open = 1'b1;
       end
     end
     pin_overflow = 1'b0;
@@ -112,6 +123,22 @@ module fx_nodecache_checker
     cache_mem_wb_valid && !mem_cache_wb_ready |=> cache_mem_wb_valid && $stable(
       cache_mem_wb
   ));
+
+  // Invalidation
+  assign inval_accept = mem_cache_inval_valid && cache_mem_inval_ready;
+
+  a_inval_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_cache_inval_valid && !cache_mem_inval_ready |=> mem_cache_inval_valid && $stable(
+      mem_cache_inval_id
+  ));
+
+  a_inval_no_open_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) inval_accept |-> !inval_mshr_open);
+
+  a_inval_no_pending_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inval_accept |-> !(cache_mem_wb_valid && (cache_mem_wb.id == mem_cache_inval_id)));
 
   a_miss_slot_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)

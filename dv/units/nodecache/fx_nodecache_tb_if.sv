@@ -44,4 +44,7 @@ interface fx_nodecache_tb_if
   logic                              cache_mem_wb_valid;
   fx_writeback_t                     cache_mem_wb;
   logic                              mem_cache_wb_ready;
+  logic                              mem_cache_inval_valid;
+  logic            [NodeIdWidth-1:0] mem_cache_inval_id;
+  logic                              cache_mem_inval_ready;
 endinterface

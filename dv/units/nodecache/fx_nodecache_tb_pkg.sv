@@ -137,7 +137,12 @@ package fx_nodecache_tb_pkg;
     int unsigned miss_ready_percent;
     int unsigned wb_ready_percent;
     int unsigned fill_percent;
+    int unsigned wb_stall_percent;
+    int unsigned wb_stall_max;
+    int unsigned wb_stall;
+    int unsigned wb_stalls;
     int unsigned misses;
+    int unsigned misses_of[bit [NodeIdWidth-1:0]];
     int unsigned fill_errors;
     int unsigned writebacks;
 
@@ -147,6 +152,8 @@ package fx_nodecache_tb_pkg;
       miss_ready_percent = 50 + pick(51);
       wb_ready_percent = 30 + pick(71);
       fill_percent = 50 + pick(51);
+      wb_stall_percent = 2 + pick(4);
+      wb_stall_max = 16 + pick(49);
     endfunction
 
     function void take_miss(fx_miss_t miss);
@@ -171,6 +178,7 @@ package fx_nodecache_tb_pkg;
       read.next_bank = 0;
       reads.push_back(read);
       misses++;
+      misses_of[miss.id] = misses_of.exists(miss.id) ? misses_of[miss.id] + 1 : 1;
     endfunction
 
     function void take_fill();
@@ -196,8 +204,17 @@ package fx_nodecache_tb_pkg;
     function void drive(bit enable);
       int candidates[$];
       int choice;
+      // Write-backs also stall for long stretches, so that a miss shown
+      // ahead of its victim's write-back reaches memory first and reads
+      // the stale image
+      if (wb_stall != 0) begin
+        wb_stall--;
+      end else if (pick(100) < wb_stall_percent) begin
+        wb_stall = 1 + pick(wb_stall_max);
+        wb_stalls++;
+      end
       miss_ready = enable && (pick(100) < miss_ready_percent);
-      wb_ready   = enable && (pick(100) < wb_ready_percent);
+      wb_ready   = enable && (wb_stall == 0) && (pick(100) < wb_ready_percent);
       if (fill_valid || !enable || (pick(100) >= fill_percent)) begin
         return;
       end
@@ -231,10 +248,17 @@ package fx_nodecache_tb_pkg;
     fx_nodecache_tree_model trees;
     fx_nodecache_mem_model mem;
 
+    localparam int unsigned ProgressCycles = 2000;
+
     bit [NodeIdWidth-1:0] ids[$];
     bit [NodeIdWidth-1:0] hot_ids[$];
     node_bits_t golden[bit [NodeIdWidth-1:0]];
     bit modified[bit [NodeIdWidth-1:0]];
+
+    // Images of the changes that may not have been written back yet, oldest
+    // first, and how many of the newest are certainly not written back
+    node_bits_t unwritten[bit [NodeIdWidth-1:0]][$];
+    int unsigned surely_unwritten[bit [NodeIdWidth-1:0]];
 
     client_state_e state[NumClients];
     bit [NodeIdWidth-1:0] client_id[NumClients];
@@ -242,6 +266,15 @@ package fx_nodecache_tb_pkg;
     node_bits_t expect_node[NumClients];
     longint unsigned due[NumClients];
     int client_of[NumRequesters];
+    fx_node_rsp_e last_outcome[NumClients];
+    bit last_error[NumClients];
+    int unsigned waiting[NumClients];
+    int unsigned access_parks[NumClients];
+    int unsigned access_retries[NumClients];
+    int unsigned longest_parks;
+    int unsigned longest_retries;
+    int unsigned longest_wait;
+    bit progress_on;
     int active_client;
 
     bit traffic_on;
@@ -256,6 +289,9 @@ package fx_nodecache_tb_pkg;
     fx_node_write_t write;
     fx_tree_write_t setup_write[$];
     bit [TreeIdWidth-1:0] setup_sel[$];
+    bit inval_valid;
+    bit [NodeIdWidth-1:0] inval_id;
+    int unsigned invals;
 
     fx_tree_read_t tree_expect[$];
     longint unsigned tree_due[$];
@@ -324,6 +360,7 @@ package fx_nodecache_tb_pkg;
         state[client] = ClientIdle;
         client_id[client] = ids[pick(ids.size())];
         delay[client] = pick(8);
+        waiting[client] = 0;
       end
       active_client = -1;
     endfunction
@@ -346,6 +383,69 @@ package fx_nodecache_tb_pkg;
       return previous;
     endfunction
 
+    function void finish_access(int client);
+      if (waiting[client] > longest_wait) begin
+        longest_wait = waiting[client];
+        longest_parks = access_parks[client];
+        longest_retries = access_retries[client];
+      end
+      waiting[client] = 0;
+      access_parks[client] = 0;
+      access_retries[client] = 0;
+    endfunction
+
+    function void note_change(bit [NodeIdWidth-1:0] id);
+      unwritten[id].push_back(golden[id]);
+      surely_unwritten[id] = surely_unwritten.exists(id) ? surely_unwritten[id] + 1 : 1;
+    endfunction
+
+    // A write-back carries the node as of some change not yet written. Equal
+    // images of several changes leave it open which one, so the changes up
+    // to the first match count as written and those after the last match as
+    // certainly unwritten.
+    function void check_writeback(fx_writeback_t writeback);
+      int first;
+      int last;
+      int size;
+      node_bits_t images[$];
+      if (!unwritten.exists(writeback.id) || (unwritten[writeback.id].size() == 0)) begin
+        report($sformatf("write-back of node %0h that is not dirty", writeback.id));
+        return;
+      end
+      images = unwritten[writeback.id];
+      size   = images.size();
+      first  = -1;
+      last   = -1;
+      foreach (images[index]) begin
+        if (images[index] === writeback.node) begin
+          if (first < 0) begin
+            first = index;
+          end
+          last = index;
+        end
+      end
+      if (first < 0) begin
+        report($sformatf(
+               "write-back of node %0h matches none of its unwritten changes", writeback.id));
+        return;
+      end
+      repeat (first + 1) void'(unwritten[writeback.id].pop_front());
+      surely_unwritten[writeback.id] = size - 1 - last;
+    endfunction
+
+    // After a flush no node may hold a change that was certainly not written
+    function int unsigned check_flushed();
+      int unsigned left;
+      left = 0;
+      foreach (surely_unwritten[id]) begin
+        if (surely_unwritten[id] != 0) begin
+          left++;
+          report($sformatf("flush left node %0h dirty", id));
+        end
+      end
+      return left;
+    endfunction
+
     // Handshakes of one clock edge, with the values that the design saw
     function void sample ();
       int client;
@@ -361,6 +461,7 @@ package fx_nodecache_tb_pkg;
         if ((client < 0) || (state[client] != ClientWait) || (due[client] != cycle)) begin
           report($sformatf("unexpected response for requester %0d", requester));
         end else begin
+          last_outcome[client] = vif.cache_search_rsp.outcome;
           unique case (vif.cache_search_rsp.outcome)
             RspHit: begin
               if (vif.cache_search_rsp.node !== expect_node[client]) begin
@@ -371,16 +472,19 @@ package fx_nodecache_tb_pkg;
                        ));
               end
               hits++;
+              finish_access(client);
               state[client] = ClientIdle;
               client_id[client] = next_id(client_id[client]);
               delay[client] = pick(6);
             end
             RspParked: begin
               parks++;
+              access_parks[client]++;
               state[client] = ClientParked;
             end
             RspRetry: begin
               retries++;
+              access_retries[client]++;
               state[client] = ClientIdle;
               delay[client] = 4 + pick(40);
             end
@@ -401,6 +505,10 @@ package fx_nodecache_tb_pkg;
             end else begin
               wakes++;
               wake_errors += vif.cache_wake.error;
+              last_error[client] = vif.cache_wake.error;
+              if (vif.cache_wake.error) begin
+                finish_access(client);
+              end
               state[client] = ClientIdle;
               delay[client] = pick(3);
             end
@@ -424,15 +532,17 @@ package fx_nodecache_tb_pkg;
         node = golden[count.id];
         node.header.count += count.delta;
         node.entries[count.entry].value[ValueWidth-1-:CountWidth] += count.delta;
-        golden[count.id] = node;
+        golden[count.id]   = node;
         modified[count.id] = 1'b1;
+        note_change(count.id);
         count_valid = 1'b0;
         count_adds++;
       end
 
       if (write_valid && vif.cache_upd_write_ready) begin
-        golden[write.id] = write.node;
+        golden[write.id]   = write.node;
         modified[write.id] = 1'b1;
+        note_change(write.id);
         write_valid = 1'b0;
         node_writes++;
       end
@@ -448,7 +558,36 @@ package fx_nodecache_tb_pkg;
         if (!modified.exists(vif.cache_mem_wb.id)) begin
           report($sformatf("write-back of node %0h that was never changed", vif.cache_mem_wb.id));
         end
+        check_writeback(vif.cache_mem_wb);
         mem.take_writeback(vif.cache_mem_wb);
+      end
+
+      // Invalidation drops the cached node, later reads see memory
+      if (vif.mem_cache_inval_valid && vif.cache_mem_inval_ready) begin
+        if (golden.exists(vif.mem_cache_inval_id)) begin
+          golden[vif.mem_cache_inval_id] = mem.dram[vif.mem_cache_inval_id];
+        end
+        unwritten.delete(vif.mem_cache_inval_id);
+        surely_unwritten.delete(vif.mem_cache_inval_id);
+        inval_valid = 1'b0;
+        invals++;
+      end
+
+      // Every requester finishes an access within a bound while traffic runs
+      if (progress_on) begin
+        for (client = 0; client < NumClients; client++) begin
+          waiting[client]++;
+          if (waiting[client] == ProgressCycles) begin
+            report($sformatf(
+                   "requester %0d finished no access of node %0h in %0d cycles",
+                   requester_of(
+                       client
+                   ),
+                   client_id[client],
+                   ProgressCycles
+                   ));
+          end
+        end
       end
 
       // Tree table view of the previous cycle's selection
@@ -495,11 +634,13 @@ package fx_nodecache_tb_pkg;
           end
         end
       end
+      // Oldest access first, as the search unit arbitrates its contexts
       if (active_client < 0) begin
         start = pick(NumClients);
         for (int step = 0; step < NumClients; step++) begin
           client = (start + step) % NumClients;
-          if ((active_client < 0) && (state[client] == ClientWant)) begin
+          if ((state[client] == ClientWant) &&
+              ((active_client < 0) || (waiting[client] > waiting[active_client]))) begin
             active_client = client;
           end
         end
@@ -537,6 +678,9 @@ package fx_nodecache_tb_pkg;
       vif.mem_cache_wb_ready = mem.wb_ready;
       vif.mem_cache_fill_valid = mem.fill_valid;
       vif.mem_cache_fill = mem.fill;
+
+      vif.mem_cache_inval_valid = inval_valid;
+      vif.mem_cache_inval_id = inval_id;
 
       vif.fe_cache_flush_start = flush_pulse;
       flush_pulse = 1'b0;
@@ -616,7 +760,7 @@ package fx_nodecache_tb_pkg;
 
     function bit quiet();
       bit result;
-      result = (active_client < 0) && !count_valid && !write_valid && mem.idle() &&
+      result = (active_client < 0) && !count_valid && !write_valid && !inval_valid && mem.idle() &&
           (tree_due.size() == 0);
       for (int client = 0; client < NumClients; client++) begin
         result &= (state[client] == ClientIdle);

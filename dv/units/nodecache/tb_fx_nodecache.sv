@@ -7,6 +7,7 @@ module tb_fx_nodecache;
   localparam int unsigned DrainCycles = 20000;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned PinCheckInterval = 16;
+  localparam int unsigned InvalNodes = 12;
 
   logic clk;
   longint unsigned cycles;
@@ -51,7 +52,10 @@ module tb_fx_nodecache;
       .cache_mem_fill_ready         (tb_if.cache_mem_fill_ready),
       .cache_mem_wb_valid           (tb_if.cache_mem_wb_valid),
       .cache_mem_wb                 (tb_if.cache_mem_wb),
-      .mem_cache_wb_ready           (tb_if.mem_cache_wb_ready)
+      .mem_cache_wb_ready           (tb_if.mem_cache_wb_ready),
+      .mem_cache_inval_valid        (tb_if.mem_cache_inval_valid),
+      .mem_cache_inval_id           (tb_if.mem_cache_inval_id),
+      .cache_mem_inval_ready        (tb_if.cache_mem_inval_ready)
   );
 
   bind fx_nodecache fx_nodecache_checker u_checker (
@@ -70,6 +74,9 @@ module tb_fx_nodecache;
       .cache_mem_wb_valid    (cache_mem_wb_valid),
       .cache_mem_wb          (cache_mem_wb),
       .mem_cache_wb_ready    (mem_cache_wb_ready),
+      .mem_cache_inval_valid (mem_cache_inval_valid),
+      .mem_cache_inval_id    (mem_cache_inval_id),
+      .cache_mem_inval_ready (cache_mem_inval_ready),
       .mshr_valid            (u_mshr.valid_q),
       .mshr_id               (u_mshr.id_q),
       .line_pinned           (u_tags.pinned_q)
@@ -98,17 +105,18 @@ module tb_fx_nodecache;
   initial trace_on = $value$plusargs("trace_id=%h", trace_id);
 
   always @(posedge clk) begin
-    if (trace_on && tb_if.rst_n && u_dut.op_valid_s1 && (u_dut.op_id_s1 == trace_id)) begin
+    if (trace_on && tb_if.rst_n && u_dut.u_decide.op_valid_s1 && (u_dut.u_decide.op_id_s1 == trace_id)) begin
       $display("%0t trace %0h: kind %s hit %b way %0d mshr %b/%0d alloc %b victim %0d dirty %b",
-               $time, trace_id, u_dut.op_kind_s1.name(), u_dut.hit, u_dut.hit_way,
-               u_dut.mshr_lookup_hit, u_dut.mshr_lookup_idx, u_dut.do_alloc, u_dut.victim_way,
-               u_dut.victim_dirty);
+               $time, trace_id, u_dut.u_decide.op_kind_s1.name(), u_dut.u_decide.hit,
+               u_dut.u_decide.hit_way, u_dut.mshr_lookup_hit, u_dut.mshr_lookup_idx,
+               u_dut.u_decide.do_alloc, u_dut.u_decide.victim_way, u_dut.u_decide.victim_dirty);
     end
-    if (trace_on && tb_if.rst_n && u_dut.victim_read_s1 &&
-        (u_dut.set_s1 == trace_id[SetIdxWidth-1:0])) begin
+    if (trace_on && tb_if.rst_n && u_dut.u_decide.victim_read_s1 &&
+        (u_dut.u_decide.set_s1 == trace_id[SetIdxWidth-1:0])) begin
       $display("%0t trace %0h: victim read of %0h way %0d by %s of %0h", $time, trace_id, {
-               u_dut.row_tag[u_dut.victim_source_way], u_dut.set_s1}, u_dut.victim_source_way,
-               u_dut.op_kind_s1.name(), u_dut.op_id_s1);
+               u_dut.u_decide.row_tag[u_dut.u_decide.victim_source_way], u_dut.u_decide.set_s1},
+               u_dut.u_decide.victim_source_way, u_dut.u_decide.op_kind_s1.name(),
+               u_dut.u_decide.op_id_s1);
     end
     if (trace_on && tb_if.cache_mem_wb_valid && tb_if.mem_cache_wb_ready &&
         (tb_if.cache_mem_wb.id == trace_id)) begin
@@ -134,10 +142,10 @@ module tb_fx_nodecache;
   int unsigned retry_no_way;
   int unsigned retry_victim_busy;
   always @(posedge clk) begin
-    if (tb_if.rst_n && u_dut.rsp_valid_s1 && (u_dut.rsp_outcome_s1 == RspRetry)) begin
+    if (tb_if.rst_n && u_dut.u_decide.rsp_valid_s1 && (u_dut.u_decide.rsp_outcome_s1 == RspRetry)) begin
       if (!u_dut.mshr_free_valid) begin
         retry_no_slot++;
-      end else if (!u_dut.victim_valid) begin
+      end else if (!u_dut.u_decide.victim_valid) begin
         retry_no_way++;
       end else begin
         retry_victim_busy++;
@@ -145,15 +153,25 @@ module tb_fx_nodecache;
     end
   end
 
-  // A pinned way is never chosen as a victim
+  // Pinned and young ways are never chosen as victims
   int unsigned victim_checks;
   always @(posedge clk) begin
-    if (tb_if.rst_n && u_dut.op_valid_s1 &&
-        (u_dut.do_alloc || u_dut.do_write_install || u_dut.do_evict)) begin
+    if (tb_if.rst_n && u_dut.u_decide.op_valid_s1 &&
+        (u_dut.u_decide.do_alloc || u_dut.u_decide.do_write_install || u_dut.u_decide.do_evict)) begin
       victim_checks++;
-      if (u_dut.row_pinned[u_dut.victim_way]) begin
+      if (u_dut.u_decide.row_pinned[u_dut.u_decide.victim_way]) begin
         report($sformatf(
-               "pinned way %0d of set %0d chosen as victim", u_dut.victim_way, u_dut.set_s1));
+               "pinned way %0d of set %0d chosen as victim",
+               u_dut.u_decide.victim_way,
+               u_dut.u_decide.set_s1
+               ));
+      end
+      if (u_dut.u_decide.row_young[u_dut.u_decide.victim_way]) begin
+        report($sformatf(
+               "young way %0d of set %0d chosen as victim",
+               u_dut.u_decide.victim_way,
+               u_dut.u_decide.set_s1
+               ));
       end
     end
   end
@@ -164,7 +182,7 @@ module tb_fx_nodecache;
   int unsigned pinned_seen;
   always @(negedge clk) begin
     if (tb_if.rst_n && (env != null) && ((cycles % PinCheckInterval) == 0) && !env.write_valid &&
-        !u_dut.write_hold_q) begin
+        !u_dut.u_hold.write_hold_q) begin
       for (int set = 0; set < CacheSets; set++) begin
         for (int way = 0; way < CacheWays; way++) begin
           if (u_dut.u_tags.pinned_q[set][way]) begin
@@ -199,6 +217,151 @@ module tb_fx_nodecache;
     repeat (8) @(posedge clk);
   endtask
 
+  // One access by client 0 until it hits, with the first outcome
+  task automatic read_node(input bit [NodeIdWidth-1:0] id, output fx_node_rsp_e first);
+    int unsigned tries;
+    tries = 0;
+    do begin
+      @(negedge clk);
+      env.client_id[0] = id;
+      env.state[0] = ClientWant;
+      while (env.state[0] != ClientIdle) begin
+        @(negedge clk);
+      end
+      if (tries == 0) begin
+        first = env.last_outcome[0];
+      end
+      tries++;
+      if (tries > 64) begin
+        $fatal(1, "read of node %0h did not hit", id);
+      end
+    end while ((env.last_outcome[0] != RspHit) && !env.last_error[0]);
+    env.last_error[0] = 1'b0;
+  endtask
+
+  task automatic invalidate(input bit [NodeIdWidth-1:0] id);
+    int unsigned waited;
+    @(negedge clk);
+    env.inval_valid = 1'b1;
+    env.inval_id = id;
+    waited = 0;
+    while (env.inval_valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > DrainCycles) begin
+        $fatal(1, "invalidation of node %0h was not taken", id);
+      end
+    end
+  endtask
+
+  // Dirty lines from a node write or a count-add and clean lines from a read
+  // are invalidated, and the next read must miss and return memory's image
+  int unsigned held_by_miss;
+  int unsigned held_by_writeback;
+
+  task automatic check_invalidation(output int unsigned missed);
+    bit [NodeIdWidth-1:0] chosen[$];
+    int unsigned misses_before[$];
+    fx_node_rsp_e first;
+    missed = 0;
+    for (int index = 0; index < InvalNodes; index++) begin
+      chosen.push_back(env.hot_ids[index*5]);
+      read_node(chosen[index], first);
+    end
+    // Changes are set between the sampling edge and the driving edge, so the
+    // design and the reference see them in the same cycle
+    for (int index = 0; index < InvalNodes; index++) begin
+      @(posedge clk);
+      #1;
+      if (index % 3 == 0) begin
+        env.write.id = chosen[index];
+        env.write.node = random_node(TreeIdWidth'(pick(8)), random_level());
+        env.write_valid = 1'b1;
+      end else if (index % 3 == 1) begin
+        env.count.id = chosen[index];
+        env.count.entry = EntryIdxWidth'(pick(NodeEntries));
+        env.count.delta = CountWidth'(1 + pick(100));
+        env.count_valid = 1'b1;
+      end
+      while (env.write_valid || env.count_valid) begin
+        @(negedge clk);
+      end
+    end
+    wait_quiet("changes before invalidation");
+    for (int index = 0; index < InvalNodes; index++) begin
+      read_node(chosen[index], first);
+      if (first != RspHit) begin
+        report($sformatf("node %0h not resident before its invalidation", chosen[index]));
+      end
+    end
+    for (int index = 0; index < InvalNodes; index++) begin
+      misses_before.push_back(env.mem.misses_of.exists(chosen[index]
+                              ) ? env.mem.misses_of[chosen[index]] : 0);
+      invalidate(chosen[index]);
+    end
+    for (int index = 0; index < InvalNodes; index++) begin
+      read_node(chosen[index], first);
+      if (first == RspHit) begin
+        report($sformatf("node %0h hit after its invalidation", chosen[index]));
+      end else if (env.mem.misses_of[chosen[index]] > misses_before[index]) begin
+        missed++;
+      end else begin
+        report($sformatf("node %0h was not fetched after its invalidation", chosen[index]));
+      end
+    end
+    wait_quiet("reads after invalidation");
+
+    // An invalidation waits for the open miss on its node
+    for (int index = 0; index < 4; index++) begin
+      bit [NodeIdWidth-1:0] id;
+      int unsigned tries;
+      id = env.ids[index];
+      invalidate(id);
+      @(negedge clk);
+      env.client_id[0] = id;
+      env.state[0] = ClientWant;
+      tries = 0;
+      while (env.state[0] != ClientParked) begin
+        @(negedge clk);
+        if (env.state[0] == ClientIdle) begin
+          tries++;
+          if (tries > 64) begin
+            $fatal(1, "read of node %0h did not park", id);
+          end
+          env.state[0] = ClientWant;
+        end
+      end
+      invalidate(id);
+      wait_quiet("invalidation behind a miss");
+      held_by_miss++;
+    end
+
+    // and for the write-back of its node that a flush has chosen
+    for (int index = 0; index < 4; index++) begin
+      @(posedge clk);
+      #1;
+      env.write.id = chosen[index];
+      env.write.node = random_node(TreeIdWidth'(pick(8)), random_level());
+      env.write_valid = 1'b1;
+      while (env.write_valid) begin
+        @(negedge clk);
+      end
+      wait_quiet("write before the flush");
+      env.mem.wb_stall = 200;
+      @(negedge clk);
+      env.flush_pulse = 1'b1;
+      while (!(tb_if.cache_mem_wb_valid && (tb_if.cache_mem_wb.id == chosen[index]))) begin
+        @(negedge clk);
+      end
+      invalidate(chosen[index]);
+      held_by_writeback++;
+      while (tb_if.cache_fe_flush_busy) begin
+        @(negedge clk);
+      end
+    end
+    wait_quiet("invalidation behind a write-back");
+  endtask
+
   task automatic run_flush(output int unsigned written);
     int unsigned start_count;
     int unsigned waited;
@@ -229,6 +392,7 @@ module tb_fx_nodecache;
     int unsigned flushed;
     int unsigned flushed_again;
     int unsigned mismatches;
+    int unsigned inval_misses;
     bit enough;
 
     tb_if.rst_n = 1'b0;
@@ -253,14 +417,16 @@ module tb_fx_nodecache;
     repeat (16) @(posedge clk);
     env.tree_traffic_on = 1'b1;
     env.traffic_on = 1'b1;
+    env.progress_on = 1'b1;
     repeat (RandomCycles) @(posedge clk);
+    env.progress_on = 1'b0;
     env.traffic_on = 1'b0;
     env.tree_traffic_on = 1'b0;
     wait_quiet("random traffic");
 
     // Flush writes back every changed node, a second flush finds nothing
     run_flush(flushed);
-    mismatches = env.compare_memory();
+    mismatches = env.compare_memory() + env.check_flushed();
     run_flush(flushed_again);
     if (flushed_again != 0) begin
       report($sformatf("second flush wrote back %0d nodes", flushed_again));
@@ -273,6 +439,13 @@ module tb_fx_nodecache;
     wait_quiet("reads after flush");
     run_flush(flushed_again);
     void'(env.compare_memory());
+    void'(env.check_flushed());
+
+    // Invalidated lines, dirty or clean, miss and read the memory image
+    check_invalidation(inval_misses);
+    run_flush(flushed_again);
+    void'(env.compare_memory());
+    void'(env.check_flushed());
 
     $display("accepts %0d hits %0d parks %0d retries %0d wakes %0d (shared %0d, errors %0d)",
              env.accepts, env.hits, env.parks, env.retries, env.wakes, env.shared_wakes,
@@ -286,12 +459,19 @@ module tb_fx_nodecache;
     $display("retries without a miss slot %0d without a way %0d behind a victim %0d",
              retry_no_slot, retry_no_way, retry_victim_busy);
     $display("victim checks %0d pinned line observations %0d", victim_checks, pinned_seen);
+    $display("longest access %0d cycles with %0d parks and %0d retries", env.longest_wait,
+             env.longest_parks, env.longest_retries);
+    $display(
+        "write-back stalls %0d invalidations %0d (misses %0d, behind a miss %0d, behind a write-back %0d)",
+        env.mem.wb_stalls, env.invals, inval_misses, held_by_miss, held_by_writeback);
 
     enough = (env.hits >= 2000) && (env.parks >= 200) && (env.mem.misses >= 100) &&
         (env.parks > env.mem.misses) && (env.mem.writebacks >= 20) && (flushed >= 1) &&
         (env.count_adds >= 50) && (env.node_writes >= 20) && (env.tree_reads >= 1000) &&
         (env.trees.stores >= 50) && (env.trees.refusals >= 50) && (pinned_seen > 0) &&
-        (victim_checks >= 100) && (env.mem.fill_errors > 0);
+        (victim_checks >= 100) && (env.mem.fill_errors > 0) && (env.mem.wb_stalls >= 20) &&
+        (env.invals >= InvalNodes + 8) && (inval_misses >= InvalNodes) && (held_by_miss == 4) &&
+        (held_by_writeback == 4);
     if (!enough) begin
       report("too few accesses or events for a meaningful run");
     end
