@@ -13,12 +13,20 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv tools Makefile "$dir"/
-  local text
-  text=$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')
-  if [[ "$text" != "$old" ]]; then
+  # The faulted text may have moved since the draw: take its nearest copy in the unit's files
+  local found
+  found=$(for candidate in "$file" $(ls rtl/fx_"$unit"*.sv | grep -vx "$file"); do
+      awk -v old="$old" -v file="$candidate" -v want="$line" '
+        { text = $0; sub(/^ */, "", text) }
+        text == old { distance = FNR - want; if (distance < 0) distance = -distance; print distance "\t" file "\t" FNR }
+      ' "$dir/$candidate"
+    done | sort -n | head -1)
+  if [[ -z "$found" ]]; then
     echo "$id line gone"
     return
   fi
+  file=$(echo "$found" | cut -f2)
+  line=$(echo "$found" | cut -f3)
   local indent
   indent=$(sed -n "${line}p" "$dir/$file" | sed 's/[^ ].*//')
   awk -v n="$line" -v text="$indent$new" 'FNR == n { print text; next } { print }' "$dir/$file" > "$dir/$file.new"
