@@ -1,0 +1,468 @@
+-- Cycle-level model of the dispatcher pipeline: hazard compare, matrix row write, release and replay
+
+const
+  NumContexts: 4;
+  NumRings: 2;
+  NumKeys: 2;
+
+  -- Row write masked with the contexts still holding hazards
+  MaskRowWrite: true;
+  -- Op in the row write stage compared with the op in the compare stage
+  BypassCompare: true;
+
+type
+  ctx_t: scalarset(NumContexts);
+  ring_t: 0..NumRings-1;
+  key_t: 0..NumKeys-1;
+  slot_t: 0..NumContexts-1;
+  count_t: 0..NumContexts;
+  class_t: enum { PointRead, PointWrite, TreeRead, TreeWrite };
+  ctx_set_t: array [ctx_t] of boolean;
+
+  stage_t: record
+    valid: boolean;
+    ctx: ctx_t;
+  end;
+
+  compare_stage_t: record
+    valid: boolean;
+    ctx: ctx_t;
+    conflict: ctx_set_t;
+  end;
+
+  ring_queue_t: record
+    count: count_t;
+    entries: array [slot_t] of ctx_t;
+  end;
+
+var
+  -- Context table
+  ctx_valid: ctx_set_t;
+  ctx_class: array [ctx_t] of class_t;
+  ctx_key: array [ctx_t] of key_t;
+  ctx_ring: array [ctx_t] of ring_t;
+  ctx_hold: ctx_set_t;
+  ctx_started: ctx_set_t;
+  ctx_done: ctx_set_t;
+
+  -- older[i][j]: context j was taken before context i
+  older: array [ctx_t] of ctx_set_t;
+
+  -- Dependency matrix, row i holds the contexts that i waits for
+  row: array [ctx_t] of ctx_set_t;
+
+  -- Dispatch pipeline
+  compare_stage: stage_t;
+  write_stage: compare_stage_t;
+
+  -- Ring order and retirement pipeline
+  ring_queue: array [ring_t] of ring_queue_t;
+  select_stage: stage_t;
+  output_stage: stage_t;
+
+  -- Inputs of the current cycle, undefined between cycles
+  in_op_valid: boolean;
+  in_op_class: class_t;
+  in_op_key: key_t;
+  in_op_ring: ring_t;
+  in_result_valid: boolean;
+  in_result_ctx: ctx_t;
+  in_retire_ring: ring_t;
+  in_retire_ready: boolean;
+
+function is_key_class(c: class_t): boolean;
+begin
+  return c = PointRead | c = PointWrite;
+end;
+
+function ctx_conflicts(a: ctx_t; b: ctx_t): boolean;
+begin
+  if ctx_class[a] = TreeWrite | ctx_class[b] = TreeWrite then
+    return true;
+  endif;
+  if ctx_class[a] = TreeRead then
+    return ctx_class[b] = PointWrite;
+  endif;
+  if ctx_class[b] = TreeRead then
+    return ctx_class[a] = PointWrite;
+  endif;
+  return ctx_key[a] = ctx_key[b] & (ctx_class[a] = PointWrite | ctx_class[b] = PointWrite);
+end;
+
+function free_context(): boolean;
+begin
+  return exists c: ctx_t do !ctx_valid[c] endexists;
+end;
+
+function row_empty(c: ctx_t): boolean;
+begin
+  return forall d: ctx_t do !row[c][d] endforall;
+end;
+
+function running(c: ctx_t): boolean;
+begin
+  return ctx_valid[c] & ctx_started[c] & !ctx_done[c];
+end;
+
+-- One clock cycle on the inputs held in the in_ variables
+procedure clock_cycle();
+var
+  accept: boolean;
+  found: boolean;
+  alloc: ctx_t;
+  compare_conflict: ctx_set_t;
+  release: boolean;
+  release_ctx: ctx_t;
+  row_next: ctx_set_t;
+  s2_ready: boolean;
+  start_valid: boolean;
+  start_ctx: ctx_t;
+  candidate: ctx_set_t;
+  oldest: boolean;
+  head_ready: boolean;
+  select_load: boolean;
+  output_free: boolean;
+  head: ctx_t;
+begin
+  -- Lowest free context
+  accept := in_op_valid;
+  if accept then
+    found := false;
+    for c: ctx_t do
+      if !found & !ctx_valid[c] then
+        found := true;
+        alloc := c;
+      endif;
+    endfor;
+  endif;
+
+  -- Release at the retire handshake
+  release := output_stage.valid & in_retire_ready;
+  if release then
+    release_ctx := output_stage.ctx;
+  endif;
+
+  -- Compare stage against held hazards and the op one stage ahead
+  if compare_stage.valid then
+    for c: ctx_t do
+      compare_conflict[c] := ctx_hold[c] & ctx_conflicts(compare_stage.ctx, c);
+    endfor;
+    if BypassCompare & write_stage.valid then
+      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then
+        compare_conflict[write_stage.ctx] := true;
+      endif;
+    endif;
+  endif;
+
+  -- Row write stage, ready without a wait on the release of this cycle
+  s2_ready := false;
+  if write_stage.valid then
+    for c: ctx_t do
+      if MaskRowWrite then
+        row_next[c] := write_stage.conflict[c] & ctx_hold[c] & !(release & release_ctx = c);
+      else
+        row_next[c] := write_stage.conflict[c];
+      endif;
+    endfor;
+    s2_ready := forall c: ctx_t do !(write_stage.conflict[c] & ctx_hold[c]) endforall;
+  endif;
+
+  -- Start select, oldest first, then the op in the row write stage
+  start_valid := false;
+  for c: ctx_t do
+    candidate[c] := ctx_hold[c] & !ctx_started[c] & row_empty(c);
+  endfor;
+  for c: ctx_t do
+    oldest := candidate[c] & forall d: ctx_t do !(candidate[d] & older[c][d]) endforall;
+    if oldest then
+      start_valid := true;
+      start_ctx := c;
+    endif;
+  endfor;
+  if !start_valid & s2_ready then
+    start_valid := true;
+    start_ctx := write_stage.ctx;
+  endif;
+
+  -- Start handshake
+  if start_valid then
+    assert !ctx_started[start_ctx] "context started twice";
+    for d: ctx_t do
+      assert !(ctx_valid[d] & older[start_ctx][d] & ctx_conflicts(start_ctx, d))
+        "op started before an older conflicting op retired";
+    endfor;
+  endif;
+
+  -- Retire select
+  output_free := !output_stage.valid | in_retire_ready;
+  select_load := false;
+  if ring_queue[in_retire_ring].count > 0 then
+    head := ring_queue[in_retire_ring].entries[0];
+    head_ready := ctx_done[head];
+  else
+    head_ready := false;
+  endif;
+  if head_ready & (!select_stage.valid | output_free) then
+    select_load := true;
+  endif;
+
+  -- Release checks
+  if release then
+    assert ctx_valid[release_ctx] "context freed twice";
+    assert ctx_done[release_ctx] "context retired before its result";
+    for d: ctx_t do
+      assert !(ctx_valid[d] & ctx_ring[d] = ctx_ring[release_ctx] & older[release_ctx][d])
+        "retirement out of ring order";
+    endfor;
+  endif;
+
+  -- State update
+
+  if start_valid then
+    ctx_started[start_ctx] := true;
+  endif;
+
+  if in_result_valid then
+    ctx_done[in_result_ctx] := true;
+  endif;
+
+  -- Row write of the op one stage ahead wins over the column clear
+  for i: ctx_t do
+    if release then
+      row[i][release_ctx] := false;
+    endif;
+  endfor;
+  if write_stage.valid then
+    row[write_stage.ctx] := row_next;
+    ctx_hold[write_stage.ctx] := true;
+  endif;
+
+  -- Retirement pipeline
+  if output_free then
+    if select_stage.valid then
+      output_stage := select_stage;
+    else
+      output_stage.valid := false;
+      undefine output_stage.ctx;
+    endif;
+  endif;
+  if select_load then
+    select_stage.valid := true;
+    select_stage.ctx := head;
+    for s: slot_t do
+      if s + 1 < ring_queue[in_retire_ring].count then
+        ring_queue[in_retire_ring].entries[s] := ring_queue[in_retire_ring].entries[s + 1];
+      endif;
+    endfor;
+    undefine ring_queue[in_retire_ring].entries[ring_queue[in_retire_ring].count - 1];
+    ring_queue[in_retire_ring].count := ring_queue[in_retire_ring].count - 1;
+  elsif output_free then
+    select_stage.valid := false;
+    undefine select_stage.ctx;
+  endif;
+
+  -- Free the context
+  if release then
+    ctx_valid[release_ctx] := false;
+    ctx_hold[release_ctx] := false;
+    ctx_started[release_ctx] := false;
+    ctx_done[release_ctx] := false;
+    undefine ctx_class[release_ctx];
+    undefine ctx_key[release_ctx];
+    undefine ctx_ring[release_ctx];
+    for d: ctx_t do
+      row[release_ctx][d] := false;
+      older[release_ctx][d] := false;
+      older[d][release_ctx] := false;
+    endfor;
+  endif;
+
+  -- Dispatch pipeline advance
+  if compare_stage.valid then
+    write_stage.valid := true;
+    write_stage.ctx := compare_stage.ctx;
+    write_stage.conflict := compare_conflict;
+  else
+    write_stage.valid := false;
+    undefine write_stage.ctx;
+    undefine write_stage.conflict;
+  endif;
+
+  if accept then
+    ctx_valid[alloc] := true;
+    ctx_class[alloc] := in_op_class;
+    if is_key_class(in_op_class) then
+      ctx_key[alloc] := in_op_key;
+    endif;
+    ctx_ring[alloc] := in_op_ring;
+    for d: ctx_t do
+      older[alloc][d] := ctx_valid[d] & !(release & release_ctx = d);
+      older[d][alloc] := false;
+    endfor;
+    ring_queue[in_op_ring].entries[ring_queue[in_op_ring].count] := alloc;
+    ring_queue[in_op_ring].count := ring_queue[in_op_ring].count + 1;
+    compare_stage.valid := true;
+    compare_stage.ctx := alloc;
+  else
+    compare_stage.valid := false;
+    undefine compare_stage.ctx;
+  endif;
+end;
+
+procedure clear_inputs();
+begin
+  undefine in_op_valid;
+  undefine in_op_class;
+  undefine in_op_key;
+  undefine in_op_ring;
+  undefine in_result_valid;
+  undefine in_result_ctx;
+  undefine in_retire_ring;
+  undefine in_retire_ready;
+end;
+
+startstate
+begin
+  for c: ctx_t do
+    ctx_valid[c] := false;
+    ctx_hold[c] := false;
+    ctx_started[c] := false;
+    ctx_done[c] := false;
+    for d: ctx_t do
+      row[c][d] := false;
+      older[c][d] := false;
+    endfor;
+    undefine ctx_class[c];
+    undefine ctx_key[c];
+    undefine ctx_ring[c];
+  endfor;
+  compare_stage.valid := false;
+  undefine compare_stage.ctx;
+  write_stage.valid := false;
+  undefine write_stage.ctx;
+  undefine write_stage.conflict;
+  for r: ring_t do
+    ring_queue[r].count := 0;
+    undefine ring_queue[r].entries;
+  endfor;
+  select_stage.valid := false;
+  undefine select_stage.ctx;
+  output_stage.valid := false;
+  undefine output_stage.ctx;
+  clear_inputs();
+end;
+
+-- The front end, the engine and the retire port are free inputs. Free
+-- contexts hold no data, so taking the lowest one loses no behaviour under
+-- the context symmetry. The engine always takes a start.
+ruleset retire_ring: ring_t; retire_ready: boolean do
+
+  ruleset op_class: class_t; op_key: key_t; op_ring: ring_t do
+    ruleset result_ctx: ctx_t do
+      rule "op and result"
+        free_context() & (is_key_class(op_class) | op_key = 0) & running(result_ctx)
+      ==>
+      begin
+        in_op_valid := true;
+        in_op_class := op_class;
+        in_op_key := op_key;
+        in_op_ring := op_ring;
+        in_result_valid := true;
+        in_result_ctx := result_ctx;
+        in_retire_ring := retire_ring;
+        in_retire_ready := retire_ready;
+        clock_cycle();
+        clear_inputs();
+      end;
+    end;
+
+    rule "op"
+      free_context() & (is_key_class(op_class) | op_key = 0)
+    ==>
+    begin
+      in_op_valid := true;
+      in_op_class := op_class;
+      in_op_key := op_key;
+      in_op_ring := op_ring;
+      in_result_valid := false;
+      in_retire_ring := retire_ring;
+      in_retire_ready := retire_ready;
+      clock_cycle();
+      clear_inputs();
+    end;
+  end;
+
+  ruleset result_ctx: ctx_t do
+    rule "result"
+      running(result_ctx)
+    ==>
+    begin
+      in_op_valid := false;
+      in_result_valid := true;
+      in_result_ctx := result_ctx;
+      in_retire_ring := retire_ring;
+      in_retire_ready := retire_ready;
+      clock_cycle();
+      clear_inputs();
+    end;
+  end;
+
+  rule "idle" true
+  ==>
+  begin
+    in_op_valid := false;
+    in_result_valid := false;
+    in_retire_ring := retire_ring;
+    in_retire_ready := retire_ready;
+    clock_cycle();
+    clear_inputs();
+  end;
+end;
+
+-- Every context in use is owned exactly once by a ring queue or a retire stage
+invariant "context accounting"
+  forall c: ctx_t do
+    (ctx_valid[c] ->
+      ((exists r: ring_t do exists s: slot_t do
+          s < ring_queue[r].count & ring_queue[r].entries[s] = c endexists endexists)
+        | (select_stage.valid & select_stage.ctx = c)
+        | (output_stage.valid & output_stage.ctx = c)))
+    &
+    (!ctx_valid[c] ->
+      (!ctx_hold[c]
+        & !(select_stage.valid & select_stage.ctx = c)
+        & !(output_stage.valid & output_stage.ctx = c)
+        & !(compare_stage.valid & compare_stage.ctx = c)
+        & !(write_stage.valid & write_stage.ctx = c)))
+  endforall;
+
+invariant "ring queue entries distinct"
+  forall r: ring_t do forall s: slot_t do forall r2: ring_t do forall s2: slot_t do
+    (s < ring_queue[r].count & s2 < ring_queue[r2].count & !(r = r2 & s = s2))
+      -> ring_queue[r].entries[s] != ring_queue[r2].entries[s2]
+  endforall endforall endforall endforall;
+
+invariant "no row bit names a free context"
+  forall i: ctx_t do forall j: ctx_t do
+    row[i][j] -> (ctx_valid[i] & ctx_hold[j] & older[i][j])
+  endforall endforall;
+
+invariant "conflicting ops never run together"
+  forall i: ctx_t do forall j: ctx_t do
+    (i != j & running(i) & running(j)) -> !ctx_conflicts(i, j)
+  endforall endforall;
+
+-- The oldest op in the matrix is never held back by its row
+invariant "oldest op can proceed"
+  forall i: ctx_t do
+    (ctx_hold[i] & !ctx_started[i]
+      & forall d: ctx_t do !(ctx_valid[d] & older[i][d]) endforall)
+      -> row_empty(i)
+  endforall;
+
+-- A waiting op knows every older conflicting op that still holds hazards
+invariant "every older conflict is recorded"
+  forall i: ctx_t do forall j: ctx_t do
+    (ctx_hold[i] & ctx_hold[j] & older[i][j] & ctx_conflicts(i, j) & !ctx_started[i])
+      -> row[i][j]
+  endforall endforall;
