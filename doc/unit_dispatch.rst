@@ -1,0 +1,172 @@
+Dispatcher
+==========
+
+``fx_dispatch`` holds the 32 contexts of ops in flight. It tracks hazards
+between them, starts ops on the search engine once their hazards have cleared,
+and retires them in ring order, which is where commit sequence numbers (CSNs)
+are assigned. Every table is built from flops because the compare reads all
+32 entries in one cycle and the start and retire paths read other entries in
+the same cycle.
+
+Normal operation
+----------------
+
+An op is taken from the front end into the lowest free context. Its fields go
+into the op table and its hazard entry (class and id of each named tree, with
+the key kept in the op table) is written in the same cycle. The pipeline then
+runs in three steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - accept
+     - T
+     - Free context picked, op table, hazard entry, age matrix row and ring
+       list written.
+   * - compare
+     - T+1
+     - The op is compared with the hazard entries of every context that holds
+       hazards, and with the op in the row write stage.
+   * - row write
+     - T+2
+     - The masked compare vector is written as the op's row of the 32x32
+       dependency matrix and the op starts to hold hazards. An op with an
+       empty vector is offered to the engine in this cycle.
+
+The conflict rule is the one of the interface specification. We keep up to
+three classes per op (``tree_a``, ``tree_b`` and ``tree_out``) and compare all
+nine pairs, so a set operation's output conflicts with any op on that tree.
+An INVALID op names no tree, takes no row and is marked finished in the row
+write stage.
+
+A context is ready when it holds hazards, has not started and its row is
+empty. The start port offers the oldest ready context, found through a 32x32
+age matrix, and falls back to the op in the row write stage. Once offered, the
+start is held on the same context until the engine takes it. Results are
+always accepted and written into the result table of their context.
+
+Retirement has two stages. The select stage picks, round robin, a ring whose
+oldest op has finished and pops that op from the ring list (a linked list per
+ring). The CSN stage reads the CSNs of the op's trees, adds one for a writer
+that reports ``changed`` and loads the retire record. The record in the output
+register has not retired yet, so its new CSN is forwarded to the op behind it.
+At the retire handshake the CSN is written, the context is freed, its hazards
+are released and its column of the matrix is cleared, which wakes every
+waiter in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path (idle)
+     - Cycles
+   * - ``fe_disp_op`` handshake to ``disp_search_start_valid``
+     - 2
+   * - ``search_disp_result`` handshake to ``disp_fe_retire_valid``
+     - 3
+
+The dispatcher takes one op and retires one op per cycle. ``disp_fe_op_ready``
+is low during halt and when every context is in use. ``disp_fe_csn`` shows the
+retired CSN of ``fe_disp_csn_tree`` one cycle after the request.
+
+Compare and row write
+---------------------
+
+The compare and the row write are a cycle apart, and two gaps open between
+them. A context that retires in the compare cycle or the row write cycle has
+already cleared its column, so a bit for it written into the row would never
+clear and the op would wait forever. We therefore mask the compare vector at
+the row write with the contexts still holding hazards, leaving out the one
+that retires in that very cycle. The op one stage ahead does not hold hazards
+yet when the next op is compared, so it is added to the compare scope as a
+bypass. Without it, two back-to-back conflicting ops would run together.
+
+The ready check of the row write stage uses the unmasked hold bits, so that
+no path runs from ``fe_disp_retire_ready`` to ``disp_search_start_valid``. An
+op that waits only on a context retiring in that cycle starts one cycle
+later.
+
+Pipeline model
+--------------
+
+A Murphi model of the pipeline is checked with rumur. It contains the context
+flags, the age matrix, the dependency matrix, the compare stage with its
+bypass, the masked row write, the start select, the ring lists and the two
+retire stages, cycle by cycle as in the RTL. The front end, the engine's
+results and the retire port are free inputs, and every idle field is
+undefined. The size is two rings, four contexts, two keys and one tree, with
+ops of all four classes. It checks these properties:
+
+- every context in use is listed exactly once, and a context is freed only
+  while in use and after its result,
+- no row bit names a context that does not hold hazards or is younger,
+- every older conflicting op that holds hazards has its bit in the row,
+- no op starts while an older conflicting op has not retired, and no two
+  conflicting ops run at once,
+- the oldest op that holds hazards always has an empty row,
+- every retirement is the oldest op of its ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Result
+     - States
+     - Time
+   * - as designed
+     - no error
+     - 955,391
+     - 84 s
+   * - without the row write mask
+     - invariant "no row bit names a free context" fails
+     - 443,841
+     - 20 s
+   * - without the bypass
+     - assertion "op started before an older conflicting op retired"
+     - 2,626
+     - 0.1 s
+
+The times are wall-clock on eight threads. Without the mask, rumur finds a
+trace of seven cycles on one ring: an INSERT of key 0 starts and finishes, two
+SEARCH ops of key 0 queue behind it, and a third SEARCH is compared while the
+INSERT still holds hazards. The INSERT retires in the cycle of that SEARCH's
+row write, and the row write sets the bit again after the column clear. The
+SEARCH then waits on a free context. Without the bypass, an INSERT of key 0 on
+ring 1 is followed in the next cycle by a SEARCH of key 0 on ring 0. The
+SEARCH is compared while the INSERT is in the row write stage, sees no hazard
+and starts while the INSERT is still running.
+
+We made a few choices to keep the run under two minutes. Context ids are a
+symmetric type. The lowest free context is taken, which loses no behaviour
+because a free context holds no data. The engine always takes a start (the
+start hold register is left out), and the ring that retires is a free choice
+instead of the round robin, which covers every arbitration order. INVALID ops
+are left out because they never enter the matrix. Results carry no data and
+CSNs are not modelled.
+
+Verification
+------------
+
+The unit testbench drives random ops from eight rings over a few trees and
+keys, with all four classes and about one op in ten INVALID. An engine model
+answers starts after a random latency and in random order, and the retire
+port applies random backpressure. The reference model is written from the
+ordering rules. It checks that every op retires exactly once and in ring
+order, that no op starts while an older conflicting op has not retired, that
+the record fields match the engine's result and that the CSNs match a count
+per tree in retirement order. A watchdog ends the run if nothing retires for
+3,000 cycles. Directed parts check the idle latencies, sweep the release of a
+writer waiting at the retire port across eight cycles around one or two
+same-key ops from other rings, fill all 32 contexts and hold the intake with
+halt.
+
+The bound checker asserts the start and retire handshakes, that a context is
+allocated only when free, started once, answered once and freed once, that
+the ring lists account for every context in use, and that no row bit names a
+context without hazards.
+
+Removing the row write mask from the RTL trips the row assertion and the
+watchdog, removing the bypass trips the scoreboard's ordering check, and
+breaking the CSN increment or its forwarding trips the CSN checks.

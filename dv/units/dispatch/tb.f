@@ -1,0 +1,5 @@
+rtl/fx_pkg.sv
+rtl/fx_dispatch.sv
+dv/checkers/fx_dispatch_checker.sv
+dv/units/dispatch/tb_fx_dispatch_pkg.sv
+dv/units/dispatch/tb_fx_dispatch.sv

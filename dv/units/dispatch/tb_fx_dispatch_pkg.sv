@@ -1,0 +1,263 @@
+// Reference model and stimulus of the dispatcher testbench
+package tb_fx_dispatch_pkg;
+  import fx_pkg::*;
+
+  // Hazard class on one tree, written from the ordering rules
+  typedef enum int {
+    RefNone,
+    RefPointRead,
+    RefPointWrite,
+    RefTreeRead,
+    RefTreeWrite
+  } ref_class_e;
+
+  class ref_op;
+    fx_op_t op;
+    int unsigned seq;
+    bit started;
+    bit result_seen;
+    fx_result_t result;
+
+    function new(fx_op_t op, int unsigned seq);
+      this.op  = op;
+      this.seq = seq;
+    endfunction
+
+    function bit is_set_op();
+      return op.opcode inside {OpUnion, OpIntersect, OpDifference};
+    endfunction
+
+    function bit is_point_writer();
+      return op.opcode inside {OpInsert, OpDelete};
+    endfunction
+
+    // Trees named by the op with their classes
+    function void uses(output ref_class_e classes[3], output int trees[3]);
+      classes = '{RefNone, RefNone, RefNone};
+      trees   = '{int'(op.tree_a), int'(op.tree_b), int'(op.tree_out)};
+      if (op.invalid) return;
+      case (op.opcode)
+        OpSearch: classes[0] = RefPointRead;
+        OpInsert, OpDelete: classes[0] = RefPointWrite;
+        OpPred, OpSucc, OpMin, OpMax, OpCount, OpScan: classes[0] = RefTreeRead;
+        OpUnion, OpIntersect, OpDifference: begin
+          classes[0] = RefTreeRead;
+          classes[1] = RefTreeRead;
+          classes[2] = RefTreeWrite;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    static function bit writes(ref_class_e c);
+      return c == RefPointWrite || c == RefTreeWrite;
+    endfunction
+
+    static function bit is_point(ref_class_e c);
+      return c == RefPointRead || c == RefPointWrite;
+    endfunction
+
+    function bit conflicts(ref_op other);
+      ref_class_e mine[3];
+      ref_class_e theirs[3];
+      int my_trees[3];
+      int their_trees[3];
+      uses(mine, my_trees);
+      other.uses(theirs, their_trees);
+      foreach (mine[i]) begin
+        foreach (theirs[j]) begin
+          if (mine[i] == RefNone || theirs[j] == RefNone) continue;
+          if (my_trees[i] != their_trees[j]) continue;
+          if (mine[i] == RefTreeWrite || theirs[j] == RefTreeWrite) return 1;
+          if (is_point(mine[i]) && is_point(theirs[j])) begin
+            if (op.key == other.op.key && (writes(mine[i]) || writes(theirs[j]))) return 1;
+          end else if (writes(mine[i]) || writes(theirs[j])) begin
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+  endclass
+
+  // Random ops over few trees and keys so that conflicts are frequent
+  class op_source;
+    int unsigned num_trees = 3;
+    int unsigned num_keys = 4;
+    int unsigned invalid_percent = 10;
+    int unsigned tree_op_percent = 25;
+    int unsigned set_op_percent = 8;
+    int unsigned next_seq = 1;
+
+    function fx_op_t make(int unsigned ring, logic [7:0] opcode = 8'h00,
+                          logic [KeyWidth-1:0] key = '1);
+      fx_op_t op;
+      int unsigned pick;
+      op = '0;
+      op.ring = RingIdWidth'(ring);
+      if (opcode == 8'h00) begin
+        pick = $urandom_range(99);
+        if (pick < set_op_percent) begin
+          opcode = 8'(OpUnion + $urandom_range(2));
+        end else if (pick < set_op_percent + tree_op_percent) begin
+          opcode = 8'(OpPred + $urandom_range(5));
+        end else if (pick < 60) begin
+          opcode = 8'(OpSearch);
+        end else begin
+          opcode = 8'(OpInsert + $urandom_range(1));
+        end
+      end
+      op.opcode = opcode;
+      op.tree_a = TreeIdWidth'($urandom_range(num_trees - 1));
+      op.tree_b = TreeIdWidth'($urandom_range(num_trees - 1));
+      op.tree_out = TreeIdWidth'($urandom_range(num_trees - 1));
+      op.key = (key == '1) ? KeyWidth'($urandom_range(num_keys - 1)) : key;
+      op.upper_key = {$urandom, $urandom};
+      op.value = {$urandom, $urandom};
+      op.invalid = ($urandom_range(99) < invalid_percent);
+      if (opcode inside {OpUnion, OpIntersect, OpDifference} &&
+          (op.tree_out == op.tree_a || op.tree_out == op.tree_b)) begin
+        op.invalid = 1'b1;
+      end
+      op.result_write = 1'($urandom);
+      op.result_index = ResultIdxWidth'($urandom);
+      // The sequence number rides in fields the dispatcher passes through
+      op.max_count = next_seq;
+      op.out_addr = AxiAddrWidth'(next_seq);
+      op.tag = TagWidth'(next_seq);
+      next_seq++;
+      return op;
+    endfunction
+  endclass
+
+  // Scoreboard from the ordering rules
+  class dispatch_scoreboard;
+    ref_op by_seq[int unsigned];
+    int unsigned ring_order[NumRings][$];
+    int unsigned ctx_seq[NumContexts];
+    logic [CsnWidth-1:0] csn[NumTrees];
+    int unsigned accepted;
+    int unsigned started;
+    int unsigned retired;
+    int unsigned errors;
+    int unsigned waited_on_conflict;
+
+    function new();
+      foreach (csn[t]) csn[t] = '0;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("scoreboard: %s", text);
+    endfunction
+
+    function int unsigned in_flight();
+      return by_seq.num();
+    endfunction
+
+    function void on_accept(fx_op_t op);
+      ref_op entry;
+      entry = new(op, op.max_count);
+      by_seq[entry.seq] = entry;
+      ring_order[op.ring].push_back(entry.seq);
+      accepted++;
+    endfunction
+
+    function void on_start(fx_start_t start);
+      ref_op entry;
+      int unsigned seq;
+      seq = start.max_count;
+      if (!by_seq.exists(seq)) begin
+        fail($sformatf("start of unknown op %0d", seq));
+        return;
+      end
+      entry = by_seq[seq];
+      if (entry.op.invalid) fail($sformatf("invalid op %0d started", seq));
+      if (entry.started) fail($sformatf("op %0d started twice", seq));
+      if (start.key != entry.op.key || start.opcode != entry.op.opcode ||
+          start.tree_a != entry.op.tree_a || start.value != entry.op.value ||
+          start.upper_key != entry.op.upper_key) begin
+        fail($sformatf("start payload of op %0d differs", seq));
+      end
+      foreach (by_seq[other]) begin
+        if (other < seq && by_seq[other].conflicts(entry)) begin
+          fail($sformatf("op %0d started before conflicting op %0d retired", seq, other));
+        end
+      end
+      entry.started = 1;
+      ctx_seq[start.ctx] = seq;
+      started++;
+    endfunction
+
+    function void on_result(fx_result_t result);
+      ref_op entry;
+      int unsigned seq;
+      seq = ctx_seq[result.ctx];
+      if (!by_seq.exists(seq)) begin
+        fail($sformatf("result on context %0d with no op", result.ctx));
+        return;
+      end
+      entry = by_seq[seq];
+      if (!entry.started || entry.result_seen) fail($sformatf("unexpected result of op %0d", seq));
+      entry.result = result;
+      entry.result_seen = 1;
+    endfunction
+
+    function void on_retire(fx_retire_t record);
+      ref_op entry;
+      int unsigned seq;
+      logic [CsnWidth-1:0] want_a;
+      logic [CsnWidth-1:0] want_b;
+      logic [CsnWidth-1:0] want_out;
+      if (ring_order[record.ring].size() == 0) begin
+        fail($sformatf("retirement on ring %0d with nothing in flight", record.ring));
+        return;
+      end
+      seq   = ring_order[record.ring].pop_front();
+      entry = by_seq[seq];
+      by_seq.delete(seq);
+      retired++;
+      if (record.tag != TagWidth'(seq)) begin
+        fail($sformatf("ring %0d retired tag %0h, expected op %0d", record.ring, record.tag, seq));
+        return;
+      end
+      if (record.opcode != entry.op.opcode || record.result_write != entry.op.result_write ||
+          record.result_index != entry.op.result_index) begin
+        fail($sformatf("record fields of op %0d differ", seq));
+      end
+      if (entry.op.invalid) begin
+        if (record.status != StatusInvalid || record.key != '0 || record.value != '0 ||
+            record.replaced || record.csn_a != '0 || record.csn_b != '0 || record.csn_out != '0) begin
+          fail($sformatf("invalid op %0d record wrong", seq));
+        end
+        return;
+      end
+      if (!entry.result_seen) begin
+        fail($sformatf("op %0d retired before its result", seq));
+        return;
+      end
+      if (record.status != entry.result.status || record.replaced != entry.result.replaced ||
+          record.key != entry.result.key || record.value != entry.result.value) begin
+        fail($sformatf("result fields of op %0d differ", seq));
+      end
+      if (entry.result.changed && entry.is_point_writer()) csn[entry.op.tree_a]++;
+      if (entry.result.changed && entry.is_set_op()) csn[entry.op.tree_out]++;
+      want_a   = csn[entry.op.tree_a];
+      want_b   = entry.is_set_op() ? csn[entry.op.tree_b] : '0;
+      want_out = entry.is_set_op() ? csn[entry.op.tree_out] : '0;
+      if (record.csn_a != want_a || record.csn_b != want_b || record.csn_out != want_out) begin
+        fail($sformatf(
+             "op %0d CSNs %0d %0d %0d, expected %0d %0d %0d",
+             seq,
+             record.csn_a,
+             record.csn_b,
+             record.csn_out,
+             want_a,
+             want_b,
+             want_out
+             ));
+      end
+    endfunction
+  endclass
+
+endpackage
