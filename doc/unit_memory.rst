@@ -3,8 +3,10 @@ Memory unit
 
 ``fx_memory`` is the only manager on the AXI4 port. It reads nodes for the
 cache's miss slots and descriptors for the front end, writes completion
-entries and dirty nodes, and keeps the allocator counters. It is split into
-four parts, each in its own file, with two small helpers.
+entries and dirty nodes, and hands out node ids. Freed ids wait in a limbo
+until no reader can still hold them and then return to a free stack, whose
+lower part lives in the free-list region in memory. The unit is split into
+six parts, each in its own file, with two small helpers.
 
 .. list-table::
    :header-rows: 1
@@ -20,10 +22,57 @@ four parts, each in its own file, with two small helpers.
      - AW arbitration, W beats and write responses
    * - ``fx_memory_alloc``
      - Bump pointer, reservations and the available count
+   * - ``fx_memory_limbo``
+     - Freed ids, their context masks, line invalidation and limbo
+       reservations
+   * - ``fx_memory_stack``
+     - Free stack, spills to and refills from the free-list region, flush
    * - ``fx_memory_skid``
      - Two-entry register slice used on AR and AW
    * - ``fx_memory_fifo``
      - Flop FIFO
+
+Reclaim ports
+-------------
+
+These ports come on top of those in the microarchitecture document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Payload
+     - Rule
+   * - ``fe_mem_stack_write_valid``
+     - depth
+     - Register write of ``STACK_DEPTH``, sent only while the engine is idle.
+       The spilled part of the stack is taken to hold that many ids and the
+       on-chip part is emptied.
+   * - ``fe_mem_flush_start``, ``mem_fe_flush_busy``
+     - pulse, level
+     - The ``CTRL.FLUSH`` start that the cache also sees. Busy until limbo is
+       empty, the whole on-chip stack is spilled and the last spill has its
+       write response.
+   * - ``upd_mem_free_valid``, ``mem_upd_free_ready``
+     - node id
+     - A dead node enters limbo. Its context mask is
+       ``search_mem_pass_active`` in the cycle of the handshake. Each free
+       spends one limbo reservation, and ready is low without one.
+   * - ``search_mem_pass_active``
+     - one bit per context
+     - High while that context is in a traversal pass. A limbo mask bit
+       clears in every cycle in which its context bit is low.
+   * - ``upd_mem_limbo_reserve_valid``, ``mem_upd_limbo_reserve_ok``
+     - count
+     - Answered in the same cycle. Succeeds and reserves if the empty limbo
+       entries less reservations cover the count.
+   * - ``upd_mem_limbo_unreserve_valid``
+     - count
+     - Returns unused limbo reservations.
+   * - ``mem_cache_inval_valid``, ``cache_mem_inval_ready``
+     - node id
+     - The cache drops the node's line, dirty or not, at the handshake. Any
+       write-back of the line must be on ``cache_mem_wb`` or taken by then.
 
 Reads
 -----
@@ -37,7 +86,7 @@ comes from a flop.
 
 Read data is routed by RID. A fetch beat (ID 32 to 39) is registered once and
 handed to the front end in the next cycle with its own response as ``error``.
-A node beat (ID 0 to 31) advances a four-bit beat counter of its slot. An even
+A refill beat (ID 48) goes to the free stack. A node beat (ID 0 to 31) advances a four-bit beat counter of its slot. An even
 beat is written into a staging RAM at the slot's address, and the following
 odd beat reads it back, so the pair leaves one cycle later as one 64-byte fill
 word with bank equal to the beat index over two. The staging array is 32 x 256
@@ -104,26 +153,33 @@ Writes
 ------
 
 Completion entries and node writes share the AW slice, with the same
-alternation as on AR. A completion taken while the slice is empty is on
+alternation as on AR. A stack spill, when one waits, goes ahead of both, and
+so does a refill on AR. Both are rare. A completion taken while the slice is empty is on
 ``m_axi_awvalid`` in the next cycle. Its data waits in a four-entry queue
 until its AW handshake. W jobs are queued at the AW handshake, so W always
 follows AW order and no W beat is sent before its address. A two-slot beat
-queue feeds the W channel, with one row (two beats) per slot for a node and one
-beat with ``wlast`` for a completion. Strobes are always full.
+queue feeds the W channel, with one row (two beats) per slot for a node or a
+spill and one beat with ``wlast`` for a completion. Strobes are always full.
+The job queue has 16 entries, enough for four completions, four nodes and a
+spill.
 
 Write responses are registered once and routed by BID. IDs 40 to 47 give
 ``mem_fe_cpl_done`` for ring ``BID - 40``. AXI keeps responses of one ID in
 order, so done responses are in order within a ring. IDs 56 to 59 mark the
-buffer entry done. An error response sets ``cpl_write_error`` or
-``node_write_error`` in ``mem_fe_fatal`` for one cycle, and a completion's done
-is still reported with ``error`` set. ``modify_read_error`` is driven low,
-because the unit cannot tell which node reads belong to an update's second
-pass.
+buffer entry done and ID 48 closes a spill. An error response sets
+``cpl_write_error`` or ``node_write_error`` in ``mem_fe_fatal`` for one cycle,
+and a completion's done is still reported with ``error`` set. The unit cannot
+tell which node reads belong to an update's second pass, so
+``modify_read_error`` only reports refill read errors. The cause register has
+no bit for the free-list region, and we count a spill write error as a node
+write error. Either way the engine halts, because ids may have been lost.
 
 Allocator
 ---------
 
-Only the bump part is built. ``stack_depth`` and ``limbo_count`` read as zero.
+An allocation takes a never-used id from ``BUMP`` while ``BUMP`` is below the
+pool size, and after that the id on top of the free stack. Every allocation
+spends one node reservation.
 
 .. list-table::
    :header-rows: 1
@@ -136,26 +192,131 @@ Only the bump part is built. ``stack_depth`` and ``limbo_count`` read as zero.
    * - Unreserve of ``n``
      - Available count and reservations move back by ``n``
    * - Allocation
-     - Returns ``BUMP`` as the id, ``BUMP`` increments and one reservation is
-       used. Ready needs ``BUMP`` below the pool size and a reservation
-   * - ``BUMP`` write or pool size change
-     - The available count is recomputed as pool size minus ``BUMP`` minus
-       reservations, clamped at zero
+     - Returns ``BUMP`` and increments it, or pops the stack. Ready needs a
+       reservation and either ``BUMP`` below the pool size or an id on chip
+   * - Id pushed on the stack
+     - Available count and ``STACK_DEPTH`` go up by one
+   * - ``BUMP`` or ``STACK_DEPTH`` write, pool size change
+     - The available count is recomputed as pool size minus ``BUMP`` plus
+       ``STACK_DEPTH`` minus reservations, clamped at zero
 
-The available count is a register moved by reserves and unreserves, so a
-reserve costs one 32-bit compare. After a ``BUMP`` write or a pool size change
-it is recomputed in the next cycle. Reserves are refused in the cycle of the
-change and the one after it, and allocations in the cycle after it. Both changes happen only
-while the engine is idle, so no update engine request is refused in practice.
+The available count is a register moved by reserves, unreserves and pushes,
+so a reserve costs one 32-bit compare. After a register write or a pool size
+change it is recomputed in the next cycle. Reserves are refused in the cycle
+of the change and the one after it, and allocations in the cycle after it.
+These changes happen only while the engine is idle, so no update engine
+request is refused in practice. A ``BUMP`` above the pool size is a
+configuration error, and the clamp only keeps the count from wrapping.
+
+Limbo
+-----
+
+Limbo has 64 entries in flops, each with a valid bit, a node id, a 32-bit
+context mask and two flags: invalidation sent and line invalidated. A free
+takes the lowest empty entry and copies ``search_mem_pass_active`` into the
+mask. In every later cycle the mask is ANDed with ``search_mem_pass_active``,
+so a bit clears once its context leaves the pass it was in. A context that
+starts a new pass without a low cycle in between keeps its bit, which only
+delays the id.
+
+Once the mask is empty, a priority encoder picks the entry for the
+invalidation register in front of the cache, one id per cycle at most. After
+the handshake the entry is invalidated, and a second priority encoder loads
+it into a check stage. There the id is compared with the four write-back
+buffer entries that have no write response yet and with a write-back waiting
+on ``cache_mem_wb``. With no match the id is pushed on the stack and the entry
+is freed. With a match the entry is parked and the stage takes the next
+candidate, so one dead image in the buffer holds up no other id. Every write
+response of a buffer entry clears all park bits. At most one id leaves per
+cycle.
+
+We keep a reservation count and a room register equal to 64 minus occupancy
+minus reservations. A reserve compares its count with the room only, and a
+free turns one reservation into one occupied entry, so it never waits on
+reclaim. ``LIMBO_COUNT`` reads the occupancy.
+
+Free stack
+----------
+
+Stack position ``p`` is kept at ``FREE_LIST_BASE + 4 * p`` when it is in
+memory and in on-chip slot ``p mod 128`` when it is on chip. The 128 slots
+are flops and the on-chip part is a window over the top of the stack, so a
+spill or refill moves no ids inside the chip. The stack keeps these counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Meaning
+   * - spilled
+     - Ids in the region below the window, not counting a refill in flight
+   * - on chip
+     - Ids in the window, 0 to 128
+   * - top
+     - Slot of the next push
+   * - depth
+     - ``STACK_DEPTH``, spilled plus refill in flight plus on chip
+   * - unread
+     - Spilled groups whose W rows have not been read yet
+   * - open spills
+     - Spills without a write response, at most seven
+
+Pushes come from limbo and pops from the allocator. A push and a pop in the
+same cycle return the old top and write the new id in its slot. A push is
+refused while the slots in use (on chip, 32 per unread spill group and the
+size of a refill in flight) would pass 128.
+
+Above 96 ids on chip we spill the 32 lowest as one 128-byte burst (ID 48,
+four beats) to ``FREE_LIST_BASE + 4 * spilled``, which is 128-byte aligned,
+so no burst crosses a 4 KiB page. The counters move when the AW is granted,
+and the W feeder reads the group two beats at a time, one cycle after the
+request, like a buffer row. Below 32 ids on chip, and once every open spill
+has its write response, we refill the group just below the window
+(``FREE_LIST_BASE + 128 * ((spilled - 1) / 32)``). A refill always reads the
+most recently spilled group, so waiting for every spill is the same as
+waiting for the spill of those lines. A refill writes its beats straight
+into the slots, and the window grows when the last beat lands. Only one
+refill is in flight, and no spill starts until it has landed, because AXI
+does not order a read and a write to the same lines.
+
+A depth written through ``STACK_DEPTH`` need not be a multiple of 32. The
+next refill then reads the aligned group that holds the top and keeps only
+the ids below the depth. A refill of an unaligned top is wanted at any
+on-chip count, and no spill starts until the top is aligned again. For
+example, after a write of 70 the refill reads positions 64 to 95 and lands
+ids 64 to 69 in slots 64 to 69, leaving any pushed ids in slots 70 and up
+untouched.
+
+The region addresses are registered one cycle after the spilled count moves,
+and no spill or refill starts in that cycle. Allocation from the stack has no
+throughput target. With 32 ids left at the refill threshold and 60 to 80
+cycles of read latency, a burst of allocations can still drain the window and
+wait for the refill.
+
+Flush
+~~~~~
+
+A flush stops pops and refills at the threshold and spills the window group
+by group. The last, partial group goes only once limbo is empty, so no push
+can follow it. The garbage slots of a partial group are written too, above
+the new depth. Busy falls when limbo is empty, nothing is on chip and the
+last spill has its response. If the top is unaligned when a flush starts with
+ids on chip, the partial group below is refilled first.
 
 Idle and reset
 --------------
 
 ``mem_fe_idle`` is high when no miss, fetch, completion or write-back is
-queued inside the unit, no AXI transaction is open and the buffer is empty. It
-is built from flops only. The unit counts open reads and writes in seven-bit
-counters. The front end holds at most 32 descriptors and the cache has 32
-slots, so at most 64 reads and 36 writes can be open.
+queued inside the unit, no AXI transaction is open, the buffer is empty, the
+stack wants no spill or refill and no flush runs. Limbo may still hold ids.
+It is built from flops only. The unit counts open reads and writes in
+seven-bit counters. The front end holds at most 32 descriptors, the cache has
+32 slots, one refill and seven spills can be open, so at most 65 reads and 43
+writes can be open.
+
+Reset clears the limbo, the on-chip stack and every allocator counter. To keep
+the free stack across a reset, software flushes first and then writes
+``BUMP`` and ``STACK_DEPTH`` back, and the stack refills from the region.
 
 Every control flop has an asynchronous active-low reset. ``m_axi_arvalid`` and
 ``m_axi_awvalid`` come from the slices, ``m_axi_wvalid`` from the beat queue,
@@ -166,12 +327,19 @@ Verification
 ------------
 
 The checker ``fx_memory_checker`` is bound to ``fx_memory``. It checks
-stability of every AXI channel and of the fill, miss and fetch handshakes,
-4 KiB pages on AR, AW and fetch requests, burst lengths per ID range, full
-strobes, ``wlast`` against the AW lengths in order, one open read per node
-slot, bank order of fills, buffer occupancy of at most four, the available
-count never above 2^26 (it would wrap if it went negative), open transaction
-bounds and quiet outputs in reset.
+stability of every AXI channel and of the fill, miss, fetch and invalidation
+handshakes, 4 KiB pages on AR, AW and fetch requests, burst lengths per ID
+range, full strobes, ``wlast`` against the AW lengths in order, one open read
+per node slot, bank order of fills, buffer occupancy of at most four, the
+available count never above 2^26 (it would wrap if it went negative) and open
+transaction bounds. On the bus it checks that a refill (AR with ID 48) starts
+only with no spill open and no other refill open, and a spill only with no
+refill open. Inside the unit it checks limbo occupancy of at most 64,
+reservations plus occupancy of at most 64, the room register, at most 128
+ids on chip and 128 slots in use, a ``STACK_DEPTH`` write only with no refill
+or spill open, and an empty limbo and no open spill when a flush ends. It also
+checks the update engine's side: a held free and an unreserve that does not
+give back a reservation a free in the same cycle spends.
 
 The unit testbench drives the cache and front end ports with random traffic
 against an AXI4 memory model with 60 to 80 cycles of read latency, random
@@ -180,8 +348,32 @@ random ready and valid gaps on every channel, and errors injected by address.
 The model commits write data when it issues the write response, so two writes
 on different IDs can land in either order. Expected values come from the
 model. A fill must equal the newest write-back of its node taken before the
-miss, or memory when there is none. The run covers a random phase, a reset in
-the middle of traffic, a forwarding phase on eight nodes, and a bandwidth
-phase with all 32 slots busy at 60 cycles of latency, in which the read
-channel ran at 100% in every seed tried. The error flag on fill words other
-than the last is not checked.
+miss, or memory when there is none.
+
+The allocator driver keeps a model of the pool in which every id is exactly
+one of never used, held, in limbo or on the stack. It drives frees with random
+limbo reservations, random pass bits for 32 contexts and random invalidation
+readiness, and the cache driver sends dead images of limbo ids until their
+invalidation. The model checks:
+
+- every status field in every cycle, and every reserve answer, node and limbo
+- an invalidation only for a limbo id whose model mask is empty
+- a push on the stack (watched inside the unit) only for an invalidated limbo
+  id with an empty mask and no write-back pending
+- every allocation against ``BUMP`` or the top of the model stack, so a spill
+  and refill that lose or reorder ids fail, and no id handed out twice
+- a refill read of lines whose spill has not landed, in the memory model
+- the balance of the pool after each phase
+
+The run covers a directed allocator sequence, a refill held back for 300
+cycles by a spill response that the memory model delays, 25,000 cycles in
+which free-heavy and allocation-heavy turns alternate so the stack crosses
+both thresholds many times and the pool runs out and recovers, a flush whose
+region must hold the model stack in order, a reset, ``BUMP`` and
+``STACK_DEPTH`` written back and the whole stack allocated again through
+refills while frees land next to a partial refill, a reset in the middle of
+traffic, a forwarding phase on eight nodes, and a bandwidth phase with all 32
+slots busy at 60 cycles of latency, in which the read channel ran at 100% in
+every seed tried. A run fails if any class of reclaim event never happened.
+The error flag on fill words other than the last is not checked, and no
+error is injected on the free-list region.

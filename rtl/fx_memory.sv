@@ -1,8 +1,9 @@
-// Memory unit, the only manager on the AXI4 port. Node misses and descriptor
-// fetches are read through fx_memory_read, completion entries and node writes
-// go out through fx_memory_write, and every node write passes the four-node
-// buffer in fx_memory_wbuf, which also serves misses on nodes still in it.
-// fx_memory_alloc holds the allocator counters.
+// Memory unit, the only manager on the AXI4 port. Node misses, descriptor
+// fetches and stack refills are read through fx_memory_read, completion
+// entries, node writes and stack spills go out through fx_memory_write, and
+// every node write passes the four-node buffer in fx_memory_wbuf, which also
+// serves misses on nodes still in it. Freed ids wait in fx_memory_limbo, move
+// to the free stack in fx_memory_stack, and fx_memory_alloc hands them out.
 module fx_memory
   import fx_pkg::*;
 (
@@ -67,8 +68,18 @@ module fx_memory
     output fx_alloc_status_t                    mem_fe_alloc_status,
     input  logic                                fe_mem_bump_write_valid,
     input  logic             [ NodeIdWidth-1:0] fe_mem_bump_write,
+    input  logic                                fe_mem_stack_write_valid,
+    input  logic             [ NodeIdWidth-1:0] fe_mem_stack_write,
+    input  logic                                fe_mem_flush_start,
+    output logic                                mem_fe_flush_busy,
     output fx_fatal_t                           mem_fe_fatal,
     output logic                                mem_fe_idle,
+    // Cache line invalidation
+    output logic                                mem_cache_inval_valid,
+    output logic             [ NodeIdWidth-1:0] mem_cache_inval_id,
+    input  logic                                cache_mem_inval_ready,
+    // Search passes
+    input  logic             [ NumContexts-1:0] search_mem_pass_active,
     // Update engine
     input  logic                                upd_mem_reserve_valid,
     input  logic             [ NodeIdWidth-1:0] upd_mem_reserve_count,
@@ -77,13 +88,22 @@ module fx_memory
     input  logic             [ NodeIdWidth-1:0] upd_mem_unreserve_count,
     input  logic                                upd_mem_alloc_valid,
     output logic                                mem_upd_alloc_ready,
-    output logic             [ NodeIdWidth-1:0] mem_upd_alloc_id
+    output logic             [ NodeIdWidth-1:0] mem_upd_alloc_id,
+    input  logic                                upd_mem_free_valid,
+    input  logic             [ NodeIdWidth-1:0] upd_mem_free_id,
+    output logic                                mem_upd_free_ready,
+    input  logic                                upd_mem_limbo_reserve_valid,
+    input  logic             [             6:0] upd_mem_limbo_reserve_count,
+    output logic                                mem_upd_limbo_reserve_ok,
+    input  logic                                upd_mem_limbo_unreserve_valid,
+    input  logic             [             6:0] upd_mem_limbo_unreserve_count
 );
 
   localparam int unsigned WbufEntries = 4;
   localparam int unsigned EntryWidth = $clog2(WbufEntries);
   localparam int unsigned RamAddrWidth = EntryWidth + BankIdxWidth;
   localparam int unsigned OccupancyWidth = $clog2(WbufEntries + 1);
+  localparam int unsigned GroupWidth = 2;
 
   // Miss match and forwarding
   logic wbuf_read_match_valid;
@@ -107,14 +127,43 @@ module fx_memory
   logic write_wbuf_done_valid;
   logic [EntryWidth-1:0] write_wbuf_done_entry;
 
+  // Limbo and free stack
+  logic [NodeIdWidth-1:0] limbo_wbuf_id;
+  logic wbuf_limbo_pending;
+  logic limbo_stack_push_valid;
+  logic [NodeIdWidth-1:0] limbo_stack_push_id;
+  logic stack_limbo_push_ready;
+  logic stack_alloc_pop_ready;
+  logic [NodeIdWidth-1:0] stack_alloc_pop_id;
+  logic alloc_stack_pop;
+  logic stack_push;
+  logic [NodeIdWidth-1:0] stack_depth;
+  logic [6:0] limbo_count;
+  logic limbo_empty;
+  logic stack_read_refill_valid;
+  logic [AxiAddrWidth-1:0] stack_read_refill_addr;
+  logic read_stack_refill_ready;
+  logic read_stack_beat_valid;
+  logic [AxiDataWidth-1:0] read_stack_beat_data;
+  logic stack_write_spill_valid;
+  logic [AxiAddrWidth-1:0] stack_write_spill_addr;
+  logic [GroupWidth-1:0] stack_write_spill_group;
+  logic write_stack_spill_ready;
+  logic write_stack_row_valid;
+  logic [GroupWidth:0] write_stack_row;
+  logic [BankBits-1:0] stack_write_row_data;
+  logic write_stack_done_valid;
+
   // Status
   logic [OccupancyWidth-1:0] wbuf_occupancy;
   logic read_idle;
   logic write_idle;
   logic wbuf_idle;
+  logic stack_idle;
   logic write_node_error;
   logic write_cpl_error;
-  logic [AxiAddrWidth-1:0] unused_free_list_base;
+  logic write_spill_error;
+  logic read_refill_error;
 
   fx_memory_read #(
       .EntryWidth(EntryWidth)
@@ -142,6 +191,12 @@ module fx_memory
       .mem_fe_fetch_ready     (mem_fe_fetch_ready),
       .mem_fe_fetch_beat_valid(mem_fe_fetch_beat_valid),
       .mem_fe_fetch_beat      (mem_fe_fetch_beat),
+      .stack_read_refill_valid(stack_read_refill_valid),
+      .stack_read_refill_addr (stack_read_refill_addr),
+      .read_stack_refill_ready(read_stack_refill_ready),
+      .read_stack_beat_valid  (read_stack_beat_valid),
+      .read_stack_beat_data   (read_stack_beat_data),
+      .read_refill_error      (read_refill_error),
       .m_axi_arvalid          (m_axi_arvalid),
       .m_axi_arready          (m_axi_arready),
       .m_axi_arid             (m_axi_arid),
@@ -172,6 +227,8 @@ module fx_memory
       .miss_id                (cache_mem_miss.id),
       .wbuf_read_match_valid  (wbuf_read_match_valid),
       .wbuf_read_match_entry  (wbuf_read_match_entry),
+      .limbo_wbuf_id          (limbo_wbuf_id),
+      .wbuf_limbo_pending     (wbuf_limbo_pending),
       .read_wbuf_forward_valid(read_wbuf_forward_valid),
       .read_wbuf_forward_entry(read_wbuf_forward_entry),
       .read_wbuf_forward_mshr (read_wbuf_forward_mshr),
@@ -193,73 +250,149 @@ module fx_memory
   );
 
   fx_memory_write #(
-      .EntryWidth(EntryWidth)
+      .EntryWidth(EntryWidth),
+      .GroupWidth(GroupWidth)
   ) u_write (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .fe_mem_cpl_valid      (fe_mem_cpl_valid),
-      .fe_mem_cpl            (fe_mem_cpl),
-      .mem_fe_cpl_ready      (mem_fe_cpl_ready),
-      .mem_fe_cpl_done_valid (mem_fe_cpl_done_valid),
-      .mem_fe_cpl_done       (mem_fe_cpl_done),
-      .wbuf_write_issue_valid(wbuf_write_issue_valid),
-      .wbuf_write_issue_entry(wbuf_write_issue_entry),
-      .wbuf_write_issue_addr (wbuf_write_issue_addr),
-      .write_wbuf_issue_ready(write_wbuf_issue_ready),
-      .write_wbuf_row_valid  (write_wbuf_row_valid),
-      .write_wbuf_row        (write_wbuf_row),
-      .wbuf_write_row_data   (wbuf_write_row_data),
-      .write_wbuf_done_valid (write_wbuf_done_valid),
-      .write_wbuf_done_entry (write_wbuf_done_entry),
-      .write_node_error      (write_node_error),
-      .write_cpl_error       (write_cpl_error),
-      .m_axi_awvalid         (m_axi_awvalid),
-      .m_axi_awready         (m_axi_awready),
-      .m_axi_awid            (m_axi_awid),
-      .m_axi_awaddr          (m_axi_awaddr),
-      .m_axi_awlen           (m_axi_awlen),
-      .m_axi_awsize          (m_axi_awsize),
-      .m_axi_awburst         (m_axi_awburst),
-      .m_axi_awcache         (m_axi_awcache),
-      .m_axi_awprot          (m_axi_awprot),
-      .m_axi_wvalid          (m_axi_wvalid),
-      .m_axi_wready          (m_axi_wready),
-      .m_axi_wdata           (m_axi_wdata),
-      .m_axi_wstrb           (m_axi_wstrb),
-      .m_axi_wlast           (m_axi_wlast),
-      .m_axi_bvalid          (m_axi_bvalid),
-      .m_axi_bready          (m_axi_bready),
-      .m_axi_bid             (m_axi_bid),
-      .m_axi_bresp           (m_axi_bresp),
-      .write_idle            (write_idle)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .fe_mem_cpl_valid       (fe_mem_cpl_valid),
+      .fe_mem_cpl             (fe_mem_cpl),
+      .mem_fe_cpl_ready       (mem_fe_cpl_ready),
+      .mem_fe_cpl_done_valid  (mem_fe_cpl_done_valid),
+      .mem_fe_cpl_done        (mem_fe_cpl_done),
+      .wbuf_write_issue_valid (wbuf_write_issue_valid),
+      .wbuf_write_issue_entry (wbuf_write_issue_entry),
+      .wbuf_write_issue_addr  (wbuf_write_issue_addr),
+      .write_wbuf_issue_ready (write_wbuf_issue_ready),
+      .write_wbuf_row_valid   (write_wbuf_row_valid),
+      .write_wbuf_row         (write_wbuf_row),
+      .wbuf_write_row_data    (wbuf_write_row_data),
+      .write_wbuf_done_valid  (write_wbuf_done_valid),
+      .write_wbuf_done_entry  (write_wbuf_done_entry),
+      .stack_write_spill_valid(stack_write_spill_valid),
+      .stack_write_spill_addr (stack_write_spill_addr),
+      .stack_write_spill_group(stack_write_spill_group),
+      .write_stack_spill_ready(write_stack_spill_ready),
+      .write_stack_row_valid  (write_stack_row_valid),
+      .write_stack_row        (write_stack_row),
+      .stack_write_row_data   (stack_write_row_data),
+      .write_stack_done_valid (write_stack_done_valid),
+      .write_node_error       (write_node_error),
+      .write_cpl_error        (write_cpl_error),
+      .write_spill_error      (write_spill_error),
+      .m_axi_awvalid          (m_axi_awvalid),
+      .m_axi_awready          (m_axi_awready),
+      .m_axi_awid             (m_axi_awid),
+      .m_axi_awaddr           (m_axi_awaddr),
+      .m_axi_awlen            (m_axi_awlen),
+      .m_axi_awsize           (m_axi_awsize),
+      .m_axi_awburst          (m_axi_awburst),
+      .m_axi_awcache          (m_axi_awcache),
+      .m_axi_awprot           (m_axi_awprot),
+      .m_axi_wvalid           (m_axi_wvalid),
+      .m_axi_wready           (m_axi_wready),
+      .m_axi_wdata            (m_axi_wdata),
+      .m_axi_wstrb            (m_axi_wstrb),
+      .m_axi_wlast            (m_axi_wlast),
+      .m_axi_bvalid           (m_axi_bvalid),
+      .m_axi_bready           (m_axi_bready),
+      .m_axi_bid              (m_axi_bid),
+      .m_axi_bresp            (m_axi_bresp),
+      .write_idle             (write_idle)
   );
 
   fx_memory_alloc u_alloc (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .cfg_pool_size          (fe_cfg.pool_size),
-      .fe_mem_bump_write_valid(fe_mem_bump_write_valid),
-      .fe_mem_bump_write      (fe_mem_bump_write),
-      .mem_fe_alloc_status    (mem_fe_alloc_status),
-      .upd_mem_reserve_valid  (upd_mem_reserve_valid),
-      .upd_mem_reserve_count  (upd_mem_reserve_count),
-      .mem_upd_reserve_ok     (mem_upd_reserve_ok),
-      .upd_mem_unreserve_valid(upd_mem_unreserve_valid),
-      .upd_mem_unreserve_count(upd_mem_unreserve_count),
-      .upd_mem_alloc_valid    (upd_mem_alloc_valid),
-      .mem_upd_alloc_ready    (mem_upd_alloc_ready),
-      .mem_upd_alloc_id       (mem_upd_alloc_id)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_pool_size           (fe_cfg.pool_size),
+      .fe_mem_bump_write_valid (fe_mem_bump_write_valid),
+      .fe_mem_bump_write       (fe_mem_bump_write),
+      .fe_mem_stack_write_valid(fe_mem_stack_write_valid),
+      .mem_fe_alloc_status     (mem_fe_alloc_status),
+      .upd_mem_reserve_valid   (upd_mem_reserve_valid),
+      .upd_mem_reserve_count   (upd_mem_reserve_count),
+      .mem_upd_reserve_ok      (mem_upd_reserve_ok),
+      .upd_mem_unreserve_valid (upd_mem_unreserve_valid),
+      .upd_mem_unreserve_count (upd_mem_unreserve_count),
+      .upd_mem_alloc_valid     (upd_mem_alloc_valid),
+      .mem_upd_alloc_ready     (mem_upd_alloc_ready),
+      .mem_upd_alloc_id        (mem_upd_alloc_id),
+      .stack_alloc_pop_ready   (stack_alloc_pop_ready),
+      .stack_alloc_pop_id      (stack_alloc_pop_id),
+      .alloc_stack_pop         (alloc_stack_pop),
+      .stack_push              (stack_push),
+      .stack_depth             (stack_depth),
+      .limbo_count             (limbo_count)
   );
 
-  // The free-list region is used once the free stack is built
-  assign unused_free_list_base = fe_cfg.free_list_base;
+  fx_memory_limbo u_limbo (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .upd_mem_free_valid           (upd_mem_free_valid),
+      .upd_mem_free_id              (upd_mem_free_id),
+      .mem_upd_free_ready           (mem_upd_free_ready),
+      .search_mem_pass_active       (search_mem_pass_active),
+      .upd_mem_limbo_reserve_valid  (upd_mem_limbo_reserve_valid),
+      .upd_mem_limbo_reserve_count  (upd_mem_limbo_reserve_count),
+      .mem_upd_limbo_reserve_ok     (mem_upd_limbo_reserve_ok),
+      .upd_mem_limbo_unreserve_valid(upd_mem_limbo_unreserve_valid),
+      .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
+      .mem_cache_inval_valid        (mem_cache_inval_valid),
+      .mem_cache_inval_id           (mem_cache_inval_id),
+      .cache_mem_inval_ready        (cache_mem_inval_ready),
+      .limbo_wbuf_id                (limbo_wbuf_id),
+      .wbuf_limbo_pending           (wbuf_limbo_pending),
+      .cache_mem_wb_valid           (cache_mem_wb_valid),
+      .cache_mem_wb_id              (cache_mem_wb.id),
+      .wbuf_limbo_done              (write_wbuf_done_valid),
+      .limbo_stack_push_valid       (limbo_stack_push_valid),
+      .limbo_stack_push_id          (limbo_stack_push_id),
+      .stack_limbo_push_ready       (stack_limbo_push_ready),
+      .limbo_count                  (limbo_count),
+      .limbo_empty                  (limbo_empty)
+  );
 
-  // Fatal causes, one-cycle pulses from registered responses
-  assign mem_fe_fatal.modify_read_error = 1'b0;
-  assign mem_fe_fatal.node_write_error = write_node_error;
+  fx_memory_stack u_stack (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_free_list_base      (fe_cfg.free_list_base),
+      .fe_mem_stack_write_valid(fe_mem_stack_write_valid),
+      .fe_mem_stack_write      (fe_mem_stack_write),
+      .fe_mem_flush_start      (fe_mem_flush_start),
+      .mem_fe_flush_busy       (mem_fe_flush_busy),
+      .limbo_empty             (limbo_empty),
+      .limbo_stack_push_valid  (limbo_stack_push_valid),
+      .limbo_stack_push_id     (limbo_stack_push_id),
+      .stack_limbo_push_ready  (stack_limbo_push_ready),
+      .stack_alloc_pop_ready   (stack_alloc_pop_ready),
+      .stack_alloc_pop_id      (stack_alloc_pop_id),
+      .alloc_stack_pop         (alloc_stack_pop),
+      .stack_push              (stack_push),
+      .stack_depth             (stack_depth),
+      .stack_read_refill_valid (stack_read_refill_valid),
+      .stack_read_refill_addr  (stack_read_refill_addr),
+      .read_stack_refill_ready (read_stack_refill_ready),
+      .read_stack_beat_valid   (read_stack_beat_valid),
+      .read_stack_beat_data    (read_stack_beat_data),
+      .stack_write_spill_valid (stack_write_spill_valid),
+      .stack_write_spill_addr  (stack_write_spill_addr),
+      .stack_write_spill_group (stack_write_spill_group),
+      .write_stack_spill_ready (write_stack_spill_ready),
+      .write_stack_row_valid   (write_stack_row_valid),
+      .write_stack_row         (write_stack_row),
+      .stack_write_row_data    (stack_write_row_data),
+      .write_stack_done_valid  (write_stack_done_valid),
+      .stack_idle              (stack_idle)
+  );
+
+  // Fatal causes, one-cycle pulses from registered responses. The cause register has no bit of
+  // its own for the free-list region, so a spill error counts as a node write error and a refill
+  // error as a read error of a modification, both of which halt the engine.
+  assign mem_fe_fatal.modify_read_error = read_refill_error;
+  assign mem_fe_fatal.node_write_error = write_node_error || write_spill_error;
   assign mem_fe_fatal.cpl_write_error = write_cpl_error;
 
   // The buffer counts as busy while it holds any node
-  assign mem_fe_idle = read_idle && write_idle && wbuf_idle && (wbuf_occupancy == '0);
+  assign mem_fe_idle = read_idle && write_idle && wbuf_idle && (wbuf_occupancy == '0) && stack_idle;
 
 endmodule

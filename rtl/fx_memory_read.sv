@@ -1,8 +1,8 @@
-// Read side of the memory unit. Cache misses and descriptor fetches share one
-// AR slice, and a miss that hits a pending write-back goes to the buffer
-// instead. Read data is routed by RID: fetch beats go straight to the front
-// end, and node beats are paired through a per-slot staging RAM into 64-byte
-// fill words.
+// Read side of the memory unit. Cache misses, descriptor fetches and free
+// stack refills share one AR slice, and a miss that hits a pending write-back
+// goes to the buffer instead. Read data is routed by RID: fetch and refill
+// beats go straight out, and node beats are paired through a per-slot staging
+// RAM into 64-byte fill words.
 module fx_memory_read
   import fx_pkg::*;
 #(
@@ -35,6 +35,13 @@ module fx_memory_read
     output logic                              mem_fe_fetch_ready,
     output logic                              mem_fe_fetch_beat_valid,
     output fx_fetch_beat_t                    mem_fe_fetch_beat,
+    // Free stack refills
+    input  logic                              stack_read_refill_valid,
+    input  logic           [AxiAddrWidth-1:0] stack_read_refill_addr,
+    output logic                              read_stack_refill_ready,
+    output logic                              read_stack_beat_valid,
+    output logic           [AxiDataWidth-1:0] read_stack_beat_data,
+    output logic                              read_refill_error,
     // AXI4 read channels
     output logic                              m_axi_arvalid,
     input  logic                              m_axi_arready,
@@ -62,6 +69,7 @@ module fx_memory_read
   // The RAM is addressed as the full macro depth, the upper half stays unused
   localparam int unsigned StagingDepth = 2 * NumMshrs;
   localparam logic [AxiLenWidth-1:0] NodeLen = AxiLenWidth'(BeatsPerNode - 1);
+  localparam logic [AxiLenWidth-1:0] RefillLen = AxiLenWidth'(3);
 
   typedef struct packed {
     logic [AxiIdWidth-1:0]   id;
@@ -84,6 +92,7 @@ module fx_memory_read
   logic ar_in_ready;
   logic ar_grant_miss;
   logic ar_grant_fetch;
+  logic ar_grant_refill;
   logic ar_prefer_fetch_q;
   logic ar_prefer_en;
   logic ar_in_valid;
@@ -102,6 +111,7 @@ module fx_memory_read
   logic r_last_r1;
   logic r_node_r1;
   logic r_fetch_r1;
+  logic r_refill_r1;
   logic [MshrIdxWidth-1:0] r_mshr_r1;
   logic [BeatIdxWidth-1:0] beat_count_q[NumMshrs];
   logic [NumMshrs-1:0] beat_error_q;
@@ -156,13 +166,15 @@ module fx_memory_read
   assign read_wbuf_forward_entry = miss_entry_s1;
   assign read_wbuf_forward_mshr = miss_mshr_s1;
 
-  // AR arbitration, alternating when both wait
+  // AR arbitration, refills first and then alternating when both wait
   assign ar_request_miss = miss_valid_s1 && !miss_forward_s1;
-  assign ar_grant_fetch = ar_in_ready && fe_mem_fetch_valid &&
+  assign ar_grant_refill = ar_in_ready && stack_read_refill_valid;
+  assign ar_grant_fetch = ar_in_ready && !stack_read_refill_valid && fe_mem_fetch_valid &&
       (!ar_request_miss || ar_prefer_fetch_q);
-  assign ar_grant_miss = ar_in_ready && ar_request_miss &&
+  assign ar_grant_miss = ar_in_ready && !stack_read_refill_valid && ar_request_miss &&
       (!fe_mem_fetch_valid || !ar_prefer_fetch_q);
   assign mem_fe_fetch_ready = ar_grant_fetch;
+  assign read_stack_refill_ready = ar_grant_refill;
   assign ar_prefer_en = ar_grant_fetch || ar_grant_miss;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,10 +185,14 @@ module fx_memory_read
     end
   end
 
-  assign ar_in_valid = ar_grant_fetch || ar_grant_miss;
+  assign ar_in_valid = ar_grant_fetch || ar_grant_miss || ar_grant_refill;
 
   always_comb begin
-    if (ar_grant_fetch) begin
+    if (ar_grant_refill) begin
+      ar_in.id   = AxiIdFreeList;
+      ar_in.addr = stack_read_refill_addr;
+      ar_in.len  = RefillLen;
+    end else if (ar_grant_fetch) begin
       ar_in.id   = AxiIdFetchBase | AxiIdWidth'(fe_mem_fetch.ring);
       ar_in.addr = fe_mem_fetch.addr;
       ar_in.len  = fe_mem_fetch.len;
@@ -253,6 +269,12 @@ module fx_memory_read
   assign mem_fe_fetch_beat.last = r_last_r1;
   assign mem_fe_fetch_beat.error = r_error_r1;
   assign mem_fe_fetch_beat.data = r_data_r1;
+
+  // Refill beats
+  assign r_refill_r1 = r_valid_r1 && (r_id_r1 == AxiIdFreeList);
+  assign read_stack_beat_valid = r_refill_r1;
+  assign read_stack_beat_data = r_data_r1;
+  assign read_refill_error = r_refill_r1 && r_error_r1;
 
   // Node beats, counted per slot
   assign r_node_r1 = r_valid_r1 && (r_id_r1[AxiIdWidth-1:MshrIdxWidth] == '0);

@@ -23,6 +23,9 @@ module fx_memory_wbuf
     input  logic          [   NodeIdWidth-1:0] miss_id,
     output logic                               wbuf_read_match_valid,
     output logic          [    EntryWidth-1:0] wbuf_read_match_entry,
+    // Write-backs of an id leaving limbo
+    input  logic          [   NodeIdWidth-1:0] limbo_wbuf_id,
+    output logic                               wbuf_limbo_pending,
     // Forwarding
     input  logic                               read_wbuf_forward_valid,
     input  logic          [    EntryWidth-1:0] read_wbuf_forward_entry,
@@ -57,6 +60,7 @@ module fx_memory_wbuf
   logic [Entries-1:0] entry_blocker_q[Entries];
   logic [Entries-1:0] entry_same_wb;
   logic [Entries-1:0] entry_same_miss;
+  logic [Entries-1:0] entry_same_limbo;
   logic [Entries-1:0] entry_held;
   logic [Entries-1:0] entry_release;
   logic [Entries-1:0] done_vector;
@@ -119,7 +123,11 @@ module fx_memory_wbuf
     assign entry_same_wb[entry] = entry_valid_q[entry] && (entry_id_q[entry] == cache_mem_wb.id);
     assign entry_same_miss[entry] = entry_valid_q[entry] && entry_newest_q[entry] &&
         !entry_done_q[entry] && (entry_id_q[entry] == miss_id);
+    assign entry_same_limbo[entry] = entry_valid_q[entry] && !entry_done_q[entry] &&
+        (entry_id_q[entry] == limbo_wbuf_id);
   end
+
+  assign wbuf_limbo_pending = (entry_same_limbo != '0);
 
   // Miss match, a write-back taken in the same cycle counts as older
   always_comb begin

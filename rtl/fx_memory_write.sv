@@ -1,11 +1,12 @@
-// Write side of the memory unit. Completion entries and node writes from the
-// write-back buffer share one AW slice, and W beats follow in AW order from a
-// small beat queue. Write responses are routed by BID to the front end or back
-// to the buffer.
+// Write side of the memory unit. Completion entries, node writes from the
+// write-back buffer and free stack spills share one AW slice, and W beats
+// follow in AW order from a small beat queue. Write responses are routed by
+// BID to the front end, the buffer or the stack.
 module fx_memory_write
   import fx_pkg::*;
 #(
     parameter  int unsigned EntryWidth   = 2,
+    parameter  int unsigned GroupWidth   = 2,
     localparam int unsigned RamAddrWidth = EntryWidth + BankIdxWidth
 ) (
     input  logic                             clk,
@@ -26,9 +27,19 @@ module fx_memory_write
     input  logic          [    BankBits-1:0] wbuf_write_row_data,
     output logic                             write_wbuf_done_valid,
     output logic          [  EntryWidth-1:0] write_wbuf_done_entry,
+    // Free stack spills
+    input  logic                             stack_write_spill_valid,
+    input  logic          [AxiAddrWidth-1:0] stack_write_spill_addr,
+    input  logic          [  GroupWidth-1:0] stack_write_spill_group,
+    output logic                             write_stack_spill_ready,
+    output logic                             write_stack_row_valid,
+    output logic          [    GroupWidth:0] write_stack_row,
+    input  logic          [    BankBits-1:0] stack_write_row_data,
+    output logic                             write_stack_done_valid,
     // Errors
     output logic                             write_node_error,
     output logic                             write_cpl_error,
+    output logic                             write_spill_error,
     // AXI4 write channels
     output logic                             m_axi_awvalid,
     input  logic                             m_axi_awready,
@@ -53,23 +64,29 @@ module fx_memory_write
 
   localparam int unsigned CplDepth = 4;
   localparam int unsigned CplCountWidth = $clog2(CplDepth + 1);
-  localparam int unsigned JobDepth = 8;
+  localparam int unsigned JobDepth = 16;
   localparam int unsigned JobCountWidth = $clog2(JobDepth + 1);
   localparam int unsigned BeatDepth = 2;
   localparam int unsigned BeatCountWidth = $clog2(BeatDepth + 1);
   localparam int unsigned OutstandingWidth = 7;
   localparam logic [AxiLenWidth-1:0] NodeLen = AxiLenWidth'(BeatsPerNode - 1);
+  localparam logic [AxiLenWidth-1:0] SpillLen = AxiLenWidth'(3);
+  localparam logic [BankIdxWidth-1:0] SpillLastRow = BankIdxWidth'(1);
 
+  // The stack group of a spill travels with its AW and is not on the bus
   typedef struct packed {
     logic [AxiIdWidth-1:0]   id;
     logic [AxiAddrWidth-1:0] addr;
     logic [AxiLenWidth-1:0]  len;
+    logic [GroupWidth-1:0]   group;
   } aw_req_t;
 
-  // One W job per AW, a completion beat or a node from the buffer
+  // One W job per AW, a completion beat, a node from the buffer or a stack group
   typedef struct packed {
     logic node;
+    logic spill;
     logic [EntryWidth-1:0] entry;
+    logic [GroupWidth-1:0] group;
   } w_job_t;
 
   // Two beats per queue slot, one for a completion entry
@@ -85,6 +102,7 @@ module fx_memory_write
   logic aw_in_ready;
   logic aw_grant_cpl;
   logic aw_grant_node;
+  logic aw_grant_spill;
   logic aw_prefer_cpl_q;
   logic aw_prefer_en;
   logic aw_in_valid;
@@ -108,9 +126,13 @@ module fx_memory_write
   logic [BankIdxWidth-1:0] feed_row_q;
   logic feed_wait_q;
   logic feed_wait_last_q;
+  logic feed_wait_spill_q;
   logic feed_room;
   logic feed_cpl;
   logic feed_node;
+  logic feed_spill;
+  logic feed_row;
+  logic feed_last;
   logic beat_push;
   w_slot_t beat_push_data;
   w_slot_t beat_head;
@@ -129,17 +151,22 @@ module fx_memory_write
   logic b_error_q;
   logic b_cpl;
   logic b_node;
+  logic b_spill;
   logic [OutstandingWidth-1:0] outstanding_q;
   logic outstanding_en;
   logic unused_bresp;
 
-  // AW arbitration, alternating when both wait
+  // AW arbitration, spills first and then alternating when both wait
   assign cpl_space = (cpl_count < CplCountWidth'(CplDepth));
   assign cpl_want = fe_mem_cpl_valid && cpl_space;
-  assign aw_grant_cpl = aw_in_ready && cpl_want && (!wbuf_write_issue_valid || aw_prefer_cpl_q);
-  assign aw_grant_node = aw_in_ready && wbuf_write_issue_valid && (!cpl_want || !aw_prefer_cpl_q);
+  assign aw_grant_spill = aw_in_ready && stack_write_spill_valid;
+  assign aw_grant_cpl = aw_in_ready && !stack_write_spill_valid && cpl_want &&
+      (!wbuf_write_issue_valid || aw_prefer_cpl_q);
+  assign aw_grant_node = aw_in_ready && !stack_write_spill_valid && wbuf_write_issue_valid &&
+      (!cpl_want || !aw_prefer_cpl_q);
   assign mem_fe_cpl_ready = aw_grant_cpl;
   assign write_wbuf_issue_ready = aw_grant_node;
+  assign write_stack_spill_ready = aw_grant_spill;
   assign aw_prefer_en = aw_grant_cpl || aw_grant_node;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,10 +177,15 @@ module fx_memory_write
     end
   end
 
-  assign aw_in_valid = aw_grant_cpl || aw_grant_node;
+  assign aw_in_valid = aw_grant_cpl || aw_grant_node || aw_grant_spill;
 
   always_comb begin
-    if (aw_grant_cpl) begin
+    aw_in.group = stack_write_spill_group;
+    if (aw_grant_spill) begin
+      aw_in.id   = AxiIdFreeList;
+      aw_in.addr = stack_write_spill_addr;
+      aw_in.len  = SpillLen;
+    end else if (aw_grant_cpl) begin
       aw_in.id   = AxiIdCplBase | AxiIdWidth'(fe_mem_cpl.ring);
       aw_in.addr = fe_mem_cpl.addr;
       aw_in.len  = '0;
@@ -205,7 +237,9 @@ module fx_memory_write
   // W jobs in AW order, queued at the AW handshake
   assign job_push_data.node = (aw_out.id[AxiIdWidth-1:EntryWidth] ==
       AxiIdNodeWriteBase[AxiIdWidth-1:EntryWidth]);
+  assign job_push_data.spill = (aw_out.id == AxiIdFreeList);
   assign job_push_data.entry = aw_out.id[EntryWidth-1:0];
+  assign job_push_data.group = aw_out.group;
 
   fx_memory_fifo #(
       .Width($bits(w_job_t)),
@@ -221,21 +255,26 @@ module fx_memory_write
       .count    (job_count)
   );
 
-  // W feeder, the buffer row arrives one cycle after its read
+  // W feeder, a buffer or stack row arrives one cycle after its read
   assign feed_room = (32'(beat_count) + 32'(feed_wait_q)) < BeatDepth;
-  assign feed_cpl = !job_empty && !job_head.node && feed_room && !feed_wait_q;
+  assign feed_cpl = !job_empty && !job_head.node && !job_head.spill && feed_room && !feed_wait_q;
   assign feed_node = !job_empty && job_head.node && feed_room;
+  assign feed_spill = !job_empty && job_head.spill && feed_room;
+  assign feed_row = feed_node || feed_spill;
+  assign feed_last = feed_spill ? (feed_row_q == SpillLastRow) : (feed_row_q == '1);
   assign cpl_pop = feed_cpl;
-  assign job_pop = feed_cpl || (feed_node && (feed_row_q == '1));
+  assign job_pop = feed_cpl || (feed_row && feed_last);
 
   assign write_wbuf_row_valid = feed_node;
   assign write_wbuf_row = {job_head.entry, feed_row_q};
+  assign write_stack_row_valid = feed_spill;
+  assign write_stack_row = {job_head.group, feed_row_q[0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_row_q <= '0;
-    end else if (feed_node) begin
-      feed_row_q <= feed_row_q + BankIdxWidth'(1);
+    end else if (feed_row) begin
+      feed_row_q <= feed_last ? '0 : feed_row_q + BankIdxWidth'(1);
     end
   end
 
@@ -243,13 +282,14 @@ module fx_memory_write
     if (!rst_n) begin
       feed_wait_q <= 1'b0;
     end else begin
-      feed_wait_q <= feed_node;
+      feed_wait_q <= feed_row;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (feed_node) begin
-      feed_wait_last_q <= (feed_row_q == '1);
+    if (feed_row) begin
+      feed_wait_last_q  <= feed_last;
+      feed_wait_spill_q <= feed_spill;
     end
   end
 
@@ -259,7 +299,7 @@ module fx_memory_write
     if (feed_wait_q) begin
       beat_push_data.pair = 1'b1;
       beat_push_data.last = feed_wait_last_q;
-      beat_push_data.data = wbuf_write_row_data;
+      beat_push_data.data = feed_wait_spill_q ? stack_write_row_data : wbuf_write_row_data;
     end else begin
       beat_push_data.pair = 1'b0;
       beat_push_data.last = 1'b1;
@@ -333,6 +373,8 @@ module fx_memory_write
   assign b_node = b_valid_q && (b_id_q[AxiIdWidth-1:EntryWidth] ==
       AxiIdNodeWriteBase[AxiIdWidth-1:EntryWidth]);
 
+  assign b_spill = b_valid_q && (b_id_q == AxiIdFreeList);
+
   assign mem_fe_cpl_done_valid = b_cpl;
   assign mem_fe_cpl_done.ring = b_id_q[RingIdWidth-1:0];
   assign mem_fe_cpl_done.error = b_error_q;
@@ -340,6 +382,8 @@ module fx_memory_write
   assign write_wbuf_done_entry = b_id_q[EntryWidth-1:0];
   assign write_cpl_error = b_cpl && b_error_q;
   assign write_node_error = b_node && b_error_q;
+  assign write_stack_done_valid = b_spill;
+  assign write_spill_error = b_spill && b_error_q;
 
   // Outstanding writes
   assign outstanding_en = aw_take ^ b_take;

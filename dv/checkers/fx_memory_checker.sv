@@ -43,13 +43,33 @@ module fx_memory_checker
     input logic                                fe_mem_cpl_valid,
     input logic                                mem_fe_cpl_ready,
     input fx_alloc_status_t                    mem_fe_alloc_status,
-    input logic             [             2:0] wbuf_occupancy
+    input logic             [             2:0] wbuf_occupancy,
+    input logic                                fe_mem_stack_write_valid,
+    input logic                                mem_fe_flush_busy,
+    input logic                                upd_mem_free_valid,
+    input logic             [ NodeIdWidth-1:0] upd_mem_free_id,
+    input logic                                mem_upd_free_ready,
+    input logic                                upd_mem_limbo_unreserve_valid,
+    input logic             [             6:0] upd_mem_limbo_unreserve_count,
+    input logic                                mem_cache_inval_valid,
+    input logic             [ NodeIdWidth-1:0] mem_cache_inval_id,
+    input logic                                cache_mem_inval_ready,
+    input logic             [             6:0] limbo_occupancy,
+    input logic             [             6:0] limbo_reserved,
+    input logic             [             6:0] limbo_room,
+    input logic             [             7:0] stack_on_chip,
+    input logic             [             8:0] stack_usage,
+    input logic             [             5:0] stack_refill_count,
+    input logic             [             2:0] stack_spill_open
 );
 
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned BeatBytes = 32;
   localparam int unsigned MaxPoolSize = 1 << 26;
   localparam int unsigned WQueueDepth = 16;
+  localparam int unsigned LimboEntries = 64;
+  localparam int unsigned StackSlots = 128;
+  localparam logic [AxiLenWidth-1:0] FreeListLen = AxiLenWidth'(3);
 
   logic ar_take;
   logic aw_take;
@@ -67,6 +87,12 @@ module fx_memory_checker
   logic w_expect_last;
   logic [7:0] reads_open_q;
   logic [7:0] writes_open_q;
+  logic [3:0] spills_open_q;
+  logic refill_open_q;
+  logic ar_refill;
+  logic aw_spill;
+  logic b_spill;
+  logic r_refill_last;
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
   assign aw_take = m_axi_awvalid && m_axi_awready;
@@ -157,7 +183,14 @@ module fx_memory_checker
   assert_aw_len :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> (m_axi_awid[5:3] == 3'b101 && m_axi_awlen == '0) ||
-      (m_axi_awid[5:2] == 4'b1110 && m_axi_awlen == AxiLenWidth'(BeatsPerNode - 1)));
+      (m_axi_awid[5:2] == 4'b1110 && m_axi_awlen == AxiLenWidth'(BeatsPerNode - 1)) ||
+      (m_axi_awid == AxiIdFreeList && m_axi_awlen == FreeListLen));
+  assert_ar_refill_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && (m_axi_arid == AxiIdFreeList) |-> m_axi_arlen == FreeListLen);
+  assert_ar_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (m_axi_arid < AxiIdCplBase) || (m_axi_arid == AxiIdFreeList));
   assert_full_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1);
 
@@ -196,7 +229,7 @@ module fx_memory_checker
   assert_w_queue :
   assert property (@(posedge clk) disable iff (!rst_n) w_count_q <= 5'(WQueueDepth));
 
-  // Open transactions stay within the counters, 32 node reads and 32 fetches at most
+  // Open transactions stay within the counters, 32 node reads, 32 fetches and a refill at most
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_open_q  <= '0;
@@ -208,7 +241,7 @@ module fx_memory_checker
   end
 
   assert_reads_open :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open_q <= 8'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open_q <= 8'd65);
   assert_writes_open :
   assert property (@(posedge clk) disable iff (!rst_n) writes_open_q <= 8'd64);
 
@@ -248,6 +281,70 @@ module fx_memory_checker
         (mem_cache_fill.last == (mem_cache_fill.bank == BankIdxWidth'(NumBanks - 1))));
   end
 
+  // A refill reads lines only after every spill has its response, and a spill waits for the refill
+  assign ar_refill = ar_take && (m_axi_arid == AxiIdFreeList);
+  assign aw_spill = aw_take && (m_axi_awid == AxiIdFreeList);
+  assign b_spill = m_axi_bvalid && m_axi_bready && (m_axi_bid == AxiIdFreeList);
+  assign r_refill_last = r_take && m_axi_rlast && (m_axi_rid == AxiIdFreeList);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spills_open_q <= '0;
+      refill_open_q <= 1'b0;
+    end else begin
+      spills_open_q <= spills_open_q + 4'(aw_spill) - 4'(b_spill);
+      if (ar_refill || r_refill_last) refill_open_q <= ar_refill;
+    end
+  end
+
+  assert_refill_after_spill :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_refill |-> spills_open_q == '0);
+  assert_spill_after_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_spill |-> !refill_open_q);
+  assert_one_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_refill |-> !refill_open_q);
+
+  // Limbo and free stack bounds
+  assert_limbo_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) limbo_occupancy <= 7'(LimboEntries));
+  assert_limbo_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      8'(limbo_reserved) + 8'(limbo_occupancy) <= 8'(LimboEntries));
+  assert_limbo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      8'(limbo_room) + 8'(limbo_reserved) + 8'(limbo_occupancy) == 8'(LimboEntries));
+  assert_limbo_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_fe_alloc_status.limbo_count == limbo_occupancy);
+  assert_stack_on_chip :
+  assert property (@(posedge clk) disable iff (!rst_n) stack_on_chip <= 8'(StackSlots));
+  assert_stack_usage :
+  assert property (@(posedge clk) disable iff (!rst_n) stack_usage <= 9'(StackSlots));
+  assert_stack_write_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_mem_stack_write_valid |-> (stack_refill_count == '0) && (stack_spill_open == '0));
+  assert_flush_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      mem_fe_flush_busy
+  ) |-> (limbo_occupancy == '0) && (spills_open_q == '0));
+
+  // Limbo handshakes, the free side is an assumption on the update engine
+  assert_inval_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_cache_inval_valid && !cache_mem_inval_ready |=> mem_cache_inval_valid &&
+      $stable(
+      mem_cache_inval_id
+  ));
+  assert_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_free_valid && !mem_upd_free_ready |=> upd_mem_free_valid && $stable(
+      upd_mem_free_id
+  ));
+  assert_unreserve_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_limbo_unreserve_valid |-> 8'(upd_mem_limbo_unreserve_count) +
+      8'(upd_mem_free_valid && mem_upd_free_ready) <= 8'(limbo_reserved));
+
   // Buffer and allocator bounds
   assert_wbuf_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_occupancy <= 3'd4);
@@ -261,46 +358,63 @@ module fx_memory_checker
 endmodule
 
 bind fx_memory fx_memory_checker u_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .m_axi_awvalid       (m_axi_awvalid),
-    .m_axi_awready       (m_axi_awready),
-    .m_axi_awid          (m_axi_awid),
-    .m_axi_awaddr        (m_axi_awaddr),
-    .m_axi_awlen         (m_axi_awlen),
-    .m_axi_wvalid        (m_axi_wvalid),
-    .m_axi_wready        (m_axi_wready),
-    .m_axi_wdata         (m_axi_wdata),
-    .m_axi_wstrb         (m_axi_wstrb),
-    .m_axi_wlast         (m_axi_wlast),
-    .m_axi_bvalid        (m_axi_bvalid),
-    .m_axi_bready        (m_axi_bready),
-    .m_axi_bid           (m_axi_bid),
-    .m_axi_bresp         (m_axi_bresp),
-    .m_axi_arvalid       (m_axi_arvalid),
-    .m_axi_arready       (m_axi_arready),
-    .m_axi_arid          (m_axi_arid),
-    .m_axi_araddr        (m_axi_araddr),
-    .m_axi_arlen         (m_axi_arlen),
-    .m_axi_rvalid        (m_axi_rvalid),
-    .m_axi_rready        (m_axi_rready),
-    .m_axi_rid           (m_axi_rid),
-    .m_axi_rdata         (m_axi_rdata),
-    .m_axi_rresp         (m_axi_rresp),
-    .m_axi_rlast         (m_axi_rlast),
-    .cache_mem_miss_valid(cache_mem_miss_valid),
-    .cache_mem_miss      (cache_mem_miss),
-    .mem_cache_miss_ready(mem_cache_miss_ready),
-    .mem_cache_fill_valid(mem_cache_fill_valid),
-    .mem_cache_fill      (mem_cache_fill),
-    .cache_mem_fill_ready(cache_mem_fill_ready),
-    .cache_mem_wb_valid  (cache_mem_wb_valid),
-    .mem_cache_wb_ready  (mem_cache_wb_ready),
-    .fe_mem_fetch_valid  (fe_mem_fetch_valid),
-    .fe_mem_fetch        (fe_mem_fetch),
-    .mem_fe_fetch_ready  (mem_fe_fetch_ready),
-    .fe_mem_cpl_valid    (fe_mem_cpl_valid),
-    .mem_fe_cpl_ready    (mem_fe_cpl_ready),
-    .mem_fe_alloc_status (mem_fe_alloc_status),
-    .wbuf_occupancy      (wbuf_occupancy)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .m_axi_awvalid                (m_axi_awvalid),
+    .m_axi_awready                (m_axi_awready),
+    .m_axi_awid                   (m_axi_awid),
+    .m_axi_awaddr                 (m_axi_awaddr),
+    .m_axi_awlen                  (m_axi_awlen),
+    .m_axi_wvalid                 (m_axi_wvalid),
+    .m_axi_wready                 (m_axi_wready),
+    .m_axi_wdata                  (m_axi_wdata),
+    .m_axi_wstrb                  (m_axi_wstrb),
+    .m_axi_wlast                  (m_axi_wlast),
+    .m_axi_bvalid                 (m_axi_bvalid),
+    .m_axi_bready                 (m_axi_bready),
+    .m_axi_bid                    (m_axi_bid),
+    .m_axi_bresp                  (m_axi_bresp),
+    .m_axi_arvalid                (m_axi_arvalid),
+    .m_axi_arready                (m_axi_arready),
+    .m_axi_arid                   (m_axi_arid),
+    .m_axi_araddr                 (m_axi_araddr),
+    .m_axi_arlen                  (m_axi_arlen),
+    .m_axi_rvalid                 (m_axi_rvalid),
+    .m_axi_rready                 (m_axi_rready),
+    .m_axi_rid                    (m_axi_rid),
+    .m_axi_rdata                  (m_axi_rdata),
+    .m_axi_rresp                  (m_axi_rresp),
+    .m_axi_rlast                  (m_axi_rlast),
+    .cache_mem_miss_valid         (cache_mem_miss_valid),
+    .cache_mem_miss               (cache_mem_miss),
+    .mem_cache_miss_ready         (mem_cache_miss_ready),
+    .mem_cache_fill_valid         (mem_cache_fill_valid),
+    .mem_cache_fill               (mem_cache_fill),
+    .cache_mem_fill_ready         (cache_mem_fill_ready),
+    .cache_mem_wb_valid           (cache_mem_wb_valid),
+    .mem_cache_wb_ready           (mem_cache_wb_ready),
+    .fe_mem_fetch_valid           (fe_mem_fetch_valid),
+    .fe_mem_fetch                 (fe_mem_fetch),
+    .mem_fe_fetch_ready           (mem_fe_fetch_ready),
+    .fe_mem_cpl_valid             (fe_mem_cpl_valid),
+    .mem_fe_cpl_ready             (mem_fe_cpl_ready),
+    .mem_fe_alloc_status          (mem_fe_alloc_status),
+    .wbuf_occupancy               (wbuf_occupancy),
+    .fe_mem_stack_write_valid     (fe_mem_stack_write_valid),
+    .mem_fe_flush_busy            (mem_fe_flush_busy),
+    .upd_mem_free_valid           (upd_mem_free_valid),
+    .upd_mem_free_id              (upd_mem_free_id),
+    .mem_upd_free_ready           (mem_upd_free_ready),
+    .upd_mem_limbo_unreserve_valid(upd_mem_limbo_unreserve_valid),
+    .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
+    .mem_cache_inval_valid        (mem_cache_inval_valid),
+    .mem_cache_inval_id           (mem_cache_inval_id),
+    .cache_mem_inval_ready        (cache_mem_inval_ready),
+    .limbo_occupancy              (u_limbo.occupancy_q),
+    .limbo_reserved               (u_limbo.reserved_q),
+    .limbo_room                   (u_limbo.room_q),
+    .stack_on_chip                (u_stack.on_chip_q),
+    .stack_usage                  (u_stack.usage),
+    .stack_refill_count           (u_stack.refill_count_q),
+    .stack_spill_open             (u_stack.spill_open_q)
 );

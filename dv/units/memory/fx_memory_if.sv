@@ -72,4 +72,23 @@ interface fx_memory_if (
   logic                    upd_mem_alloc_valid;
   logic                    mem_upd_alloc_ready;
   logic [ NodeIdWidth-1:0] mem_upd_alloc_id;
+  logic                    fe_mem_stack_write_valid;
+  logic [ NodeIdWidth-1:0] fe_mem_stack_write;
+  logic                    fe_mem_flush_start;
+  logic                    mem_fe_flush_busy;
+  logic                    upd_mem_free_valid;
+  logic [ NodeIdWidth-1:0] upd_mem_free_id;
+  logic                    mem_upd_free_ready;
+  logic [ NumContexts-1:0] search_mem_pass_active;
+  logic                    upd_mem_limbo_reserve_valid;
+  logic [             6:0] upd_mem_limbo_reserve_count;
+  logic                    mem_upd_limbo_reserve_ok;
+  logic                    upd_mem_limbo_unreserve_valid;
+  logic [             6:0] upd_mem_limbo_unreserve_count;
+  logic                    mem_cache_inval_valid;
+  logic [ NodeIdWidth-1:0] mem_cache_inval_id;
+  logic                    cache_mem_inval_ready;
+  // Pushes on the free stack, watched inside the unit
+  logic                    watch_push;
+  logic [ NodeIdWidth-1:0] watch_push_id;
 endinterface

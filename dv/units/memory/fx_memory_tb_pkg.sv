@@ -10,6 +10,10 @@ package fx_memory_tb_pkg;
   localparam longint unsigned DescBase = 64'h0000_2000_0000;
   localparam longint unsigned CplBase = 64'h0000_3000_0000;
   localparam longint unsigned RingSpan = 64'h1_0000;
+  localparam longint unsigned FreeListBase = 64'h0000_4000_0000;
+  localparam int unsigned LimboEntries = 64;
+
+  typedef class alloc_driver;
 
   // Shared error and mismatch count
   class tb_log;
@@ -63,6 +67,10 @@ package fx_memory_tb_pkg;
     int unsigned node_writes;
     bit cpl_b_error[NumRings][$];
     longint unsigned cpl_b_addr[NumRings][$];
+    int wb_pending[int unsigned];
+    bit hold_spill_responses;
+    int unsigned spills;
+    int unsigned refills;
 
     function new(virtual fx_memory_if vif);
       this.vif = vif;
@@ -112,10 +120,33 @@ package fx_memory_tb_pkg;
     endfunction
 
     function bit write_error(longint unsigned addr);
+      if (addr >= FreeListBase) return 0;
       if (addr >= PoolBase && addr < DescBase) begin
         return write_error_ids.exists(int'((addr - PoolBase) >> 9));
       end
       if (addr >= CplBase) return region_errors && ((addr >> 5) % 53 == 5);
+      return 0;
+    endfunction
+
+    // Free-list word at stack position
+    function int unsigned free_list_word(longint unsigned position);
+      beat_t beat = read_beat(FreeListBase + 4 * position);
+      return beat[32*(position%8)+:32];
+    endfunction
+
+    // A burst overlapping a write that has not landed yet
+    function bit unlanded_write(longint unsigned addr, int unsigned len);
+      axi_burst pending[$];
+      foreach (writes[index]) pending.push_back(writes[index]);
+      foreach (responses[index]) begin
+        if (responses[index] != b_current) pending.push_back(responses[index]);
+      end
+      foreach (pending[index]) begin
+        if (pending[index].addr < addr + 32 * (len + 1) &&
+            addr < pending[index].addr + 32 * (pending[index].len + 1)) begin
+          return 1;
+        end
+      end
       return 0;
     endfunction
 
@@ -133,6 +164,7 @@ package fx_memory_tb_pkg;
         cpl_b_error[ring].delete();
         cpl_b_addr[ring].delete();
       end
+      wb_pending.delete();
       vif.m_axi_arready = 0;
       vif.m_axi_awready = 0;
       vif.m_axi_wready = 0;
@@ -141,11 +173,11 @@ package fx_memory_tb_pkg;
     endfunction
 
     // Oldest burst of each ID that is due, picked at random
-    function axi_burst pick(ref axi_burst list[$]);
+    function axi_burst pick(ref axi_burst list[$], input int skip_id = -1);
       axi_burst due[$];
       bit [63:0] seen = '0;
       foreach (list[index]) begin
-        if (!seen[list[index].id]) begin
+        if (!seen[list[index].id] && list[index].id != skip_id) begin
           seen[list[index].id] = 1;
           if (list[index].ready_cycle <= tb_log::cycle) due.push_back(list[index]);
         end
@@ -178,6 +210,14 @@ package fx_memory_tb_pkg;
             vif.m_axi_arcache != 4'b0011 || vif.m_axi_arprot != 3'd0) begin
           tb_log::fail("AR attributes wrong");
         end
+        // Read data is taken here, so a refill ahead of its spill's landing reads stale ids
+        if (burst.id == AxiIdFreeList) begin
+          refills++;
+          if (unlanded_write(burst.addr, burst.len)) begin
+            tb_log::fail($sformatf("refill of %h issued before the spill of those lines landed",
+                                   burst.addr));
+          end
+        end
         for (int beat = 0; beat <= burst.len; beat++) begin
           burst.data.push_back(read_beat(burst.addr + 32 * beat));
           burst.error.push_back(read_error(burst.addr + 32 * beat));
@@ -191,6 +231,7 @@ package fx_memory_tb_pkg;
         burst.len = vif.m_axi_awlen;
         burst.beat = 0;
         burst.any_error = 0;
+        spills += (burst.id == AxiIdFreeList);
         if (vif.m_axi_awsize != 3'd5 || vif.m_axi_awburst != AxiBurstIncr ||
             vif.m_axi_awcache != 4'b0011 || vif.m_axi_awprot != 3'd0) begin
           tb_log::fail("AW attributes wrong");
@@ -248,15 +289,21 @@ package fx_memory_tb_pkg;
           cpl_b_error[b_current.id-AxiIdCplBase].push_back(b_current.any_error);
           cpl_b_addr[b_current.id-AxiIdCplBase].push_back(b_current.addr);
           if (b_current.any_error) cpl_write_errors++;
-        end else begin
+        end else if (b_current.id >= AxiIdNodeWriteBase) begin
+          int unsigned node = int'((b_current.addr - PoolBase) >> 9);
           node_writes++;
           if (b_current.any_error) node_write_errors++;
+          if (wb_pending.exists(node)) begin
+            wb_pending[node]--;
+            if (wb_pending[node] == 0) wb_pending.delete(node);
+          end
         end
         remove(responses, b_current);
         b_current = null;
       end
       if (b_current == null) begin
-        burst = chance(b_valid_pct) ? pick(responses) : null;
+        burst = chance(b_valid_pct) ?
+            pick(responses, hold_spill_responses ? int'(AxiIdFreeList) : -1) : null;
         if (burst != null) begin
           // Data lands when the response is chosen, so writes on different IDs land in any order
           foreach (burst.data[beat]) mem[(burst.addr>>5)+beat] = burst.data[beat];
@@ -297,10 +344,14 @@ package fx_memory_tb_pkg;
     int unsigned forwarded;
     int unsigned error_fills;
     int unsigned writebacks;
+    int unsigned dead_writebacks;
+    int unsigned wb_limbo_pct;
+    alloc_driver pool;
 
     function new(virtual fx_memory_if vif, memory_model memory);
       this.vif = vif;
       this.memory = memory;
+      wb_limbo_pct = 30;
       node_range = 48;
       miss_pct = 40;
       wb_pct = 15;
@@ -357,6 +408,8 @@ package fx_memory_tb_pkg;
       // Accepted write-back
       if (vif.cache_mem_wb_valid && vif.mem_cache_wb_ready) begin
         reference[vif.cache_mem_wb.id] = vif.cache_mem_wb.node;
+        if (memory.wb_pending.exists(vif.cache_mem_wb.id)) memory.wb_pending[vif.cache_mem_wb.id]++;
+        else memory.wb_pending[vif.cache_mem_wb.id] = 1;
         writebacks++;
         vif.cache_mem_wb_valid <= 0;
       end
@@ -410,11 +463,15 @@ package fx_memory_tb_pkg;
         end
       end
 
-      // New write-back of a node that is not being read
+      // New write-back of a node that is not being read, sometimes the dead image of a freed
+      // node. A line is gone once invalidated, so no write-back follows for a free id.
       if (enable && !vif.cache_mem_wb_valid && wb_pct != 0 && chance(wb_pct)) begin
         fx_writeback_t wb;
-        node = $urandom % node_range;
-        if (!node_misses.exists(node) && !memory.read_error_ids.exists(node)) begin
+        int dead = (pool != null && chance(wb_limbo_pct)) ? pool.dirty_limbo_id() : -1;
+        node = (dead >= 0) ? dead : $urandom % node_range;
+        if (!node_misses.exists(node) && !memory.read_error_ids.exists(node) &&
+            (pool == null || pool.wb_allowed(node))) begin
+          dead_writebacks += (dead >= 0);
           wb.id = node;
           for (int word = 0; word < NodeBits / 32; word++) wb.node[word*32+:32] = $urandom;
           vif.cache_mem_wb_valid <= 1;
@@ -580,53 +637,225 @@ package fx_memory_tb_pkg;
     endtask
   endclass
 
-  // Allocator requests against a counter model
+  // Allocator, limbo and free stack requests against a model of the pool. Every id below the
+  // bump pointer is exactly one of held (allocated), in limbo or on the stack.
   class alloc_driver;
     virtual fx_memory_if vif;
+    memory_model memory;
     longint pool_size;
     longint bump;
     longint reserved;
+    longint limbo_reserved;
     bit enable;
     int unsigned quiet;
+
+    // Traffic mix
+    int unsigned reserve_pct;
+    int unsigned unreserve_pct;
+    int unsigned alloc_pct;
+    int unsigned free_pct;
+    int unsigned limbo_reserve_pct;
+    int unsigned inval_ready_pct;
+    int unsigned pass_rise_pct;
+    int unsigned pass_fall_pct;
+    int unsigned low_id_pct;
+    int unsigned low_id_range;
+    bit passes;
+
+    // Register writes and flush start, driven on the next step
+    longint bump_request;
+    longint depth_request;
+    bit flush_request;
+
+    // Pool model
+    bit held[int unsigned];
+    int unsigned held_list[$];
+    bit [NumContexts-1:0] limbo_mask[int unsigned];
+    bit limbo_clean[int unsigned];
+    int unsigned stack[$];
+    bit stacked[int unsigned];
+
+    // Event counts
     int unsigned reserves_ok;
     int unsigned reserves_refused;
     int unsigned allocs;
+    int unsigned stack_allocs;
+    int unsigned frees;
+    int unsigned releases;
+    int unsigned invals;
+    int unsigned limbo_reserves_ok;
+    int unsigned limbo_reserves_refused;
+    int unsigned dead_invals;
+    int unsigned exhausted_cycles;
+    int unsigned limbo_full_cycles;
 
-    function new(virtual fx_memory_if vif);
+    function new(virtual fx_memory_if vif, memory_model memory);
       this.vif = vif;
+      this.memory = memory;
+      reserve_pct = 30;
+      unreserve_pct = 15;
+      alloc_pct = 40;
+      free_pct = 0;
+      limbo_reserve_pct = 0;
+      inval_ready_pct = 60;
+      pass_rise_pct = 2;
+      pass_fall_pct = 5;
+      low_id_pct = 30;
+      low_id_range = 48;
+      passes = 1;
+      bump_request = -1;
+      depth_request = -1;
     endfunction
 
     function longint available();
-      longint value = pool_size - bump - reserved;
+      longint value = pool_size - bump + stack.size() - reserved;
       return (value < 0) ? 0 : value;
     endfunction
 
+    function longint limbo_room();
+      return LimboEntries - limbo_mask.size() - limbo_reserved;
+    endfunction
+
+    // Counters go with the reset, and so do limbo and the on-chip stack
     function void reset();
       bump = 0;
       reserved = 0;
+      limbo_reserved = 0;
       quiet = 3;
+      bump_request = -1;
+      depth_request = -1;
+      flush_request = 0;
+      held.delete();
+      held_list.delete();
+      limbo_mask.delete();
+      limbo_clean.delete();
+      stack.delete();
+      stacked.delete();
       vif.upd_mem_reserve_valid = 0;
       vif.upd_mem_unreserve_valid = 0;
       vif.upd_mem_alloc_valid = 0;
       vif.fe_mem_bump_write_valid = 0;
+      vif.fe_mem_stack_write_valid = 0;
+      vif.fe_mem_flush_start = 0;
+      vif.upd_mem_free_valid = 0;
+      vif.upd_mem_limbo_reserve_valid = 0;
+      vif.upd_mem_limbo_unreserve_valid = 0;
+      vif.cache_mem_inval_ready = 0;
+      vif.search_mem_pass_active = '0;
+    endfunction
+
+    // Ids below a written bump pointer that are not free belong to trees
+    function void bump_written(longint value);
+      bump = value;
+      held.delete();
+      held_list.delete();
+      for (int unsigned id = 0; id < value && id < pool_size; id++) begin
+        if (!limbo_mask.exists(id) && !stacked.exists(id)) begin
+          held[id] = 1;
+          held_list.push_back(id);
+        end
+      end
+    endfunction
+
+    function void take_held(int unsigned id);
+      held.delete(id);
+      foreach (held_list[index]) begin
+        if (held_list[index] == id) begin
+          held_list.delete(index);
+          break;
+        end
+      end
+    endfunction
+
+    // The cache may write back a dead node until its line is invalidated
+    function bit wb_allowed(int unsigned id);
+      if (stacked.exists(id)) return 0;
+      if (limbo_clean.exists(id) && limbo_clean[id]) return 0;
+      return 1;
+    endfunction
+
+    function int dirty_limbo_id();
+      int unsigned ids[$];
+      foreach (limbo_clean[id]) if (!limbo_clean[id]) ids.push_back(id);
+      if (ids.size() == 0) return -1;
+      return int'(ids[$urandom%ids.size()]);
+    endfunction
+
+    function bit wb_pending(int unsigned id);
+      return memory.wb_pending.exists(id) ||
+          (vif.cache_mem_wb_valid && vif.cache_mem_wb.id == id);
+    endfunction
+
+    function int unsigned pick_free();
+      if (chance(low_id_pct)) begin
+        int unsigned low[$];
+        foreach (held_list[index]) begin
+          if (held_list[index] < low_id_range) low.push_back(held_list[index]);
+        end
+        if (low.size() != 0) return low[$urandom%low.size()];
+      end
+      return held_list[$urandom%held_list.size()];
+    endfunction
+
+    // Pool balance: never used, held, limbo and stacked ids add up to the pool
+    function void check_balance(string phase);
+      longint never_used = (pool_size > bump) ? pool_size - bump : 0;
+      int unsigned places;
+      if (held.size() + limbo_mask.size() + stack.size() + never_used != pool_size) begin
+        tb_log::fail($sformatf(
+                     "%s: pool does not balance: %0d held, %0d limbo, %0d stacked, %0d never used, pool %0d",
+                     phase, held.size(), limbo_mask.size(), stack.size(), never_used, pool_size));
+      end
+      for (int unsigned id = 0; id < pool_size; id++) begin
+        places = held.exists(id) + limbo_mask.exists(id) + stacked.exists(id) + (id >= bump);
+        if (places != 1) begin
+          tb_log::fail($sformatf("%s: id %0d is in %0d places", phase, id, places));
+          break;
+        end
+      end
+      if (stack.size() != stacked.size()) begin
+        tb_log::fail($sformatf("%s: stack holds an id twice", phase));
+      end
+      if (vif.mem_fe_alloc_status.stack_depth != 32'(stack.size()) ||
+          vif.mem_fe_alloc_status.limbo_count != 7'(limbo_mask.size()) ||
+          vif.mem_fe_alloc_status.bump != 32'(bump)) begin
+        tb_log::fail($sformatf("%s: status depth %0d limbo %0d bump %0d, expected %0d %0d %0d",
+                               phase,
+                               vif.mem_fe_alloc_status.stack_depth,
+                               vif.mem_fe_alloc_status.limbo_count, vif.mem_fe_alloc_status.bump,
+                               stack.size(), limbo_mask.size(), bump));
+      end
     endfunction
 
     task automatic step();
       bit reserve_valid = vif.upd_mem_reserve_valid;
       longint count = vif.upd_mem_reserve_count;
+      bit limbo_valid = vif.upd_mem_limbo_reserve_valid;
+      longint limbo_count = vif.upd_mem_limbo_reserve_count;
+      bit [NumContexts-1:0] active = vif.search_mem_pass_active;
       bit expect_ok;
+      bit free_held;
+      bit free_next;
+      bit from_stack;
+      int unsigned id;
 
-      // Status and same-cycle answer, skipped while a recount settles
+      // Status and same-cycle answers, skipped while a recount settles
       if (quiet == 0) begin
         if (vif.mem_fe_alloc_status.bump != 32'(bump) ||
             vif.mem_fe_alloc_status.available != 32'(available()) ||
-            vif.mem_fe_alloc_status.stack_depth != 0 || vif.mem_fe_alloc_status.limbo_count != 0) begin
-          tb_log::fail($sformatf("alloc status bump %0d available %0d, expected %0d %0d",
-                                 vif.mem_fe_alloc_status.bump,
-                                 vif.mem_fe_alloc_status.available, bump, available()));
+            vif.mem_fe_alloc_status.stack_depth != 32'(stack.size()) ||
+            vif.mem_fe_alloc_status.limbo_count != 7'(limbo_mask.size())) begin
+          tb_log::fail($sformatf(
+                       "alloc status bump %0d available %0d depth %0d limbo %0d, expected %0d %0d %0d %0d",
+                                 vif.mem_fe_alloc_status.bump, vif.mem_fe_alloc_status.available,
+                                 vif.mem_fe_alloc_status.stack_depth,
+                                 vif.mem_fe_alloc_status.limbo_count, bump, available(),
+                                 stack.size(), limbo_mask.size()));
         end
-        if (vif.mem_upd_alloc_ready != (bump < pool_size && reserved > 0)) begin
-          tb_log::fail("alloc ready wrong");
+        if (bump < pool_size) begin
+          if (vif.mem_upd_alloc_ready != (reserved > 0)) tb_log::fail("alloc ready wrong");
+        end else if (vif.mem_upd_alloc_ready && (reserved == 0 || stack.size() == 0)) begin
+          tb_log::fail("alloc ready with nothing to hand out");
         end
         expect_ok = reserve_valid && (count <= available());
         if (vif.mem_upd_reserve_ok != expect_ok) begin
@@ -636,9 +865,60 @@ package fx_memory_tb_pkg;
       end else begin
         quiet--;
       end
+      if (vif.mem_upd_free_ready != (limbo_reserved > 0)) tb_log::fail("free ready wrong");
+      expect_ok = limbo_valid && (limbo_count <= limbo_room());
+      if (vif.mem_upd_limbo_reserve_ok != expect_ok) begin
+        tb_log::fail($sformatf("limbo reserve %0d answered %0d with room %0d", limbo_count,
+                               vif.mem_upd_limbo_reserve_ok, limbo_room()));
+      end
+      if (bump >= pool_size && stack.size() == 0 && limbo_mask.size() == 0) exhausted_cycles++;
+      if (limbo_room() == 0) limbo_full_cycles++;
+
+      // Invalidation only of a limbo id whose readers are gone
+      if (vif.mem_cache_inval_valid) begin
+        id = vif.mem_cache_inval_id;
+        if (!limbo_mask.exists(id) || limbo_clean[id]) begin
+          tb_log::fail($sformatf("invalidation of id %0d, which is not waiting in limbo", id));
+        end else if (limbo_mask[id] != 0) begin
+          tb_log::fail($sformatf("invalidation of id %0d while contexts %h may hold it", id,
+                                 limbo_mask[id]));
+        end else if (vif.cache_mem_inval_ready) begin
+          limbo_clean[id] = 1;
+          invals++;
+          dead_invals += wb_pending(id);
+        end
+      end
+
+      // Context bits of limbo ids fall with their passes
+      foreach (limbo_mask[node]) limbo_mask[node] &= active;
+
+      // Free of a held id, its mask the passes of this cycle
+      if (vif.upd_mem_free_valid && vif.mem_upd_free_ready) begin
+        id = vif.upd_mem_free_id;
+        if (!held.exists(id)) tb_log::fail($sformatf("free of id %0d, which is not held", id));
+        take_held(id);
+        limbo_mask[id] = active;
+        limbo_clean[id] = 0;
+        limbo_reserved--;
+        frees++;
+      end
+      free_held = vif.upd_mem_free_valid && !vif.mem_upd_free_ready;
+      if (limbo_valid && vif.mem_upd_limbo_reserve_ok) begin
+        limbo_reserved += limbo_count;
+        limbo_reserves_ok++;
+      end else if (limbo_valid) begin
+        limbo_reserves_refused++;
+      end
+      if (vif.upd_mem_limbo_unreserve_valid) limbo_reserved -= vif.upd_mem_limbo_unreserve_count;
 
       if (vif.fe_mem_bump_write_valid) begin
-        bump = vif.fe_mem_bump_write;
+        bump_written(vif.fe_mem_bump_write);
+        quiet = 2;
+      end
+      if (vif.fe_mem_stack_write_valid) begin
+        if (vif.fe_mem_stack_write != 32'(stack.size())) begin
+          tb_log::fail("depth written is not the model's");
+        end
         quiet = 2;
       end
       if (reserve_valid && vif.mem_upd_reserve_ok) begin
@@ -648,30 +928,109 @@ package fx_memory_tb_pkg;
         reserves_refused++;
       end
       if (vif.upd_mem_unreserve_valid) reserved -= vif.upd_mem_unreserve_count;
+
+      // Allocation, never-used ids first and then the top of the stack
       if (vif.upd_mem_alloc_valid && vif.mem_upd_alloc_ready) begin
-        if (vif.mem_upd_alloc_id != 32'(bump)) begin
-          tb_log::fail($sformatf("alloc id %0d, expected %0d", vif.mem_upd_alloc_id, bump));
+        id = vif.mem_upd_alloc_id;
+        from_stack = (bump >= pool_size);
+        if (bump < pool_size) begin
+          if (id != 32'(bump)) tb_log::fail($sformatf("alloc id %0d, expected %0d", id, bump));
+          bump++;
+        end else if (stack.size() == 0) begin
+          tb_log::fail($sformatf("alloc id %0d from an empty stack", id));
+        end else begin
+          if (id != stack[$]) begin
+            tb_log::fail($sformatf("alloc id %0d, expected %0d from the stack", id, stack[$]));
+          end
+          stacked.delete(stack[$]);
+          void'(stack.pop_back());
+          stack_allocs++;
         end
-        bump++;
+        if (held.exists(id) || limbo_mask.exists(id) || stacked.exists(id)) begin
+          tb_log::fail($sformatf("alloc id %0d is not free", id));
+        end
+        if (from_stack && wb_pending(id)) begin
+          tb_log::fail($sformatf("alloc id %0d with a write-back pending", id));
+        end
+        held[id] = 1;
+        held_list.push_back(id);
         reserved--;
         allocs++;
       end
 
+      // Release to the stack, watched inside the unit. A pop in the same cycle takes the old top.
+      if (vif.watch_push) begin
+        id = vif.watch_push_id;
+        if (!limbo_mask.exists(id)) begin
+          tb_log::fail($sformatf("id %0d pushed on the stack but not in limbo", id));
+        end else begin
+          if (limbo_mask[id] != 0 || !limbo_clean[id] || wb_pending(id)) begin
+            tb_log::fail($sformatf(
+                         "id %0d left limbo with mask %h, invalidated %0d, write-back pending %0d",
+                                   id, limbo_mask[id], limbo_clean[id], wb_pending(id)));
+          end
+          limbo_mask.delete(id);
+          limbo_clean.delete(id);
+        end
+        if (stacked.exists(id)) tb_log::fail($sformatf("id %0d pushed twice", id));
+        stack.push_back(id);
+        stacked[id] = 1;
+        releases++;
+      end
+
       // Next requests, within the protocol of the update engine
       vif.fe_mem_bump_write_valid <= 0;
+      vif.fe_mem_stack_write_valid <= 0;
       vif.upd_mem_reserve_valid <= 0;
       vif.upd_mem_unreserve_valid <= 0;
       vif.upd_mem_alloc_valid <= 0;
+      vif.upd_mem_limbo_reserve_valid <= 0;
+      vif.upd_mem_limbo_unreserve_valid <= 0;
+      vif.fe_mem_flush_start <= flush_request;
+      flush_request = 0;
+      if (bump_request >= 0) begin
+        vif.fe_mem_bump_write_valid <= 1;
+        vif.fe_mem_bump_write <= 32'(bump_request);
+        bump_request = -1;
+      end else if (depth_request >= 0) begin
+        vif.fe_mem_stack_write_valid <= 1;
+        vif.fe_mem_stack_write <= 32'(depth_request);
+        depth_request = -1;
+      end
+      vif.cache_mem_inval_ready <= chance(inval_ready_pct);
+      for (int context_idx = 0; context_idx < NumContexts; context_idx++) begin
+        if (!passes) active[context_idx] = 0;
+        else if (active[context_idx]) active[context_idx] = !chance(pass_fall_pct);
+        else active[context_idx] = chance(pass_rise_pct);
+      end
+      vif.search_mem_pass_active <= active;
+      if (!free_held) vif.upd_mem_free_valid <= 0;
       if (enable && quiet == 0) begin
-        if (chance(30)) begin
+        if (chance(reserve_pct)) begin
           vif.upd_mem_reserve_valid <= 1;
           vif.upd_mem_reserve_count <= 32'($urandom % 8 + ((chance(5) != 0) ? available() : 0));
         end
-        if (reserved > 0 && chance(15)) begin
+        if (reserved > 0 && chance(unreserve_pct)) begin
           vif.upd_mem_unreserve_valid <= 1;
           vif.upd_mem_unreserve_count <= 32'($urandom % (reserved + 1));
-        end else if (reserved > 0 && chance(40)) begin
+        end else if (reserved > 0 && chance(alloc_pct)) begin
           vif.upd_mem_alloc_valid <= 1;
+        end
+        if (chance(limbo_reserve_pct)) begin
+          vif.upd_mem_limbo_reserve_valid <= 1;
+          vif.upd_mem_limbo_reserve_count <= 7'(1 + $urandom % 9 + ((chance(3) != 0) ? 40 : 0));
+        end
+        free_next = free_held;
+        if (!free_held && limbo_reserved > 0 && held_list.size() != 0 && chance(free_pct)) begin
+          vif.upd_mem_free_valid <= 1;
+          vif.upd_mem_free_id <= pick_free();
+          free_next = 1;
+        end
+
+        // A reservation that a free on the port will spend is not given back
+        if (limbo_reserved > free_next && chance(unreserve_pct / 3)) begin
+          vif.upd_mem_limbo_unreserve_valid <= 1;
+          vif.upd_mem_limbo_unreserve_count <= 7'($urandom % (limbo_reserved - free_next + 1));
         end
       end
     endtask

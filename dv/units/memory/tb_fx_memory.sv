@@ -11,6 +11,11 @@ module tb_fx_memory;
   localparam int unsigned MinWritebacks = 300;
   localparam int unsigned BandwidthWindow = 4000;
   localparam real BandwidthTarget = 0.70;
+  localparam int unsigned MinSpills = 20;
+  localparam int unsigned MinRefills = 20;
+  localparam int unsigned MinFrees = 1000;
+  localparam int unsigned MinStackAllocs = 1000;
+  localparam int unsigned ModeCycles = 1500;
 
   logic clk;
   fx_memory_if bus (.clk(clk));
@@ -29,77 +34,102 @@ module tb_fx_memory;
   int unsigned reset_checks;
   bit cpl_watch;
   logic [AxiIdWidth-1:0] cpl_watch_id;
+  int unsigned refill_blocked_cycles;
+  int unsigned partial_refills;
+  int unsigned flush_spills;
+  int unsigned parks;
+  int unsigned threshold_spills;
+  int unsigned threshold_refills;
 
   fx_memory u_dut (
-    .clk                    (clk),
-    .rst_n                  (bus.rst_n),
-    .m_axi_awvalid          (bus.m_axi_awvalid),
-    .m_axi_awready          (bus.m_axi_awready),
-    .m_axi_awid             (bus.m_axi_awid),
-    .m_axi_awaddr           (bus.m_axi_awaddr),
-    .m_axi_awlen            (bus.m_axi_awlen),
-    .m_axi_awsize           (bus.m_axi_awsize),
-    .m_axi_awburst          (bus.m_axi_awburst),
-    .m_axi_awcache          (bus.m_axi_awcache),
-    .m_axi_awprot           (bus.m_axi_awprot),
-    .m_axi_wvalid           (bus.m_axi_wvalid),
-    .m_axi_wready           (bus.m_axi_wready),
-    .m_axi_wdata            (bus.m_axi_wdata),
-    .m_axi_wstrb            (bus.m_axi_wstrb),
-    .m_axi_wlast            (bus.m_axi_wlast),
-    .m_axi_bvalid           (bus.m_axi_bvalid),
-    .m_axi_bready           (bus.m_axi_bready),
-    .m_axi_bid              (bus.m_axi_bid),
-    .m_axi_bresp            (bus.m_axi_bresp),
-    .m_axi_arvalid          (bus.m_axi_arvalid),
-    .m_axi_arready          (bus.m_axi_arready),
-    .m_axi_arid             (bus.m_axi_arid),
-    .m_axi_araddr           (bus.m_axi_araddr),
-    .m_axi_arlen            (bus.m_axi_arlen),
-    .m_axi_arsize           (bus.m_axi_arsize),
-    .m_axi_arburst          (bus.m_axi_arburst),
-    .m_axi_arcache          (bus.m_axi_arcache),
-    .m_axi_arprot           (bus.m_axi_arprot),
-    .m_axi_rvalid           (bus.m_axi_rvalid),
-    .m_axi_rready           (bus.m_axi_rready),
-    .m_axi_rid              (bus.m_axi_rid),
-    .m_axi_rdata            (bus.m_axi_rdata),
-    .m_axi_rresp            (bus.m_axi_rresp),
-    .m_axi_rlast            (bus.m_axi_rlast),
-    .cache_mem_miss_valid   (bus.cache_mem_miss_valid),
-    .cache_mem_miss         (bus.cache_mem_miss),
-    .mem_cache_miss_ready   (bus.mem_cache_miss_ready),
-    .mem_cache_fill_valid   (bus.mem_cache_fill_valid),
-    .mem_cache_fill         (bus.mem_cache_fill),
-    .cache_mem_fill_ready   (bus.cache_mem_fill_ready),
-    .cache_mem_wb_valid     (bus.cache_mem_wb_valid),
-    .cache_mem_wb           (bus.cache_mem_wb),
-    .mem_cache_wb_ready     (bus.mem_cache_wb_ready),
-    .fe_mem_fetch_valid     (bus.fe_mem_fetch_valid),
-    .fe_mem_fetch           (bus.fe_mem_fetch),
-    .mem_fe_fetch_ready     (bus.mem_fe_fetch_ready),
-    .mem_fe_fetch_beat_valid(bus.mem_fe_fetch_beat_valid),
-    .mem_fe_fetch_beat      (bus.mem_fe_fetch_beat),
-    .fe_mem_cpl_valid       (bus.fe_mem_cpl_valid),
-    .fe_mem_cpl             (bus.fe_mem_cpl),
-    .mem_fe_cpl_ready       (bus.mem_fe_cpl_ready),
-    .mem_fe_cpl_done_valid  (bus.mem_fe_cpl_done_valid),
-    .mem_fe_cpl_done        (bus.mem_fe_cpl_done),
-    .fe_cfg                 (bus.fe_cfg),
-    .mem_fe_alloc_status    (bus.mem_fe_alloc_status),
-    .fe_mem_bump_write_valid(bus.fe_mem_bump_write_valid),
-    .fe_mem_bump_write      (bus.fe_mem_bump_write),
-    .mem_fe_fatal           (bus.mem_fe_fatal),
-    .mem_fe_idle            (bus.mem_fe_idle),
-    .upd_mem_reserve_valid  (bus.upd_mem_reserve_valid),
-    .upd_mem_reserve_count  (bus.upd_mem_reserve_count),
-    .mem_upd_reserve_ok     (bus.mem_upd_reserve_ok),
-    .upd_mem_unreserve_valid(bus.upd_mem_unreserve_valid),
-    .upd_mem_unreserve_count(bus.upd_mem_unreserve_count),
-    .upd_mem_alloc_valid    (bus.upd_mem_alloc_valid),
-    .mem_upd_alloc_ready    (bus.mem_upd_alloc_ready),
-    .mem_upd_alloc_id       (bus.mem_upd_alloc_id)
+    .clk                           (clk),
+    .rst_n                         (bus.rst_n),
+    .m_axi_awvalid                 (bus.m_axi_awvalid),
+    .m_axi_awready                 (bus.m_axi_awready),
+    .m_axi_awid                    (bus.m_axi_awid),
+    .m_axi_awaddr                  (bus.m_axi_awaddr),
+    .m_axi_awlen                   (bus.m_axi_awlen),
+    .m_axi_awsize                  (bus.m_axi_awsize),
+    .m_axi_awburst                 (bus.m_axi_awburst),
+    .m_axi_awcache                 (bus.m_axi_awcache),
+    .m_axi_awprot                  (bus.m_axi_awprot),
+    .m_axi_wvalid                  (bus.m_axi_wvalid),
+    .m_axi_wready                  (bus.m_axi_wready),
+    .m_axi_wdata                   (bus.m_axi_wdata),
+    .m_axi_wstrb                   (bus.m_axi_wstrb),
+    .m_axi_wlast                   (bus.m_axi_wlast),
+    .m_axi_bvalid                  (bus.m_axi_bvalid),
+    .m_axi_bready                  (bus.m_axi_bready),
+    .m_axi_bid                     (bus.m_axi_bid),
+    .m_axi_bresp                   (bus.m_axi_bresp),
+    .m_axi_arvalid                 (bus.m_axi_arvalid),
+    .m_axi_arready                 (bus.m_axi_arready),
+    .m_axi_arid                    (bus.m_axi_arid),
+    .m_axi_araddr                  (bus.m_axi_araddr),
+    .m_axi_arlen                   (bus.m_axi_arlen),
+    .m_axi_arsize                  (bus.m_axi_arsize),
+    .m_axi_arburst                 (bus.m_axi_arburst),
+    .m_axi_arcache                 (bus.m_axi_arcache),
+    .m_axi_arprot                  (bus.m_axi_arprot),
+    .m_axi_rvalid                  (bus.m_axi_rvalid),
+    .m_axi_rready                  (bus.m_axi_rready),
+    .m_axi_rid                     (bus.m_axi_rid),
+    .m_axi_rdata                   (bus.m_axi_rdata),
+    .m_axi_rresp                   (bus.m_axi_rresp),
+    .m_axi_rlast                   (bus.m_axi_rlast),
+    .cache_mem_miss_valid          (bus.cache_mem_miss_valid),
+    .cache_mem_miss                (bus.cache_mem_miss),
+    .mem_cache_miss_ready          (bus.mem_cache_miss_ready),
+    .mem_cache_fill_valid          (bus.mem_cache_fill_valid),
+    .mem_cache_fill                (bus.mem_cache_fill),
+    .cache_mem_fill_ready          (bus.cache_mem_fill_ready),
+    .cache_mem_wb_valid            (bus.cache_mem_wb_valid),
+    .cache_mem_wb                  (bus.cache_mem_wb),
+    .mem_cache_wb_ready            (bus.mem_cache_wb_ready),
+    .fe_mem_fetch_valid            (bus.fe_mem_fetch_valid),
+    .fe_mem_fetch                  (bus.fe_mem_fetch),
+    .mem_fe_fetch_ready            (bus.mem_fe_fetch_ready),
+    .mem_fe_fetch_beat_valid       (bus.mem_fe_fetch_beat_valid),
+    .mem_fe_fetch_beat             (bus.mem_fe_fetch_beat),
+    .fe_mem_cpl_valid              (bus.fe_mem_cpl_valid),
+    .fe_mem_cpl                    (bus.fe_mem_cpl),
+    .mem_fe_cpl_ready              (bus.mem_fe_cpl_ready),
+    .mem_fe_cpl_done_valid         (bus.mem_fe_cpl_done_valid),
+    .mem_fe_cpl_done               (bus.mem_fe_cpl_done),
+    .fe_cfg                        (bus.fe_cfg),
+    .mem_fe_alloc_status           (bus.mem_fe_alloc_status),
+    .fe_mem_bump_write_valid       (bus.fe_mem_bump_write_valid),
+    .fe_mem_bump_write             (bus.fe_mem_bump_write),
+    .mem_fe_fatal                  (bus.mem_fe_fatal),
+    .mem_fe_idle                   (bus.mem_fe_idle),
+    .upd_mem_reserve_valid         (bus.upd_mem_reserve_valid),
+    .upd_mem_reserve_count         (bus.upd_mem_reserve_count),
+    .mem_upd_reserve_ok            (bus.mem_upd_reserve_ok),
+    .upd_mem_unreserve_valid       (bus.upd_mem_unreserve_valid),
+    .upd_mem_unreserve_count       (bus.upd_mem_unreserve_count),
+    .upd_mem_alloc_valid           (bus.upd_mem_alloc_valid),
+    .mem_upd_alloc_ready           (bus.mem_upd_alloc_ready),
+    .mem_upd_alloc_id              (bus.mem_upd_alloc_id),
+    .fe_mem_stack_write_valid      (bus.fe_mem_stack_write_valid),
+    .fe_mem_stack_write            (bus.fe_mem_stack_write),
+    .fe_mem_flush_start            (bus.fe_mem_flush_start),
+    .mem_fe_flush_busy             (bus.mem_fe_flush_busy),
+    .mem_cache_inval_valid         (bus.mem_cache_inval_valid),
+    .mem_cache_inval_id            (bus.mem_cache_inval_id),
+    .cache_mem_inval_ready         (bus.cache_mem_inval_ready),
+    .search_mem_pass_active        (bus.search_mem_pass_active),
+    .upd_mem_free_valid            (bus.upd_mem_free_valid),
+    .upd_mem_free_id               (bus.upd_mem_free_id),
+    .mem_upd_free_ready            (bus.mem_upd_free_ready),
+    .upd_mem_limbo_reserve_valid   (bus.upd_mem_limbo_reserve_valid),
+    .upd_mem_limbo_reserve_count   (bus.upd_mem_limbo_reserve_count),
+    .mem_upd_limbo_reserve_ok      (bus.mem_upd_limbo_reserve_ok),
+    .upd_mem_limbo_unreserve_valid (bus.upd_mem_limbo_unreserve_valid),
+    .upd_mem_limbo_unreserve_count (bus.upd_mem_limbo_unreserve_count)
   );
+
+  assign bus.watch_push = u_dut.u_stack.push;
+  assign bus.watch_push_id = u_dut.u_stack.limbo_stack_push_id;
 
   // 400 MHz
   initial begin
@@ -135,6 +165,21 @@ module tb_fx_memory;
       node_error_pulses += bus.mem_fe_fatal.node_write_error;
       cpl_error_pulses += bus.mem_fe_fatal.cpl_write_error;
       if (bus.mem_fe_fatal.modify_read_error) tb_log::fail("modify read error pulse");
+
+      // Reclaim events inside the unit
+      if (u_dut.u_stack.refill_want && u_dut.u_stack.spilled_q != 0 &&
+          u_dut.u_stack.spill_open_q != 0) begin
+        refill_blocked_cycles++;
+      end
+      if (u_dut.u_stack.refill_take) begin
+        partial_refills += !u_dut.u_stack.aligned;
+        threshold_refills += u_dut.u_stack.aligned;
+      end
+      if (u_dut.u_stack.spill_take) begin
+        flush_spills += u_dut.u_stack.flush_q;
+        threshold_spills += !u_dut.u_stack.flush_q;
+      end
+      parks += u_dut.u_limbo.check_park;
       if (bus.mem_fe_idle && memory.busy()) begin
         tb_log::fail($sformatf("idle with AXI transactions open (%0d reads, %0d writes, %0d responses)",
                                memory.reads.size(), memory.writes.size(), memory.responses.size()));
@@ -207,6 +252,174 @@ module tb_fx_memory;
     end
   endtask
 
+  // Traffic mixes of the allocator driver
+  task automatic alloc_mode(string mode);
+    alloc.reserve_pct = 30;
+    alloc.unreserve_pct = 15;
+    case (mode)
+      "free": begin
+        alloc.free_pct = 60;
+        alloc.limbo_reserve_pct = 25;
+        alloc.alloc_pct = 5;
+      end
+      "alloc": begin
+        alloc.free_pct = 3;
+        alloc.limbo_reserve_pct = 3;
+        alloc.alloc_pct = 60;
+      end
+      "free only": begin
+        alloc.free_pct = 70;
+        alloc.limbo_reserve_pct = 30;
+        alloc.alloc_pct = 0;
+        alloc.reserve_pct = 0;
+      end
+      "alloc only": begin
+        alloc.free_pct = 0;
+        alloc.limbo_reserve_pct = 0;
+        alloc.alloc_pct = 70;
+        alloc.unreserve_pct = 0;
+      end
+      default: begin
+        alloc.free_pct = 0;
+        alloc.limbo_reserve_pct = 0;
+        alloc.alloc_pct = 40;
+      end
+    endcase
+  endtask
+
+  // Frees and allocations in turns, so the stack crosses its thresholds both ways
+  task automatic reclaim_mix(int unsigned cycles);
+    for (int unsigned done = 0; done < cycles; done += ModeCycles) begin
+      alloc_mode((($urandom % 2) == 0) ? "free" : "alloc");
+      run(ModeCycles);
+    end
+    alloc_mode("plain");
+  endtask
+
+  task automatic wait_for(string what, int unsigned cycles, ref bit flag);
+    longint unsigned limit = tb_log::cycle + cycles;
+    while (!flag && tb_log::cycle < limit) @(posedge clk);
+    if (!flag) tb_log::fail($sformatf("timed out waiting for %s", what));
+  endtask
+
+  // Limbo drained and the model at rest, then the pool must balance
+  task automatic settle(string phase);
+    longint unsigned limit = tb_log::cycle + 20000;
+    alloc.enable = 0;
+    while ((alloc.limbo_mask.size() != 0 || !bus.mem_fe_idle) && tb_log::cycle < limit) begin
+      @(posedge clk);
+    end
+    run(5);
+    if (alloc.limbo_mask.size() != 0) tb_log::fail($sformatf("%s: limbo did not drain", phase));
+    alloc.check_balance(phase);
+  endtask
+
+  // A refill must wait while the spill of the same lines has no response
+  task automatic refill_wait_directed();
+    fx_cfg_t cfg = bus.fe_cfg;
+    bit flag;
+    int unsigned spills;
+    int unsigned blocked;
+    longint unsigned limit;
+
+    // Use up the never-used ids
+    alloc_mode("alloc only");
+    alloc.enable = 1;
+    limit = tb_log::cycle + 30000;
+    while (alloc.bump < alloc.pool_size && tb_log::cycle < limit) @(posedge clk);
+    if (alloc.bump < alloc.pool_size) tb_log::fail("bump pointer did not reach the pool size");
+
+    // Free until a spill goes out, and hold its response
+    memory.hold_spill_responses = 1;
+    spills = memory.spills;
+    alloc_mode("free only");
+    limit = tb_log::cycle + 30000;
+    while (memory.spills == spills && tb_log::cycle < limit) @(posedge clk);
+    if (memory.spills == spills) tb_log::fail("no spill while freeing");
+
+    // Allocate until the refill of those lines is wanted, then keep it waiting
+    alloc_mode("alloc only");
+    blocked = refill_blocked_cycles;
+    limit = tb_log::cycle + 30000;
+    while (refill_blocked_cycles < blocked + 300 && tb_log::cycle < limit) @(posedge clk);
+    if (refill_blocked_cycles < blocked + 300) tb_log::fail("refill never waited on its spill");
+    if (bus.m_axi_arvalid && bus.m_axi_arid == AxiIdFreeList) tb_log::fail("refill issued early");
+
+    // Release the response, the refill follows and allocation continues
+    memory.hold_spill_responses = 0;
+    limit = tb_log::cycle + 2000;
+    while (u_dut.u_stack.refill_count_q == 0 && tb_log::cycle < limit) @(posedge clk);
+    if (u_dut.u_stack.refill_count_q == 0) tb_log::fail("no refill after the spill response");
+    run(2000);
+    alloc_mode("plain");
+    settle("refill wait");
+  endtask
+
+  // Flush, reset and restore the counters, then every stacked id comes back in order
+  task automatic flush_restore();
+    int unsigned saved[$];
+    longint saved_bump;
+    longint limit;
+    bit on_chip_left;
+
+    // A depth off a 32-id boundary makes the first refill after the restore a partial one
+    limit = tb_log::cycle + 20000;
+    while (alloc.stack.size() % 32 == 0 && tb_log::cycle < limit) begin
+      int unsigned depth = alloc.stack.size();
+      alloc_mode((depth != 0) ? "alloc only" : "free only");
+      alloc.enable = 1;
+      while (alloc.stack.size() == depth && tb_log::cycle < limit) @(posedge clk);
+      settle("before flush");
+    end
+    if (alloc.stack.size() % 32 == 0) tb_log::fail("stack depth stayed on a group boundary");
+    alloc_mode("plain");
+    settle("before flush");
+    alloc.flush_request = 1;
+    run(3);
+    limit = tb_log::cycle + 20000;
+    while (bus.mem_fe_flush_busy && tb_log::cycle < limit) @(posedge clk);
+    if (bus.mem_fe_flush_busy) tb_log::fail("flush did not finish");
+    on_chip_left = (u_dut.u_stack.on_chip_q != 0);
+    if (on_chip_left) tb_log::fail("ids left on chip after the flush");
+    foreach (alloc.stack[position]) begin
+      if (memory.free_list_word(position) != alloc.stack[position]) begin
+        tb_log::fail($sformatf("free list position %0d holds %0d, expected %0d", position,
+                               memory.free_list_word(position), alloc.stack[position]));
+        break;
+      end
+    end
+    drain("flush");
+
+    // Reset drops the counters, software writes them back
+    saved = alloc.stack;
+    saved_bump = alloc.bump;
+    apply_reset(4);
+    alloc.pool_size = bus.fe_cfg.pool_size;
+    alloc.stack = saved;
+    foreach (saved[position]) alloc.stacked[saved[position]] = 1;
+    alloc.bump_request = saved_bump;
+    alloc.depth_request = saved.size();
+    run(12);
+    alloc.check_balance("restore");
+
+    // Frees with no pass running land on chip while the partial refill of the old top is in flight
+    alloc.passes = 0;
+    alloc.inval_ready_pct = 100;
+    alloc_mode("free only");
+    alloc.enable = 1;
+    run(300);
+    alloc.passes = 1;
+    alloc.inval_ready_pct = 60;
+
+    // Allocate the whole stack back through refills from the region
+    alloc_mode("alloc only");
+    limit = tb_log::cycle + 60000;
+    while (alloc.stack.size() != 0 && tb_log::cycle < limit) @(posedge clk);
+    if (alloc.stack.size() != 0) tb_log::fail("stack did not come back after the restore");
+    alloc_mode("plain");
+    settle("after restore");
+  endtask
+
   task automatic set_traffic(bit enable);
     cache.enable = enable;
     frontend.enable = enable;
@@ -267,18 +480,23 @@ module tb_fx_memory;
     memory = new(bus);
     cache = new(bus, memory);
     frontend = new(bus, memory);
-    alloc = new(bus);
+    alloc = new(bus, memory);
+    cache.pool = alloc;
     running = 0;
     bandwidth_window = 0;
     bus.rst_n = 1;
     cfg.pool_base = AxiAddrWidth'(PoolBase);
     cfg.pool_size = 1 << 20;
-    cfg.free_list_base = '0;
+    cfg.free_list_base = AxiAddrWidth'(FreeListBase);
     bus.fe_cfg = cfg;
     alloc.pool_size = cfg.pool_size;
     bus.fe_mem_bump_write = '0;
     bus.upd_mem_reserve_count = '0;
     bus.upd_mem_unreserve_count = '0;
+    bus.fe_mem_stack_write = '0;
+    bus.upd_mem_free_id = '0;
+    bus.upd_mem_limbo_reserve_count = '0;
+    bus.upd_mem_limbo_unreserve_count = '0;
 
     // Error injection by node id
     memory.read_error_ids[5] = 1;
@@ -290,23 +508,33 @@ module tb_fx_memory;
     apply_reset(5);
     alloc_directed();
 
-    // Random traffic with interleaving, backpressure and errors
+    // Refill held back by an unanswered spill, with cache traffic around it
     set_traffic(1);
-    run(25000);
+    refill_wait_directed();
+
+    // Random traffic with interleaving, backpressure and errors, frees and allocations in turns
+    set_traffic(1);
+    alloc.enable = 1;
+    reclaim_mix(25000);
     drain("random");
     check_images("random");
+    settle("random");
+
+    // Flush, reset and restore of the free stack
+    flush_restore();
 
     // Reset in the middle of traffic, then traffic again
     set_traffic(1);
     alloc.enable = 1;
-    run(3000);
+    reclaim_mix(3000);
     apply_reset(4);
     alloc.pool_size = bus.fe_cfg.pool_size;
     set_traffic(1);
     alloc.enable = 1;
-    run(8000);
+    reclaim_mix(12000);
     drain("after reset");
     check_images("after reset");
+    settle("after reset");
 
     // Forwarding under pressure: a few nodes, many write-backs
     cache.node_range = 8;
@@ -356,6 +584,24 @@ module tb_fx_memory;
     $display("node write errors %0d, reserves %0d ok %0d refused, allocations %0d, reset checks %0d",
              node_error_pulses, alloc.reserves_ok, alloc.reserves_refused, alloc.allocs,
              reset_checks);
+    $display("frees %0d, releases %0d, invalidations %0d (%0d with a write-back pending), parks %0d",
+             alloc.frees, alloc.releases, alloc.invals, alloc.dead_invals, parks);
+    $display("dead write-backs %0d, stack allocations %0d", cache.dead_writebacks,
+             alloc.stack_allocs);
+    $display("spills %0d (%0d at the threshold, %0d in flushes), refills %0d (%0d partial)",
+             memory.spills, threshold_spills, flush_spills, memory.refills,
+             partial_refills);
+    $display("cycles with a refill waiting %0d, pool exhausted %0d, limbo full %0d",
+             refill_blocked_cycles, alloc.exhausted_cycles, alloc.limbo_full_cycles);
+    $display("limbo reserves %0d ok %0d refused", alloc.limbo_reserves_ok,
+             alloc.limbo_reserves_refused);
+    if (threshold_spills < MinSpills || threshold_refills < MinRefills || flush_spills == 0 ||
+        partial_refills == 0 || alloc.frees < MinFrees || alloc.stack_allocs < MinStackAllocs ||
+        alloc.dead_invals == 0 || parks == 0 || cache.dead_writebacks == 0 ||
+        refill_blocked_cycles == 0 || alloc.exhausted_cycles == 0 ||
+        alloc.limbo_reserves_refused == 0) begin
+      tb_log::fail("too few reclaim events or a reclaim event class never happened");
+    end
     if (cache.fills_done < MinFills || cache.forwarded == 0 || cache.error_fills == 0 ||
         cache.writebacks < MinWritebacks || frontend.fetch_beats < MinFetchBeats ||
         frontend.fetch_errors == 0 || frontend.cpl_done < MinCompletions ||
