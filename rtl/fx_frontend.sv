@@ -49,6 +49,7 @@ module fx_frontend
     input  fx_tree_entry_t                   cache_fe_tree_read,
     output logic                             fe_cache_flush_start,
     input  logic                             cache_fe_flush_busy,
+    input  logic                             mem_fe_flush_busy,
 
     // Memory unit
     output logic                               fe_mem_fetch_valid,
@@ -65,6 +66,8 @@ module fx_frontend
     input  fx_alloc_status_t                   mem_fe_alloc_status,
     output logic                               fe_mem_bump_write_valid,
     output logic             [NodeIdWidth-1:0] fe_mem_bump_write,
+    output logic                               fe_mem_stack_write_valid,
+    output logic             [NodeIdWidth-1:0] fe_mem_stack_write,
     input  fx_fatal_t                          mem_fe_fatal,
     input  logic                               mem_fe_idle
 );
@@ -184,10 +187,13 @@ module fx_frontend
       .cache_fe_tree_read       (cache_fe_tree_read),
       .fe_cache_flush_start     (fe_cache_flush_start),
       .cache_fe_flush_busy      (cache_fe_flush_busy),
+      .mem_fe_flush_busy        (mem_fe_flush_busy),
       .fe_cfg                   (fe_cfg),
       .mem_fe_alloc_status      (mem_fe_alloc_status),
       .fe_mem_bump_write_valid  (fe_mem_bump_write_valid),
-      .fe_mem_bump_write        (fe_mem_bump_write)
+      .fe_mem_bump_write        (fe_mem_bump_write),
+      .fe_mem_stack_write_valid (fe_mem_stack_write_valid),
+      .fe_mem_stack_write       (fe_mem_stack_write)
   );
 
   fx_frontend_fetch u_fetch (

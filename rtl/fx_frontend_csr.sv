@@ -76,11 +76,14 @@ module fx_frontend_csr
     input  fx_tree_entry_t                   cache_fe_tree_read,
     output logic                             fe_cache_flush_start,
     input  logic                             cache_fe_flush_busy,
+    input  logic                             mem_fe_flush_busy,
 
     output fx_cfg_t                            fe_cfg,
     input  fx_alloc_status_t                   mem_fe_alloc_status,
     output logic                               fe_mem_bump_write_valid,
-    output logic             [NodeIdWidth-1:0] fe_mem_bump_write
+    output logic             [NodeIdWidth-1:0] fe_mem_bump_write,
+    output logic                               fe_mem_stack_write_valid,
+    output logic             [NodeIdWidth-1:0] fe_mem_stack_write
 );
 
   // Global register offsets
@@ -142,16 +145,18 @@ module fx_frontend_csr
   logic [               1:0] flush_hold_q;
   logic                      bump_write_valid_q;
   logic [   NodeIdWidth-1:0] bump_write_q;
+  logic                      stack_write_valid_q;
+  logic [   NodeIdWidth-1:0] stack_write_q;
 
   // Ring registers
-  logic [              31:6] sq_base_lo_q       [NumRings];
-  logic [              15:0] sq_base_hi_q       [NumRings];
-  logic [SizeFieldWidth-1:0] sq_size_q          [NumRings];
-  logic [  RingIdxWidth-1:0] sq_tail_q          [NumRings];
-  logic [              31:5] cq_base_lo_q       [NumRings];
-  logic [              15:0] cq_base_hi_q       [NumRings];
-  logic [SizeFieldWidth-1:0] cq_size_q          [NumRings];
-  logic [  RingIdxWidth-1:0] cq_head_q          [NumRings];
+  logic [              31:6] sq_base_lo_q        [NumRings];
+  logic [              15:0] sq_base_hi_q        [NumRings];
+  logic [SizeFieldWidth-1:0] sq_size_q           [NumRings];
+  logic [  RingIdxWidth-1:0] sq_tail_q           [NumRings];
+  logic [              31:5] cq_base_lo_q        [NumRings];
+  logic [              15:0] cq_base_hi_q        [NumRings];
+  logic [SizeFieldWidth-1:0] cq_size_q           [NumRings];
+  logic [  RingIdxWidth-1:0] cq_head_q           [NumRings];
   logic [      NumRings-1:0] ring_enable_q;
   logic [      NumRings-1:0] ring_restart_q;
   logic [      NumRings-1:0] cq_head_write_q;
@@ -242,7 +247,7 @@ module fx_frontend_csr
   assign write_ring_offset = {s_axil_awaddr[5:2], 2'b00};
 
   // Idle and fatal
-  assign flush_busy = cache_fe_flush_busy || (flush_hold_q != 2'd0);
+  assign flush_busy = cache_fe_flush_busy || mem_fe_flush_busy || (flush_hold_q != 2'd0);
   assign engine_idle = !frontend_busy && disp_fe_idle && mem_fe_idle && !flush_busy;
   assign fatal_any = |mem_fe_fatal;
 
@@ -265,17 +270,19 @@ module fx_frontend_csr
 
   // Writes that need the engine idle
   logic write_bump;
+  logic write_stack;
   logic write_tree_cmd;
   logic write_flush;
   logic reject_set;
   logic reject_clear;
 
   assign write_bump = write_global && (s_axil_awaddr == AddrBump) && (|s_axil_wstrb);
+  assign write_stack = write_global && (s_axil_awaddr == AddrStackDepth) && (|s_axil_wstrb);
   assign write_tree_cmd = write_global && (s_axil_awaddr == AddrTreeCmd) && s_axil_wstrb[0] &&
       s_axil_wdata[0];
   assign write_flush = write_global && (s_axil_awaddr == AddrCtrl) && s_axil_wstrb[0] &&
       s_axil_wdata[1];
-  assign reject_set = (write_bump || write_tree_cmd) && !engine_idle;
+  assign reject_set = (write_bump || write_stack || write_tree_cmd) && !engine_idle;
   assign reject_clear = write_global && (s_axil_awaddr == AddrStatus) && s_axil_wstrb[0] &&
       s_axil_wdata[3];
 
@@ -292,10 +299,12 @@ module fx_frontend_csr
       tree_write_valid_q <= 1'b0;
       flush_start_q <= 1'b0;
       bump_write_valid_q <= 1'b0;
+      stack_write_valid_q <= 1'b0;
     end else begin
       tree_write_valid_q <= write_tree_cmd && engine_idle;
       flush_start_q <= write_flush && engine_idle;
       bump_write_valid_q <= write_bump && engine_idle;
+      stack_write_valid_q <= write_stack && engine_idle;
     end
   end
 
@@ -315,6 +324,14 @@ module fx_frontend_csr
       bump_write_q <= '0;
     end else if (write_bump) begin
       bump_write_q <= merge(mem_fe_alloc_status.bump, s_axil_wdata, write_mask);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stack_write_q <= '0;
+    end else if (write_stack) begin
+      stack_write_q <= merge(mem_fe_alloc_status.stack_depth, s_axil_wdata, write_mask);
     end
   end
 
@@ -414,6 +431,8 @@ module fx_frontend_csr
   assign fe_cache_flush_start = flush_start_q;
   assign fe_mem_bump_write_valid = bump_write_valid_q;
   assign fe_mem_bump_write = bump_write_q;
+  assign fe_mem_stack_write_valid = stack_write_valid_q;
+  assign fe_mem_stack_write = stack_write_q;
 
   // Ring registers
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring

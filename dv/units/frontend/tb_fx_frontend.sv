@@ -63,6 +63,9 @@ module tb_fx_frontend;
     .cache_fe_tree_read       (vif.cache_fe_tree_read),
     .fe_cache_flush_start     (vif.fe_cache_flush_start),
     .cache_fe_flush_busy      (vif.cache_fe_flush_busy),
+    .mem_fe_flush_busy        (vif.mem_fe_flush_busy),
+    .fe_mem_stack_write_valid (vif.fe_mem_stack_write_valid),
+    .fe_mem_stack_write       (vif.fe_mem_stack_write),
     .fe_mem_fetch_valid       (vif.fe_mem_fetch_valid),
     .fe_mem_fetch             (vif.fe_mem_fetch),
     .mem_fe_fetch_ready       (vif.mem_fe_fetch_ready),
@@ -117,13 +120,18 @@ module tb_fx_frontend;
       bump_writes++;
       vif.mem_fe_alloc_status.bump <= vif.fe_mem_bump_write;
     end
+    if (vif.fe_mem_stack_write_valid) begin
+      vif.mem_fe_alloc_status.stack_depth <= vif.fe_mem_stack_write;
+    end
     if (vif.fe_cache_flush_start) begin
       flush_starts++;
       flush_left = 6;
     end else if (flush_left != 0) begin
       flush_left--;
     end
-    vif.cache_fe_flush_busy <= flush_left != 0;
+    // The memory unit's spill outlasts the cache's write-back walk
+    vif.cache_fe_flush_busy <= flush_left > 2;
+    vif.mem_fe_flush_busy <= flush_left != 0;
   end
 
   // Agents, sampled at the edge and driven between edges

@@ -45,6 +45,9 @@ interface tb_fx_frontend_if
   fx_tree_entry_t         cache_fe_tree_read;
   logic                   fe_cache_flush_start;
   logic                   cache_fe_flush_busy;
+  logic                   mem_fe_flush_busy;
+  logic                   fe_mem_stack_write_valid;
+  logic [NodeIdWidth-1:0] fe_mem_stack_write;
 
   logic                   fe_mem_fetch_valid;
   fx_fetch_req_t          fe_mem_fetch;
