@@ -32,7 +32,9 @@ module fx_search
     input  logic                             cache_search_rsp_valid,
     input  fx_node_rsp_t                     cache_search_rsp,
     input  logic                             cache_wake_valid,
-    input  fx_wake_t                         cache_wake
+    input  fx_wake_t                         cache_wake,
+    // Node reclaim
+    output logic           [NumContexts-1:0] search_mem_pass_active
 );
 
   localparam int unsigned TreeReadDelay = 2;
@@ -52,6 +54,14 @@ module fx_search
       ctx_ready[c]   = ctx_state_q[c] == CtxReady;
       ctx_done[c]    = ctx_state_q[c] == CtxDone;
       ctx_restart[c] = ctx_state_q[c] == CtxRestart;
+    end
+  end
+
+  // A context may hold node ids from its tree read until it has finished
+  // with nodes, which keeps freed nodes in limbo until then.
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      search_mem_pass_active[c] = (ctx_state_q[c] != CtxFree) && (ctx_state_q[c] != CtxDone);
     end
   end
 
