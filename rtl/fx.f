@@ -25,6 +25,8 @@ rtl/fx_memory_skid.sv
 rtl/fx_memory_read.sv
 rtl/fx_memory_wbuf.sv
 rtl/fx_memory_write.sv
+rtl/fx_memory_limbo.sv
+rtl/fx_memory_stack.sv
 rtl/fx_memory_alloc.sv
 rtl/fx_memory.sv
 rtl/fx_top.sv

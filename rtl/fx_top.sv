@@ -149,6 +149,9 @@ module fx_top
   fx_alloc_status_t mem_fe_alloc_status;
   logic             fe_mem_bump_write_valid;
   logic [NodeIdWidth-1:0] fe_mem_bump_write;
+  logic             fe_mem_stack_write_valid;
+  logic [NodeIdWidth-1:0] fe_mem_stack_write;
+  logic             mem_fe_flush_busy;
   fx_fatal_t        mem_fe_fatal;
   logic             mem_fe_idle;
 
@@ -161,6 +164,17 @@ module fx_top
   logic                   upd_mem_alloc_valid;
   logic                   mem_upd_alloc_ready;
   logic [NodeIdWidth-1:0] mem_upd_alloc_id;
+  logic                   upd_mem_free_valid;
+  logic [NodeIdWidth-1:0] upd_mem_free_id;
+  logic                   mem_upd_free_ready;
+  logic                   upd_mem_limbo_reserve_valid;
+  logic [6:0]             upd_mem_limbo_reserve_count;
+  logic                   mem_upd_limbo_reserve_ok;
+  logic                   upd_mem_limbo_unreserve_valid;
+  logic [6:0]             upd_mem_limbo_unreserve_count;
+
+  // Search pipeline and node reclaim
+  logic [NumContexts-1:0] search_mem_pass_active;
 
   // Reset release
   fx_rst_sync u_rst_sync (
@@ -181,8 +195,24 @@ module fx_top
   assign upd_mem_unreserve_valid = 1'b0;
   assign upd_mem_unreserve_count = '0;
   assign upd_mem_alloc_valid = 1'b0;
-  assign mem_cache_inval_valid = 1'b0;
-  assign mem_cache_inval_id = '0;
+  assign upd_mem_free_valid = 1'b0;
+  assign upd_mem_free_id = '0;
+  assign upd_mem_limbo_reserve_valid = 1'b0;
+  assign upd_mem_limbo_reserve_count = '0;
+  assign upd_mem_limbo_unreserve_valid = 1'b0;
+  assign upd_mem_limbo_unreserve_count = '0;
+
+  // Answers to the engines not in this build
+  logic unused_engine_answers;
+  assign unused_engine_answers = ^{
+    cache_upd_count_add_ready,
+    cache_upd_write_ready,
+    mem_upd_reserve_ok,
+    mem_upd_alloc_ready,
+    mem_upd_alloc_id,
+    mem_upd_free_ready,
+    mem_upd_limbo_reserve_ok
+  };
 
   fx_frontend u_frontend (
     .clk                    (clk),
@@ -223,6 +253,7 @@ module fx_top
     .cache_fe_tree_read     (cache_fe_tree_read),
     .fe_cache_flush_start   (fe_cache_flush_start),
     .cache_fe_flush_busy    (cache_fe_flush_busy),
+    .mem_fe_flush_busy      (mem_fe_flush_busy),
     .fe_mem_fetch_valid     (fe_mem_fetch_valid),
     .fe_mem_fetch           (fe_mem_fetch),
     .mem_fe_fetch_ready     (mem_fe_fetch_ready),
@@ -237,6 +268,8 @@ module fx_top
     .mem_fe_alloc_status    (mem_fe_alloc_status),
     .fe_mem_bump_write_valid(fe_mem_bump_write_valid),
     .fe_mem_bump_write      (fe_mem_bump_write),
+    .fe_mem_stack_write_valid(fe_mem_stack_write_valid),
+    .fe_mem_stack_write     (fe_mem_stack_write),
     .mem_fe_fatal           (mem_fe_fatal),
     .mem_fe_idle            (mem_fe_idle)
   );
@@ -282,7 +315,8 @@ module fx_top
     .cache_search_rsp_valid       (cache_search_rsp_valid),
     .cache_search_rsp             (cache_search_rsp),
     .cache_wake_valid             (cache_wake_valid),
-    .cache_wake                   (cache_wake)
+    .cache_wake                   (cache_wake),
+    .search_mem_pass_active       (search_mem_pass_active)
   );
 
   fx_nodecache u_nodecache (
@@ -396,7 +430,23 @@ module fx_top
     .upd_mem_unreserve_count(upd_mem_unreserve_count),
     .upd_mem_alloc_valid    (upd_mem_alloc_valid),
     .mem_upd_alloc_ready    (mem_upd_alloc_ready),
-    .mem_upd_alloc_id       (mem_upd_alloc_id)
+    .mem_upd_alloc_id       (mem_upd_alloc_id),
+    .fe_mem_stack_write_valid(fe_mem_stack_write_valid),
+    .fe_mem_stack_write     (fe_mem_stack_write),
+    .fe_mem_flush_start     (fe_cache_flush_start),
+    .mem_fe_flush_busy      (mem_fe_flush_busy),
+    .upd_mem_free_valid     (upd_mem_free_valid),
+    .upd_mem_free_id        (upd_mem_free_id),
+    .mem_upd_free_ready     (mem_upd_free_ready),
+    .search_mem_pass_active (search_mem_pass_active),
+    .upd_mem_limbo_reserve_valid(upd_mem_limbo_reserve_valid),
+    .upd_mem_limbo_reserve_count(upd_mem_limbo_reserve_count),
+    .mem_upd_limbo_reserve_ok(mem_upd_limbo_reserve_ok),
+    .upd_mem_limbo_unreserve_valid(upd_mem_limbo_unreserve_valid),
+    .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
+    .mem_cache_inval_valid  (mem_cache_inval_valid),
+    .mem_cache_inval_id     (mem_cache_inval_id),
+    .cache_mem_inval_ready  (cache_mem_inval_ready)
   );
 
 endmodule
