@@ -546,9 +546,7 @@ Features not in this build
 The engines for INSERT, DELETE, SCAN and the set operations are not part of
 this build. Their opcodes complete INVALID like an unknown opcode until those
 engines are added. Trees are handed in through ``TREE_CMD`` after they have
-been written to memory. The free stack and limbo come with node reclaim, so
-``STACK_DEPTH`` and ``LIMBO_COUNT`` read zero and writes to ``STACK_DEPTH``
-are ignored.
+been written to memory.
 
 Commit sequence numbers
 -----------------------
