@@ -129,8 +129,12 @@ Cases of the second reading
        from memory, where it still looks live, and the value goes into a free
        node.
      - corruption
-     - See the protocol model document for the rule adopted.
-     - Update engine not in this build. Modelled in the protocol model.
+     - Once an overwrite holds its update slot it finds the leaf again by a
+       fresh latch-free descent, and its limbo bit stays set until the leaf
+       is written. Pass one hands no node id to the overwrite. The protocol
+       model fails without this rule and passes with it.
+     - Update engine not in this build. Protocol model (``make model``) and
+       a directed case in the test inputs.
    * - Two rings whose completion rings are full each fetch 16 descriptors
        and take all 32 shared entries. A third ring, whose result the first
        two rings' software waits for, can no longer fetch, so the hang is
@@ -159,5 +163,10 @@ Cases of the second reading
        then gives the node back unused. Both inserts would succeed in either
        serial order.
      - wrong result
-     - See the protocol model document for the rule adopted.
-     - Update engine not in this build. Modelled in the protocol model.
+     - NO_SPACE is returned only when the exact need at the leaf cannot be
+       reserved while no other reservation is held and limbo is empty.
+       Otherwise the insert releases its latches and reservation, waits and
+       starts its second pass again. The protocol model fails without this
+       rule and passes with it.
+     - Update engine not in this build. Protocol model (``make model``) and
+       a directed case in the test inputs.

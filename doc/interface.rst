@@ -521,6 +521,12 @@ Commands
      - as UNION
      -
 
+An INSERT completes NO_SPACE only when the free nodes cannot hold the nodes
+it needs at its leaf while no other command holds a node reservation and no
+freed node waits in limbo. An INSERT that finds the pool short while others
+hold reservations or limbo is not empty waits until they settle and then
+tries again, so a NO_SPACE never depends on the timing of other commands.
+
 Keys compare as unsigned 64-bit numbers. Any other opcode, a tree id of 64 or
 more in a field the command uses, or a bad composition field completes
 INVALID with key 0, value 0 and all commit sequence numbers 0, and touches no
