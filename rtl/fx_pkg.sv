@@ -256,6 +256,13 @@ package fx_pkg;
     logic [31:0] max_count;
   } fx_start_t;
 
+  // INSERT or DELETE after its first pass, dispatcher to update engine
+  typedef struct packed {
+    fx_start_t op;
+    logic found;
+    logic [ValueWidth-1:0] old_value;
+  } fx_upd_start_t;
+
   // Finished op, engine to dispatcher
   typedef struct packed {
     logic [CtxIdWidth-1:0] ctx;
