@@ -5,7 +5,7 @@ include tools/tools.mk
 BUILD := build
 SEEDS ?= 1 2 3
 TOP_SEEDS ?= 1 2
-UNIT_TESTS := frontend dispatch nodecache search memory update_datapath
+UNIT_TESTS := frontend dispatch nodecache search memory update_datapath scanset
 TOP_TESTS ?= smoke lookup_random
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth
 RTL_LIST := rtl/fx.f
@@ -21,12 +21,14 @@ all: lint test elab
 
 ci: lint elab test mutants
 
-# Lint of the shipped file list, and of the update datapath that is not yet in the top
+# Lint of the shipped file list, and of the units that are not yet in the top
 lint:
 	$(VERILATOR_LINT) -f $(RTL_LIST) -f $(MACRO_LIST)
 	slang --top fx_top -f $(RTL_LIST) -f $(MACRO_LIST)
 	verilator --lint-only -Wall --top-module fx_update_datapath rtl/lint.vlt -f rtl/fx_update_datapath.f
 	slang --top fx_update_datapath -f rtl/fx_update_datapath.f
+	verilator --lint-only -Wall --top-module fx_scanset rtl/lint.vlt -f rtl/fx_scanset.f -f $(MACRO_LIST)
+	slang --top fx_scanset -f rtl/fx_scanset.f -f $(MACRO_LIST)
 
 # Elaboration check for latches, loops and bad nets
 elab:

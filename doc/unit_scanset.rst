@@ -1,0 +1,303 @@
+Scan and set engine
+===================
+
+``fx_scanset`` runs SCAN, UNION, INTERSECT and DIFFERENCE, one at a time.
+Two input streams read leaf chains through the node cache, a merge combines
+their heads at one entry per cycle, and the merged entries go either to the
+scan output packer or to the right-edge builder of a set operation's output
+tree. Other starts wait at ``scan_disp_start_ready``. The dispatcher's
+hazards keep writers off the input trees and everybody off the output tree,
+so the engine never has to cope with a tree that changes under it.
+
+The unit is split into these files, listed in compile order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fx_scanset_pkg.sv``
+     - Sizes, leaf record and the state encodings
+   * - ``fx_scanset_fetch.sv``
+     - Request register to the cache, descent and right-link walk of both
+       streams, wake handling
+   * - ``fx_scanset_stream.sv``
+     - Current and prefetched leaf of one stream, head register, trim of a
+       scan's first leaf
+   * - ``fx_scanset_merge.sv``
+     - Head compare, pop and emit decision, merge output register
+   * - ``fx_scanset_pack.sv``
+     - Scan output beats and their write responses
+   * - ``fx_scanset_plan.sv``
+     - Node counts per level from the counting pass, height and total
+   * - ``fx_scanset_build.sv``
+     - Right-edge builder with the level RAM
+   * - ``fx_scanset.sv``
+     - Tree table reads, operand checks, the control sequence and the result
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Payload
+     - Use
+   * - ``disp_scan_start_valid``, ``scan_disp_start_ready``
+     - ``fx_start_t``
+     - Ready only while no operation runs.
+   * - ``scan_disp_result_valid``, ``disp_scan_result_ready``
+     - ``fx_result_t``
+     - One result per start, with the start's ``ctx``.
+   * - ``scan_cache_tree_read_valid``, ``scan_cache_tree_read_tree``
+     - tree id
+     - ``tree_a`` for a scan, then ``tree_b`` and ``tree_out`` for a set
+       operation, on consecutive cycles.
+   * - ``scan_cache_tree_update_valid``
+     - ``fx_tree_update_t``
+     - ``set_root`` with the output's root and height, once per set
+       operation that built a tree.
+   * - ``scan_cache_req_valid``, ``cache_scan_req_ready``
+     - ``fx_node_req_t``
+     - ``AccessRead`` from requester 48 (``tree_a``) or 49 (``tree_b``).
+   * - ``cache_scan_rsp_valid``, ``cache_wake_valid``
+     - ``fx_node_rsp_t``, ``fx_wake_t``
+     - Response four cycles after each accepted request. Wake bits 48 and 49.
+   * - ``scan_mem_out_valid``, ``mem_scan_out_ready``
+     - ``fx_scan_write_t``
+     - One beat of scan output.
+   * - ``mem_scan_out_done_valid``, ``mem_scan_out_done_error``
+     - level
+     - One write response per beat, in order.
+   * - ``scan_mem_node_valid``, ``mem_scan_node_ready``
+     - ``fx_writeback_t``
+     - One output node.
+   * - ``mem_scan_node_idle``
+     - level
+     - No node write of this port waits for its response.
+   * - ``scan_mem_reserve_valid``, ``mem_scan_reserve_ok``
+     - count
+     - Reserves the output's exact node count, answered in the same cycle.
+   * - ``scan_mem_unreserve_valid``
+     - count
+     - Returns the nodes not allocated after a failed second pass.
+   * - ``scan_mem_alloc_valid``, ``mem_scan_alloc_ready``
+     - ``mem_scan_alloc_id``
+     - One reserved node id per handshake.
+
+Streams
+-------
+
+A stream starts at the root and issues one node access at a time. At an
+internal node it takes entry 0 for a set operation, and for a scan the last
+entry whose key is not above ``key`` (entry 0 always qualifies). The 30 key
+compares run on the response and are registered, and the next cycle selects
+the child where the run of ones ends, as in the lookup pipeline. A response
+at level 0 is written straight into the stream's current leaf, or into its
+prefetch register when the current leaf is still in use.
+
+Once a leaf has arrived the stream fetches its right neighbour as soon as the
+prefetch register is free, so one leaf is always in flight or waiting while
+the current one is consumed. ``RspRetry`` issues the same access again, and
+``RspParked`` waits for the stream's wake bit, which may arrive in the same
+cycle as the response. A wake with ``error`` ends the stream with an error.
+
+The head register holds the next entry of the current leaf, so the merge
+compares registered keys and the stream only has to mux entry ``index+1`` in
+parallel with the compare. At the end of a leaf the prefetched leaf moves in
+one cycle. The first leaf of a scan can hold keys below ``key``, so the
+stream compares all of them in one cycle and selects the first remaining
+entry in the next, instead of popping them one by one.
+
+Both leaf registers of a stream are 3,848 bits (30 entries and the fill) and
+sit in flops. A shared RAM for the four of them would need 16 macros of
+64x256 for four rows, and it would add a port conflict between an arriving
+leaf and a leaf moving in.
+
+Merge
+-----
+
+Each cycle the merge compares the two head keys and decides from the
+operation which heads to pop and whether to emit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Emits
+     - Finishes when
+   * - SCAN
+     - head A while its key is not above ``upper_key``
+     - A ends, the key passes ``upper_key`` or ``max_count`` pairs were
+       emitted
+   * - UNION
+     - the smaller head, and A's entry when the keys are equal
+     - both end
+   * - INTERSECT
+     - A's entry when the keys are equal
+     - either ends
+   * - DIFFERENCE
+     - A's head when it is below B's or B has ended
+     - A ends
+
+An entry is emitted into the merge output register only when that register
+is free or being read, so a stalled consumer stalls the merge. When the merge
+finishes early (a scan past its range, an intersection) the streams are
+stopped. A stopped stream issues nothing new, lets its accesses in flight
+answer and waits for any wake it is owed, and only then is the operation
+allowed to complete, so that no response or wake of this operation can reach
+the next one.
+
+SCAN
+----
+
+The packer places pair ``j`` at ``out_addr + 16 j``, key in the low eight
+bytes, and fills 32-byte beats two pairs at a time. The first pair goes to
+the upper half of its beat when ``out_addr`` bit 4 is set, and the last beat
+may hold one pair. The strobe is therefore ``0x0000ffff``, ``0xffff0000`` or
+all ones. A finished beat moves to an output register, so packing goes on
+while the memory unit holds ``mem_scan_out_ready`` low.
+
+The scan completes after the merge has finished, the streams are quiet and
+every beat has its write response. The result is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Status
+     - Key
+     - Value
+   * - ``key > upper_key``, ``max_count`` of 0 or an empty tree
+     - OK
+     - 0
+     - 0
+   * - pairs written
+     - OK
+     - last key written, 0 if none
+     - pairs written
+   * - any write response with an error, or a node read error
+     - MEM_ERROR
+     - 0
+     - 0
+
+Set operations
+--------------
+
+The engine checks the operands first. A ``tree_out`` equal to ``tree_a`` or
+``tree_b`` completes INVALID without reading the tree table, and a
+``tree_out`` with a height other than 0 completes OUTPUT_NOT_EMPTY. Both
+inputs are then merged twice.
+
+The first pass only counts. Every merged key enters a chain of counters, one
+per level: level 0 counts keys, and level ``l+1`` gains one when level ``l``
+starts a new node, which a 5-bit phase counter that wraps at 30 tells. After
+the pass, counter ``l+1`` holds ``ceil(m_l / 30)``, the node count of level
+``l``, with no divider. A walk of up to eight cycles sums the node counts up
+to the first level that has a single node, which gives the total and the
+height. A count of 0 completes OK with value 0 and ``changed`` clear, and the
+output stays empty. Otherwise the total is reserved in one cycle, and a
+refused reservation completes NO_SPACE with nothing changed.
+
+The second pass restarts both streams and feeds the builder. Because every
+level's item count is now known, the builder sizes each node when it opens
+it, from the items still to come at that level (``r``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Items left ``r``
+     - Node size
+   * - ``r <= 30``
+     - ``r`` (the last node)
+   * - ``30 < r <= 60``
+     - ``ceil(r / 2)``, so the last two nodes share ``r``
+   * - ``r > 60``
+     - 30
+
+For example, 75 keys give leaves of 30, 23 and 22, and one root with three
+entries. The second to last node takes the extra key when ``r`` is odd, so 31 items
+give nodes of 16 and 15.
+
+Building
+--------
+
+The open leaf is built in the node register, one key per cycle. A node is
+closed when the entry that starts its right neighbour arrives, because that
+entry's key is the node's high fence. Closing a node takes these steps:
+
+1. Allocate the right neighbour's id if the level has more nodes to come,
+   otherwise the right link is none.
+2. For an internal node, copy its entries from the level RAM into the node
+   register.
+3. Write the node with its fences, count, fill, level, tree id and
+   infinity flags.
+4. Hand the node's low fence, id and count to the parent level as a pending
+   entry.
+
+A pending entry at level ``l`` is added to the open node of that level, which
+may first have to be closed, and so on upwards. The builder always works on
+the highest pending level, so a cascade finishes before the leaf under it
+opens again. When the input ends, the levels are closed from the leaves up
+with an infinite high fence, and the root is the last node closed.
+
+The leftmost node of a level gets ``low_inf`` and a low fence of 0, and the
+rightmost gets ``high_inf`` and a high fence of all ones. Other leaves have
+their first key as the low fence, and an internal entry's key is its child's
+low fence. The entries of the open internal nodes (up to seven levels of 30
+entries of 128 bits) are kept in one ``fx_ram_sp`` of 256 rows, row
+``{level, index}``, because they exceed 4,096 bits. Only the scalar state
+of each level (id, fill, size, items left, count, low fence) is in flops.
+
+After the root is written, the engine waits until ``mem_scan_node_idle`` has
+been high for two cycles after the last node handshake, so that an idle level
+taken from registered state in the memory unit cannot hide the last write.
+It then publishes the root and height and completes OK with the key count as
+value and ``changed`` set.
+
+Errors
+------
+
+A node read error in the first pass completes MEM_ERROR once the streams are
+quiet. In the second pass the builder finishes the step it is in, the engine
+returns the reserved nodes that were not allocated, and completes MEM_ERROR
+without publishing. Nodes already allocated and written in that pass are not
+returned, because no port frees a node. They stay allocated until node
+reclaim exists.
+
+Timing and size
+---------------
+
+Synthesis of the unit alone at the slow corner meets the 2.5 ns clock with
+about 10 ps to spare by the layout estimate. The latest path is the trim
+compare of a scan's first leaf (a 64-bit compare into ``trim_below_q``),
+followed closely by the beat counter of the packer, which is why beats and
+write responses are counted one cycle after their handshakes. The plan walk
+registers each level's count before adding it for the same reason. The unit
+has about 25,200 registers, of which each stream holds about 7,900 for its
+two leaves and head, and one 256x256 macro for the level RAM.
+
+Verification
+------------
+
+The checker asserts the handshake rules of every port, one operation at a
+time with one result per start, the four-cycle response timing, beat
+alignment and strobes, that a stream never receives a leaf it has no room
+for, that merged keys strictly increase in both passes, that the second pass
+hands exactly the counted keys to the builder, that allocations stay within
+the reservation, and that the root is published only with the node port idle
+and every reserved node allocated.
+
+The unit testbench builds its own trees (heights 0 to 4, fills of 15 to 30
+below the root, exact counts, fences anywhere between neighbouring keys) and
+keeps a reference map per tree. Its cache model parks, retries and stalls at
+random, sends wakes of other requesters, and fails chosen nodes. The memory
+models add backpressure, response delay and output write errors, and the
+allocator has a limited pool. Every scan output byte is compared with the
+reference, and every output tree is walked from the published root and
+checked against the tree rules and the reference result, including the fill
+of every node but the last two of each level. Directed parts cover empty,
+single-leaf and identical inputs, disjoint and nested key ranges, outputs of
+one to three levels, INVALID, OUTPUT_NOT_EMPTY, NO_SPACE with one node too
+few and an exact fit, and read errors in either pass.
