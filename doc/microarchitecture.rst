@@ -154,6 +154,87 @@ Unit ports
      - ``mem_upd_alloc_id``
      - Takes one reserved node id.
 
+Ports of the update and scan engines
+------------------------------------
+
+INSERT and DELETE make their first pass as an ordinary lookup in
+``fx_search``, which treats them like SEARCH and reports whether the key was
+found and its value. The dispatcher completes a DELETE of an absent key there
+and hands every other INSERT and DELETE to ``fx_update`` with that result.
+SCAN and the set operations go from the dispatcher to ``fx_scanset``. Both
+engines read nodes through ports of their own into the cache pipeline, which
+serves them ahead of the search pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Payload
+     - Rule
+   * - ``disp_upd_start_valid``, ``upd_disp_start_ready``
+     - ``fx_upd_start_t``
+     - An INSERT, or a DELETE of a present key, after its first pass.
+   * - ``upd_disp_result_valid``, ``disp_upd_result_ready``
+     - ``fx_result_t``
+     - Exactly one result per start. ``changed`` is set when the tree
+       changed.
+   * - ``disp_scan_start_valid``, ``scan_disp_start_ready``
+     - ``fx_start_t``
+     - SCAN, UNION, INTERSECT or DIFFERENCE.
+   * - ``scan_disp_result_valid``, ``disp_scan_result_ready``
+     - ``fx_result_t``
+     - Exactly one result per start.
+   * - ``upd_cache_req_valid``, ``cache_upd_req_ready``
+     - ``fx_node_req_t``
+     - Latched node reads of update slots (requesters 32 to 39). Served ahead
+       of the scan engine and the search pipeline.
+   * - ``cache_upd_rsp_valid``
+     - ``fx_node_rsp_t``
+     - Exactly four cycles after each accepted request, as for the search
+       pipeline. Wakes come on ``cache_wake``.
+   * - ``scan_cache_req_valid``, ``cache_scan_req_ready``
+     - ``fx_node_req_t``
+     - Node reads of the scan engine (requesters 48 to 63). Served ahead of
+       the search pipeline.
+   * - ``cache_scan_rsp_valid``
+     - ``fx_node_rsp_t``
+     - Exactly four cycles after each accepted request.
+   * - ``upd_cache_tree_read_valid``, ``upd_cache_tree_read_tree``
+     - tree id
+     - ``cache_upd_tree_read`` (``fx_tree_read_t``) two cycles later.
+   * - ``scan_cache_tree_read_valid``, ``scan_cache_tree_read_tree``
+     - tree id
+     - ``cache_scan_tree_read`` (``fx_tree_read_t``) two cycles later.
+   * - ``scan_cache_tree_update_valid``
+     - ``fx_tree_update_t``
+     - Publishes the root and height of a set operation's output tree.
+   * - ``scan_mem_out_valid``, ``mem_scan_out_ready``
+     - ``fx_scan_write_t``
+     - One 32-byte scan output beat, AXI ID 49.
+   * - ``mem_scan_out_done_valid``
+     - error bit
+     - The write response of one scan output beat, in order.
+   * - ``scan_mem_node_valid``, ``mem_scan_node_ready``
+     - ``fx_writeback_t``
+     - A node of a set operation's output, written through the write-back
+       buffer. ``mem_scan_node_idle`` is high when none of these waits for
+       its write response, and falls within one cycle of a handshake.
+   * - ``scan_mem_reserve_valid``, ``scan_mem_unreserve_valid``,
+       ``scan_mem_alloc_valid``
+     - count, id
+     - The allocator ports of the scan engine, with the same rules as those
+       of the update engine.
+   * - ``mem_upd_pool_quiet``
+     - level
+     - No node reservation is held by any engine and limbo is empty.
+   * - ``upd_mem_pass_active``
+     - context mask
+     - Contexts in a traversal pass of the update engine. The memory unit
+       takes the OR with ``search_mem_pass_active`` for the limbo masks.
+   * - ``upd_fe_fatal``
+     - ``fx_fatal_t``
+     - A node read error in a second pass or a modification.
+
 Latency budget
 --------------
 
