@@ -229,7 +229,7 @@ serves them ahead of the search pipeline.
      - No node reservation is held by any engine and limbo is empty.
    * - ``upd_mem_pass_active``
      - context mask
-     - Contexts in a traversal pass of the update engine. The memory unit
+     - Contexts in a traversal pass of the update engine. The top level
        takes the OR with ``search_mem_pass_active`` for the limbo masks.
    * - ``upd_fe_fatal``
      - ``fx_fatal_t``
