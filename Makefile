@@ -1,6 +1,7 @@
 # Forssa-IDX build and test targets
 .DEFAULT_GOAL := all
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD := build
 SEEDS ?= 1 2 3
@@ -89,3 +90,19 @@ model:
 # Planted faults of the units whose own tests pass
 mutants:
 	@SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' bash dv/mutants/run.sh $(MUTANT_UNITS)
+
+SYNTH_UNITS := frontend dispatch search nodecache memory
+SYNTH_SDC := syn/fx_top.sdc
+
+.PHONY: synth synth-units $(addprefix synth-,$(SYNTH_UNITS))
+
+# Synthesis of the whole design, and of each unit as its own top, outside CI
+synth:
+	@$(call synth_run,fx_top,$(RTL_LIST),$(SYNTH_SDC),$(BUILD)/synth/fx_top)
+	@$(call synth_timing_check,$(BUILD)/synth/fx_top)
+
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	@$(call synth_run,fx_$*,$(RTL_LIST),$(SYNTH_SDC),$(BUILD)/synth/fx_$*)
+	@$(call synth_timing_check,$(BUILD)/synth/fx_$*)
