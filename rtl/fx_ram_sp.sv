@@ -93,7 +93,11 @@ module fx_ram_sp #(
       end
     end
 
-    assign rdata = row_rdata[row_sel_q][Width-1:0];
+    if (Rows > 1) begin : g_row_out
+      assign rdata = row_rdata[row_sel_q][Width-1:0];
+    end else begin : g_one_row_out
+      assign rdata = row_rdata[0][Width-1:0];
+    end
   end
 
 endmodule
