@@ -96,6 +96,8 @@ module fx_ram_sp #(
     if (Rows > 1) begin : g_row_out
       assign rdata = row_rdata[row_sel_q][Width-1:0];
     end else begin : g_one_row_out
+      logic unused_row_sel;
+      assign unused_row_sel = ^row_sel_q;
       assign rdata = row_rdata[0][Width-1:0];
     end
   end
