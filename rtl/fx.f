@@ -1,6 +1,7 @@
 rtl/fx_pkg.sv
 rtl/fx_rst_sync.sv
 rtl/fx_ram_sp.sv
+rtl/fx_ram_1r1w.sv
 rtl/fx_frontend_csr.sv
 rtl/fx_frontend_fetch.sv
 rtl/fx_frontend_decode.sv
