@@ -11,6 +11,7 @@ TOP_TESTS ?= smoke lookup_random
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
+MACRO_MODELS := $(shell cat $(MACRO_LIST))
 TB_LIST := dv/tb/tb.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module fx_top rtl/lint.vlt
 MUTANT_UNITS ?= $(UNIT_TESTS)
