@@ -15,13 +15,19 @@ SYNTH_LIBS := \
   $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_DIR)/lib/NLDM/fakeram7_256x256.lib \
-  $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib
+  $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
 SYNTH_LEFS := \
   $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
   $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(ASAP7_DIR)/lef/fakeram7_256x256.lef \
-  $(ASAP7_DIR)/lef/fakeram7_64x256.lef
+  $(ASAP7_DIR)/lef/fakeram7_64x256.lef \
+  $(ASAP7_DIR)/lef/fakeregfile_32x46.lef \
+  $(ASAP7_DIR)/lef/fakeregfile_64x64.lef \
+  $(ASAP7_DIR)/lef/fakeregfile_128x64.lef
 
 # The platform's own list of cells kept out of the netlist
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*

@@ -9,7 +9,7 @@ sim_run = $(SIMULATOR) sim $(1) --top $(2) --seed $(3) $(4) > $(5) 2>&1
 sim_run_random_state = $(SIMULATOR) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(6) $(4) > $(5) 2>&1
 
 # elab_run: file list, top, log
-elab_run = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches --ours dv/macros/fakeram7_64x256.sv --ours dv/macros/fakeram7_256x256.sv -f $(1) > $(3) 2>&1
+elab_run = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches $(foreach m,$(MACRO_MODELS),--ours $(m)) -f $(1) > $(3) 2>&1
 
 # A log line of this form is a compile error, which never counts as a caught fault
 SIM_BUILD_ERROR := :[0-9]+: error:
