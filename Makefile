@@ -7,7 +7,8 @@ BUILD := build
 SEEDS ?= 1 2 3
 TOP_SEEDS ?= 1 2
 UNIT_TESTS := frontend dispatch nodecache search memory update_datapath scanset
-TOP_TESTS ?= smoke lookup_random
+TOP_TESTS ?= smoke lookup_random edges empty_single chained invalid cq_full two_blocked \
+	fetch_error node_error reset interrupts registers same_key fatal
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
