@@ -2,11 +2,27 @@ Dispatcher
 ==========
 
 ``fx_dispatch`` holds the 32 contexts of ops in flight. It tracks hazards
-between them, starts ops on the search engine once their hazards have cleared,
-and retires them in ring order, which is where commit sequence numbers (CSNs)
-are assigned. Every table is built from flops because the compare reads all
-32 entries in one cycle and the start and retire paths read other entries in
-the same cycle.
+between them, starts ops on the search pipeline, the update engine or the scan
+engine once their hazards have cleared, and retires them in ring order, which
+is where commit sequence numbers (CSNs) are assigned. Every table is built
+from flops because the compare reads all 32 entries in one cycle and the start
+and retire paths read other entries in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fx_dispatch_pkg.sv``
+     - Hazard entry, result entry and the conflict functions
+   * - ``fx_dispatch.sv``
+     - Contexts, hazard compare, dependency and age matrices, routing and
+       results
+   * - ``fx_dispatch_start.sv``
+     - One start port: oldest candidate, row write bypass and the hold of an
+       offer, used three times
+   * - ``fx_dispatch_retire.sv``
+     - Ring lists, retire select, CSN stage, output register and CSN table
 
 Normal operation
 ----------------
@@ -43,16 +59,86 @@ An INVALID op names no tree, takes no row and is marked finished in the row
 write stage.
 
 A context is ready when it holds hazards, has not started and its row is
-empty. The start port offers the oldest ready context, found through a 32x32
-age matrix, and falls back to the op in the row write stage. Once offered, the
-start is held on the same context until the engine takes it. Results are
-always accepted and written into the result table of their context.
+empty. Each start port offers its oldest ready context, found through the
+32x32 age matrix, and falls back to the op in the row write stage. Once
+offered, a start is held on the same context until the engine takes it.
+Results of all three engines are always accepted and written into the result
+table of their context.
+
+Routing
+-------
+
+Each op goes to one engine by its opcode, recorded per context at accept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commands
+     - First start
+     - Finished by
+   * - SEARCH, PRED, SUCC, MIN, MAX, COUNT
+     - search port
+     - the search result
+   * - INSERT, DELETE
+     - search port (lookup)
+     - the update result, or the lookup result as below
+   * - SCAN, UNION, INTERSECT, DIFFERENCE
+     - scan port
+     - the scan result
+
+``fx_search`` treats INSERT and DELETE like SEARCH, so their first pass returns
+OK with the stored value or NOT_FOUND with value 0. We keep that result in the
+context's result table. A DELETE that gets NOT_FOUND finishes there, and its
+record is NOT_FOUND with the key and value 0, without a change. A lookup that
+ends in MEM_ERROR also finishes there, because a read error in the first pass
+completes the command MEM_ERROR. Every other INSERT and DELETE waits for the
+update port, which sends ``found`` (lookup status OK) and ``old_value`` (the
+lookup's value) from the result table with the op. The update engine's
+result then replaces the lookup result. For example, an INSERT of key 5 into
+a tree that holds 5 with value 9 reaches the update port with ``found`` set
+and ``old_value`` 9.
+
+The hazards of an INSERT or DELETE are held from the row write to
+retirement, across both passes, so no conflicting op can start between the
+lookup and the update. Starts are oldest first on each port, and an update
+start is offered one cycle after its lookup result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Payload
+     - Rule
+   * - ``disp_search_start_valid``, ``search_disp_start_ready``
+     - ``fx_start_t``
+     - SEARCH, PRED, SUCC, MIN, MAX, COUNT, and the lookups of INSERT and
+       DELETE
+   * - ``search_disp_result_valid``, ``disp_search_result_ready``
+     - ``fx_result_t``
+     - Ready is always high.
+   * - ``disp_upd_start_valid``, ``upd_disp_start_ready``
+     - ``fx_upd_start_t``
+     - INSERT, or DELETE with ``found`` set, after the lookup
+   * - ``upd_disp_result_valid``, ``disp_upd_result_ready``
+     - ``fx_result_t``
+     - Ready is always high.
+   * - ``disp_scan_start_valid``, ``scan_disp_start_ready``
+     - ``fx_start_t``
+     - SCAN, UNION, INTERSECT, DIFFERENCE
+   * - ``scan_disp_result_valid``, ``disp_scan_result_ready``
+     - ``fx_result_t``
+     - Ready is always high.
+
+Retirement
+----------
 
 Retirement has two stages. The select stage picks, round robin, a ring whose
 oldest op has finished and pops that op from the ring list (a linked list per
 ring). The CSN stage reads the CSNs of the op's trees, adds one for a writer
-that reports ``changed`` and loads the retire record. The record in the output
-register has not retired yet, so its new CSN is forwarded to the op behind it.
+that reports ``changed`` (``tree_a`` for INSERT and DELETE, ``tree_out`` for a
+set operation) and loads the retire record. ``csn_b`` and ``csn_out`` are
+reported for set operations only. The record in the output register has not
+retired yet, so its new CSN is forwarded to the op behind it.
 At the retire handshake the CSN is written, the context is freed, its hazards
 are released and its column of the matrix is cleared, which wakes every
 waiter in the same cycle.
@@ -62,9 +148,13 @@ waiter in the same cycle.
 
    * - Path (idle)
      - Cycles
-   * - ``fe_disp_op`` handshake to ``disp_search_start_valid``
+   * - ``fe_disp_op`` handshake to ``disp_search_start_valid`` or
+       ``disp_scan_start_valid``
      - 2
-   * - ``search_disp_result`` handshake to ``disp_fe_retire_valid``
+   * - ``search_disp_result`` handshake of an INSERT or DELETE to
+       ``disp_upd_start_valid``
+     - 1
+   * - result handshake on any port to ``disp_fe_retire_valid``
      - 3
 
 The dispatcher takes one op and retires one op per cycle. ``disp_fe_op_ready``
@@ -138,6 +228,15 @@ ring 1 is followed in the next cycle by a SEARCH of key 0 on ring 0. The
 SEARCH is compared while the INSERT is in the row write stage, sees no hazard
 and starts while the INSERT is still running.
 
+The model was written before the update and scan ports were added and has
+not been run again. The two-pass flow does not change the hazard pipeline it
+covers. Routing decides only which start port a ready context leaves by, and
+the second pass starts a context that already holds its hazards and has an
+empty row. The hold bit, the row, the age matrix and the release at
+retirement follow the same rules for every op, and the model's engine results
+are free inputs, so a lookup result followed by an update result behaves like
+one late result.
+
 We made a few choices to keep the run under two minutes. Context ids are a
 symmetric type. The lowest free context is taken, which loses no behaviour
 because a free context holds no data. The engine always takes a start (the
@@ -150,23 +249,42 @@ Verification
 ------------
 
 The unit testbench drives random ops from eight rings over a few trees and
-keys, with all four classes and about one op in ten INVALID. An engine model
-answers starts after a random latency and in random order, and the retire
-port applies random backpressure. The reference model is written from the
-ordering rules. It checks that every op retires exactly once and in ring
-order, that no op starts while an older conflicting op has not retired, that
-the record fields match the engine's result and that the CSNs match a count
-per tree in retirement order. A watchdog ends the run if nothing retires for
-3,000 cycles. Directed parts check the idle latencies, sweep the release of a
-writer waiting at the retire port across eight cycles around one or two
-same-key ops from other rings, fill all 32 contexts and hold the intake with
-halt.
+keys, with all four classes and about one op in ten INVALID. Three engine
+models (search, update and scan) answer starts after a random latency and in
+random order, each start port sees random backpressure, and so does the
+retire port. The search model answers the lookup of an INSERT or DELETE with
+OK and a random value, NOT_FOUND or now and then MEM_ERROR. The update and
+scan models answer as those engines may, with ``changed`` set for a write
+that took effect.
 
-The bound checker asserts the start and retire handshakes, that a context is
-allocated only when free, started once, answered once and freed once, that
-the ring lists account for every context in use, and that no row bit names a
-context without hazards.
+The reference model is written from the ordering and routing rules. It
+checks that every op starts on the port of its opcode, that a DELETE whose
+lookup gave NOT_FOUND and a lookup that gave MEM_ERROR finish without an
+update start, that every other INSERT and DELETE reaches the update port
+with ``found`` and ``old_value`` from its lookup, that every op retires
+exactly once and in ring order, that no op starts while an older conflicting
+op has not retired, that the record fields match the finishing result and
+that the CSNs match a count per tree in retirement order. A watchdog ends
+the run if nothing retires for 3,000 cycles.
+
+Directed parts check the idle latencies of every port, run INSERT and DELETE
+with the key present and absent, place younger ops in lower contexts than
+older ones waiting on the search and update ports to check the oldest-first
+order, sweep the release of a writer waiting at the retire port across eight
+cycles around one or two same-key ops from other rings, fill all 32 contexts
+and hold the intake with halt. A run passes only if the scan and update
+ports were used and some lookups finished an op.
+
+The bound checker asserts the handshakes of all ports, routing by opcode,
+that a context is allocated only when free, started once on its first port
+and at most once on the update port, answered once per start and freed once,
+that a DELETE of an absent key is finished by its lookup, that the ring lists
+account for every context in use, and that no row bit names a context
+without hazards.
 
 Removing the row write mask from the RTL trips the row assertion and the
 watchdog, removing the bypass trips the scoreboard's ordering check, and
-breaking the CSN increment or its forwarding trips the CSN checks.
+breaking the CSN increment or its forwarding trips the CSN checks. Sending
+an absent DELETE or a failed lookup to the update port, a wrong ``found`` or
+``old_value``, SCAN on the search port, a start by context number instead of
+age, or no bypass on the scan port each fail the testbench.

@@ -7,6 +7,9 @@ rtl/fx_frontend_fetch.sv
 rtl/fx_frontend_decode.sv
 rtl/fx_frontend_cpl.sv
 rtl/fx_frontend.sv
+rtl/fx_dispatch_pkg.sv
+rtl/fx_dispatch_start.sv
+rtl/fx_dispatch_retire.sv
 rtl/fx_dispatch.sv
 rtl/fx_search_pkg.sv
 rtl/fx_search_arbiter.sv

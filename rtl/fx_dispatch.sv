@@ -1,202 +1,129 @@
 // Dispatcher and ordering tracker. Each decoded op takes a free context, is
 // compared against the hazards of every context in flight, and writes its row
 // of the dependency matrix a cycle later. Ops whose rows are empty start
-// oldest first, and results retire in ring order through a two-stage pipeline
-// that assigns commit sequence numbers and releases the context's hazards.
+// oldest first on the search or the scan port, and an INSERT or DELETE goes
+// on to the update port after its lookup in the search pipeline. Results
+// retire in ring order through fx_dispatch_retire, which assigns commit
+// sequence numbers and releases the context's hazards.
 module fx_dispatch
   import fx_pkg::*;
+  import fx_dispatch_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         fe_disp_op_valid,
-    input  fx_op_t                       fe_disp_op,
-    output logic                         disp_fe_op_ready,
-    output logic                         disp_fe_retire_valid,
-    output fx_retire_t                   disp_fe_retire,
-    input  logic                         fe_disp_retire_ready,
-    input  logic                         fe_disp_halt,
-    output logic                         disp_fe_idle,
-    input  logic       [TreeIdWidth-1:0] fe_disp_csn_tree,
-    output logic       [   CsnWidth-1:0] disp_fe_csn,
-    output logic                         disp_search_start_valid,
-    output fx_start_t                    disp_search_start,
-    input  logic                         search_disp_start_ready,
-    input  logic                         search_disp_result_valid,
-    input  fx_result_t                   search_disp_result,
-    output logic                         disp_search_result_ready
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            fe_disp_op_valid,
+    input  fx_op_t                          fe_disp_op,
+    output logic                            disp_fe_op_ready,
+    output logic                            disp_fe_retire_valid,
+    output fx_retire_t                      disp_fe_retire,
+    input  logic                            fe_disp_retire_ready,
+    input  logic                            fe_disp_halt,
+    output logic                            disp_fe_idle,
+    input  logic          [TreeIdWidth-1:0] fe_disp_csn_tree,
+    output logic          [   CsnWidth-1:0] disp_fe_csn,
+    output logic                            disp_search_start_valid,
+    output fx_start_t                       disp_search_start,
+    input  logic                            search_disp_start_ready,
+    input  logic                            search_disp_result_valid,
+    input  fx_result_t                      search_disp_result,
+    output logic                            disp_search_result_ready,
+    output logic                            disp_upd_start_valid,
+    output fx_upd_start_t                   disp_upd_start,
+    input  logic                            upd_disp_start_ready,
+    input  logic                            upd_disp_result_valid,
+    input  fx_result_t                      upd_disp_result,
+    output logic                            disp_upd_result_ready,
+    output logic                            disp_scan_start_valid,
+    output fx_start_t                       disp_scan_start,
+    input  logic                            scan_disp_start_ready,
+    input  logic                            scan_disp_result_valid,
+    input  fx_result_t                      scan_disp_result,
+    output logic                            disp_scan_result_ready
 );
 
   localparam int unsigned RingCountWidth = CtxIdWidth + 1;
 
   typedef logic [NumContexts-1:0] ctx_mask_t;
   typedef logic [CtxIdWidth-1:0] ctx_id_t;
-  typedef logic [TreeIdWidth-1:0] tree_id_t;
-  typedef logic [CsnWidth-1:0] csn_t;
 
-  // Hazard entry, one class per named tree
-  typedef struct packed {
-    fx_class_e class_a;
-    fx_class_e class_b;
-    fx_class_e class_out;
-    tree_id_t  tree_a;
-    tree_id_t  tree_b;
-    tree_id_t  tree_out;
-  } hazard_t;
-
-  // Hazard fields that retirement needs
-  typedef struct packed {
-    logic invalid;
-    logic set_op;
-    fx_class_e class_a;
-    tree_id_t tree_a;
-    tree_id_t tree_b;
-    tree_id_t tree_out;
-  } retire_info_t;
-
-  typedef struct packed {
-    fx_status_e status;
-    logic changed;
-    logic replaced;
-    logic [KeyWidth-1:0] key;
-    logic [ValueWidth-1:0] value;
-  } result_entry_t;
-
-  function automatic hazard_t hazard_of(input logic invalid, input logic [7:0] opcode,
-                                        input tree_id_t tree_a, input tree_id_t tree_b,
-                                        input tree_id_t tree_out);
-    hazard_t hazard;
-    hazard.tree_a = tree_a;
-    hazard.tree_b = tree_b;
-    hazard.tree_out = tree_out;
-    hazard.class_a = ClassNone;
-    hazard.class_b = ClassNone;
-    hazard.class_out = ClassNone;
-    if (!invalid) begin
-      hazard.class_a = fx_class_a(opcode);
-      if (fx_is_set_op(opcode)) begin
-        hazard.class_b   = ClassTreeRead;
-        hazard.class_out = ClassTreeWrite;
-      end
-    end
-    return hazard;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fx_start_t start_of(input fx_op_t op, input ctx_id_t ctx);
+    fx_start_t start;
+    start.ctx = ctx;
+    start.opcode = op.opcode;
+    start.tree_a = op.tree_a;
+    start.tree_b = op.tree_b;
+    start.tree_out = op.tree_out;
+    start.key = op.key;
+    start.upper_key = op.upper_key;
+    start.value = op.value;
+    start.out_addr = op.out_addr;
+    start.max_count = op.max_count;
+    return start;
   endfunction
 
-  function automatic logic is_point(input fx_class_e op_class);
-    return (op_class == ClassPointRead) || (op_class == ClassPointWrite);
+  function automatic fx_result_entry_t entry_of(input fx_result_t result);
+    return
+    '{
+        status: result.status,
+        changed: result.changed,
+        replaced: result.replaced,
+        key: result.key,
+        value: result.value
+    }
+    ;
   endfunction
-
-  function automatic logic is_writer(input fx_class_e op_class);
-    return (op_class == ClassPointWrite) || (op_class == ClassTreeWrite);
-  endfunction
-
-  // Conflict of two classes on one tree
-  function automatic logic class_conflict(input fx_class_e first, input fx_class_e second,
-                                          input logic key_equal);
-    logic conflict;
-    conflict = 1'b0;
-    if ((first != ClassNone) && (second != ClassNone)) begin
-      if ((first == ClassTreeWrite) || (second == ClassTreeWrite)) begin
-        conflict = 1'b1;
-      end else if ((first == ClassTreeRead) || (second == ClassTreeRead)) begin
-        conflict = is_writer(first) || is_writer(second);
-      end else begin
-        conflict = key_equal && (is_writer(first) || is_writer(second));
-      end
-    end
-    return conflict;
-  endfunction
-
-  function automatic logic hazard_conflict(input hazard_t first, input hazard_t second,
-                                           input logic key_equal);
-    logic conflict;
-    fx_class_e first_class[3];
-    fx_class_e second_class[3];
-    tree_id_t first_tree[3];
-    tree_id_t second_tree[3];
-    first_class = '{first.class_a, first.class_b, first.class_out};
-    second_class = '{second.class_a, second.class_b, second.class_out};
-    first_tree = '{first.tree_a, first.tree_b, first.tree_out};
-    second_tree = '{second.tree_a, second.tree_b, second.tree_out};
-    conflict = 1'b0;
-    for (int i = 0; i < 3; i++) begin
-      for (int j = 0; j < 3; j++) begin
-        if (first_tree[i] == second_tree[j]) begin
-          conflict |= class_conflict(first_class[i], second_class[j], key_equal);
-        end
-      end
-    end
-    return conflict;
-  endfunction
-
-  function automatic ctx_id_t lowest_set(input ctx_mask_t mask);
-    ctx_id_t index;
-    index = '0;
-    for (int i = NumContexts - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = ctx_id_t'(i);
-      end
-    end
-    return index;
-  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Context state
   ctx_mask_t ctx_valid_q;
   ctx_mask_t ctx_hold_q;
   ctx_mask_t ctx_started_q;
+  ctx_mask_t ctx_upd_wait_q;
+  ctx_mask_t ctx_upd_run_q;
   ctx_mask_t ctx_done_q;
+  ctx_mask_t ctx_scan_q;
+  ctx_mask_t ctx_writer_q;
+  ctx_mask_t ctx_delete_q;
   ctx_mask_t older_q[NumContexts];
   ctx_mask_t row_q[NumContexts];
   fx_op_t op_table_q[NumContexts];
-  hazard_t hazard_table_q[NumContexts];
-  result_entry_t result_table_q[NumContexts];
+  fx_hazard_t hazard_table_q[NumContexts];
+  fx_result_entry_t result_table_q[NumContexts];
 
   // Dispatch pipeline
   logic s1_valid_q;
   ctx_id_t s1_ctx_q;
-  hazard_t s1_hazard_q;
+  logic s1_scan_q;
+  fx_hazard_t s1_hazard_q;
   logic [KeyWidth-1:0] s1_key_q;
   logic s2_valid_q;
   ctx_id_t s2_ctx_q;
+  logic s2_scan_q;
   logic s2_invalid_q;
   ctx_mask_t s2_conflict_q;
-
-  // Start and retirement
-  logic start_lock_valid_q;
-  ctx_id_t start_lock_ctx_q;
-  ctx_id_t ring_head_q[NumRings];
-  ctx_id_t ring_tail_q[NumRings];
-  logic [RingCountWidth-1:0] ring_count_q[NumRings];
-  ctx_id_t ring_next_q[NumContexts];
-  logic [RingIdWidth-1:0] retire_pointer_q;
-  logic sel_valid_q;
-  ctx_id_t sel_ctx_q;
-  retire_info_t sel_info_q;
-  logic out_valid_q;
-  ctx_id_t out_ctx_q;
-  fx_retire_t out_record_q;
-  logic out_csn_write_q;
-  tree_id_t out_csn_tree_q;
-  csn_t out_csn_value_q;
-  csn_t csn_q[NumTrees];
-  csn_t disp_fe_csn_q;
 
   // Accept
   logic accept_s0;
   ctx_id_t alloc_ctx_s0;
   ctx_mask_t alloc_onehot_s0;
-  hazard_t hazard_accept_s0;
+  fx_hazard_t hazard_accept_s0;
+  logic scan_accept_s0;
+  logic writer_accept_s0;
 
   assign disp_fe_op_ready = !fe_disp_halt && !(&ctx_valid_q);
   assign accept_s0 = fe_disp_op_valid && disp_fe_op_ready;
-  assign alloc_ctx_s0 = lowest_set(~ctx_valid_q);
+  assign alloc_ctx_s0 = fx_lowest_set(~ctx_valid_q);
   assign alloc_onehot_s0 = accept_s0 ? (ctx_mask_t'(1) << alloc_ctx_s0) : '0;
-  assign hazard_accept_s0 = hazard_of(
+  assign hazard_accept_s0 = fx_hazard_of(
       fe_disp_op.invalid,
       fe_disp_op.opcode,
       fe_disp_op.tree_a,
       fe_disp_op.tree_b,
       fe_disp_op.tree_out
   );
+  assign scan_accept_s0 = (fe_disp_op.opcode == OpScan) || fx_is_set_op(fe_disp_op.opcode);
+  assign writer_accept_s0 = (fe_disp_op.opcode == OpInsert) || (fe_disp_op.opcode == OpDelete);
 
   always_ff @(posedge clk) begin
     if (accept_s0) begin
@@ -205,14 +132,29 @@ module fx_dispatch
     end
   end
 
+  // Route of each context
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_scan_q   <= '0;
+      ctx_writer_q <= '0;
+      ctx_delete_q <= '0;
+    end else if (accept_s0) begin
+      ctx_scan_q[alloc_ctx_s0]   <= scan_accept_s0;
+      ctx_writer_q[alloc_ctx_s0] <= writer_accept_s0;
+      ctx_delete_q[alloc_ctx_s0] <= fe_disp_op.opcode == OpDelete;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s1_ctx_q   <= '0;
+      s1_scan_q  <= 1'b0;
     end else begin
       s1_valid_q <= accept_s0;
       if (accept_s0) begin
-        s1_ctx_q <= alloc_ctx_s0;
+        s1_ctx_q  <= alloc_ctx_s0;
+        s1_scan_q <= scan_accept_s0;
       end
     end
   end
@@ -226,10 +168,10 @@ module fx_dispatch
 
   // Release at the retire handshake
   logic release_s3;
+  ctx_id_t release_ctx_s3;
   ctx_mask_t release_onehot_s3;
 
-  assign release_s3 = out_valid_q && fe_disp_retire_ready;
-  assign release_onehot_s3 = release_s3 ? (ctx_mask_t'(1) << out_ctx_q) : '0;
+  assign release_onehot_s3 = release_s3 ? (ctx_mask_t'(1) << release_ctx_s3) : '0;
 
   // Hazard compare. The op in the row write stage has no hold bit yet, so it
   // is bypassed into the compare to catch back-to-back conflicts.
@@ -241,7 +183,7 @@ module fx_dispatch
   always_comb begin
     for (int i = 0; i < NumContexts; i++) begin
       conflict_s1[i] = compare_scope_s1[i] &&
-          hazard_conflict(s1_hazard_q, hazard_table_q[i], s1_key_q == op_table_q[i].key);
+          fx_hazard_conflict(s1_hazard_q, hazard_table_q[i], s1_key_q == op_table_q[i].key);
     end
   end
 
@@ -249,12 +191,14 @@ module fx_dispatch
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
       s2_ctx_q <= '0;
+      s2_scan_q <= 1'b0;
       s2_invalid_q <= 1'b0;
       s2_conflict_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
         s2_ctx_q <= s1_ctx_q;
+        s2_scan_q <= s1_scan_q;
         s2_invalid_q <= (s1_hazard_q.class_a == ClassNone);
         s2_conflict_q <= conflict_s1;
       end
@@ -278,80 +222,110 @@ module fx_dispatch
 
   assign invalid_done_s2 = (s2_valid_q && s2_invalid_q) ? (ctx_mask_t'(1) << s2_ctx_q) : '0;
 
-  // Start select, oldest ready context first
-  ctx_mask_t start_candidate;
-  ctx_mask_t start_oldest;
-  logic start_any;
-  ctx_id_t start_ctx;
-  logic start_fire;
-  ctx_mask_t start_onehot;
+  // Start ports, oldest ready context first on each
+  ctx_mask_t first_ready;
+  ctx_mask_t search_candidate;
+  ctx_mask_t scan_candidate;
+  ctx_id_t   search_start_ctx;
+  ctx_id_t   scan_start_ctx;
+  ctx_id_t   upd_start_ctx;
+  ctx_mask_t search_start_onehot;
+  ctx_mask_t scan_start_onehot;
+  ctx_mask_t upd_start_onehot;
 
   always_comb begin
     for (int i = 0; i < NumContexts; i++) begin
-      start_candidate[i] = ctx_hold_q[i] && !ctx_started_q[i] && !(|row_q[i]);
-    end
-    for (int i = 0; i < NumContexts; i++) begin
-      start_oldest[i] = start_candidate[i] && !(|(start_candidate & older_q[i]));
+      first_ready[i] = ctx_hold_q[i] && !ctx_started_q[i] && !(|row_q[i]);
     end
   end
 
-  assign start_any = |start_candidate;
+  assign search_candidate = first_ready & ~ctx_scan_q;
+  assign scan_candidate   = first_ready & ctx_scan_q;
+
+  fx_dispatch_start u_search_start (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .candidate   (search_candidate),
+      .older       (older_q),
+      .bypass_valid(ready_s2 && !s2_scan_q),
+      .bypass_ctx  (s2_ctx_q),
+      .start_valid (disp_search_start_valid),
+      .start_ctx   (search_start_ctx),
+      .start_ready (search_disp_start_ready),
+      .start_onehot(search_start_onehot)
+  );
+
+  fx_dispatch_start u_scan_start (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .candidate   (scan_candidate),
+      .older       (older_q),
+      .bypass_valid(ready_s2 && s2_scan_q),
+      .bypass_ctx  (s2_ctx_q),
+      .start_valid (disp_scan_start_valid),
+      .start_ctx   (scan_start_ctx),
+      .start_ready (scan_disp_start_ready),
+      .start_onehot(scan_start_onehot)
+  );
+
+  // The second pass of an INSERT or DELETE waits for its lookup result only
+  fx_dispatch_start u_upd_start (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .candidate   (ctx_upd_wait_q),
+      .older       (older_q),
+      .bypass_valid(1'b0),
+      .bypass_ctx  ('0),
+      .start_valid (disp_upd_start_valid),
+      .start_ctx   (upd_start_ctx),
+      .start_ready (upd_disp_start_ready),
+      .start_onehot(upd_start_onehot)
+  );
+
+  assign disp_search_start = start_of(op_table_q[search_start_ctx], search_start_ctx);
+  assign disp_scan_start   = start_of(op_table_q[scan_start_ctx], scan_start_ctx);
 
   always_comb begin
-    if (start_lock_valid_q) begin
-      start_ctx = start_lock_ctx_q;
-    end else if (start_any) begin
-      start_ctx = lowest_set(start_oldest);
-    end else begin
-      start_ctx = s2_ctx_q;
-    end
+    disp_upd_start.op = start_of(op_table_q[upd_start_ctx], upd_start_ctx);
+    disp_upd_start.found = result_table_q[upd_start_ctx].status == StatusOk;
+    disp_upd_start.old_value = result_table_q[upd_start_ctx].value;
   end
 
-  assign disp_search_start_valid = start_lock_valid_q || start_any || ready_s2;
-  assign start_fire = disp_search_start_valid && search_disp_start_ready;
-  assign start_onehot = start_fire ? (ctx_mask_t'(1) << start_ctx) : '0;
-
-  always_comb begin
-    disp_search_start.ctx = start_ctx;
-    disp_search_start.opcode = op_table_q[start_ctx].opcode;
-    disp_search_start.tree_a = op_table_q[start_ctx].tree_a;
-    disp_search_start.tree_b = op_table_q[start_ctx].tree_b;
-    disp_search_start.tree_out = op_table_q[start_ctx].tree_out;
-    disp_search_start.key = op_table_q[start_ctx].key;
-    disp_search_start.upper_key = op_table_q[start_ctx].upper_key;
-    disp_search_start.value = op_table_q[start_ctx].value;
-    disp_search_start.out_addr = op_table_q[start_ctx].out_addr;
-    disp_search_start.max_count = op_table_q[start_ctx].max_count;
-  end
-
-  // Hold the start until the engine takes it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_lock_valid_q <= 1'b0;
-      start_lock_ctx_q   <= '0;
-    end else begin
-      start_lock_valid_q <= disp_search_start_valid && !search_disp_start_ready;
-      if (disp_search_start_valid && !search_disp_start_ready) begin
-        start_lock_ctx_q <= start_ctx;
-      end
-    end
-  end
-
-  // Results
-  ctx_mask_t result_onehot;
+  // Results. A lookup result of an INSERT or DELETE is kept in the result
+  // table as the second pass's found flag and old value. A DELETE of an
+  // absent key and a read error finish there.
+  ctx_mask_t search_result_onehot;
+  ctx_mask_t upd_result_onehot;
+  ctx_mask_t scan_result_onehot;
+  logic pass_one_update;
+  ctx_mask_t upd_wait_set;
+  ctx_mask_t search_done;
 
   assign disp_search_result_ready = 1'b1;
-  assign result_onehot = search_disp_result_valid ? (ctx_mask_t'(1) << search_disp_result.ctx) : '0;
+  assign disp_upd_result_ready = 1'b1;
+  assign disp_scan_result_ready = 1'b1;
+
+  assign search_result_onehot = search_disp_result_valid ?
+      (ctx_mask_t'(1) << search_disp_result.ctx) : '0;
+  assign upd_result_onehot = upd_disp_result_valid ? (ctx_mask_t'(1) << upd_disp_result.ctx) : '0;
+  assign scan_result_onehot = scan_disp_result_valid ?
+      (ctx_mask_t'(1) << scan_disp_result.ctx) : '0;
+
+  assign pass_one_update = ctx_writer_q[search_disp_result.ctx] &&
+      ((search_disp_result.status == StatusOk) ||
+       ((search_disp_result.status == StatusNotFound) && !ctx_delete_q[search_disp_result.ctx]));
+  assign upd_wait_set = pass_one_update ? search_result_onehot : '0;
+  assign search_done = pass_one_update ? '0 : search_result_onehot;
 
   always_ff @(posedge clk) begin
     if (search_disp_result_valid) begin
-      result_table_q[search_disp_result.ctx] <= '{
-          status: search_disp_result.status,
-          changed: search_disp_result.changed,
-          replaced: search_disp_result.replaced,
-          key: search_disp_result.key,
-          value: search_disp_result.value
-      };
+      result_table_q[search_disp_result.ctx] <= entry_of(search_disp_result);
+    end
+    if (upd_disp_result_valid) begin
+      result_table_q[upd_disp_result.ctx] <= entry_of(upd_disp_result);
+    end
+    if (scan_disp_result_valid) begin
+      result_table_q[scan_disp_result.ctx] <= entry_of(scan_disp_result);
     end
   end
 
@@ -361,12 +335,18 @@ module fx_dispatch
       ctx_valid_q <= '0;
       ctx_hold_q <= '0;
       ctx_started_q <= '0;
+      ctx_upd_wait_q <= '0;
+      ctx_upd_run_q <= '0;
       ctx_done_q <= '0;
     end else begin
       ctx_valid_q <= (ctx_valid_q | alloc_onehot_s0) & ~release_onehot_s3;
       ctx_hold_q <= (ctx_hold_q | row_write_onehot_s2) & ~release_onehot_s3;
-      ctx_started_q <= (ctx_started_q | start_onehot | invalid_done_s2) & ~release_onehot_s3;
-      ctx_done_q <= (ctx_done_q | result_onehot | invalid_done_s2) & ~release_onehot_s3;
+      ctx_started_q <= (ctx_started_q | search_start_onehot | scan_start_onehot |
+                        invalid_done_s2) & ~release_onehot_s3;
+      ctx_upd_wait_q <= (ctx_upd_wait_q | upd_wait_set) & ~upd_start_onehot & ~release_onehot_s3;
+      ctx_upd_run_q <= (ctx_upd_run_q | upd_start_onehot) & ~release_onehot_s3;
+      ctx_done_q <= (ctx_done_q | search_done | upd_result_onehot | scan_result_onehot |
+                     invalid_done_s2) & ~release_onehot_s3;
     end
   end
 
@@ -404,230 +384,33 @@ module fx_dispatch
     end
   end
 
-  // Ring order lists
-  logic [RingIdWidth-1:0] accept_ring_s0;
-  logic [NumRings-1:0] ring_head_done;
-  logic retire_any;
-  logic [RingIdWidth-1:0] retire_ring;
-  logic out_free;
-  logic sel_load;
+  // Retirement, with the list state that the checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic retire_sel_valid;
+  logic [RingCountWidth-1:0] retire_ring_count[NumRings];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign accept_ring_s0 = fe_disp_op.ring;
-
-  always_comb begin
-    for (int r = 0; r < NumRings; r++) begin
-      ring_head_done[r] = (ring_count_q[r] != '0) && ctx_done_q[ring_head_q[r]];
-    end
-  end
-
-  // Round robin over rings whose oldest op has finished
-  always_comb begin
-    retire_any  = 1'b0;
-    retire_ring = '0;
-    for (int offset = NumRings - 1; offset >= 0; offset--) begin
-      logic [RingIdWidth-1:0] ring;
-      ring = retire_pointer_q + RingIdWidth'(offset);
-      if (ring_head_done[ring]) begin
-        retire_any  = 1'b1;
-        retire_ring = ring;
-      end
-    end
-  end
-
-  assign out_free = !out_valid_q || fe_disp_retire_ready;
-  assign sel_load = retire_any && (!sel_valid_q || out_free);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int r = 0; r < NumRings; r++) begin
-        ring_head_q[r]  <= '0;
-        ring_tail_q[r]  <= '0;
-        ring_count_q[r] <= '0;
-      end
-      for (int i = 0; i < NumContexts; i++) begin
-        ring_next_q[i] <= '0;
-      end
-      retire_pointer_q <= '0;
-    end else begin
-      for (int r = 0; r < NumRings; r++) begin
-        logic push;
-        logic pop;
-        push = accept_s0 && (accept_ring_s0 == RingIdWidth'(r));
-        pop  = sel_load && (retire_ring == RingIdWidth'(r));
-        if (push && ((ring_count_q[r] == '0) || (pop && (ring_count_q[r] == RingCountWidth'(1)))))
-        begin
-          ring_head_q[r] <= alloc_ctx_s0;
-        end else if (pop) begin
-          ring_head_q[r] <= ring_next_q[ring_head_q[r]];
-        end
-        if (push) begin
-          ring_tail_q[r] <= alloc_ctx_s0;
-        end
-        if (push != pop) begin
-          ring_count_q[r] <= push ? (ring_count_q[r] + 1'b1) : (ring_count_q[r] - 1'b1);
-        end
-      end
-      if (accept_s0 && (ring_count_q[accept_ring_s0] != '0)) begin
-        ring_next_q[ring_tail_q[accept_ring_s0]] <= alloc_ctx_s0;
-      end
-      if (sel_load) begin
-        retire_pointer_q <= retire_ring + 1'b1;
-      end
-    end
-  end
-
-  // Retire select stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_valid_q <= 1'b0;
-      sel_ctx_q   <= '0;
-    end else begin
-      if (sel_load) begin
-        sel_valid_q <= 1'b1;
-        sel_ctx_q   <= ring_head_q[retire_ring];
-      end else if (out_free) begin
-        sel_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sel_load) begin
-      sel_info_q <= '{
-          invalid: hazard_table_q[ring_head_q[retire_ring]].class_a == ClassNone,
-          set_op: hazard_table_q[ring_head_q[retire_ring]].class_out == ClassTreeWrite,
-          class_a: hazard_table_q[ring_head_q[retire_ring]].class_a,
-          tree_a: hazard_table_q[ring_head_q[retire_ring]].tree_a,
-          tree_b: hazard_table_q[ring_head_q[retire_ring]].tree_b,
-          tree_out: hazard_table_q[ring_head_q[retire_ring]].tree_out
-      };
-    end
-  end
-
-  // Commit sequence numbers. The record in the output stage has not retired
-  // yet, so its new CSN is forwarded to the op behind it.
-  result_entry_t sel_result;
-  logic sel_invalid;
-  logic sel_set_op;
-  logic sel_write_a;
-  logic sel_write_out;
-  csn_t csn_a_current;
-  csn_t csn_b_current;
-  csn_t csn_out_current;
-  csn_t csn_a_new;
-  csn_t csn_out_new;
-  fx_retire_t sel_record;
-  logic sel_advance;
-
-  function automatic csn_t csn_forward(input csn_t table_value, input tree_id_t tree,
-                                       input logic pending_valid, input tree_id_t pending_tree,
-                                       input csn_t pending_value);
-    return (pending_valid && (pending_tree == tree)) ? pending_value : table_value;
-  endfunction
-
-  assign sel_result = result_table_q[sel_ctx_q];
-  assign sel_invalid = sel_info_q.invalid;
-  assign sel_set_op = sel_info_q.set_op;
-  assign sel_write_a = sel_result.changed && (sel_info_q.class_a == ClassPointWrite);
-  assign sel_write_out = sel_result.changed && sel_set_op;
-
-  assign csn_a_current = csn_forward(
-      csn_q[sel_info_q.tree_a],
-      sel_info_q.tree_a,
-      out_valid_q && out_csn_write_q,
-      out_csn_tree_q,
-      out_csn_value_q
+  fx_dispatch_retire u_retire (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .accept_s0           (accept_s0),
+      .accept_ctx_s0       (alloc_ctx_s0),
+      .accept_ring_s0      (fe_disp_op.ring),
+      .ctx_done            (ctx_done_q),
+      .hazard_table        (hazard_table_q),
+      .result_table        (result_table_q),
+      .op_table            (op_table_q),
+      .disp_fe_retire_valid(disp_fe_retire_valid),
+      .disp_fe_retire      (disp_fe_retire),
+      .fe_disp_retire_ready(fe_disp_retire_ready),
+      .fe_disp_csn_tree    (fe_disp_csn_tree),
+      .disp_fe_csn         (disp_fe_csn),
+      .release_s3          (release_s3),
+      .release_ctx_s3      (release_ctx_s3),
+      .retire_sel_valid    (retire_sel_valid),
+      .retire_ring_count   (retire_ring_count)
   );
-  assign csn_b_current = csn_forward(
-      csn_q[sel_info_q.tree_b],
-      sel_info_q.tree_b,
-      out_valid_q && out_csn_write_q,
-      out_csn_tree_q,
-      out_csn_value_q
-  );
-  assign csn_out_current = csn_forward(
-      csn_q[sel_info_q.tree_out],
-      sel_info_q.tree_out,
-      out_valid_q && out_csn_write_q,
-      out_csn_tree_q,
-      out_csn_value_q
-  );
-  assign csn_a_new = csn_a_current + 1'b1;
-  assign csn_out_new = csn_out_current + 1'b1;
 
-  always_comb begin
-    sel_record.ring = op_table_q[sel_ctx_q].ring;
-    sel_record.tag = op_table_q[sel_ctx_q].tag;
-    sel_record.opcode = op_table_q[sel_ctx_q].opcode;
-    sel_record.result_write = op_table_q[sel_ctx_q].result_write;
-    sel_record.result_index = op_table_q[sel_ctx_q].result_index;
-    if (sel_invalid) begin
-      sel_record.status = StatusInvalid;
-      sel_record.replaced = 1'b0;
-      sel_record.key = '0;
-      sel_record.value = '0;
-      sel_record.csn_a = '0;
-      sel_record.csn_b = '0;
-      sel_record.csn_out = '0;
-    end else begin
-      sel_record.status = sel_result.status;
-      sel_record.replaced = sel_result.replaced;
-      sel_record.key = sel_result.key;
-      sel_record.value = sel_result.value;
-      sel_record.csn_a = sel_write_a ? csn_a_new : csn_a_current;
-      sel_record.csn_b = sel_set_op ? csn_b_current : '0;
-      sel_record.csn_out = sel_set_op ? (sel_write_out ? csn_out_new : csn_out_current) : '0;
-    end
-  end
-
-  assign sel_advance = sel_valid_q && out_free;
-
-  // Output stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_ctx_q <= '0;
-      out_csn_write_q <= 1'b0;
-      out_csn_tree_q <= '0;
-      out_csn_value_q <= '0;
-    end else begin
-      if (sel_advance) begin
-        out_valid_q <= 1'b1;
-        out_ctx_q <= sel_ctx_q;
-        out_csn_write_q <= !sel_invalid && (sel_write_a || sel_write_out);
-        out_csn_tree_q <= sel_write_out ? sel_info_q.tree_out : sel_info_q.tree_a;
-        out_csn_value_q <= sel_write_out ? csn_out_new : csn_a_new;
-      end else if (fe_disp_retire_ready) begin
-        out_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sel_advance) begin
-      out_record_q <= sel_record;
-    end
-  end
-
-  assign disp_fe_retire_valid = out_valid_q;
-  assign disp_fe_retire = out_record_q;
-
-  // CSN table, written at retirement
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int t = 0; t < NumTrees; t++) begin
-        csn_q[t] <= '0;
-      end
-      disp_fe_csn_q <= '0;
-    end else begin
-      if (release_s3 && out_csn_write_q) begin
-        csn_q[out_csn_tree_q] <= out_csn_value_q;
-      end
-      disp_fe_csn_q <= csn_q[fe_disp_csn_tree];
-    end
-  end
-
-  assign disp_fe_csn  = disp_fe_csn_q;
   assign disp_fe_idle = !(|ctx_valid_q);
 
 endmodule

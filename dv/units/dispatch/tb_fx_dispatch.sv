@@ -24,6 +24,18 @@ module tb_fx_dispatch;
   logic search_disp_result_valid;
   fx_result_t search_disp_result;
   logic disp_search_result_ready;
+  logic disp_upd_start_valid;
+  fx_upd_start_t disp_upd_start;
+  logic upd_disp_start_ready;
+  logic upd_disp_result_valid;
+  fx_result_t upd_disp_result;
+  logic disp_upd_result_ready;
+  logic disp_scan_start_valid;
+  fx_start_t disp_scan_start;
+  logic scan_disp_start_ready;
+  logic scan_disp_result_valid;
+  fx_result_t scan_disp_result;
+  logic disp_scan_result_ready;
 
   fx_dispatch u_dut (
       .clk                     (clk),
@@ -43,7 +55,19 @@ module tb_fx_dispatch;
       .search_disp_start_ready (search_disp_start_ready),
       .search_disp_result_valid(search_disp_result_valid),
       .search_disp_result      (search_disp_result),
-      .disp_search_result_ready(disp_search_result_ready)
+      .disp_search_result_ready(disp_search_result_ready),
+      .disp_upd_start_valid    (disp_upd_start_valid),
+      .disp_upd_start          (disp_upd_start),
+      .upd_disp_start_ready    (upd_disp_start_ready),
+      .upd_disp_result_valid   (upd_disp_result_valid),
+      .upd_disp_result         (upd_disp_result),
+      .disp_upd_result_ready   (disp_upd_result_ready),
+      .disp_scan_start_valid   (disp_scan_start_valid),
+      .disp_scan_start         (disp_scan_start),
+      .scan_disp_start_ready   (scan_disp_start_ready),
+      .scan_disp_result_valid  (scan_disp_result_valid),
+      .scan_disp_result        (scan_disp_result),
+      .disp_scan_result_ready  (disp_scan_result_ready)
   );
 
   initial begin
@@ -64,6 +88,10 @@ module tb_fx_dispatch;
   int retire_force;
   int halt_force;
   int unsigned halt_percent;
+  int pass_one_force;
+  int search_ready_force;
+  int scan_ready_force;
+  int upd_ready_force;
   fx_op_t directed_q[$];
 
   longint unsigned cycle;
@@ -73,25 +101,78 @@ module tb_fx_dispatch;
   longint unsigned last_start_cycle;
   longint unsigned last_result_cycle;
   longint unsigned last_retire_valid_rise;
-  int unsigned start_blocked_cycles;
+  longint unsigned last_upd_start_cycle;
+  longint unsigned last_upd_result_cycle;
+  longint unsigned last_scan_start_cycle;
+  longint unsigned last_scan_result_cycle;
 
-  // Engine model
-  typedef struct {
-    fx_start_t start;
-    longint unsigned due;
-  } engine_job_t;
-  engine_job_t engine_jobs[$];
+  // Engine answers. The search model gives a lookup result for pass one of an
+  // INSERT or DELETE, and the update and scan models answer as their engines'
+  // result rules allow. The dispatcher passes every field through unchanged.
+  engine_model search_engine;
+  engine_model upd_engine;
+  engine_model scan_engine;
 
-  function automatic fx_result_t engine_answer(fx_start_t start);
-    fx_result_t result;
-    bit writer;
-    writer = start.opcode inside {OpInsert, OpDelete, OpUnion, OpIntersect, OpDifference};
+  function automatic fx_result_t search_answer(fx_start_t start);
+    fx_result_t  result;
+    int unsigned pick;
+    result = '0;
     result.ctx = start.ctx;
-    result.status = ($urandom_range(3) == 0) ? StatusNotFound : StatusOk;
-    result.changed = writer && ($urandom_range(2) != 0);
-    result.replaced = (start.opcode == OpInsert) && 1'($urandom);
-    result.key = {$urandom, $urandom};
-    result.value = {$urandom, $urandom};
+    if (start.opcode inside {OpInsert, OpDelete}) begin
+      pick = (pass_one_force >= 0) ? 10 + 50 * pass_one_force : $urandom_range(99);
+      result.key = start.key;
+      if (pick < 5) begin
+        result.status = StatusMemError;
+        result.key = '0;
+      end else if (pick < 50) begin
+        result.status = StatusNotFound;
+      end else begin
+        result.status = StatusOk;
+        result.value  = {$urandom, $urandom};
+      end
+    end else begin
+      result.status = ($urandom_range(3) == 0) ? StatusNotFound : StatusOk;
+      result.key = {$urandom, $urandom};
+      result.value = {$urandom, $urandom};
+    end
+    return result;
+  endfunction
+
+  function automatic fx_result_t upd_answer(fx_upd_start_t start);
+    fx_result_t result;
+    result = '0;
+    result.ctx = start.op.ctx;
+    if (start.op.opcode == OpInsert && $urandom_range(9) == 0) begin
+      result.status = StatusNoSpace;
+    end else begin
+      result.status = StatusOk;
+      result.changed = 1'b1;
+      result.replaced = (start.op.opcode == OpInsert) && start.found;
+      result.key = start.op.key;
+      result.value = start.found ? start.old_value : '0;
+    end
+    return result;
+  endfunction
+
+  function automatic fx_result_t scan_answer(fx_start_t start);
+    fx_result_t  result;
+    int unsigned pick;
+    result = '0;
+    result.ctx = start.ctx;
+    pick = $urandom_range(9);
+    if (start.opcode == OpScan) begin
+      result.status = (pick == 0) ? StatusMemError : StatusOk;
+      if (pick != 0) begin
+        result.key   = {$urandom, $urandom};
+        result.value = 64'($urandom_range(start.max_count));
+      end
+    end else if (pick < 2) begin
+      result.status = (pick == 0) ? StatusOutputNotEmpty : StatusNoSpace;
+    end else begin
+      result.status  = StatusOk;
+      result.value   = 64'($urandom_range(100));
+      result.changed = result.value != '0;
+    end
     return result;
   endfunction
 
@@ -122,12 +203,28 @@ module tb_fx_dispatch;
         last_accept_seq   = fe_disp_op.max_count;
       end
       if (disp_search_start_valid && search_disp_start_ready) begin
-        scoreboard.on_start(disp_search_start);
+        scoreboard.on_start(disp_search_start, 0);
         last_start_cycle = cycle;
       end
+      if (disp_scan_start_valid && scan_disp_start_ready) begin
+        scoreboard.on_start(disp_scan_start, 1);
+        last_scan_start_cycle = cycle;
+      end
       if (search_disp_result_valid && disp_search_result_ready) begin
-        scoreboard.on_result(search_disp_result);
+        scoreboard.on_search_result(search_disp_result);
         last_result_cycle = cycle;
+      end
+      if (disp_upd_start_valid && upd_disp_start_ready) begin
+        scoreboard.on_upd_start(disp_upd_start);
+        last_upd_start_cycle = cycle;
+      end
+      if (upd_disp_result_valid && disp_upd_result_ready) begin
+        scoreboard.on_final_result(upd_disp_result, 0);
+        last_upd_result_cycle = cycle;
+      end
+      if (scan_disp_result_valid && disp_scan_result_ready) begin
+        scoreboard.on_final_result(scan_disp_result, 1);
+        last_scan_result_cycle = cycle;
       end
       if (disp_fe_retire_valid && fe_disp_retire_ready) begin
         scoreboard.on_retire(disp_fe_retire);
@@ -180,31 +277,52 @@ module tb_fx_dispatch;
     end
   end
 
-  // Engine model with random latency and random order of results
+  function automatic logic port_ready(int force_value);
+    if (force_value >= 0) return force_value[0];
+    return $urandom_range(99) < start_ready_percent;
+  endfunction
+
+  // Engine models with random latency and random order of results
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_disp_start_ready <= 1'b0;
       search_disp_result_valid <= 1'b0;
       search_disp_result <= '0;
-      engine_jobs.delete();
+      upd_disp_start_ready <= 1'b0;
+      upd_disp_result_valid <= 1'b0;
+      upd_disp_result <= '0;
+      scan_disp_start_ready <= 1'b0;
+      scan_disp_result_valid <= 1'b0;
+      scan_disp_result <= '0;
+      search_engine.jobs.delete();
+      upd_engine.jobs.delete();
+      scan_engine.jobs.delete();
     end else begin
+      fx_result_t answer;
       if (disp_search_start_valid && search_disp_start_ready) begin
-        engine_jobs.push_back('{start: disp_search_start,
-                              due: cycle + 1 + $urandom_range(latency_max)});
+        search_engine.push(search_answer(disp_search_start), cycle + 1 + $urandom_range(latency_max
+                           ));
       end
-      search_disp_start_ready <= ($urandom_range(99) < start_ready_percent);
+      if (disp_upd_start_valid && upd_disp_start_ready) begin
+        upd_engine.push(upd_answer(disp_upd_start), cycle + 1 + $urandom_range(latency_max));
+      end
+      if (disp_scan_start_valid && scan_disp_start_ready) begin
+        scan_engine.push(scan_answer(disp_scan_start), cycle + 1 + $urandom_range(latency_max));
+      end
+      search_disp_start_ready <= port_ready(search_ready_force);
+      upd_disp_start_ready <= port_ready(upd_ready_force);
+      scan_disp_start_ready <= port_ready(scan_ready_force);
       if (!search_disp_result_valid || disp_search_result_ready) begin
-        int ready_jobs[$];
-        ready_jobs = engine_jobs.find_index(job) with (job.due <= cycle);
-        if (ready_jobs.size() != 0) begin
-          int pick;
-          pick = ready_jobs[$urandom_range(ready_jobs.size()-1)];
-          search_disp_result_valid <= 1'b1;
-          search_disp_result <= engine_answer(engine_jobs[pick].start);
-          engine_jobs.delete(pick);
-        end else begin
-          search_disp_result_valid <= 1'b0;
-        end
+        search_disp_result_valid <= search_engine.pop_due(cycle, answer);
+        search_disp_result <= answer;
+      end
+      if (!upd_disp_result_valid || disp_upd_result_ready) begin
+        upd_disp_result_valid <= upd_engine.pop_due(cycle, answer);
+        upd_disp_result <= answer;
+      end
+      if (!scan_disp_result_valid || disp_scan_result_ready) begin
+        scan_disp_result_valid <= scan_engine.pop_due(cycle, answer);
+        scan_disp_result <= answer;
       end
     end
   end
@@ -230,6 +348,10 @@ module tb_fx_dispatch;
     retire_force = -1;
     halt_force = 0;
     halt_percent = 0;
+    pass_one_force = -1;
+    search_ready_force = -1;
+    scan_ready_force = -1;
+    upd_ready_force = -1;
   endtask
 
   task automatic drain(string phase);
@@ -248,27 +370,190 @@ module tb_fx_dispatch;
     repeat (count) @(posedge clk);
   endtask
 
-  // Idle latency of start and retirement
+  task automatic send_alone(fx_op_t op);
+    directed_q.push_back(op);
+    while (last_accept_seq != op.max_count) @(posedge clk);
+    while (scoreboard.in_flight() != 0) @(posedge clk);
+  endtask
+
+  function automatic void check_cycles(string path, longint unsigned measured,
+                                       longint unsigned expected);
+    if (measured != expected) begin
+      scoreboard.fail($sformatf("idle %s latency %0d cycles, expected %0d", path, measured, expected
+                      ));
+    end
+  endfunction
+
+  // Idle latency of the start and retirement of every port
   task automatic test_latency();
     fx_op_t op;
-    longint unsigned accept_at;
     quiet_knobs();
     op = source.make(0, 8'(OpSearch), 64'd5);
     op.invalid = 1'b0;
-    directed_q.push_back(op);
-    while (last_accept_seq != op.max_count) @(posedge clk);
-    accept_at = last_accept_cycle;
-    while (scoreboard.in_flight() != 0) @(posedge clk);
-    if (last_start_cycle - accept_at != 2) begin
-      scoreboard.fail($sformatf("idle start latency %0d cycles", last_start_cycle - accept_at));
-    end
-    if (last_retire_valid_rise - last_result_cycle != 3) begin
-      scoreboard.fail(
-          $sformatf("idle retire latency %0d cycles", last_retire_valid_rise - last_result_cycle));
-    end
-    drain("latency");
-    $display("latency: start %0d, retire %0d cycles", last_start_cycle - accept_at,
+    send_alone(op);
+    check_cycles("search start", last_start_cycle - last_accept_cycle, 2);
+    check_cycles("search retire", last_retire_valid_rise - last_result_cycle, 3);
+    $display("latency: search start %0d, retire %0d cycles", last_start_cycle - last_accept_cycle,
              last_retire_valid_rise - last_result_cycle);
+
+    pass_one_force = 1;
+    op = source.make(1, 8'(OpInsert), 64'd6);
+    op.invalid = 1'b0;
+    send_alone(op);
+    check_cycles("insert lookup start", last_start_cycle - last_accept_cycle, 2);
+    check_cycles("update start", last_upd_start_cycle - last_result_cycle, 1);
+    check_cycles("update retire", last_retire_valid_rise - last_upd_result_cycle, 3);
+    $display("latency: insert lookup start %0d, update start %0d, retire %0d cycles",
+             last_start_cycle - last_accept_cycle, last_upd_start_cycle - last_result_cycle,
+             last_retire_valid_rise - last_upd_result_cycle);
+
+    pass_one_force = 0;
+    op = source.make(2, 8'(OpDelete), 64'd7);
+    op.invalid = 1'b0;
+    send_alone(op);
+    check_cycles("absent delete retire", last_retire_valid_rise - last_result_cycle, 3);
+
+    op = source.make(3, 8'(OpScan), 64'd8);
+    op.invalid = 1'b0;
+    send_alone(op);
+    check_cycles("scan start", last_scan_start_cycle - last_accept_cycle, 2);
+    check_cycles("scan retire", last_retire_valid_rise - last_scan_result_cycle, 3);
+
+    op = source.make(4, 8'(OpUnion), 64'd9);
+    op.invalid = 1'b0;
+    op.tree_a = 6'd0;
+    op.tree_b = 6'd1;
+    op.tree_out = 6'd2;
+    send_alone(op);
+    check_cycles("set operation start", last_scan_start_cycle - last_accept_cycle, 2);
+    check_cycles("set operation retire", last_retire_valid_rise - last_scan_result_cycle, 3);
+    $display("latency: scan start %0d, retire %0d cycles",
+             last_scan_start_cycle - last_accept_cycle,
+             last_retire_valid_rise - last_scan_result_cycle);
+    drain("latency");
+  endtask
+
+  // Pass one of INSERT and DELETE with the key present and absent. Only a
+  // DELETE of an absent key finishes without an update start.
+  task automatic test_pass_one();
+    logic [7:0] opcodes[2] = '{8'(OpInsert), 8'(OpDelete)};
+    quiet_knobs();
+    foreach (opcodes[o]) begin
+      for (int present = 0; present < 2; present++) begin
+        for (int i = 0; i < 4; i++) begin
+          fx_op_t op;
+          int unsigned upd_before;
+          int unsigned found_before;
+          logic [CsnWidth-1:0] csn_before;
+          pass_one_force = present;
+          op = source.make(i, opcodes[o], 64'(100 + i));
+          op.invalid = 1'b0;
+          upd_before = scoreboard.upd_starts;
+          found_before = scoreboard.upd_found;
+          csn_before = scoreboard.csn[op.tree_a];
+          directed_q.push_back(op);
+          while (!(disp_fe_retire_valid && fe_disp_retire_ready &&
+                   disp_fe_retire.tag == op.tag)) begin
+            @(posedge clk);
+          end
+          if (opcodes[o] == OpDelete && present == 0) begin
+            if (scoreboard.upd_starts != upd_before || disp_fe_retire.status != StatusNotFound ||
+                disp_fe_retire.key != op.key || disp_fe_retire.value != '0 ||
+                disp_fe_retire.csn_a != csn_before) begin
+              scoreboard.fail("absent DELETE did not finish NOT_FOUND with its lookup");
+            end
+          end else if (scoreboard.upd_starts != upd_before + 1 ||
+                       scoreboard.upd_found != found_before + present) begin
+            scoreboard.fail($sformatf(
+                            "opcode %0h with key present %0d: %0d update starts, found %0d",
+                            opcodes[o],
+                            present,
+                            scoreboard.upd_starts - upd_before,
+                            scoreboard.upd_found - found_before
+                            ));
+          end
+          drain("pass one");
+        end
+      end
+    end
+    $display("pass one: INSERT and DELETE, key present and absent");
+  endtask
+
+  // Younger ops are placed in lower contexts than older ones waiting on the
+  // same port, so that a start by context number instead of age is seen.
+  task automatic test_port_order();
+    fx_op_t scans[2];
+    fx_op_t older[2];
+    fx_op_t younger[2];
+    longint unsigned started_at[int unsigned];
+    longint unsigned upd_started_at[int unsigned];
+    quiet_knobs();
+    pass_one_force = 1;
+    search_ready_force = 0;
+    scan_ready_force = 0;
+    upd_ready_force = 0;
+    foreach (scans[i]) begin
+      scans[i] = source.make(i, 8'(OpScan), 64'd0);
+      scans[i].invalid = 1'b0;
+      scans[i].tree_a = TreeIdWidth'(20 + i);
+      directed_q.push_back(scans[i]);
+    end
+    wait_cycles(4);
+    foreach (older[i]) begin
+      older[i] = source.make(2 + i, (i == 0) ? 8'(OpSearch) : 8'(OpInsert), 64'd1);
+      older[i].invalid = 1'b0;
+      older[i].tree_a = TreeIdWidth'(30 + i);
+      directed_q.push_back(older[i]);
+    end
+    wait_cycles(4);
+    scan_ready_force = 1;
+    while (scoreboard.in_flight() != 2) @(posedge clk);
+    foreach (younger[i]) begin
+      younger[i] = source.make(4 + i, (i == 0) ? 8'(OpSearch) : 8'(OpInsert), 64'd2);
+      younger[i].invalid = 1'b0;
+      younger[i].tree_a = TreeIdWidth'(40 + i);
+      directed_q.push_back(younger[i]);
+    end
+    wait_cycles(6);
+    search_ready_force = 1;
+    for (int waited = 0; waited < 100 && started_at.num() < 4; waited++) begin
+      @(posedge clk);
+      if (disp_search_start_valid && search_disp_start_ready) begin
+        started_at[disp_search_start.max_count] = cycle;
+      end
+    end
+    wait_cycles(10);
+    upd_ready_force = 1;
+    for (int waited = 0; waited < 100 && upd_started_at.num() < 2; waited++) begin
+      @(posedge clk);
+      if (disp_upd_start_valid && upd_disp_start_ready) begin
+        upd_started_at[disp_upd_start.op.max_count] = cycle;
+      end
+    end
+    foreach (older[i]) begin
+      foreach (younger[j]) begin
+        if (!started_at.exists(
+                older[i].max_count
+            ) || !started_at.exists(
+                younger[j].max_count
+            ) || started_at[older[i].max_count] >= started_at[younger[j].max_count]) begin
+          scoreboard.fail($sformatf(
+                          "search port did not start op %0d before younger op %0d",
+                          older[i].max_count,
+                          younger[j].max_count
+                          ));
+        end
+      end
+    end
+    if (!upd_started_at.exists(
+            older[1].max_count
+        ) || !upd_started_at.exists(
+            younger[1].max_count
+        ) || upd_started_at[older[1].max_count] >= upd_started_at[younger[1].max_count]) begin
+      scoreboard.fail("update port did not start the older INSERT first");
+    end
+    drain("port order");
+    $display("port order: oldest first on the search and update ports");
   endtask
 
   // A writer sits at the retire port while same-key ops of other rings are
@@ -387,6 +672,9 @@ module tb_fx_dispatch;
     if (!$value$plusargs("OPS=%d", ops)) ops = 4000;
     scoreboard = new();
     source = new();
+    search_engine = new();
+    upd_engine = new();
+    scan_engine = new();
     quiet_knobs();
     cycle = 0;
     csn_check = 0;
@@ -396,6 +684,8 @@ module tb_fx_dispatch;
     @(posedge clk);
 
     test_latency();
+    test_pass_one();
+    test_port_order();
     test_release_offsets();
     test_full();
     test_halt();
@@ -408,8 +698,13 @@ module tb_fx_dispatch;
     if (!disp_fe_idle) scoreboard.fail("not idle at the end");
     $display("accepted %0d, started %0d, retired %0d, random %0d, errors %0d", scoreboard.accepted,
              scoreboard.started, scoreboard.retired, random_ops_total, scoreboard.errors);
+    $display("starts: search %0d, scan %0d, update %0d (found %0d); finished by lookup %0d",
+             scoreboard.search_starts, scoreboard.scan_starts, scoreboard.upd_starts,
+             scoreboard.upd_found, scoreboard.pass_one_finished);
+    $display("changed ops retired %0d", scoreboard.changed_retired);
     if (scoreboard.errors == 0 && scoreboard.accepted == scoreboard.retired &&
-        random_ops_total >= MinRandomOps) begin
+        random_ops_total >= MinRandomOps && scoreboard.scan_starts != 0 &&
+        scoreboard.upd_starts != 0 && scoreboard.pass_one_finished != 0) begin
       $display("PASSED");
     end else begin
       $error("FAILED");

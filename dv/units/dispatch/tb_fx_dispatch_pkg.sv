@@ -15,6 +15,9 @@ package tb_fx_dispatch_pkg;
     fx_op_t op;
     int unsigned seq;
     bit started;
+    bit pass_one_seen;
+    fx_result_t pass_one;
+    bit upd_started;
     bit result_seen;
     fx_result_t result;
 
@@ -29,6 +32,16 @@ package tb_fx_dispatch_pkg;
 
     function bit is_point_writer();
       return op.opcode inside {OpInsert, OpDelete};
+    endfunction
+
+    function bit scan_route();
+      return op.opcode inside {OpScan, OpUnion, OpIntersect, OpDifference};
+    endfunction
+
+    // Pass one of an INSERT or DELETE hands over to the update engine
+    function bit needs_update();
+      return is_point_writer() && pass_one_seen && (pass_one.status == StatusOk ||
+          (pass_one.status == StatusNotFound && op.opcode == OpInsert));
     endfunction
 
     // Trees named by the op with their classes
@@ -130,7 +143,7 @@ package tb_fx_dispatch_pkg;
     endfunction
   endclass
 
-  // Scoreboard from the ordering rules
+  // Scoreboard from the ordering rules and the routing of each opcode
   class dispatch_scoreboard;
     ref_op by_seq[int unsigned];
     int unsigned ring_order[NumRings][$];
@@ -138,9 +151,14 @@ package tb_fx_dispatch_pkg;
     logic [CsnWidth-1:0] csn[NumTrees];
     int unsigned accepted;
     int unsigned started;
+    int unsigned search_starts;
+    int unsigned scan_starts;
+    int unsigned upd_starts;
+    int unsigned upd_found;
+    int unsigned pass_one_finished;
+    int unsigned changed_retired;
     int unsigned retired;
     int unsigned errors;
-    int unsigned waited_on_conflict;
 
     function new();
       foreach (csn[t]) csn[t] = '0;
@@ -163,22 +181,39 @@ package tb_fx_dispatch_pkg;
       accepted++;
     endfunction
 
-    function void on_start(fx_start_t start);
+    function ref_op lookup(int unsigned seq, string what);
+      if (!by_seq.exists(seq)) begin
+        fail($sformatf("%s of unknown op %0d", what, seq));
+        return null;
+      end
+      return by_seq[seq];
+    endfunction
+
+    function bit payload_differs(ref_op entry, fx_start_t start);
+      return start.key != entry.op.key || start.opcode != entry.op.opcode ||
+          start.tree_a != entry.op.tree_a || start.tree_b != entry.op.tree_b ||
+          start.tree_out != entry.op.tree_out || start.value != entry.op.value ||
+          start.upper_key != entry.op.upper_key || start.out_addr != entry.op.out_addr;
+    endfunction
+
+    // First start of an op, on the search or the scan port
+    function void on_start(fx_start_t start, bit scan_port);
       ref_op entry;
       int unsigned seq;
-      seq = start.max_count;
-      if (!by_seq.exists(seq)) begin
-        fail($sformatf("start of unknown op %0d", seq));
-        return;
-      end
-      entry = by_seq[seq];
+      seq   = start.max_count;
+      entry = lookup(seq, "start");
+      if (entry == null) return;
       if (entry.op.invalid) fail($sformatf("invalid op %0d started", seq));
       if (entry.started) fail($sformatf("op %0d started twice", seq));
-      if (start.key != entry.op.key || start.opcode != entry.op.opcode ||
-          start.tree_a != entry.op.tree_a || start.value != entry.op.value ||
-          start.upper_key != entry.op.upper_key) begin
-        fail($sformatf("start payload of op %0d differs", seq));
+      if (entry.scan_route() != scan_port) begin
+        fail($sformatf(
+             "op %0d opcode %0h started on the %s port",
+             seq,
+             entry.op.opcode,
+             scan_port ? "scan" : "search"
+             ));
       end
+      if (payload_differs(entry, start)) fail($sformatf("start payload of op %0d differs", seq));
       foreach (by_seq[other]) begin
         if (other < seq && by_seq[other].conflicts(entry)) begin
           fail($sformatf("op %0d started before conflicting op %0d retired", seq, other));
@@ -187,18 +222,74 @@ package tb_fx_dispatch_pkg;
       entry.started = 1;
       ctx_seq[start.ctx] = seq;
       started++;
+      if (scan_port) scan_starts++;
+      else search_starts++;
     endfunction
 
-    function void on_result(fx_result_t result);
+    function void on_search_result(fx_result_t result);
       ref_op entry;
-      int unsigned seq;
-      seq = ctx_seq[result.ctx];
-      if (!by_seq.exists(seq)) begin
-        fail($sformatf("result on context %0d with no op", result.ctx));
+      entry = lookup(ctx_seq[result.ctx], "search result");
+      if (entry == null) return;
+      if (!entry.started || entry.scan_route() || entry.pass_one_seen || entry.result_seen) begin
+        fail($sformatf("unexpected search result of op %0d", entry.seq));
         return;
       end
-      entry = by_seq[seq];
-      if (!entry.started || entry.result_seen) fail($sformatf("unexpected result of op %0d", seq));
+      if (entry.is_point_writer()) begin
+        entry.pass_one = result;
+        entry.pass_one_seen = 1;
+        if (entry.needs_update()) return;
+        pass_one_finished++;
+      end
+      entry.result = result;
+      entry.result_seen = 1;
+    endfunction
+
+    // Second pass of an INSERT or DELETE, with the lookup's outcome
+    function void on_upd_start(fx_upd_start_t start);
+      ref_op entry;
+      entry = lookup(ctx_seq[start.op.ctx], "update start");
+      if (entry == null) return;
+      if (start.op.max_count != entry.seq) begin
+        fail($sformatf(
+             "update start on context %0d carries op %0d, expected %0d",
+             start.op.ctx,
+             start.op.max_count,
+             entry.seq
+             ));
+        return;
+      end
+      if (!entry.needs_update() || entry.upd_started || entry.result_seen) begin
+        fail($sformatf("op %0d opcode %0h started on the update port", entry.seq, entry.op.opcode));
+        return;
+      end
+      if (payload_differs(entry, start.op)) begin
+        fail($sformatf("update start payload of op %0d differs", entry.seq));
+      end
+      if (start.found != (entry.pass_one.status == StatusOk) ||
+          start.old_value != entry.pass_one.value) begin
+        fail($sformatf(
+             "op %0d update start found %0b old %h, lookup gave %s %h",
+             entry.seq,
+             start.found,
+             start.old_value,
+             entry.pass_one.status.name(),
+             entry.pass_one.value
+             ));
+      end
+      entry.upd_started = 1;
+      upd_starts++;
+      if (start.found) upd_found++;
+    endfunction
+
+    function void on_final_result(fx_result_t result, bit scan_port);
+      ref_op entry;
+      entry = lookup(ctx_seq[result.ctx], scan_port ? "scan result" : "update result");
+      if (entry == null) return;
+      if (entry.result_seen || (scan_port ? !(entry.started && entry.scan_route()) :
+                                            !entry.upd_started)) begin
+        fail($sformatf("unexpected %s result of op %0d", scan_port ? "scan" : "update", entry.seq));
+        return;
+      end
       entry.result = result;
       entry.result_seen = 1;
     endfunction
@@ -236,12 +327,23 @@ package tb_fx_dispatch_pkg;
         fail($sformatf("op %0d retired before its result", seq));
         return;
       end
+      if (entry.is_point_writer() && (entry.needs_update() != entry.upd_started)) begin
+        fail($sformatf(
+             "op %0d retired with update start %0b after lookup %s",
+             seq,
+             entry.upd_started,
+             entry.pass_one.status.name()
+             ));
+      end
       if (record.status != entry.result.status || record.replaced != entry.result.replaced ||
           record.key != entry.result.key || record.value != entry.result.value) begin
         fail($sformatf("result fields of op %0d differ", seq));
       end
       if (entry.result.changed && entry.is_point_writer()) csn[entry.op.tree_a]++;
       if (entry.result.changed && entry.is_set_op()) csn[entry.op.tree_out]++;
+      if (entry.result.changed && (entry.is_point_writer() || entry.is_set_op())) begin
+        changed_retired++;
+      end
       want_a   = csn[entry.op.tree_a];
       want_b   = entry.is_set_op() ? csn[entry.op.tree_b] : '0;
       want_out = entry.is_set_op() ? csn[entry.op.tree_out] : '0;
@@ -257,6 +359,31 @@ package tb_fx_dispatch_pkg;
              want_out
              ));
       end
+    endfunction
+  endclass
+
+  // Jobs of one engine model, answered after their due cycle in random order
+  class engine_model;
+    typedef struct {
+      fx_result_t result;
+      longint unsigned due;
+    } job_t;
+    job_t jobs[$];
+
+    function void push(fx_result_t result, longint unsigned due);
+      jobs.push_back('{result: result, due: due});
+    endfunction
+
+    function bit pop_due(longint unsigned cycle, output fx_result_t result);
+      int ready_jobs[$];
+      int pick;
+      result = '0;
+      ready_jobs = jobs.find_index(job) with (job.due <= cycle);
+      if (ready_jobs.size() == 0) return 0;
+      pick   = ready_jobs[$urandom_range(ready_jobs.size()-1)];
+      result = jobs[pick].result;
+      jobs.delete(pick);
+      return 1;
     endfunction
   endclass
 
