@@ -1,7 +1,8 @@
 Search pipeline
 ===============
 
-``fx_search`` walks B+trees for SEARCH, MIN, MAX, SUCC, PRED and COUNT. It
+``fx_search`` walks B+trees for SEARCH, MIN, MAX, SUCC, PRED and COUNT, and
+for the first pass (lookup) of INSERT and DELETE. It
 keeps the descent state of all 32 contexts in its own registers and shares
 one node port to the cache between them, so a context that waits for its node
 costs nothing while the others issue. Each access goes round a loop of eight
@@ -79,7 +80,8 @@ A start reads the tree table in the cycle of its handshake, and the entry
 arrives two cycles later. That cycle decides the first node: the root at
 level ``height-1``, or for SEARCH the lowest cached path level whose fences
 hold the key when the path entry's version equals the tree's version and the
-tree's busy count is zero. Commands that need no node access (an empty tree,
+tree's busy count is zero. The lookups of INSERT and DELETE use the path
+cache in the same way. Commands that need no node access (an empty tree,
 PRED of key 0, COUNT with ``key > upper_key``) finish in that cycle.
 
 With no other traffic, the first request is accepted four cycles after the
@@ -101,10 +103,10 @@ Commands
    * - Command
      - Descent key
      - At the leaf
-   * - SEARCH ``K``
+   * - SEARCH ``K``, and the lookup of INSERT ``K`` or DELETE ``K``
      - ``K``
-     - OK with the value if an entry equals ``K``, else NOT_FOUND. The path is
-       written back.
+     - OK with the value if an entry equals ``K``, else NOT_FOUND with value
+       0. The key is ``K`` and ``changed`` is 0. The path is written back.
    * - MIN, MAX
      - none, entry 0 or the last entry at every level
      - the selected entry
@@ -138,8 +140,10 @@ An access whose header names another tree or level, is dead, or has a low
 fence above the key restarts the command from the tree table. A key at or
 above the high fence follows the right link at the same level, or restarts
 when there is none. Both happen only while a writer changes the tree, so
-only SEARCH can see them. The checker asserts that the tree readers never
-restart or move right, because the dispatcher keeps writers away from them.
+only SEARCH and the lookups of INSERT and DELETE can see them, because other
+writers of the tree may run beside a point op on another key. The checker
+asserts that the tree readers never restart or move right, because the
+dispatcher keeps writers away from them.
 A restart re-runs the whole command, which keeps the PRED alternative and
 the COUNT total consistent.
 
@@ -154,10 +158,13 @@ Testbench
 The unit testbench builds its own trees (heights 0 to 5, fills of 15 to 30
 below the root, exact counts, fences placed anywhere between neighbouring
 leaf keys) and keeps a reference map per tree. Expected results come from
-that map alone. The cache model answers four cycles after each accepted
+that map alone, and the random mix includes the lookups of INSERT and DELETE
+with the same expected result as SEARCH. The tree images do not change, so
+the lookups see a fixed map. The cache model answers four cycles after each accepted
 request, parks, retries and stalls at random, wakes parked contexts after up
 to 40 cycles and can fail a fill. Directed parts measure the latency and the
 port use with 32 contexts, start from a cached path and check that stale or
-busy entries are ignored, and make a node dead, raise a fence or change a
+busy entries are ignored, check that the lookups of INSERT and DELETE start
+from the cached leaf and write their path back, and make a node dead, raise a fence or change a
 level for one access to force a restart, as well as route a key one node to
 the left to force a right move.

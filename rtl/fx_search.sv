@@ -159,7 +159,7 @@ module fx_search
     tree_state = empty ? CtxDone : CtxReady;
 
     unique case (tree_data.opcode)
-      OpSearch: begin
+      OpSearch, OpInsert, OpDelete: begin
         // Lowest cached level whose fences hold the key
         for (int l = PathLevels - 1; l >= 0; l--) begin
           if (usable && path.levels[l].valid && (HeightWidth'(l) < entry.height) &&

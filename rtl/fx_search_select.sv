@@ -165,7 +165,7 @@ module fx_search_select
       update.alt_write = (issue.opcode == OpPred) && (issue.mode == ModeKey) && (index != '0);
     end else begin
       unique case (issue.opcode)
-        OpSearch: begin
+        OpSearch, OpInsert, OpDelete: begin
           update.path_publish = 1'b1;
           update.key = issue.op_key;
           if (select_q.found) begin

@@ -39,7 +39,8 @@ module fx_search_checker
   assign start_fire = disp_search_start_valid && search_disp_start_ready;
   assign result_fire = search_disp_result_valid && disp_search_result_ready;
   assign req_fire = search_cache_req_valid && cache_search_req_ready;
-  assign reader_race = update_valid && (update_opcode != OpSearch) &&
+  assign reader_race = update_valid &&
+      !(update_opcode inside {OpSearch, OpInsert, OpDelete}) &&
       ((update.action == ActRestart) || update_beyond);
 
   // Commands in flight per context
@@ -58,7 +59,7 @@ module fx_search_checker
   start_opcode_a :
   assert property (@(posedge clk) disable iff (!rst_n) disp_search_start_valid |-> fx_is_search_op(
       disp_search_start.opcode
-  ));
+  ) || (disp_search_start.opcode inside {OpInsert, OpDelete}));
 
   start_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)

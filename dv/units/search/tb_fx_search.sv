@@ -13,49 +13,49 @@ module tb_fx_search;
   localparam int unsigned WatchdogCycles = 4000000;
   localparam int unsigned LatencyLimitDepthFour = 35;
 
-  logic clk;
-  logic rst_n;
+  logic                             clk;
+  logic                             rst_n;
 
-  logic                   disp_search_start_valid;
-  fx_start_t              disp_search_start;
-  logic                   search_disp_start_ready;
-  logic                   search_disp_result_valid;
-  fx_result_t             search_disp_result;
-  logic                   disp_search_result_ready;
-  logic                   search_cache_tree_read_valid;
-  logic [TreeIdWidth-1:0] search_cache_tree_read_tree;
-  fx_tree_read_t          cache_search_tree_read;
-  logic                   search_cache_path_write_valid;
-  fx_path_write_t         search_cache_path_write;
-  logic                   search_cache_req_valid;
-  fx_node_req_t           search_cache_req;
-  logic                   cache_search_req_ready;
-  logic                   cache_search_rsp_valid;
-  fx_node_rsp_t           cache_search_rsp;
-  logic                   cache_wake_valid;
-  fx_wake_t               cache_wake;
+  logic                             disp_search_start_valid;
+  fx_start_t                        disp_search_start;
+  logic                             search_disp_start_ready;
+  logic                             search_disp_result_valid;
+  fx_result_t                       search_disp_result;
+  logic                             disp_search_result_ready;
+  logic                             search_cache_tree_read_valid;
+  logic           [TreeIdWidth-1:0] search_cache_tree_read_tree;
+  fx_tree_read_t                    cache_search_tree_read;
+  logic                             search_cache_path_write_valid;
+  fx_path_write_t                   search_cache_path_write;
+  logic                             search_cache_req_valid;
+  fx_node_req_t                     search_cache_req;
+  logic                             cache_search_req_ready;
+  logic                             cache_search_rsp_valid;
+  fx_node_rsp_t                     cache_search_rsp;
+  logic                             cache_wake_valid;
+  fx_wake_t                         cache_wake;
 
   fx_search u_dut (
-    .clk                          (clk),
-    .rst_n                        (rst_n),
-    .disp_search_start_valid      (disp_search_start_valid),
-    .disp_search_start            (disp_search_start),
-    .search_disp_start_ready      (search_disp_start_ready),
-    .search_disp_result_valid     (search_disp_result_valid),
-    .search_disp_result           (search_disp_result),
-    .disp_search_result_ready     (disp_search_result_ready),
-    .search_cache_tree_read_valid (search_cache_tree_read_valid),
-    .search_cache_tree_read_tree  (search_cache_tree_read_tree),
-    .cache_search_tree_read       (cache_search_tree_read),
-    .search_cache_path_write_valid(search_cache_path_write_valid),
-    .search_cache_path_write      (search_cache_path_write),
-    .search_cache_req_valid       (search_cache_req_valid),
-    .search_cache_req             (search_cache_req),
-    .cache_search_req_ready       (cache_search_req_ready),
-    .cache_search_rsp_valid       (cache_search_rsp_valid),
-    .cache_search_rsp             (cache_search_rsp),
-    .cache_wake_valid             (cache_wake_valid),
-    .cache_wake                   (cache_wake),
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .disp_search_start_valid      (disp_search_start_valid),
+      .disp_search_start            (disp_search_start),
+      .search_disp_start_ready      (search_disp_start_ready),
+      .search_disp_result_valid     (search_disp_result_valid),
+      .search_disp_result           (search_disp_result),
+      .disp_search_result_ready     (disp_search_result_ready),
+      .search_cache_tree_read_valid (search_cache_tree_read_valid),
+      .search_cache_tree_read_tree  (search_cache_tree_read_tree),
+      .cache_search_tree_read       (cache_search_tree_read),
+      .search_cache_path_write_valid(search_cache_path_write_valid),
+      .search_cache_path_write      (search_cache_path_write),
+      .search_cache_req_valid       (search_cache_req_valid),
+      .search_cache_req             (search_cache_req),
+      .cache_search_req_ready       (cache_search_req_ready),
+      .cache_search_rsp_valid       (cache_search_rsp_valid),
+      .cache_search_rsp             (cache_search_rsp),
+      .cache_wake_valid             (cache_wake_valid),
+      .cache_wake                   (cache_wake),
       .search_mem_pass_active       ()
   );
 
@@ -66,14 +66,14 @@ module tb_fx_search;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Tree images and reference maps
-  fx_node_t                     node_mem     [int unsigned];
-  fx_node_t                     node_fix     [int unsigned];
-  fx_tree_entry_t               tree_tab     [NumTrees];
-  fx_path_entry_t               path_tab     [NumTrees];
-  logic           [ValueWidth-1:0] ref_map   [TestTrees][logic [KeyWidth-1:0]];
-  logic           [KeyWidth-1:0]   ref_keys  [TestTrees][$];
-  int unsigned                  next_node_id;
-  int unsigned                  level_nodes  [TestTrees][MaxHeight][$];
+  fx_node_t node_mem[int unsigned];
+  fx_node_t node_fix[int unsigned];
+  fx_tree_entry_t tree_tab[NumTrees];
+  fx_path_entry_t path_tab[NumTrees];
+  logic [ValueWidth-1:0] ref_map[TestTrees][logic [KeyWidth-1:0]];
+  logic [KeyWidth-1:0] ref_keys[TestTrees][$];
+  int unsigned next_node_id;
+  int unsigned level_nodes[TestTrees][MaxHeight][$];
 
   // Cache model settings
   int unsigned park_percent;
@@ -82,24 +82,24 @@ module tb_fx_search;
   int unsigned error_percent;
   int unsigned backpressure_percent;
   int unsigned resident_percent;
-  bit          resident       [int unsigned];
+  bit resident[int unsigned];
 
   // Scoreboard
-  bit              outstanding   [NumContexts];
-  fx_start_t       started       [NumContexts];
-  fx_status_e      expect_status [NumContexts];
-  logic [63:0]     expect_key    [NumContexts];
-  logic [63:0]     expect_value  [NumContexts];
-  bit              expect_error  [NumContexts];
-  longint unsigned start_cycle   [NumContexts];
-  longint unsigned last_latency  [NumContexts];
-  int unsigned     tree_reads    [NumContexts];
-  int unsigned     first_req_id  [NumContexts];
-  bit              first_req_seen[NumContexts];
-  int unsigned     errors;
-  int unsigned     completed;
-  int unsigned     op_counts     [8'h10];
-  int unsigned     req_fires;
+  bit outstanding[NumContexts];
+  fx_start_t started[NumContexts];
+  fx_status_e expect_status[NumContexts];
+  logic [63:0] expect_key[NumContexts];
+  logic [63:0] expect_value[NumContexts];
+  bit expect_error[NumContexts];
+  longint unsigned start_cycle[NumContexts];
+  longint unsigned last_latency[NumContexts];
+  int unsigned tree_reads[NumContexts];
+  int unsigned first_req_id[NumContexts];
+  bit first_req_seen[NumContexts];
+  int unsigned errors;
+  int unsigned completed;
+  int unsigned op_counts[8'h10];
+  int unsigned req_fires;
 
   // B+tree builder
   function automatic int unsigned power(int unsigned base, int unsigned exponent);
@@ -107,7 +107,8 @@ module tb_fx_search;
     for (int unsigned i = 0; i < exponent; i++) power = power * base;
   endfunction
 
-  function automatic void split_sizes(int unsigned n, int unsigned groups, ref int unsigned sizes[$]);
+  function automatic void split_sizes(int unsigned n, int unsigned groups,
+                                      ref int unsigned sizes[$]);
     int unsigned spare;
     sizes.delete();
     if (groups == 1) begin
@@ -128,10 +129,10 @@ module tb_fx_search;
 
   // Builds tree t of the given height from its reference keys
   function automatic void build_tree(int unsigned t, int unsigned height);
-    logic [KeyWidth-1:0] item_key[$];
-    logic [63:0]         item_value[$];
-    int unsigned         item_count[$];
-    int unsigned         n;
+    logic        [KeyWidth-1:0] item_key  [$];
+    logic        [        63:0] item_value[$];
+    int unsigned                item_count[$];
+    int unsigned                n;
     for (int l = 0; l < MaxHeight; l++) level_nodes[t][l].delete();
     tree_tab[t] = '0;
     tree_tab[t].root = NodeNone;
@@ -158,7 +159,8 @@ module tb_fx_search;
       n = item_key.size();
       if (level == height - 1) begin
         groups = 1;
-        if (n > MaxFanout || (level > 0 && n < 2)) $fatal(1, "tree %0d cannot be built at height %0d", t, height);
+        if (n > MaxFanout || (level > 0 && n < 2))
+          $fatal(1, "tree %0d cannot be built at height %0d", t, height);
       end else begin
         int unsigned above;
         above = height - 2 - level;
@@ -195,7 +197,7 @@ module tb_fx_search;
       for (int unsigned g = 0; g < groups; g++) begin
         fx_node_t node;
         int unsigned total;
-        node = '0;
+        node  = '0;
         total = 0;
         for (int unsigned e = 0; e < sizes[g]; e++) begin
           node.entries[e].key = item_key[base+e];
@@ -223,11 +225,11 @@ module tb_fx_search;
         next_count.push_back(total);
         base += sizes[g];
       end
-      item_key = next_key;
+      item_key   = next_key;
       item_value = next_value;
       item_count = next_count;
     end
-    tree_tab[t].root = item_value[0][31:0];
+    tree_tab[t].root   = item_value[0][31:0];
     tree_tab[t].height = HeightWidth'(height);
   endfunction
 
@@ -269,8 +271,8 @@ module tb_fx_search;
     return lo;
   endfunction
 
-  task automatic expected(input fx_start_t start, output fx_status_e status, output logic [63:0] key,
-                          output logic [63:0] value);
+  task automatic expected(input fx_start_t start, output fx_status_e status,
+                          output logic [63:0] key, output logic [63:0] value);
     int unsigned t;
     logic [63:0] k;
     t = start.tree_a;
@@ -279,10 +281,10 @@ module tb_fx_search;
     key = k;
     value = '0;
     unique case (start.opcode)
-      OpSearch: begin
+      OpSearch, OpInsert, OpDelete: begin
         if (ref_map[t].exists(k)) begin
           status = StatusOk;
-          value = ref_map[t][k];
+          value  = ref_map[t][k];
         end
       end
       OpMin: begin
@@ -340,7 +342,7 @@ module tb_fx_search;
       if (tree_tab[search_cache_path_write.tree].version == search_cache_path_write.start_version &&
           !search_cache_path_write.start_busy) begin
         path_tab[search_cache_path_write.tree].version = search_cache_path_write.start_version;
-        path_tab[search_cache_path_write.tree].levels = search_cache_path_write.levels;
+        path_tab[search_cache_path_write.tree].levels  = search_cache_path_write.levels;
       end
     end
   end
@@ -358,8 +360,8 @@ module tb_fx_search;
     bit error;
   } pending_wake_t;
 
-  pending_req_t  req_stage[3];
-  pending_wake_t wakes[$];
+  pending_req_t  req_stage      [            3];
+  pending_wake_t wakes          [            $];
   bit            wake_error_next[NumRequesters];
 
   always @(posedge clk or negedge rst_n) begin
@@ -377,7 +379,7 @@ module tb_fx_search;
       cache_search_rsp <= 'x;
       if (req_stage[2].valid) begin
         fx_node_rsp_t rsp;
-        int unsigned id;
+        int unsigned  id;
         id = req_stage[2].req.id;
         rsp.requester = req_stage[2].req.requester;
         rsp.node = 'x;
@@ -443,7 +445,7 @@ module tb_fx_search;
       req_fires++;
       if (!first_req_seen[c]) begin
         first_req_seen[c] = 1'b1;
-        first_req_id[c] = search_cache_req.id;
+        first_req_id[c]   = search_cache_req.id;
       end
     end
     if (rst_n && search_cache_tree_read_valid && !(disp_search_start_valid && search_disp_start_ready)) begin
@@ -458,7 +460,7 @@ module tb_fx_search;
   always @(posedge clk) begin
     if (rst_n && search_disp_result_valid && disp_search_result_ready) begin
       int unsigned c;
-      fx_result_t r;
+      fx_result_t  r;
       r = search_disp_result;
       c = r.ctx;
       if (!outstanding[c]) begin
@@ -482,7 +484,7 @@ module tb_fx_search;
                  r.status.name(), r.key, r.value, s.name(), k, v);
           errors++;
         end
-        outstanding[c] = 1'b0;
+        outstanding[c]  = 1'b0;
         last_latency[c] = cycle - start_cycle[c];
         completed++;
       end
@@ -523,7 +525,7 @@ module tb_fx_search;
     int unsigned candidates[$];
     for (int c = 0; c < NumContexts; c++) if (!outstanding[c]) candidates.push_back(c);
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size() - 1)];
+    return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
   task automatic send(input int unsigned c, input logic [7:0] opcode, input int unsigned t,
@@ -535,10 +537,11 @@ module tb_fx_search;
     s.tree_a = TreeIdWidth'(t);
     s.key = key;
     s.upper_key = upper;
+    s.value = {$urandom, $urandom};
     started[c] = s;
     expected(s, expect_status[c], expect_key[c], expect_value[c]);
     expect_error[c] = 1'b0;
-    outstanding[c] = 1'b1;
+    outstanding[c]  = 1'b1;
     op_counts[opcode[3:0]]++;
     start_queue.push_back(s);
   endtask
@@ -548,13 +551,13 @@ module tb_fx_search;
     int unsigned pick;
     n = ref_keys[t].size();
     pick = $urandom_range(99);
-    if (n != 0 && pick < 40) return ref_keys[t][$urandom_range(n - 1)];
-    if (n != 0 && pick < 55) return ref_keys[t][$urandom_range(n - 1)] + 1;
-    if (n != 0 && pick < 70) return ref_keys[t][$urandom_range(n - 1)] - 1;
+    if (n != 0 && pick < 40) return ref_keys[t][$urandom_range(n-1)];
+    if (n != 0 && pick < 55) return ref_keys[t][$urandom_range(n-1)] + 1;
+    if (n != 0 && pick < 70) return ref_keys[t][$urandom_range(n-1)] - 1;
     if (n != 0 && pick < 80) begin
       // First key or low fence of a leaf, where PRED and SUCC cross leaves
       fx_node_t leaf;
-      leaf = node_mem[level_nodes[t][0][$urandom_range(level_nodes[t][0].size() - 1)]];
+      leaf = node_mem[level_nodes[t][0][$urandom_range(level_nodes[t][0].size()-1)]];
       if (pick < 75) return leaf.entries[0].key;
       return leaf.header.low_fence;
     end
@@ -570,20 +573,21 @@ module tb_fx_search;
     logic [63:0] key;
     logic [63:0] upper;
     int unsigned pick;
-    pick = $urandom_range(5);
+    pick = $urandom_range(7);
     opcode = (pick == 0) ? OpSearch : (pick == 1) ? OpMin : (pick == 2) ? OpMax :
-        (pick == 3) ? OpSucc : (pick == 4) ? OpPred : OpCount;
+        (pick == 3) ? OpSucc : (pick == 4) ? OpPred : (pick == 5) ? OpCount :
+        (pick == 6) ? OpInsert : OpDelete;
     key = query_key(t);
     upper = query_key(t);
     if (opcode == OpCount) begin
       pick = $urandom_range(9);
       if (pick == 0) begin
-        key = '0;
+        key   = '0;
         upper = '1;
       end else if (pick < 8 && key > upper) begin
         logic [63:0] swap;
-        swap = key;
-        key = upper;
+        swap  = key;
+        key   = upper;
         upper = swap;
       end
     end
@@ -654,8 +658,9 @@ module tb_fx_search;
       end
       if (last_latency[0] > worst) worst = last_latency[0];
     end
-    $display("LATENCY resident depth-four SEARCH, start handshake to result valid: %0d cycles (limit %0d)",
-             worst, LatencyLimitDepthFour);
+    $display(
+        "LATENCY resident depth-four SEARCH, start handshake to result valid: %0d cycles (limit %0d)",
+        worst, LatencyLimitDepthFour);
     if (worst > LatencyLimitDepthFour) begin
       $error("depth-four latency %0d over %0d cycles", worst, LatencyLimitDepthFour);
       errors++;
@@ -670,8 +675,8 @@ module tb_fx_search;
     int unsigned rounds;
     set_quiet();
     rounds = 40;
-    fires = req_fires;
-    first = cycle;
+    fires  = req_fires;
+    first  = cycle;
     for (int r = 0; r < rounds; r++) begin
       for (int c = 0; c < NumContexts; c++) begin
         while (outstanding[c] || start_queue.size() > 1) @(posedge clk);
@@ -679,10 +684,10 @@ module tb_fx_search;
       end
     end
     wait_idle(100000);
-    span = cycle - first;
+    span  = cycle - first;
     fires = req_fires - fires;
-    $display("THROUGHPUT %0d node accesses in %0d cycles with 32 contexts (%0d per 100 cycles)", fires,
-             span, fires * 100 / span);
+    $display("THROUGHPUT %0d node accesses in %0d cycles with 32 contexts (%0d per 100 cycles)",
+             fires, span, fires * 100 / span);
     if (fires * 100 < span * 90) begin
       $error("node port use below 90 percent");
       errors++;
@@ -734,6 +739,29 @@ module tb_fx_search;
       errors++;
     end
     tree_tab[PathTree].busy = 0;
+
+    // Pass one of INSERT and DELETE starts from the cached leaf and writes
+    // the path back like SEARCH
+    path_tab[PathTree].version = tree_tab[PathTree].version - 1;
+    send(1, OpInsert, PathTree, node.entries[1].key, '0);
+    wait_idle(1000);
+    if (first_req_id[1] != tree_tab[PathTree].root || !path_tab[PathTree].levels[0].valid ||
+        path_tab[PathTree].version != tree_tab[PathTree].version) begin
+      $error("INSERT lookup did not descend from the root and write its path back");
+      errors++;
+    end
+    send(1, OpDelete, PathTree, node.entries[0].key + 1, '0);
+    wait_idle(1000);
+    if (first_req_id[1] != path_tab[PathTree].levels[0].id) begin
+      $error("DELETE lookup inside the cached leaf started at node %0d", first_req_id[1]);
+      errors++;
+    end
+    send(1, OpInsert, PathTree, node.entries[2].key, '0);
+    wait_idle(1000);
+    if (first_req_id[1] != path_tab[PathTree].levels[0].id) begin
+      $error("INSERT lookup inside the cached leaf started at node %0d", first_req_id[1]);
+      errors++;
+    end
 
     // Key outside every cached level
     send(1, OpSearch, PathTree, '1, '0);
@@ -839,12 +867,20 @@ module tb_fx_search;
     tall = !$test$plusargs("NO_TALL");
 
     // Tree shapes
-    sizes = '{0, 1 + $urandom_range(29), 31 + $urandom_range(500), 500 + $urandom_range(3000),
-              7000 + $urandom_range(4000), 102000, 1 + $urandom_range(29), 460 + $urandom_range(100),
-              700 + $urandom_range(2000)};
+    sizes = '{
+        0,
+        1 + $urandom_range(29),
+        31 + $urandom_range(500),
+        500 + $urandom_range(3000),
+        7000 + $urandom_range(4000),
+        102000,
+        1 + $urandom_range(29),
+        460 + $urandom_range(100),
+        700 + $urandom_range(2000)
+    };
     heights = '{0, 1, 2, 3, 4, 5, 1, 3, 3};
     if (!tall) begin
-      sizes[TallTree] = 7000;
+      sizes[TallTree]   = 7000;
       heights[TallTree] = 4;
     end
     for (int t = 0; t < TestTrees; t++) begin
@@ -853,7 +889,8 @@ module tb_fx_search;
       $display("TREE %0d keys %0d height %0d root %0d", t, ref_keys[t].size(), tree_tab[t].height,
                tree_tab[t].root);
     end
-    if (ref_keys[EmptyTree].size() != 0 || tree_tab[EmptyTree].height != 0) $fatal(1, "tree 0 must be empty");
+    if (ref_keys[EmptyTree].size() != 0 || tree_tab[EmptyTree].height != 0)
+      $fatal(1, "tree 0 must be empty");
     set_quiet();
 
     repeat (5) @(posedge clk);
@@ -867,9 +904,10 @@ module tb_fx_search;
     random_phase(random_ops, 1'b0);
     random_phase(random_ops / 4, 1'b1);
 
-    $display("completed %0d commands: SEARCH %0d MIN %0d MAX %0d SUCC %0d PRED %0d COUNT %0d", completed,
-             op_counts[OpSearch], op_counts[OpMin], op_counts[OpMax], op_counts[OpSucc], op_counts[OpPred],
-             op_counts[OpCount]);
+    $display(
+        "completed %0d commands: SEARCH %0d MIN %0d MAX %0d SUCC %0d PRED %0d COUNT %0d INSERT %0d DELETE %0d",
+        completed, op_counts[OpSearch], op_counts[OpMin], op_counts[OpMax], op_counts[OpSucc],
+        op_counts[OpPred], op_counts[OpCount], op_counts[OpInsert], op_counts[OpDelete]);
     if (errors == 0 && completed >= random_ops + random_ops / 4) $display("PASSED tb_fx_search");
     else $error("FAILED with %0d errors, %0d commands completed", errors, completed);
     $finish;
