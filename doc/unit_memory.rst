@@ -3,7 +3,8 @@ Memory unit
 
 ``fx_memory`` is the only manager on the AXI4 port. It reads nodes for the
 cache's miss slots and descriptors for the front end, writes completion
-entries and dirty nodes, and hands out node ids. Freed ids wait in a limbo
+entries, scan output and nodes, and hands out node ids to the update and scan
+engines. Freed ids wait in a limbo
 until no reader can still hold them and then return to a free stack, whose
 lower part lives in the free-list region in memory. The unit is split into
 six parts, each in its own file, with two small helpers.
@@ -17,11 +18,12 @@ six parts, each in its own file, with two small helpers.
      - Miss stage, AR arbitration, read data routing, fill pairing and the
        fill queue
    * - ``fx_memory_wbuf``
-     - Write-back buffer, forwarding of misses and the node write queue
+     - Write-back buffer for the cache and the scan engine, forwarding of
+       misses and the node write queue
    * - ``fx_memory_write``
      - AW arbitration, W beats and write responses
    * - ``fx_memory_alloc``
-     - Bump pointer, reservations and the available count
+     - Bump pointer, reservations of both engines and the available count
    * - ``fx_memory_limbo``
      - Freed ids, their context masks, line invalidation and limbo
        reservations
@@ -115,10 +117,15 @@ channel at half rate while a node is being copied in.
 
 A write-back is taken into a 4096-bit staging register when an entry is free
 and the register is empty, and is copied into the RAM one row per cycle. The
+register takes nodes from two ports, ``cache_mem_wb`` and the set operations'
+``scan_mem_node``, and we alternate between them when both wait. Both are
+handled the same way from then on, so a miss on a node that a set operation
+wrote is forwarded and writes to one id stay in order whichever port they
+came from. The
 entry is then queued for its node write (ID ``56 + entry``). The RAM serves one
 access per cycle with this priority: W rows, copies, forward reads.
 
-Each entry keeps its node id and four flags:
+Each entry keeps its node id and five flags:
 
 .. list-table::
    :header-rows: 1
@@ -133,6 +140,8 @@ Each entry keeps its node id and four flags:
      - All eight rows are in the RAM
    * - done
      - The write response has arrived
+   * - scan
+     - The node came from ``scan_mem_node``
 
 A miss matches an entry that is valid, newest and not done. A write-back taken
 in the same cycle as a miss of the same id counts as older than the miss, so
@@ -141,6 +150,12 @@ rows in bank order once the entry is filled, and its words enter the fill queue
 in cycles without a word from the read pipeline. An entry leaves the buffer one
 cycle after its response, but not while the miss stage or the forward engine
 still points at it.
+
+``mem_scan_node_idle`` is low while any valid entry has scan set and done
+clear. An entry is valid in the cycle after its handshake, so idle falls one
+cycle after it, and it rises two cycles after the write response (one for the
+response register and one for the done flag). The scan engine uses it to
+publish an output tree only once every node of the tree is in memory.
 
 Two entries can hold the same node (for example a node written back, missed,
 changed and written back again). Writes on different IDs may complete in any
@@ -152,23 +167,34 @@ keeps the order simple.
 Writes
 ------
 
-Completion entries and node writes share the AW slice, with the same
-alternation as on AR. A stack spill, when one waits, goes ahead of both, and
-so does a refill on AR. Both are rare. A completion taken while the slice is empty is on
+Completion entries, scan output beats and node writes share the AW slice.
+They take turns in a fixed rotation (completion, node, scan), and the one
+after the last served goes first. A stack spill, when one waits, goes ahead
+of all three, and so does a refill on AR. Both are rare. A completion taken while the slice is empty is on
 ``m_axi_awvalid`` in the next cycle. Its data waits in a four-entry queue
-until its AW handshake. W jobs are queued at the AW handshake, so W always
+until its AW handshake. A scan beat is one 32-byte write (ID 49, ``awlen``
+0) at the beat's aligned address, and its data and strobes wait in a queue of
+their own, also four entries. We take a scan beat only while fewer than 16
+are open between their handshake and their response, which bounds the open
+writes without limiting the scan engine's throughput at the usual latency. W jobs are queued at the AW handshake, so W always
 follows AW order and no W beat is sent before its address. A two-slot beat
 queue feeds the W channel, with one row (two beats) per slot for a node or a
-spill and one beat with ``wlast`` for a completion. Strobes are always full.
-The job queue has 16 entries, enough for four completions, four nodes and a
-spill.
+spill and one beat with ``wlast`` for a completion or a scan beat. Strobes
+are full except on scan beats, which carry the engine's own. The job queue
+has 16 entries, enough for four completions, four scan beats, four nodes and
+a spill.
 
 Write responses are registered once and routed by BID. IDs 40 to 47 give
 ``mem_fe_cpl_done`` for ring ``BID - 40``. AXI keeps responses of one ID in
-order, so done responses are in order within a ring. IDs 56 to 59 mark the
-buffer entry done and ID 48 closes a spill. An error response sets
+order, so done responses are in order within a ring. ID 49 gives
+``mem_scan_out_done_valid``, and ``mem_scan_out_done_error`` is set for
+``SLVERR`` or ``DECERR``. Scan beats share one ID, so their done responses
+come in order. IDs 56 to 59 mark the buffer entry done and ID 48 closes a
+spill. An error response sets
 ``cpl_write_error`` or ``node_write_error`` in ``mem_fe_fatal`` for one cycle,
-and a completion's done is still reported with ``error`` set. The unit cannot
+and a completion's done is still reported with ``error`` set. A scan beat
+error is not fatal, because the scan engine completes that scan MEM_ERROR. A
+node write error is fatal whichever port the node came from. The unit cannot
 tell which node reads belong to an update's second pass, so
 ``modify_read_error`` only reports refill read errors. The cause register has
 no bit for the free-list region, and we count a spill write error as a node
@@ -178,8 +204,10 @@ Allocator
 ---------
 
 An allocation takes a never-used id from ``BUMP`` while ``BUMP`` is below the
-pool size, and after that the id on top of the free stack. Every allocation
-spends one node reservation.
+pool size, and after that the id on top of the free stack. The update and
+scan engines have ports of the same form and share one available count, but
+each engine has its own reservation count, and every allocation spends one
+reservation of its engine.
 
 .. list-table::
    :header-rows: 1
@@ -189,19 +217,34 @@ spends one node reservation.
    * - Reserve of ``n``
      - ``mem_upd_reserve_ok`` in the same cycle if ``n`` is at most the
        available count, which then drops by ``n``
+   * - Reserve of ``m`` by the scan engine
+     - ``mem_scan_reserve_ok`` if ``m`` is at most what the update engine's
+       reserve of the same cycle leaves. Both can succeed in one cycle
    * - Unreserve of ``n``
      - Available count and reservations move back by ``n``
    * - Allocation
      - Returns ``BUMP`` and increments it, or pops the stack. Ready needs a
-       reservation and either ``BUMP`` below the pool size or an id on chip
+       reservation of the engine and either ``BUMP`` below the pool size or
+       an id on chip. ``mem_scan_alloc_ready`` is also low in a cycle in
+       which the update engine takes an id
    * - Id pushed on the stack
      - Available count and ``STACK_DEPTH`` go up by one
    * - ``BUMP`` or ``STACK_DEPTH`` write, pool size change
      - The available count is recomputed as pool size minus ``BUMP`` plus
-       ``STACK_DEPTH`` minus reservations, clamped at zero
+       ``STACK_DEPTH`` minus the reservations of both engines, clamped at
+       zero
 
 The available count is a register moved by reserves, unreserves and pushes,
-so a reserve costs one 32-bit compare. After a register write or a pool size
+so the update engine's reserve costs one 32-bit compare. The scan engine's
+reserve is compared against the 33-bit sum of both counts when the update
+engine's succeeds, so the two together never take more than is available.
+The stack pops one id per cycle, so both engines cannot allocate in one cycle,
+and the update engine has priority. An update allocates only a few ids, so
+the scan engine is held back only briefly.
+
+For example, with 100 ids available, a reserve of 60 by the update engine and
+of 50 by the scan engine in the same cycle gives ok to the update engine only.
+A reserve of 30 and 10 would give ok to both and leave 60. After a register write or a pool size
 change it is recomputed in the next cycle. Reserves are refused in the cycle
 of the change and the one after it, and allocations in the cycle after it.
 These changes happen only while the engine is idle, so no update engine
@@ -311,8 +354,11 @@ queued inside the unit, no AXI transaction is open, the buffer is empty, the
 stack wants no spill or refill and no flush runs. Limbo may still hold ids.
 It is built from flops only. The unit counts open reads and writes in
 seven-bit counters. The front end holds at most 32 descriptors, the cache has
-32 slots, one refill and seven spills can be open, so at most 65 reads and 43
-writes can be open.
+32 slots, the buffer four nodes, 16 scan beats, one refill and seven spills
+can be open, so at most 65 reads and 59 writes can be open.
+
+``mem_upd_pool_quiet`` is high when neither engine holds a node reservation
+and limbo is empty. Limbo reservations do not count. It is built from flops.
 
 Reset clears the limbo, the on-chip stack and every allocator counter. To keep
 the free stack across a reset, software flushes first and then writes
@@ -329,7 +375,8 @@ Verification
 The checker ``fx_memory_checker`` is bound to ``fx_memory``. It checks
 stability of every AXI channel and of the fill, miss, fetch and invalidation
 handshakes, 4 KiB pages on AR, AW and fetch requests, burst lengths per ID
-range, full strobes, ``wlast`` against the AW lengths in order, one open read
+range, full strobes on every write but scan beats, aligned scan beat
+addresses, ``wlast`` against the AW lengths in order, one open read
 per node slot, bank order of fills, buffer occupancy of at most four, the
 available count never above 2^26 (it would wrap if it went negative) and open
 transaction bounds. On the bus it checks that a refill (AR with ID 48) starts
@@ -339,7 +386,11 @@ reservations plus occupancy of at most 64, the room register, at most 128
 ids on chip and 128 slots in use, a ``STACK_DEPTH`` write only with no refill
 or spill open, and an empty limbo and no open spill when a flush ends. It also
 checks the update engine's side: a held free and an unreserve that does not
-give back a reservation a free in the same cycle spends.
+give back a reservation a free in the same cycle spends. On the scan engine's
+side it checks held and stable scan beats and nodes, ``mem_scan_node_idle``
+low in the cycle after a node handshake, every scan done matched by an open
+beat and at most 16 open, no cycle in which both engines take an id, and no
+scan allocation or unreserve beyond the scan engine's reservations.
 
 The unit testbench drives the cache and front end ports with random traffic
 against an AXI4 memory model with 60 to 80 cycles of read latency, random
@@ -365,7 +416,27 @@ invalidation. The model checks:
 - a refill read of lines whose spill has not landed, in the memory model
 - the balance of the pool after each phase
 
-The run covers a directed allocator sequence, a refill held back for 300
+A scan driver sends 32-byte beats, mostly to consecutive addresses, with
+full, empty and random strobes. The memory model applies the strobes per
+byte and injects errors by address. At each done, in order, the beat must be
+in memory merged with the old contents as the strobes say, and the error
+flag must match the model. The cache driver also sends set operation nodes
+on ``scan_mem_node`` for ids that are not free or being freed. Every node
+write on the bus must match the oldest accepted write of its id, from either
+port, so writes that land out of order fail. ``mem_scan_node_idle`` is
+checked in every cycle against the model, in which a scan node is open from
+the cycle after its handshake to the cycle after its write response, and
+misses on scan nodes must be forwarded with the scan node's data.
+
+The scan engine's allocator ports get the same random mix as the update
+engine's. The model answers a scan reserve from what the update engine's
+reserve of the cycle leaves, expects the scan engine not ready in a cycle in
+which the update engine takes an id, and checks ``mem_upd_pool_quiet`` in
+every cycle. A directed sequence has both engines reserve together, once
+with too little left for the scan engine and once with enough for both, and
+allocate together until both reservations are spent.
+
+The run covers a directed allocator sequence, the two-engine sequence, a refill held back for 300
 cycles by a spill response that the memory model delays, 25,000 cycles in
 which free-heavy and allocation-heavy turns alternate so the stack crosses
 both thresholds many times and the pool runs out and recovers, a flush whose
@@ -374,6 +445,10 @@ region must hold the model stack in order, a reset, ``BUMP`` and
 refills while frees land next to a partial refill, a reset in the middle of
 traffic, a forwarding phase on eight nodes, and a bandwidth phase with all 32
 slots busy at 60 cycles of latency, in which the read channel ran at 100% in
-every seed tried. A run fails if any class of reclaim event never happened.
+every seed tried. A run fails if any class of reclaim event never happened, and likewise for
+scan beats (with errors and partial strobes), forwarded scan nodes, scan
+reserves refused because of the update engine's share, cycles in which both
+engines reserved successfully or asked to allocate, and pool quiet both high
+and low.
 The error flag on fill words other than the last is not checked, and no
 error is injected on the free-list region.

@@ -1,9 +1,10 @@
 // Memory unit, the only manager on the AXI4 port. Node misses, descriptor
 // fetches and stack refills are read through fx_memory_read, completion
-// entries, node writes and stack spills go out through fx_memory_write, and
-// every node write passes the four-node buffer in fx_memory_wbuf, which also
-// serves misses on nodes still in it. Freed ids wait in fx_memory_limbo, move
-// to the free stack in fx_memory_stack, and fx_memory_alloc hands them out.
+// entries, scan output beats, node writes and stack spills go out through
+// fx_memory_write, and every node write, from the cache or a set operation,
+// passes the four-node buffer in fx_memory_wbuf, which also serves misses on
+// nodes still in it. Freed ids wait in fx_memory_limbo, move to the free stack
+// in fx_memory_stack, and fx_memory_alloc hands them to both engines.
 module fx_memory
   import fx_pkg::*;
 (
@@ -96,7 +97,26 @@ module fx_memory
     input  logic             [             6:0] upd_mem_limbo_reserve_count,
     output logic                                mem_upd_limbo_reserve_ok,
     input  logic                                upd_mem_limbo_unreserve_valid,
-    input  logic             [             6:0] upd_mem_limbo_unreserve_count
+    input  logic             [             6:0] upd_mem_limbo_unreserve_count,
+    output logic                                mem_upd_pool_quiet,
+    // Scan and set engine
+    input  logic                                scan_mem_out_valid,
+    input  fx_scan_write_t                      scan_mem_out,
+    output logic                                mem_scan_out_ready,
+    output logic                                mem_scan_out_done_valid,
+    output logic                                mem_scan_out_done_error,
+    input  logic                                scan_mem_node_valid,
+    input  fx_writeback_t                       scan_mem_node,
+    output logic                                mem_scan_node_ready,
+    output logic                                mem_scan_node_idle,
+    input  logic                                scan_mem_reserve_valid,
+    input  logic             [ NodeIdWidth-1:0] scan_mem_reserve_count,
+    output logic                                mem_scan_reserve_ok,
+    input  logic                                scan_mem_unreserve_valid,
+    input  logic             [ NodeIdWidth-1:0] scan_mem_unreserve_count,
+    input  logic                                scan_mem_alloc_valid,
+    output logic                                mem_scan_alloc_ready,
+    output logic             [ NodeIdWidth-1:0] mem_scan_alloc_id
 );
 
   localparam int unsigned WbufEntries = 4;
@@ -140,6 +160,7 @@ module fx_memory
   logic [NodeIdWidth-1:0] stack_depth;
   logic [6:0] limbo_count;
   logic limbo_empty;
+  logic alloc_reserve_none;
   logic stack_read_refill_valid;
   logic [AxiAddrWidth-1:0] stack_read_refill_addr;
   logic read_stack_refill_ready;
@@ -224,6 +245,10 @@ module fx_memory
       .cache_mem_wb_valid     (cache_mem_wb_valid),
       .cache_mem_wb           (cache_mem_wb),
       .mem_cache_wb_ready     (mem_cache_wb_ready),
+      .scan_mem_node_valid    (scan_mem_node_valid),
+      .scan_mem_node          (scan_mem_node),
+      .mem_scan_node_ready    (mem_scan_node_ready),
+      .mem_scan_node_idle     (mem_scan_node_idle),
       .miss_id                (cache_mem_miss.id),
       .wbuf_read_match_valid  (wbuf_read_match_valid),
       .wbuf_read_match_entry  (wbuf_read_match_entry),
@@ -260,6 +285,11 @@ module fx_memory
       .mem_fe_cpl_ready       (mem_fe_cpl_ready),
       .mem_fe_cpl_done_valid  (mem_fe_cpl_done_valid),
       .mem_fe_cpl_done        (mem_fe_cpl_done),
+      .scan_mem_out_valid     (scan_mem_out_valid),
+      .scan_mem_out           (scan_mem_out),
+      .mem_scan_out_ready     (mem_scan_out_ready),
+      .mem_scan_out_done_valid(mem_scan_out_done_valid),
+      .mem_scan_out_done_error(mem_scan_out_done_error),
       .wbuf_write_issue_valid (wbuf_write_issue_valid),
       .wbuf_write_issue_entry (wbuf_write_issue_entry),
       .wbuf_write_issue_addr  (wbuf_write_issue_addr),
@@ -317,6 +347,15 @@ module fx_memory
       .upd_mem_alloc_valid     (upd_mem_alloc_valid),
       .mem_upd_alloc_ready     (mem_upd_alloc_ready),
       .mem_upd_alloc_id        (mem_upd_alloc_id),
+      .scan_mem_reserve_valid  (scan_mem_reserve_valid),
+      .scan_mem_reserve_count  (scan_mem_reserve_count),
+      .mem_scan_reserve_ok     (mem_scan_reserve_ok),
+      .scan_mem_unreserve_valid(scan_mem_unreserve_valid),
+      .scan_mem_unreserve_count(scan_mem_unreserve_count),
+      .scan_mem_alloc_valid    (scan_mem_alloc_valid),
+      .mem_scan_alloc_ready    (mem_scan_alloc_ready),
+      .mem_scan_alloc_id       (mem_scan_alloc_id),
+      .alloc_reserve_none      (alloc_reserve_none),
       .stack_alloc_pop_ready   (stack_alloc_pop_ready),
       .stack_alloc_pop_id      (stack_alloc_pop_id),
       .alloc_stack_pop         (alloc_stack_pop),
@@ -391,6 +430,8 @@ module fx_memory
   assign mem_fe_fatal.modify_read_error = read_refill_error;
   assign mem_fe_fatal.node_write_error = write_node_error || write_spill_error;
   assign mem_fe_fatal.cpl_write_error = write_cpl_error;
+
+  assign mem_upd_pool_quiet = alloc_reserve_none && limbo_empty;
 
   // The buffer counts as busy while it holds any node
   assign mem_fe_idle = read_idle && write_idle && wbuf_idle && (wbuf_occupancy == '0) && stack_idle;

@@ -1,9 +1,9 @@
-// Node allocator. Never-used ids come from the bump pointer while it is below
-// the pool size, and after that from the top of the free stack. The available
-// count is kept as a register and moved by reserves, unreserves and ids that
-// reach the stack, so a reserve is answered with one compare in the cycle it
-// arrives. A bump or depth write or a pool size change recomputes it in the
-// following cycle, during which reserves are refused.
+// Node allocator for the update and scan engines. Never-used ids come from the
+// bump pointer while it is below the pool size, and after that from the top of
+// the free stack. The available count is kept as a register and moved by
+// reserves, unreserves and ids that reach the stack, so a reserve is answered
+// in the cycle it arrives. A bump or depth write or a pool size change
+// recomputes it in the following cycle, during which reserves are refused.
 module fx_memory_alloc
   import fx_pkg::*;
 (
@@ -22,6 +22,15 @@ module fx_memory_alloc
     input  logic                               upd_mem_alloc_valid,
     output logic                               mem_upd_alloc_ready,
     output logic             [NodeIdWidth-1:0] mem_upd_alloc_id,
+    input  logic                               scan_mem_reserve_valid,
+    input  logic             [NodeIdWidth-1:0] scan_mem_reserve_count,
+    output logic                               mem_scan_reserve_ok,
+    input  logic                               scan_mem_unreserve_valid,
+    input  logic             [NodeIdWidth-1:0] scan_mem_unreserve_count,
+    input  logic                               scan_mem_alloc_valid,
+    output logic                               mem_scan_alloc_ready,
+    output logic             [NodeIdWidth-1:0] mem_scan_alloc_id,
+    output logic                               alloc_reserve_none,
     // Free stack and limbo
     input  logic                               stack_alloc_pop_ready,
     input  logic             [NodeIdWidth-1:0] stack_alloc_pop_id,
@@ -35,17 +44,29 @@ module fx_memory_alloc
 
   logic [NodeIdWidth-1:0] pool_size_q;
   logic [NodeIdWidth-1:0] bump_q;
-  logic [NodeIdWidth-1:0] reserved_q;
+  logic [NodeIdWidth-1:0] upd_reserved_q;
+  logic [NodeIdWidth-1:0] scan_reserved_q;
   logic [NodeIdWidth-1:0] available_q;
   logic resync_q;
   logic pool_size_change;
   logic resync_start;
-  logic reserve_take;
+  logic reserve_open;
+  logic reserve_any;
+  logic unreserve_any;
+  logic [NodeIdWidth:0] reserve_both;
+  logic upd_alloc_take;
+  logic scan_alloc_take;
   logic alloc_take;
+  logic alloc_base_ready;
   logic from_bump;
   logic bump_en;
-  logic reserved_en;
+  logic upd_reserved_en;
+  logic scan_reserved_en;
   logic available_en;
+  logic [NodeIdWidth-1:0] upd_reserve_amount;
+  logic [NodeIdWidth-1:0] scan_reserve_amount;
+  logic [NodeIdWidth-1:0] upd_unreserve_amount;
+  logic [NodeIdWidth-1:0] scan_unreserve_amount;
   logic [NodeIdWidth-1:0] reserve_amount;
   logic [NodeIdWidth-1:0] unreserve_amount;
   logic [WideWidth-1:0] recount;
@@ -70,19 +91,35 @@ module fx_memory_alloc
     end
   end
 
-  // Reserve
-  assign mem_upd_reserve_ok = upd_mem_reserve_valid && !resync_q && !resync_start &&
+  // Reserve. Both engines can be served in one cycle. The scan engine's count is then
+  // checked against the sum, which is one bit wider so it cannot wrap.
+  assign reserve_open = !resync_q && !resync_start;
+  assign reserve_both = {1'b0, upd_mem_reserve_count} + {1'b0, scan_mem_reserve_count};
+  assign mem_upd_reserve_ok = upd_mem_reserve_valid && reserve_open &&
       (upd_mem_reserve_count <= available_q);
-  assign reserve_take = mem_upd_reserve_ok;
-  assign reserve_amount = reserve_take ? upd_mem_reserve_count : '0;
-  assign unreserve_amount = upd_mem_unreserve_valid ? upd_mem_unreserve_count : '0;
+  assign mem_scan_reserve_ok = scan_mem_reserve_valid && reserve_open &&
+      (mem_upd_reserve_ok ? (reserve_both <= {1'b0, available_q}) :
+      (scan_mem_reserve_count <= available_q));
+  assign upd_reserve_amount = mem_upd_reserve_ok ? upd_mem_reserve_count : '0;
+  assign scan_reserve_amount = mem_scan_reserve_ok ? scan_mem_reserve_count : '0;
+  assign upd_unreserve_amount = upd_mem_unreserve_valid ? upd_mem_unreserve_count : '0;
+  assign scan_unreserve_amount = scan_mem_unreserve_valid ? scan_mem_unreserve_count : '0;
+  assign reserve_amount = upd_reserve_amount + scan_reserve_amount;
+  assign unreserve_amount = upd_unreserve_amount + scan_unreserve_amount;
+  assign reserve_any = mem_upd_reserve_ok || mem_scan_reserve_ok;
+  assign unreserve_any = upd_mem_unreserve_valid || scan_mem_unreserve_valid;
 
-  // Allocate, never-used ids first
+  // Allocate, never-used ids first. The stack pops one id per cycle, so the update engine
+  // has priority and the scan engine is not ready in a cycle where the update engine takes.
   assign from_bump = (bump_q < pool_size_q);
-  assign mem_upd_alloc_ready = (from_bump || stack_alloc_pop_ready) && (reserved_q != '0) &&
-      !resync_q;
+  assign alloc_base_ready = (from_bump || stack_alloc_pop_ready) && !resync_q;
+  assign mem_upd_alloc_ready = alloc_base_ready && (upd_reserved_q != '0);
   assign mem_upd_alloc_id = from_bump ? bump_q : stack_alloc_pop_id;
-  assign alloc_take = upd_mem_alloc_valid && mem_upd_alloc_ready;
+  assign upd_alloc_take = upd_mem_alloc_valid && mem_upd_alloc_ready;
+  assign mem_scan_alloc_ready = alloc_base_ready && (scan_reserved_q != '0) && !upd_alloc_take;
+  assign mem_scan_alloc_id = mem_upd_alloc_id;
+  assign scan_alloc_take = scan_mem_alloc_valid && mem_scan_alloc_ready;
+  assign alloc_take = upd_alloc_take || scan_alloc_take;
   assign alloc_stack_pop = alloc_take && !from_bump;
 
   // Bump pointer
@@ -96,22 +133,36 @@ module fx_memory_alloc
     end
   end
 
-  // Reservations
-  assign reserved_en = reserve_take || upd_mem_unreserve_valid || alloc_take;
+  // Reservations of each engine
+  assign upd_reserved_en  = mem_upd_reserve_ok || upd_mem_unreserve_valid || upd_alloc_take;
+  assign scan_reserved_en = mem_scan_reserve_ok || scan_mem_unreserve_valid || scan_alloc_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved_q <= '0;
-    end else if (reserved_en) begin
-      reserved_q <= reserved_q + reserve_amount - unreserve_amount - NodeIdWidth'(alloc_take);
+      upd_reserved_q <= '0;
+    end else if (upd_reserved_en) begin
+      upd_reserved_q <= upd_reserved_q + upd_reserve_amount - upd_unreserve_amount -
+          NodeIdWidth'(upd_alloc_take);
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_reserved_q <= '0;
+    end else if (scan_reserved_en) begin
+      scan_reserved_q <= scan_reserved_q + scan_reserve_amount - scan_unreserve_amount -
+          NodeIdWidth'(scan_alloc_take);
+    end
+  end
+
+  assign alloc_reserve_none = (upd_reserved_q == '0) && (scan_reserved_q == '0);
 
   // Available count, clamped at zero when a bump write passes the pool size. An allocation
   // moves the bump or the depth and the reservations together, so it leaves the count alone.
   assign recount = WideWidth'(pool_size_q) - WideWidth'(bump_q) + WideWidth'(stack_depth) -
-      WideWidth'(reserved_q) + WideWidth'(unreserve_amount) + WideWidth'(stack_push);
-  assign available_en = resync_q || reserve_take || upd_mem_unreserve_valid || stack_push;
+      WideWidth'(upd_reserved_q) - WideWidth'(scan_reserved_q) + WideWidth'(unreserve_amount) +
+      WideWidth'(stack_push);
+  assign available_en = resync_q || reserve_any || unreserve_any || stack_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,6 +1,6 @@
-// Write-back buffer of four nodes. A dirty node is taken into a staging
-// register and copied into the buffer RAM one 64-byte row per cycle, then
-// queued for its AXI write in arrival order. A node write waits for the write
+// Write-back buffer of four nodes. A dirty node from the cache or a node of a
+// set operation is taken into a staging register and copied into the buffer
+// RAM one 64-byte row per cycle, then queued for its AXI write in arrival order. A node write waits for the write
 // response of any older entry with the same id, and the newest entry of an id
 // serves cache misses until its own response arrives.
 module fx_memory_wbuf
@@ -19,6 +19,11 @@ module fx_memory_wbuf
     input  logic                               cache_mem_wb_valid,
     input  fx_writeback_t                      cache_mem_wb,
     output logic                               mem_cache_wb_ready,
+    // Node writes of set operations
+    input  logic                               scan_mem_node_valid,
+    input  fx_writeback_t                      scan_mem_node,
+    output logic                               mem_scan_node_ready,
+    output logic                               mem_scan_node_idle,
     // Match of an incoming miss
     input  logic          [   NodeIdWidth-1:0] miss_id,
     output logic                               wbuf_read_match_valid,
@@ -56,6 +61,7 @@ module fx_memory_wbuf
   logic [Entries-1:0] entry_newest_q;
   logic [Entries-1:0] entry_filled_q;
   logic [Entries-1:0] entry_done_q;
+  logic [Entries-1:0] entry_scan_q;
   logic [NodeIdWidth-1:0] entry_id_q[Entries];
   logic [Entries-1:0] entry_blocker_q[Entries];
   logic [Entries-1:0] entry_same_wb;
@@ -66,7 +72,11 @@ module fx_memory_wbuf
   logic [Entries-1:0] done_vector;
   logic [EntryWidth-1:0] alloc_entry;
   logic alloc_any;
+  logic take_open;
+  logic take_scan;
   logic wb_take;
+  fx_writeback_t wb_in;
+  logic prefer_scan_q;
 
   // Staging and copy
   logic stage_busy_q;
@@ -116,11 +126,24 @@ module fx_memory_wbuf
     end
   end
 
-  assign mem_cache_wb_ready = !stage_busy_q && alloc_any;
-  assign wb_take = cache_mem_wb_valid && mem_cache_wb_ready;
+  // Cache and scan engine alternate when both wait
+  assign take_open = !stage_busy_q && alloc_any;
+  assign mem_cache_wb_ready = take_open && (!scan_mem_node_valid || !prefer_scan_q);
+  assign mem_scan_node_ready = take_open && (!cache_mem_wb_valid || prefer_scan_q);
+  assign take_scan = scan_mem_node_valid && mem_scan_node_ready;
+  assign wb_take = (cache_mem_wb_valid && mem_cache_wb_ready) || take_scan;
+  assign wb_in = take_scan ? scan_mem_node : cache_mem_wb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_scan_q <= 1'b0;
+    end else if (wb_take) begin
+      prefer_scan_q <= !take_scan;
+    end
+  end
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_compare
-    assign entry_same_wb[entry] = entry_valid_q[entry] && (entry_id_q[entry] == cache_mem_wb.id);
+    assign entry_same_wb[entry] = entry_valid_q[entry] && (entry_id_q[entry] == wb_in.id);
     assign entry_same_miss[entry] = entry_valid_q[entry] && entry_newest_q[entry] &&
         !entry_done_q[entry] && (entry_id_q[entry] == miss_id);
     assign entry_same_limbo[entry] = entry_valid_q[entry] && !entry_done_q[entry] &&
@@ -139,7 +162,7 @@ module fx_memory_wbuf
         wbuf_read_match_entry = EntryWidth'(entry);
       end
     end
-    if (wb_take && (cache_mem_wb.id == miss_id)) begin
+    if (wb_take && (wb_in.id == miss_id)) begin
       wbuf_read_match_valid = 1'b1;
       wbuf_read_match_entry = alloc_entry;
     end
@@ -215,9 +238,17 @@ module fx_memory_wbuf
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_scan_q[entry] <= 1'b0;
+      end else if (alloc_here) begin
+        entry_scan_q[entry] <= take_scan;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (alloc_here) begin
-        entry_id_q[entry] <= cache_mem_wb.id;
+        entry_id_q[entry] <= wb_in.id;
       end
     end
   end
@@ -249,7 +280,7 @@ module fx_memory_wbuf
 
   always_ff @(posedge clk) begin
     if (wb_take) begin
-      stage_node_q <= cache_mem_wb.node;
+      stage_node_q <= wb_in.node;
     end else if (copy_go) begin
       stage_node_q <= stage_node_q >> BankBits;
     end
@@ -378,6 +409,8 @@ module fx_memory_wbuf
       wbuf_occupancy = wbuf_occupancy + OccupancyWidth'(entry_valid_q[entry]);
     end
   end
+
+  assign mem_scan_node_idle = ((entry_valid_q & entry_scan_q & ~entry_done_q) == '0);
 
   assign wbuf_idle = (entry_valid_q == '0) && !stage_busy_q && (issue_count == '0) &&
       !forward_busy_q;

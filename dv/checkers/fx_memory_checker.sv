@@ -60,7 +60,24 @@ module fx_memory_checker
     input logic             [             7:0] stack_on_chip,
     input logic             [             8:0] stack_usage,
     input logic             [             5:0] stack_refill_count,
-    input logic             [             2:0] stack_spill_open
+    input logic             [             2:0] stack_spill_open,
+    input logic                                upd_mem_alloc_valid,
+    input logic                                mem_upd_alloc_ready,
+    input logic             [ NodeIdWidth-1:0] mem_upd_alloc_id,
+    input logic                                scan_mem_out_valid,
+    input fx_scan_write_t                      scan_mem_out,
+    input logic                                mem_scan_out_ready,
+    input logic                                mem_scan_out_done_valid,
+    input logic                                scan_mem_node_valid,
+    input fx_writeback_t                       scan_mem_node,
+    input logic                                mem_scan_node_ready,
+    input logic                                mem_scan_node_idle,
+    input logic                                scan_mem_unreserve_valid,
+    input logic             [ NodeIdWidth-1:0] scan_mem_unreserve_count,
+    input logic                                scan_mem_alloc_valid,
+    input logic                                mem_scan_alloc_ready,
+    input logic             [ NodeIdWidth-1:0] mem_scan_alloc_id,
+    input logic             [ NodeIdWidth-1:0] scan_reserved
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -70,6 +87,7 @@ module fx_memory_checker
   localparam int unsigned LimboEntries = 64;
   localparam int unsigned StackSlots = 128;
   localparam logic [AxiLenWidth-1:0] FreeListLen = AxiLenWidth'(3);
+  localparam int unsigned ScanOpenMax = 16;
 
   logic ar_take;
   logic aw_take;
@@ -79,6 +97,7 @@ module fx_memory_checker
   logic [NumMshrs-1:0] node_read_busy_q;
   logic [BankIdxWidth-1:0] fill_bank_q[NumMshrs];
   logic [AxiLenWidth-1:0] w_len_q[WQueueDepth];
+  logic [WQueueDepth-1:0] w_scan_q;
   logic [3:0] w_write_ptr_q;
   logic [3:0] w_read_ptr_q;
   logic [4:0] w_count_q;
@@ -93,6 +112,11 @@ module fx_memory_checker
   logic aw_spill;
   logic b_spill;
   logic r_refill_last;
+  logic scan_out_take;
+  logic scan_node_take;
+  logic upd_alloc_take;
+  logic scan_alloc_take;
+  logic [4:0] scan_out_open_q;
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
   assign aw_take = m_axi_awvalid && m_axi_awready;
@@ -184,15 +208,17 @@ module fx_memory_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> (m_axi_awid[5:3] == 3'b101 && m_axi_awlen == '0) ||
       (m_axi_awid[5:2] == 4'b1110 && m_axi_awlen == AxiLenWidth'(BeatsPerNode - 1)) ||
-      (m_axi_awid == AxiIdFreeList && m_axi_awlen == FreeListLen));
+      (m_axi_awid == AxiIdFreeList && m_axi_awlen == FreeListLen) ||
+      (m_axi_awid == AxiIdScanOut && m_axi_awlen == '0));
+  assert_aw_scan_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && (m_axi_awid == AxiIdScanOut) |-> m_axi_awaddr[4:0] == '0);
   assert_ar_refill_len :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid && (m_axi_arid == AxiIdFreeList) |-> m_axi_arlen == FreeListLen);
   assert_ar_id :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> (m_axi_arid < AxiIdCplBase) || (m_axi_arid == AxiIdFreeList));
-  assert_full_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1);
 
   // WLAST against the AW lengths in order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,6 +230,7 @@ module fx_memory_checker
     end else begin
       if (aw_take) begin
         w_len_q[w_write_ptr_q] <= m_axi_awlen;
+        w_scan_q[w_write_ptr_q] <= (m_axi_awid == AxiIdScanOut);
         w_write_ptr_q <= w_write_ptr_q + 4'd1;
       end
       if (w_take) begin
@@ -226,6 +253,9 @@ module fx_memory_checker
   assert_wlast :
   assert property (@(posedge clk) disable iff (!rst_n)
       w_take && (w_count_q != '0) |-> m_axi_wlast == w_expect_last);
+  assert_full_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !w_scan_q[w_read_ptr_q] |-> m_axi_wstrb == '1);
   assert_w_queue :
   assert property (@(posedge clk) disable iff (!rst_n) w_count_q <= 5'(WQueueDepth));
 
@@ -345,6 +375,57 @@ module fx_memory_checker
       upd_mem_limbo_unreserve_valid |-> 8'(upd_mem_limbo_unreserve_count) +
       8'(upd_mem_free_valid && mem_upd_free_ready) <= 8'(limbo_reserved));
 
+  // Scan engine handshakes, the input side is an assumption on the engine
+  assign scan_out_take   = scan_mem_out_valid && mem_scan_out_ready;
+  assign scan_node_take  = scan_mem_node_valid && mem_scan_node_ready;
+  assign upd_alloc_take  = upd_mem_alloc_valid && mem_upd_alloc_ready;
+  assign scan_alloc_take = scan_mem_alloc_valid && mem_scan_alloc_ready;
+
+  assert_scan_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_mem_out_valid && !mem_scan_out_ready |=> scan_mem_out_valid &&
+      $stable(
+      scan_mem_out
+  ));
+  assert_scan_out_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_mem_out_valid |-> scan_mem_out.addr[4:0] == '0);
+  assert_scan_node_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_mem_node_valid && !mem_scan_node_ready |=> scan_mem_node_valid &&
+      $stable(
+      scan_mem_node
+  ));
+  assert_scan_node_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_node_take |=> !mem_scan_node_idle);
+
+  // Scan beats from handshake to done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_out_open_q <= '0;
+    end else begin
+      scan_out_open_q <= scan_out_open_q + 5'(scan_out_take) - 5'(mem_scan_out_done_valid);
+    end
+  end
+
+  assert_scan_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_scan_out_done_valid |-> scan_out_open_q != '0);
+  assert_scan_open :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_out_open_q <= 5'(ScanOpenMax));
+
+  // One id per cycle across both engines
+  assert_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) !(upd_alloc_take && scan_alloc_take));
+  assert_alloc_id_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_alloc_take |-> mem_scan_alloc_id == mem_upd_alloc_id);
+  assert_scan_alloc_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_alloc_take |-> scan_reserved != '0);
+  assert_scan_unreserve_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_mem_unreserve_valid |-> scan_mem_unreserve_count <= scan_reserved);
+
   // Buffer and allocator bounds
   assert_wbuf_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_occupancy <= 3'd4);
@@ -416,5 +497,22 @@ bind fx_memory fx_memory_checker u_checker (
     .stack_on_chip                (u_stack.on_chip_q),
     .stack_usage                  (u_stack.usage),
     .stack_refill_count           (u_stack.refill_count_q),
-    .stack_spill_open             (u_stack.spill_open_q)
+    .stack_spill_open             (u_stack.spill_open_q),
+    .upd_mem_alloc_valid          (upd_mem_alloc_valid),
+    .mem_upd_alloc_ready          (mem_upd_alloc_ready),
+    .mem_upd_alloc_id             (mem_upd_alloc_id),
+    .scan_mem_out_valid           (scan_mem_out_valid),
+    .scan_mem_out                 (scan_mem_out),
+    .mem_scan_out_ready           (mem_scan_out_ready),
+    .mem_scan_out_done_valid      (mem_scan_out_done_valid),
+    .scan_mem_node_valid          (scan_mem_node_valid),
+    .scan_mem_node                (scan_mem_node),
+    .mem_scan_node_ready          (mem_scan_node_ready),
+    .mem_scan_node_idle           (mem_scan_node_idle),
+    .scan_mem_unreserve_valid     (scan_mem_unreserve_valid),
+    .scan_mem_unreserve_count     (scan_mem_unreserve_count),
+    .scan_mem_alloc_valid         (scan_mem_alloc_valid),
+    .mem_scan_alloc_ready         (mem_scan_alloc_ready),
+    .mem_scan_alloc_id            (mem_scan_alloc_id),
+    .scan_reserved                (u_alloc.scan_reserved_q)
 );

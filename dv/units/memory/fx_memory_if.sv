@@ -88,6 +88,24 @@ interface fx_memory_if (
   logic                    mem_cache_inval_valid;
   logic [ NodeIdWidth-1:0] mem_cache_inval_id;
   logic                    cache_mem_inval_ready;
+  logic                    mem_upd_pool_quiet;
+  logic                    scan_mem_out_valid;
+  fx_scan_write_t          scan_mem_out;
+  logic                    mem_scan_out_ready;
+  logic                    mem_scan_out_done_valid;
+  logic                    mem_scan_out_done_error;
+  logic                    scan_mem_node_valid;
+  fx_writeback_t           scan_mem_node;
+  logic                    mem_scan_node_ready;
+  logic                    mem_scan_node_idle;
+  logic                    scan_mem_reserve_valid;
+  logic [ NodeIdWidth-1:0] scan_mem_reserve_count;
+  logic                    mem_scan_reserve_ok;
+  logic                    scan_mem_unreserve_valid;
+  logic [ NodeIdWidth-1:0] scan_mem_unreserve_count;
+  logic                    scan_mem_alloc_valid;
+  logic                    mem_scan_alloc_ready;
+  logic [ NodeIdWidth-1:0] mem_scan_alloc_id;
   // Pushes on the free stack, watched inside the unit
   logic                    watch_push;
   logic [ NodeIdWidth-1:0] watch_push_id;

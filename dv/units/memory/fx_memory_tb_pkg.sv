@@ -12,6 +12,8 @@ package fx_memory_tb_pkg;
   localparam longint unsigned RingSpan = 64'h1_0000;
   localparam longint unsigned FreeListBase = 64'h0000_4000_0000;
   localparam int unsigned LimboEntries = 64;
+  localparam longint unsigned ScanBase = 64'h0000_5000_0000;
+  localparam int unsigned ScanBeats = 4096;
 
   typedef class alloc_driver;
 
@@ -38,6 +40,7 @@ package fx_memory_tb_pkg;
     int unsigned beat;
     longint unsigned ready_cycle;
     beat_t data[$];
+    bit [AxiStrbWidth-1:0] strb[$];
     bit error[$];
     bit any_error;
   endclass
@@ -67,6 +70,11 @@ package fx_memory_tb_pkg;
     int unsigned node_writes;
     bit cpl_b_error[NumRings][$];
     longint unsigned cpl_b_addr[NumRings][$];
+    bit scan_b_error[$];
+    longint unsigned scan_b_addr[$];
+    int unsigned scan_write_errors;
+    int unsigned node_b_node[$];
+    image_t node_b_image[$];
     int wb_pending[int unsigned];
     bit hold_spill_responses;
     int unsigned spills;
@@ -119,7 +127,17 @@ package fx_memory_tb_pkg;
       return 0;
     endfunction
 
+    // Byte strobes applied to a beat
+    static function beat_t merge(beat_t old, beat_t data, bit [AxiStrbWidth-1:0] strb);
+      beat_t value = old;
+      for (int byte_idx = 0; byte_idx < AxiStrbWidth; byte_idx++) begin
+        if (strb[byte_idx]) value[byte_idx*8+:8] = data[byte_idx*8+:8];
+      end
+      return value;
+    endfunction
+
     function bit write_error(longint unsigned addr);
+      if (addr >= ScanBase) return region_errors && ((addr >> 5) % 37 == 11);
       if (addr >= FreeListBase) return 0;
       if (addr >= PoolBase && addr < DescBase) begin
         return write_error_ids.exists(int'((addr - PoolBase) >> 9));
@@ -164,6 +182,10 @@ package fx_memory_tb_pkg;
         cpl_b_error[ring].delete();
         cpl_b_addr[ring].delete();
       end
+      scan_b_error.delete();
+      scan_b_addr.delete();
+      node_b_node.delete();
+      node_b_image.delete();
       wb_pending.delete();
       vif.m_axi_arready = 0;
       vif.m_axi_awready = 0;
@@ -245,12 +267,15 @@ package fx_memory_tb_pkg;
           tb_log::fail("W beat without AW");
         end else begin
           burst = writes[0];
-          if (vif.m_axi_wstrb != '1) tb_log::fail("partial write strobe");
+          if (vif.m_axi_wstrb != '1 && burst.id != AxiIdScanOut) begin
+            tb_log::fail("partial write strobe");
+          end
           if (vif.m_axi_wlast != (burst.beat == burst.len)) begin
             tb_log::fail($sformatf("WLAST %0d on beat %0d of len %0d", vif.m_axi_wlast,
                                    burst.beat, burst.len));
           end
           burst.data.push_back(vif.m_axi_wdata);
+          burst.strb.push_back(vif.m_axi_wstrb);
           burst.any_error |= write_error(burst.addr + 32 * burst.beat);
           burst.beat++;
           if (burst.beat > burst.len) begin
@@ -289,8 +314,16 @@ package fx_memory_tb_pkg;
           cpl_b_error[b_current.id-AxiIdCplBase].push_back(b_current.any_error);
           cpl_b_addr[b_current.id-AxiIdCplBase].push_back(b_current.addr);
           if (b_current.any_error) cpl_write_errors++;
+        end else if (b_current.id == AxiIdScanOut) begin
+          scan_b_error.push_back(b_current.any_error);
+          scan_b_addr.push_back(b_current.addr);
+          if (b_current.any_error) scan_write_errors++;
         end else if (b_current.id >= AxiIdNodeWriteBase) begin
           int unsigned node = int'((b_current.addr - PoolBase) >> 9);
+          image_t image;
+          foreach (b_current.data[beat]) image[beat*AxiDataWidth+:AxiDataWidth] = b_current.data[beat];
+          node_b_node.push_back(node);
+          node_b_image.push_back(image);
           node_writes++;
           if (b_current.any_error) node_write_errors++;
           if (wb_pending.exists(node)) begin
@@ -306,7 +339,10 @@ package fx_memory_tb_pkg;
             pick(responses, hold_spill_responses ? int'(AxiIdFreeList) : -1) : null;
         if (burst != null) begin
           // Data lands when the response is chosen, so writes on different IDs land in any order
-          foreach (burst.data[beat]) mem[(burst.addr>>5)+beat] = burst.data[beat];
+          foreach (burst.data[beat]) begin
+            mem[(burst.addr>>5)+beat] = merge(read_beat(burst.addr + 32 * beat), burst.data[beat],
+                                              burst.strb[beat]);
+          end
           b_current = burst;
           vif.m_axi_bvalid <= 1;
           vif.m_axi_bid <= AxiIdWidth'(burst.id);
@@ -348,6 +384,23 @@ package fx_memory_tb_pkg;
     int unsigned wb_limbo_pct;
     alloc_driver pool;
 
+    // Node writes of set operations on their own port
+    int unsigned scan_wb_pct;
+    int unsigned scan_writes;
+    int unsigned scan_forwarded;
+    int unsigned scan_idle_checks;
+    int scan_next_id;
+    bit from_scan[int unsigned];
+    bit slot_scan[NumMshrs];
+
+    // Every accepted node write per id in order, and scan writes until their idle window ends
+    image_t write_images[int unsigned][$];
+    bit write_scan[int unsigned][$];
+    longint unsigned steps;
+    longint unsigned scan_open_start[$];
+    longint scan_open_end[$];
+    int unsigned scan_open_node[$];
+
     function new(virtual fx_memory_if vif, memory_model memory);
       this.vif = vif;
       this.memory = memory;
@@ -356,7 +409,13 @@ package fx_memory_tb_pkg;
       miss_pct = 40;
       wb_pct = 15;
       fill_ready_pct = 80;
+      scan_wb_pct = 0;
+      scan_next_id = -1;
       enable = 1;
+    endfunction
+
+    function bit scan_busy();
+      return scan_open_start.size() != 0 || vif.scan_mem_node_valid;
     endfunction
 
     function image_t image_of(int unsigned node);
@@ -375,8 +434,16 @@ package fx_memory_tb_pkg;
       node_misses.delete();
       // Write-backs that had not reached memory are lost with the reset
       foreach (reference[node]) reference[node] = memory.read_node(node);
+      write_images.delete();
+      write_scan.delete();
+      scan_open_start.delete();
+      scan_open_end.delete();
+      scan_open_node.delete();
+      from_scan.delete();
+      scan_next_id = -1;
       vif.cache_mem_miss_valid = 0;
       vif.cache_mem_wb_valid = 0;
+      vif.scan_mem_node_valid = 0;
       vif.cache_mem_fill_ready = 0;
     endfunction
 
@@ -384,11 +451,77 @@ package fx_memory_tb_pkg;
       slot_read[slot] = 1;
     endfunction
 
+    // A scan write is open from the cycle after its handshake to the cycle after its response
+    function bit scan_open_now();
+      foreach (scan_open_start[index]) begin
+        if (scan_open_start[index] < steps &&
+            (scan_open_end[index] < 0 || scan_open_end[index] >= longint'(steps) - 1)) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void accept_write(int unsigned node, image_t image, bit scan);
+      reference[node] = image;
+      write_images[node].push_back(image);
+      write_scan[node].push_back(scan);
+      if (memory.wb_pending.exists(node)) memory.wb_pending[node]++;
+      else memory.wb_pending[node] = 1;
+    endfunction
+
+    // Node writes land in acceptance order per id
+    function void node_responses();
+      while (memory.node_b_node.size() != 0) begin
+        int unsigned node = memory.node_b_node.pop_front();
+        image_t image = memory.node_b_image.pop_front();
+        if (!write_images.exists(node) || write_images[node].size() == 0) begin
+          tb_log::fail($sformatf("node write of %0d that was never accepted", node));
+        end else begin
+          image_t oldest = write_images[node].pop_front();
+          bit scan = write_scan[node].pop_front();
+          if (image != oldest) begin
+            tb_log::fail($sformatf("node write of %0d out of order or with wrong data", node));
+          end
+          if (scan) begin
+            bit found = 0;
+            foreach (scan_open_node[index]) begin
+              if (scan_open_node[index] == node && scan_open_end[index] < 0) begin
+                scan_open_end[index] = longint'(steps);
+                found = 1;
+                break;
+              end
+            end
+            if (!found) tb_log::fail($sformatf("scan write of %0d answered twice", node));
+          end
+          if (write_images[node].size() == 0) begin
+            write_images.delete(node);
+            write_scan.delete(node);
+          end
+        end
+      end
+    endfunction
+
     task automatic step();
       fx_fill_t fill;
       fx_miss_t miss;
       int unsigned node;
       int unsigned slot;
+
+      // Idle of the scan node port against the open scan writes
+      if (vif.mem_scan_node_idle != !scan_open_now()) begin
+        tb_log::fail($sformatf("scan node idle %0d with %0d scan writes tracked",
+                               vif.mem_scan_node_idle, scan_open_start.size()));
+      end
+      scan_idle_checks++;
+      for (int index = scan_open_start.size() - 1; index >= 0; index--) begin
+        if (scan_open_end[index] >= 0 && scan_open_end[index] < longint'(steps) - 1) begin
+          scan_open_start.delete(index);
+          scan_open_end.delete(index);
+          scan_open_node.delete(index);
+        end
+      end
+      node_responses();
 
       // Accepted miss
       if (vif.cache_mem_miss_valid && vif.mem_cache_miss_ready) begin
@@ -401,17 +534,32 @@ package fx_memory_tb_pkg;
         end
         slot_bank[slot] = 0;
         slot_read[slot] = 0;
+        slot_scan[slot] = from_scan.exists(node);
         misses++;
         vif.cache_mem_miss_valid <= 0;
       end
 
       // Accepted write-back
       if (vif.cache_mem_wb_valid && vif.mem_cache_wb_ready) begin
-        reference[vif.cache_mem_wb.id] = vif.cache_mem_wb.node;
-        if (memory.wb_pending.exists(vif.cache_mem_wb.id)) memory.wb_pending[vif.cache_mem_wb.id]++;
-        else memory.wb_pending[vif.cache_mem_wb.id] = 1;
+        accept_write(vif.cache_mem_wb.id, vif.cache_mem_wb.node, 0);
+        from_scan.delete(vif.cache_mem_wb.id);
         writebacks++;
         vif.cache_mem_wb_valid <= 0;
+      end
+
+      // Accepted node of a set operation
+      if (vif.scan_mem_node_valid && vif.mem_scan_node_ready) begin
+        if (vif.cache_mem_wb_valid && vif.mem_cache_wb_ready) begin
+          tb_log::fail("write-back and scan node taken in one cycle");
+        end
+        accept_write(vif.scan_mem_node.id, vif.scan_mem_node.node, 1);
+        from_scan[vif.scan_mem_node.id] = 1;
+        scan_open_start.push_back(steps);
+        scan_open_end.push_back(-1);
+        scan_open_node.push_back(vif.scan_mem_node.id);
+        scan_writes++;
+        scan_next_id = -1;
+        vif.scan_mem_node_valid <= 0;
       end
 
       // Fill words against the image taken at the miss
@@ -436,6 +584,7 @@ package fx_memory_tb_pkg;
             end
             error_fills += fill.error;
             if (!slot_read[slot]) forwarded++;
+            if (!slot_read[slot] && slot_scan[slot]) scan_forwarded++;
             slot_busy[slot] = 0;
             node_misses.delete(slot_node[slot]);
             fills_done++;
@@ -452,7 +601,8 @@ package fx_memory_tb_pkg;
           slot = (slot + 1) % NumMshrs;
         end
         if (!slot_busy[slot] && !node_misses.exists(node) &&
-            !(vif.cache_mem_wb_valid && vif.cache_mem_wb.id == node)) begin
+            !(vif.cache_mem_wb_valid && vif.cache_mem_wb.id == node) &&
+            !(vif.scan_mem_node_valid && vif.scan_mem_node.id == node)) begin
           miss.mshr = MshrIdxWidth'(slot);
           miss.id = node;
           slot_busy[slot] = 1;
@@ -479,7 +629,23 @@ package fx_memory_tb_pkg;
         end
       end
 
+      // New node of a set operation, never an id that is free or about to be freed
+      if (enable && !vif.scan_mem_node_valid && scan_wb_pct != 0 && chance(scan_wb_pct)) begin
+        fx_writeback_t wb;
+        node = $urandom % node_range;
+        if (!node_misses.exists(node) && !memory.read_error_ids.exists(node) &&
+            !(vif.cache_mem_miss_valid && vif.cache_mem_miss.id == node) &&
+            (pool == null || pool.scan_write_allowed(node))) begin
+          wb.id = node;
+          for (int word = 0; word < NodeBits / 32; word++) wb.node[word*32+:32] = $urandom;
+          scan_next_id = int'(node);
+          vif.scan_mem_node_valid <= 1;
+          vif.scan_mem_node <= wb;
+        end
+      end
+
       vif.cache_mem_fill_ready <= chance(fill_ready_pct);
+      steps++;
     endtask
   endclass
 
@@ -637,6 +803,97 @@ package fx_memory_tb_pkg;
     endtask
   endclass
 
+  // Scan output beats, each checked in memory and against its error flag when its done arrives
+  class scan_out_driver;
+    virtual fx_memory_if vif;
+    memory_model memory;
+    longint unsigned done_addr[$];
+    beat_t done_image[$];
+    bit done_error[$];
+    int unsigned next_index;
+    int unsigned out_pct;
+    bit enable;
+    int unsigned beats;
+    int unsigned partial_beats;
+    int unsigned lost;
+    int unsigned done;
+    int unsigned errors;
+
+    function new(virtual fx_memory_if vif, memory_model memory);
+      this.vif = vif;
+      this.memory = memory;
+      out_pct = 20;
+      enable = 1;
+    endfunction
+
+    function bit busy();
+      return (done_addr.size() != 0) || vif.scan_mem_out_valid;
+    endfunction
+
+    // Beats without a response are dropped with the reset
+    function void reset();
+      lost += done_addr.size();
+      done_addr.delete();
+      done_image.delete();
+      done_error.delete();
+      vif.scan_mem_out_valid = 0;
+    endfunction
+
+    task automatic step();
+      fx_scan_write_t out;
+
+      // Accepted beat, its expected image taken before it lands
+      if (vif.scan_mem_out_valid && vif.mem_scan_out_ready) begin
+        out = vif.scan_mem_out;
+        done_addr.push_back(out.addr);
+        done_image.push_back(memory_model::merge(memory.read_beat(out.addr), out.data, out.strb));
+        done_error.push_back(memory.write_error(out.addr));
+        beats++;
+        partial_beats += (out.strb != '1);
+        vif.scan_mem_out_valid <= 0;
+      end
+
+      // Responses in order, the beat already in memory
+      if (vif.mem_scan_out_done_valid) begin
+        if (done_addr.size() == 0 || memory.scan_b_addr.size() == 0) begin
+          tb_log::fail("unexpected scan output done");
+        end else begin
+          longint unsigned addr = done_addr.pop_front();
+          beat_t image = done_image.pop_front();
+          bit error = done_error.pop_front();
+          longint unsigned b_addr = memory.scan_b_addr.pop_front();
+          void'(memory.scan_b_error.pop_front());
+          if (b_addr != addr) begin
+            tb_log::fail($sformatf("scan done for %h, expected %h", b_addr, addr));
+          end
+          if (memory.read_beat(addr) != image) begin
+            tb_log::fail($sformatf("scan beat at %h wrong in memory", addr));
+          end
+          if (vif.mem_scan_out_done_error != error) begin
+            tb_log::fail($sformatf("scan done at %h error %0d, expected %0d", addr,
+                                   vif.mem_scan_out_done_error, error));
+          end
+          errors += vif.mem_scan_out_done_error;
+          done++;
+        end
+      end
+
+      // New beat, mostly in sequence, with random strobes
+      if (enable && !vif.scan_mem_out_valid && chance(out_pct)) begin
+        next_index = (next_index + 1 + ((chance(10) != 0) ? $urandom % 8 : 0)) % ScanBeats;
+        out.addr = AxiAddrWidth'(ScanBase + 32 * next_index);
+        for (int word = 0; word < 8; word++) out.data[word*32+:32] = $urandom;
+        case ($urandom % 4)
+          0: out.strb = '1;
+          1: out.strb = '0;
+          default: out.strb = AxiStrbWidth'($urandom);
+        endcase
+        vif.scan_mem_out_valid <= 1;
+        vif.scan_mem_out <= out;
+      end
+    endtask
+  endclass
+
   // Allocator, limbo and free stack requests against a model of the pool. Every id below the
   // bump pointer is exactly one of held (allocated), in limbo or on the stack.
   class alloc_driver;
@@ -646,8 +903,17 @@ package fx_memory_tb_pkg;
     longint bump;
     longint reserved;
     longint limbo_reserved;
+    longint scan_reserved;
     bit enable;
     int unsigned quiet;
+    cache_driver writer;
+
+    // Requests of the directed two-engine sequence, driven on the next step
+    longint upd_reserve_request;
+    longint scan_reserve_request;
+    longint upd_unreserve_request;
+    longint scan_unreserve_request;
+    bit both_alloc_request;
 
     // Traffic mix
     int unsigned reserve_pct;
@@ -688,6 +954,14 @@ package fx_memory_tb_pkg;
     int unsigned dead_invals;
     int unsigned exhausted_cycles;
     int unsigned limbo_full_cycles;
+    int unsigned scan_reserves_ok;
+    int unsigned scan_reserves_refused;
+    int unsigned scan_refused_for_update;
+    int unsigned both_reserves_ok;
+    int unsigned scan_allocs;
+    int unsigned both_alloc_cycles;
+    int unsigned quiet_cycles;
+    int unsigned quiet_checks;
 
     function new(virtual fx_memory_if vif, memory_model memory);
       this.vif = vif;
@@ -705,10 +979,14 @@ package fx_memory_tb_pkg;
       passes = 1;
       bump_request = -1;
       depth_request = -1;
+      upd_reserve_request = -1;
+      scan_reserve_request = -1;
+      upd_unreserve_request = -1;
+      scan_unreserve_request = -1;
     endfunction
 
     function longint available();
-      longint value = pool_size - bump + stack.size() - reserved;
+      longint value = pool_size - bump + stack.size() - reserved - scan_reserved;
       return (value < 0) ? 0 : value;
     endfunction
 
@@ -720,8 +998,14 @@ package fx_memory_tb_pkg;
     function void reset();
       bump = 0;
       reserved = 0;
+      scan_reserved = 0;
       limbo_reserved = 0;
       quiet = 3;
+      upd_reserve_request = -1;
+      scan_reserve_request = -1;
+      upd_unreserve_request = -1;
+      scan_unreserve_request = -1;
+      both_alloc_request = 0;
       bump_request = -1;
       depth_request = -1;
       flush_request = 0;
@@ -734,6 +1018,9 @@ package fx_memory_tb_pkg;
       vif.upd_mem_reserve_valid = 0;
       vif.upd_mem_unreserve_valid = 0;
       vif.upd_mem_alloc_valid = 0;
+      vif.scan_mem_reserve_valid = 0;
+      vif.scan_mem_unreserve_valid = 0;
+      vif.scan_mem_alloc_valid = 0;
       vif.fe_mem_bump_write_valid = 0;
       vif.fe_mem_stack_write_valid = 0;
       vif.fe_mem_flush_start = 0;
@@ -783,7 +1070,41 @@ package fx_memory_tb_pkg;
 
     function bit wb_pending(int unsigned id);
       return memory.wb_pending.exists(id) ||
-          (vif.cache_mem_wb_valid && vif.cache_mem_wb.id == id);
+          (vif.cache_mem_wb_valid && vif.cache_mem_wb.id == id) ||
+          (vif.scan_mem_node_valid && vif.scan_mem_node.id == id);
+    endfunction
+
+    // The scan engine writes only nodes it holds, so never a free id or one being freed
+    function bit scan_write_allowed(int unsigned id);
+      return !limbo_mask.exists(id) && !stacked.exists(id) &&
+          !(vif.upd_mem_free_valid && vif.upd_mem_free_id == id);
+    endfunction
+
+    // Allocation, never-used ids first and then the top of the stack
+    function void take_alloc(int unsigned id);
+      bit from_stack = (bump >= pool_size);
+      if (bump < pool_size) begin
+        if (id != 32'(bump)) tb_log::fail($sformatf("alloc id %0d, expected %0d", id, bump));
+        bump++;
+      end else if (stack.size() == 0) begin
+        tb_log::fail($sformatf("alloc id %0d from an empty stack", id));
+      end else begin
+        if (id != stack[$]) begin
+          tb_log::fail($sformatf("alloc id %0d, expected %0d from the stack", id, stack[$]));
+        end
+        stacked.delete(stack[$]);
+        void'(stack.pop_back());
+        stack_allocs++;
+      end
+      if (held.exists(id) || limbo_mask.exists(id) || stacked.exists(id)) begin
+        tb_log::fail($sformatf("alloc id %0d is not free", id));
+      end
+      if (from_stack && wb_pending(id)) begin
+        tb_log::fail($sformatf("alloc id %0d with a write-back pending", id));
+      end
+      held[id] = 1;
+      held_list.push_back(id);
+      allocs++;
     endfunction
 
     function int unsigned pick_free();
@@ -833,10 +1154,15 @@ package fx_memory_tb_pkg;
       bit limbo_valid = vif.upd_mem_limbo_reserve_valid;
       longint limbo_count = vif.upd_mem_limbo_reserve_count;
       bit [NumContexts-1:0] active = vif.search_mem_pass_active;
+      bit scan_reserve_valid = vif.scan_mem_reserve_valid;
+      longint scan_count = vif.scan_mem_reserve_count;
+      bit upd_alloc_take = vif.upd_mem_alloc_valid && vif.mem_upd_alloc_ready;
+      bit scan_alloc_take = vif.scan_mem_alloc_valid && vif.mem_scan_alloc_ready;
+      longint share;
+      bit expect_quiet;
       bit expect_ok;
       bit free_held;
       bit free_next;
-      bit from_stack;
       int unsigned id;
 
       // Status and same-cycle answers, skipped while a recount settles
@@ -862,10 +1188,37 @@ package fx_memory_tb_pkg;
           tb_log::fail($sformatf("reserve %0d answered %0d with %0d available", count,
                                  vif.mem_upd_reserve_ok, available()));
         end
+
+        // The scan engine gets what the update engine leaves in the same cycle
+        share = expect_ok ? count : 0;
+        expect_ok = scan_reserve_valid && (scan_count + share <= available());
+        if (vif.mem_scan_reserve_ok != expect_ok) begin
+          tb_log::fail($sformatf("scan reserve %0d answered %0d with %0d available, %0d to update",
+                                 scan_count, vif.mem_scan_reserve_ok, available(), share));
+        end
+        if (scan_reserve_valid && !expect_ok && scan_count <= available()) begin
+          scan_refused_for_update++;
+        end
+        if (bump < pool_size) begin
+          if (vif.mem_scan_alloc_ready != (scan_reserved > 0 && !upd_alloc_take)) begin
+            tb_log::fail("scan alloc ready wrong");
+          end
+        end else if (vif.mem_scan_alloc_ready && (scan_reserved == 0 || stack.size() == 0)) begin
+          tb_log::fail("scan alloc ready with nothing to hand out");
+        end
       end else begin
         quiet--;
       end
       if (vif.mem_upd_free_ready != (limbo_reserved > 0)) tb_log::fail("free ready wrong");
+      expect_quiet = (reserved == 0) && (scan_reserved == 0) && (limbo_mask.size() == 0);
+      if (vif.mem_upd_pool_quiet != expect_quiet) begin
+        tb_log::fail($sformatf("pool quiet %0d with %0d and %0d reserved and %0d in limbo",
+                               vif.mem_upd_pool_quiet, reserved, scan_reserved, limbo_mask.size()));
+      end
+      quiet_checks++;
+      quiet_cycles += expect_quiet;
+      if (upd_alloc_take && scan_alloc_take) tb_log::fail("both engines took an id in one cycle");
+      both_alloc_cycles += (vif.upd_mem_alloc_valid && vif.scan_mem_alloc_valid);
       expect_ok = limbo_valid && (limbo_count <= limbo_room());
       if (vif.mem_upd_limbo_reserve_ok != expect_ok) begin
         tb_log::fail($sformatf("limbo reserve %0d answered %0d with room %0d", limbo_count,
@@ -928,34 +1281,23 @@ package fx_memory_tb_pkg;
         reserves_refused++;
       end
       if (vif.upd_mem_unreserve_valid) reserved -= vif.upd_mem_unreserve_count;
+      if (scan_reserve_valid && vif.mem_scan_reserve_ok) begin
+        scan_reserved += scan_count;
+        scan_reserves_ok++;
+        both_reserves_ok += (reserve_valid && vif.mem_upd_reserve_ok);
+      end else if (scan_reserve_valid) begin
+        scan_reserves_refused++;
+      end
+      if (vif.scan_mem_unreserve_valid) scan_reserved -= vif.scan_mem_unreserve_count;
 
-      // Allocation, never-used ids first and then the top of the stack
-      if (vif.upd_mem_alloc_valid && vif.mem_upd_alloc_ready) begin
-        id = vif.mem_upd_alloc_id;
-        from_stack = (bump >= pool_size);
-        if (bump < pool_size) begin
-          if (id != 32'(bump)) tb_log::fail($sformatf("alloc id %0d, expected %0d", id, bump));
-          bump++;
-        end else if (stack.size() == 0) begin
-          tb_log::fail($sformatf("alloc id %0d from an empty stack", id));
-        end else begin
-          if (id != stack[$]) begin
-            tb_log::fail($sformatf("alloc id %0d, expected %0d from the stack", id, stack[$]));
-          end
-          stacked.delete(stack[$]);
-          void'(stack.pop_back());
-          stack_allocs++;
-        end
-        if (held.exists(id) || limbo_mask.exists(id) || stacked.exists(id)) begin
-          tb_log::fail($sformatf("alloc id %0d is not free", id));
-        end
-        if (from_stack && wb_pending(id)) begin
-          tb_log::fail($sformatf("alloc id %0d with a write-back pending", id));
-        end
-        held[id] = 1;
-        held_list.push_back(id);
+      if (upd_alloc_take) begin
+        take_alloc(vif.mem_upd_alloc_id);
         reserved--;
-        allocs++;
+      end
+      if (scan_alloc_take) begin
+        take_alloc(vif.mem_scan_alloc_id);
+        scan_reserved--;
+        scan_allocs++;
       end
 
       // Release to the stack, watched inside the unit. A pop in the same cycle takes the old top.
@@ -984,6 +1326,9 @@ package fx_memory_tb_pkg;
       vif.upd_mem_reserve_valid <= 0;
       vif.upd_mem_unreserve_valid <= 0;
       vif.upd_mem_alloc_valid <= 0;
+      vif.scan_mem_reserve_valid <= 0;
+      vif.scan_mem_unreserve_valid <= 0;
+      vif.scan_mem_alloc_valid <= 0;
       vif.upd_mem_limbo_reserve_valid <= 0;
       vif.upd_mem_limbo_unreserve_valid <= 0;
       vif.fe_mem_flush_start <= flush_request;
@@ -996,6 +1341,31 @@ package fx_memory_tb_pkg;
         vif.fe_mem_stack_write_valid <= 1;
         vif.fe_mem_stack_write <= 32'(depth_request);
         depth_request = -1;
+      end
+      if (upd_reserve_request >= 0) begin
+        vif.upd_mem_reserve_valid <= 1;
+        vif.upd_mem_reserve_count <= 32'(upd_reserve_request);
+        upd_reserve_request = -1;
+      end
+      if (scan_reserve_request >= 0) begin
+        vif.scan_mem_reserve_valid <= 1;
+        vif.scan_mem_reserve_count <= 32'(scan_reserve_request);
+        scan_reserve_request = -1;
+      end
+      if (upd_unreserve_request >= 0) begin
+        vif.upd_mem_unreserve_valid <= 1;
+        vif.upd_mem_unreserve_count <= 32'(upd_unreserve_request);
+        upd_unreserve_request = -1;
+      end
+      if (scan_unreserve_request >= 0) begin
+        vif.scan_mem_unreserve_valid <= 1;
+        vif.scan_mem_unreserve_count <= 32'(scan_unreserve_request);
+        scan_unreserve_request = -1;
+      end
+      if (both_alloc_request) begin
+        vif.upd_mem_alloc_valid  <= (reserved > 0);
+        vif.scan_mem_alloc_valid <= (scan_reserved > 0);
+        both_alloc_request = 0;
       end
       vif.cache_mem_inval_ready <= chance(inval_ready_pct);
       for (int context_idx = 0; context_idx < NumContexts; context_idx++) begin
@@ -1020,11 +1390,25 @@ package fx_memory_tb_pkg;
           vif.upd_mem_limbo_reserve_valid <= 1;
           vif.upd_mem_limbo_reserve_count <= 7'(1 + $urandom % 9 + ((chance(3) != 0) ? 40 : 0));
         end
+        // The scan engine mirrors the update engine's mix
+        if (chance(reserve_pct)) begin
+          vif.scan_mem_reserve_valid <= 1;
+          vif.scan_mem_reserve_count <= 32'($urandom % 8 + ((chance(5) != 0) ? available() : 0));
+        end
+        if (scan_reserved > 0 && chance(unreserve_pct)) begin
+          vif.scan_mem_unreserve_valid <= 1;
+          vif.scan_mem_unreserve_count <= 32'($urandom % (scan_reserved + 1));
+        end else if (scan_reserved > 0 && chance(alloc_pct)) begin
+          vif.scan_mem_alloc_valid <= 1;
+        end
         free_next = free_held;
         if (!free_held && limbo_reserved > 0 && held_list.size() != 0 && chance(free_pct)) begin
-          vif.upd_mem_free_valid <= 1;
-          vif.upd_mem_free_id <= pick_free();
-          free_next = 1;
+          id = pick_free();
+          if (writer == null || writer.scan_next_id != int'(id)) begin
+            vif.upd_mem_free_valid <= 1;
+            vif.upd_mem_free_id <= id;
+            free_next = 1;
+          end
         end
 
         // A reservation that a free on the port will spend is not given back

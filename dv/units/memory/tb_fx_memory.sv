@@ -16,6 +16,8 @@ module tb_fx_memory;
   localparam int unsigned MinFrees = 1000;
   localparam int unsigned MinStackAllocs = 1000;
   localparam int unsigned ModeCycles = 1500;
+  localparam int unsigned MinScanBeats = 1000;
+  localparam int unsigned MinScanWrites = 150;
 
   logic clk;
   fx_memory_if bus (.clk(clk));
@@ -24,6 +26,7 @@ module tb_fx_memory;
   cache_driver cache;
   fe_driver frontend;
   alloc_driver alloc;
+  scan_out_driver scan;
   bit running;
   bit bandwidth_window;
   longint unsigned bandwidth_cycles;
@@ -125,7 +128,25 @@ module tb_fx_memory;
     .upd_mem_limbo_reserve_count   (bus.upd_mem_limbo_reserve_count),
     .mem_upd_limbo_reserve_ok      (bus.mem_upd_limbo_reserve_ok),
     .upd_mem_limbo_unreserve_valid (bus.upd_mem_limbo_unreserve_valid),
-    .upd_mem_limbo_unreserve_count (bus.upd_mem_limbo_unreserve_count)
+    .upd_mem_limbo_unreserve_count (bus.upd_mem_limbo_unreserve_count),
+    .mem_upd_pool_quiet            (bus.mem_upd_pool_quiet),
+    .scan_mem_out_valid            (bus.scan_mem_out_valid),
+    .scan_mem_out                  (bus.scan_mem_out),
+    .mem_scan_out_ready            (bus.mem_scan_out_ready),
+    .mem_scan_out_done_valid       (bus.mem_scan_out_done_valid),
+    .mem_scan_out_done_error       (bus.mem_scan_out_done_error),
+    .scan_mem_node_valid           (bus.scan_mem_node_valid),
+    .scan_mem_node                 (bus.scan_mem_node),
+    .mem_scan_node_ready           (bus.mem_scan_node_ready),
+    .mem_scan_node_idle            (bus.mem_scan_node_idle),
+    .scan_mem_reserve_valid        (bus.scan_mem_reserve_valid),
+    .scan_mem_reserve_count        (bus.scan_mem_reserve_count),
+    .mem_scan_reserve_ok           (bus.mem_scan_reserve_ok),
+    .scan_mem_unreserve_valid      (bus.scan_mem_unreserve_valid),
+    .scan_mem_unreserve_count      (bus.scan_mem_unreserve_count),
+    .scan_mem_alloc_valid          (bus.scan_mem_alloc_valid),
+    .mem_scan_alloc_ready          (bus.mem_scan_alloc_ready),
+    .mem_scan_alloc_id             (bus.mem_scan_alloc_id)
   );
 
   assign bus.watch_push = u_dut.u_stack.push;
@@ -199,6 +220,7 @@ module tb_fx_memory;
       cache.step();
       frontend.step();
       alloc.step();
+      scan.step();
     end
   end
 
@@ -210,6 +232,7 @@ module tb_fx_memory;
     cache.reset();
     frontend.reset();
     alloc.reset();
+    scan.reset();
     cpl_watch = 0;
     repeat (cycles) begin
       @(posedge clk);
@@ -231,11 +254,13 @@ module tb_fx_memory;
     cache.enable = 0;
     frontend.enable = 0;
     alloc.enable = 0;
-    while ((cache.busy_slots() != 0 || frontend.busy() || memory.busy() ||
-            !bus.mem_fe_idle) && tb_log::cycle < limit) begin
+    scan.enable = 0;
+    while ((cache.busy_slots() != 0 || frontend.busy() || memory.busy() || scan.busy() ||
+            cache.scan_busy() || !bus.mem_fe_idle) && tb_log::cycle < limit) begin
       @(posedge clk);
     end
-    if (!bus.mem_fe_idle || cache.busy_slots() != 0 || frontend.busy()) begin
+    if (!bus.mem_fe_idle || cache.busy_slots() != 0 || frontend.busy() || scan.busy() ||
+        cache.scan_busy() || !bus.mem_scan_node_idle) begin
       tb_log::fail($sformatf("%s: did not drain (slots %0d, idle %0d %0d %0d %0d)", phase,
                              cache.busy_slots(), bus.mem_fe_idle, u_dut.read_idle,
                              u_dut.write_idle, u_dut.wbuf_idle));
@@ -423,6 +448,40 @@ module tb_fx_memory;
   task automatic set_traffic(bit enable);
     cache.enable = enable;
     frontend.enable = enable;
+    scan.enable = enable;
+  endtask
+
+  // Both engines reserve and allocate in the same cycles
+  task automatic two_engines_directed();
+    alloc.enable = 0;
+    run(6);
+
+    // The update engine's share leaves too little for the scan engine
+    alloc.upd_reserve_request = alloc.available() - 5;
+    alloc.scan_reserve_request = 10;
+    run(2);
+    if (alloc.scan_reserved != 0) tb_log::fail("scan reserve not refused after the update share");
+    alloc.upd_unreserve_request = alloc.reserved;
+    run(2);
+
+    // Both fit, then both allocate in the same cycles until both run out
+    alloc.upd_reserve_request = 2;
+    alloc.scan_reserve_request = 3;
+    run(2);
+    if (alloc.scan_reserved != 3) tb_log::fail("scan reserve refused though both fit");
+    repeat (8) begin
+      alloc.both_alloc_request = 1;
+      run(1);
+    end
+    run(2);
+    if (alloc.scan_reserved != 0) tb_log::fail("scan allocations did not follow the update ones");
+
+    // Everything back
+    alloc.upd_unreserve_request = alloc.reserved;
+    run(2);
+    if (alloc.reserved != 0 || alloc.scan_reserved != 0) tb_log::fail("reservations left over");
+    if (!bus.mem_upd_pool_quiet && alloc.limbo_mask.size() == 0) tb_log::fail("pool not quiet");
+    alloc.enable = 1;
   endtask
 
   // Directed allocator sequence
@@ -481,7 +540,10 @@ module tb_fx_memory;
     cache = new(bus, memory);
     frontend = new(bus, memory);
     alloc = new(bus, memory);
+    scan = new(bus, memory);
     cache.pool = alloc;
+    alloc.writer = cache;
+    cache.scan_wb_pct = 4;
     running = 0;
     bandwidth_window = 0;
     bus.rst_n = 1;
@@ -497,6 +559,8 @@ module tb_fx_memory;
     bus.upd_mem_free_id = '0;
     bus.upd_mem_limbo_reserve_count = '0;
     bus.upd_mem_limbo_unreserve_count = '0;
+    bus.scan_mem_reserve_count = '0;
+    bus.scan_mem_unreserve_count = '0;
 
     // Error injection by node id
     memory.read_error_ids[5] = 1;
@@ -507,6 +571,7 @@ module tb_fx_memory;
 
     apply_reset(5);
     alloc_directed();
+    two_engines_directed();
 
     // Refill held back by an unanswered spill, with cache traffic around it
     set_traffic(1);
@@ -536,9 +601,10 @@ module tb_fx_memory;
     check_images("after reset");
     settle("after reset");
 
-    // Forwarding under pressure: a few nodes, many write-backs
+    // Forwarding under pressure: a few nodes, many write-backs from both ports
     cache.node_range = 8;
     cache.wb_pct = 40;
+    cache.scan_wb_pct = 30;
     cache.miss_pct = 50;
     cache.enable = 1;
     run(8000);
@@ -553,6 +619,7 @@ module tb_fx_memory;
     memory.region_errors = 0;
     cache.node_range = 1 << 16;
     cache.wb_pct = 0;
+    cache.scan_wb_pct = 0;
     cache.miss_pct = 100;
     cache.fill_ready_pct = 100;
     cache.enable = 1;
@@ -595,6 +662,22 @@ module tb_fx_memory;
              refill_blocked_cycles, alloc.exhausted_cycles, alloc.limbo_full_cycles);
     $display("limbo reserves %0d ok %0d refused", alloc.limbo_reserves_ok,
              alloc.limbo_reserves_refused);
+    $display("scan beats %0d (%0d partial), done %0d (error %0d), scan node writes %0d (forwarded %0d)",
+             scan.beats, scan.partial_beats, scan.done, scan.errors, cache.scan_writes,
+             cache.scan_forwarded);
+    $display("scan reserves %0d ok %0d refused (%0d for the update share, %0d with both ok), scan allocations %0d",
+             alloc.scan_reserves_ok, alloc.scan_reserves_refused, alloc.scan_refused_for_update,
+             alloc.both_reserves_ok, alloc.scan_allocs);
+    $display("cycles with both allocating %0d, pool quiet %0d of %0d cycles", alloc.both_alloc_cycles,
+             alloc.quiet_cycles, alloc.quiet_checks);
+    if (scan.beats < MinScanBeats || scan.done + scan.lost != scan.beats || scan.partial_beats == 0 ||
+        scan.errors == 0 || memory.scan_write_errors != scan.errors ||
+        cache.scan_writes < MinScanWrites || cache.scan_forwarded == 0 ||
+        alloc.scan_refused_for_update == 0 || alloc.both_reserves_ok == 0 ||
+        alloc.scan_allocs == 0 || alloc.both_alloc_cycles == 0 || alloc.quiet_cycles == 0 ||
+        alloc.quiet_cycles == alloc.quiet_checks) begin
+      tb_log::fail("too few scan engine events or a scan event class never happened");
+    end
     if (threshold_spills < MinSpills || threshold_refills < MinRefills || flush_spills == 0 ||
         partial_refills == 0 || alloc.frees < MinFrees || alloc.stack_allocs < MinStackAllocs ||
         alloc.dead_invals == 0 || parks == 0 || cache.dead_writebacks == 0 ||
