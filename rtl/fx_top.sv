@@ -88,6 +88,40 @@ module fx_top
   fx_result_t search_disp_result;
   logic       disp_search_result_ready;
 
+  // Dispatcher and the update and scan engines
+  logic          disp_upd_start_valid;
+  fx_upd_start_t disp_upd_start;
+  logic          upd_disp_start_ready;
+  logic          upd_disp_result_valid;
+  fx_result_t    upd_disp_result;
+  logic          disp_upd_result_ready;
+  logic          disp_scan_start_valid;
+  fx_start_t     disp_scan_start;
+  logic          scan_disp_start_ready;
+  logic          scan_disp_result_valid;
+  fx_result_t    scan_disp_result;
+  logic          disp_scan_result_ready;
+
+  // Scan engine and memory unit
+  logic                   scan_mem_out_valid;
+  fx_scan_write_t         scan_mem_out;
+  logic                   mem_scan_out_ready;
+  logic                   mem_scan_out_done_valid;
+  logic                   mem_scan_out_done_error;
+  logic                   scan_mem_node_valid;
+  fx_writeback_t          scan_mem_node;
+  logic                   mem_scan_node_ready;
+  logic                   mem_scan_node_idle;
+  logic                   scan_mem_reserve_valid;
+  logic [NodeIdWidth-1:0] scan_mem_reserve_count;
+  logic                   mem_scan_reserve_ok;
+  logic                   scan_mem_unreserve_valid;
+  logic [NodeIdWidth-1:0] scan_mem_unreserve_count;
+  logic                   scan_mem_alloc_valid;
+  logic                   mem_scan_alloc_ready;
+  logic [NodeIdWidth-1:0] mem_scan_alloc_id;
+  logic                   mem_upd_pool_quiet;
+
   // Search pipeline and node cache
   logic             search_cache_tree_read_valid;
   logic [TreeIdWidth-1:0] search_cache_tree_read_tree;
@@ -201,6 +235,21 @@ module fx_top
   assign upd_mem_limbo_reserve_count = '0;
   assign upd_mem_limbo_unreserve_valid = 1'b0;
   assign upd_mem_limbo_unreserve_count = '0;
+  assign upd_disp_start_ready = 1'b0;
+  assign upd_disp_result_valid = 1'b0;
+  assign upd_disp_result = '0;
+  assign scan_disp_start_ready = 1'b0;
+  assign scan_disp_result_valid = 1'b0;
+  assign scan_disp_result = '0;
+  assign scan_mem_out_valid = 1'b0;
+  assign scan_mem_out = '0;
+  assign scan_mem_node_valid = 1'b0;
+  assign scan_mem_node = '0;
+  assign scan_mem_reserve_valid = 1'b0;
+  assign scan_mem_reserve_count = '0;
+  assign scan_mem_unreserve_valid = 1'b0;
+  assign scan_mem_unreserve_count = '0;
+  assign scan_mem_alloc_valid = 1'b0;
 
   // Answers to the engines not in this build
   logic unused_engine_answers;
@@ -211,7 +260,22 @@ module fx_top
     mem_upd_alloc_ready,
     mem_upd_alloc_id,
     mem_upd_free_ready,
-    mem_upd_limbo_reserve_ok
+    mem_upd_limbo_reserve_ok,
+    disp_upd_start_valid,
+    disp_upd_start,
+    disp_upd_result_ready,
+    disp_scan_start_valid,
+    disp_scan_start,
+    disp_scan_result_ready,
+    mem_scan_out_ready,
+    mem_scan_out_done_valid,
+    mem_scan_out_done_error,
+    mem_scan_node_ready,
+    mem_scan_node_idle,
+    mem_scan_reserve_ok,
+    mem_scan_alloc_ready,
+    mem_scan_alloc_id,
+    mem_upd_pool_quiet
   };
 
   fx_frontend u_frontend (
@@ -292,7 +356,19 @@ module fx_top
     .search_disp_start_ready (search_disp_start_ready),
     .search_disp_result_valid(search_disp_result_valid),
     .search_disp_result      (search_disp_result),
-    .disp_search_result_ready(disp_search_result_ready)
+    .disp_search_result_ready(disp_search_result_ready),
+    .disp_upd_start_valid    (disp_upd_start_valid),
+    .disp_upd_start          (disp_upd_start),
+    .upd_disp_start_ready    (upd_disp_start_ready),
+    .upd_disp_result_valid   (upd_disp_result_valid),
+    .upd_disp_result         (upd_disp_result),
+    .disp_upd_result_ready   (disp_upd_result_ready),
+    .disp_scan_start_valid   (disp_scan_start_valid),
+    .disp_scan_start         (disp_scan_start),
+    .scan_disp_start_ready   (scan_disp_start_ready),
+    .scan_disp_result_valid  (scan_disp_result_valid),
+    .scan_disp_result        (scan_disp_result),
+    .disp_scan_result_ready  (disp_scan_result_ready)
   );
 
   fx_search u_search (
@@ -446,7 +522,25 @@ module fx_top
     .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
     .mem_cache_inval_valid  (mem_cache_inval_valid),
     .mem_cache_inval_id     (mem_cache_inval_id),
-    .cache_mem_inval_ready  (cache_mem_inval_ready)
+    .cache_mem_inval_ready  (cache_mem_inval_ready),
+    .scan_mem_out_valid     (scan_mem_out_valid),
+    .scan_mem_out           (scan_mem_out),
+    .mem_scan_out_ready     (mem_scan_out_ready),
+    .mem_scan_out_done_valid(mem_scan_out_done_valid),
+    .mem_scan_out_done_error(mem_scan_out_done_error),
+    .scan_mem_node_valid    (scan_mem_node_valid),
+    .scan_mem_node          (scan_mem_node),
+    .mem_scan_node_ready    (mem_scan_node_ready),
+    .mem_scan_node_idle     (mem_scan_node_idle),
+    .scan_mem_reserve_valid (scan_mem_reserve_valid),
+    .scan_mem_reserve_count (scan_mem_reserve_count),
+    .mem_scan_reserve_ok    (mem_scan_reserve_ok),
+    .scan_mem_unreserve_valid(scan_mem_unreserve_valid),
+    .scan_mem_unreserve_count(scan_mem_unreserve_count),
+    .scan_mem_alloc_valid   (scan_mem_alloc_valid),
+    .mem_scan_alloc_ready   (mem_scan_alloc_ready),
+    .mem_scan_alloc_id      (mem_scan_alloc_id),
+    .mem_upd_pool_quiet     (mem_upd_pool_quiet)
   );
 
 endmodule
