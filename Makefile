@@ -24,14 +24,12 @@ all: lint test elab
 
 ci: lint elab test mutants
 
-# Lint of the shipped file list, and of the units that are not yet in the top
+# Lint of the shipped file list, and of the update datapath that is not yet in the top
 lint:
 	$(VERILATOR_LINT) -f $(RTL_LIST) -f $(MACRO_LIST)
 	slang --top fx_top -f $(RTL_LIST) -f $(MACRO_LIST)
 	verilator --lint-only -Wall --top-module fx_update_datapath rtl/lint.vlt -f rtl/fx_update_datapath.f
 	slang --top fx_update_datapath -f rtl/fx_update_datapath.f
-	verilator --lint-only -Wall --top-module fx_scanset rtl/lint.vlt -f rtl/fx_scanset.f -f $(MACRO_LIST)
-	slang --top fx_scanset -f rtl/fx_scanset.f -f $(MACRO_LIST)
 
 # Elaboration check for latches, loops and bad nets
 elab:

@@ -19,6 +19,9 @@ The unit is split into these files:
    * - ``fx_nodecache``
      - Slot choice, bank access, output and write-back stages, flush walk,
        invalidation, miss queue
+   * - ``fx_nodecache_port``
+     - Node request ports of the search, update and scan engines, their
+       priority and the routing of responses
    * - ``fx_nodecache_hold``
      - Holding registers of one count-add and one node write
    * - ``fx_nodecache_decide``
@@ -63,7 +66,7 @@ each cycle. A node request accepted in cycle ``t`` is answered in cycle
      - bank data registered, victims captured for write-back
    * - t+4
      - output
-     - ``cache_search_rsp_valid``
+     - response valid of the port that made the request
 
 Because hits, merges into a miss slot, allocations and installs all happen in
 the tag compare stage, there is no window between them. A request that misses
@@ -72,11 +75,57 @@ it. A request after the install finds the tag.
 
 The slot goes, in this order, to the write half of a count-add, to a fill
 word, to a count-add or node write (older first), to a flush read, to an
-invalidation and last to a node request. ``cache_search_req_ready`` is low
-when any of the others takes the slot. It is computed from flops only, which
-is why fill words first pass through a two-entry FIFO, count-adds and node
-writes through one-entry holding registers and invalidations through a
-request register.
+invalidation and last to a node request. The slot is free for node requests
+only when none of these wants it. Whether it is free is computed from flops
+only, which is why fill words first pass through a two-entry FIFO, count-adds
+and node writes through one-entry holding registers and invalidations through
+a request register.
+
+Node requests
+-------------
+
+Three engines read nodes through ports of their own. They all have the same
+payload and the same outcomes, and their wakes share ``cache_wake``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Requesters
+     - Signals
+   * - update
+     - 32 to 39, ``AccessLatchedRead``
+     - ``upd_cache_req_valid``, ``upd_cache_req``, ``cache_upd_req_ready``,
+       ``cache_upd_rsp_valid``, ``cache_upd_rsp``
+   * - scan
+     - 48 to 63
+     - ``scan_cache_req_valid``, ``scan_cache_req``, ``cache_scan_req_ready``,
+       ``cache_scan_rsp_valid``, ``cache_scan_rsp``
+   * - search
+     - contexts 0 to 31
+     - ``search_cache_req_valid``, ``search_cache_req``,
+       ``cache_search_req_ready``, ``cache_search_rsp_valid``,
+       ``cache_search_rsp``
+
+A free slot goes to the update port, else to the scan port, else to the
+search port. The update port always wins over the scan and search ports,
+because the update engine holds latches while it reads and must not starve.
+The ready of each port is the free-slot signal with the valids of the ports
+above it masked in, so a port that does not get the slot sees ready low and
+no ready depends on its own valid. Note that the ready of the scan and search
+ports therefore depends on the update and scan engines' valids in the same
+cycle, which those engines should drive from flops.
+
+A two-bit port tag follows each accepted request down the pipeline, and the
+response leaves on the port that made the request exactly four cycles after
+its handshake. The responses of the three ports share one payload bus, so at
+most one response valid is high in a cycle. The kind of an access is not used,
+because latched reads are served like reads.
+
+A search context that is woken while the update and scan engines keep the
+slot busy may come back after its line has stopped being young (see below),
+and then miss again. The fixed priority is only safe as long as the two
+engines leave the search port a fair share of the slots.
 
 Misses and wakes
 ----------------
@@ -155,11 +204,36 @@ Tree table and path cache
 -------------------------
 
 The tree table is 64 entries of flops, reset to root none, height 0,
-version 0, busy 0 and pin 1. A tree read in cycle ``t`` returns, in cycle
-``t+2``, the table entry as it stands in cycle ``t+1`` and the path entry of
-the tree. Path entries (version and three levels, 505 bits) are kept in a
-64-entry RAM, and a valid bit per tree is kept in flops. A path with its valid
-bit clear is returned as all zeros.
+version 0, busy 0 and pin 1. It has three read ports, one each for the search,
+update and scan engines, and all three can read in the same cycle. A tree
+read in cycle ``t`` returns, in cycle ``t+2``, the table entry as it stands in
+cycle ``t+1`` and the path entry of the tree. Path entries (version and three
+levels, 505 bits) are kept in a 64-entry RAM, and a valid bit per tree is kept
+in flops. A path with its valid bit clear is returned as all zeros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read port
+     - Result
+     - Path returned
+   * - ``search_cache_tree_read_valid``, ``search_cache_tree_read_tree``
+     - ``cache_search_tree_read``
+     - always
+   * - ``upd_cache_tree_read_valid``, ``upd_cache_tree_read_tree``
+     - ``cache_upd_tree_read``
+     - when the search engine neither reads a tree nor offers a path write
+       in cycle ``t``
+   * - ``scan_cache_tree_read_valid``, ``scan_cache_tree_read_tree``
+     - ``cache_scan_tree_read``
+     - as for the update port, and only if the update port does not read in
+       cycle ``t``
+
+The update and scan engines do not use the path, so we give them the RAM only
+when the search engine leaves it idle and return the path as all zeros
+otherwise. Their table entry is always exact. For example, a scan read of
+tree 3 in a cycle with a search path write of tree 9 returns tree 3's entry
+and a zero path, even if the write is refused.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +242,8 @@ bit clear is returned as all zeros.
      - Effect
    * - ``fe_cache_tree_write_valid``
      - Writes root, height and pin, increments the version, clears the path
-   * - ``upd_cache_tree_update_valid`` with ``set_root``
+   * - ``upd_cache_tree_update_valid`` or ``scan_cache_tree_update_valid``
+       with ``set_root``
      - Writes root and height
    * - ``begin_change``
      - Increments version and busy, clears the path
@@ -178,8 +253,14 @@ bit clear is returned as all zeros.
      - Stores the path if the version equals ``start_version``,
        ``start_busy`` is clear and busy is zero
 
-A path write in the same cycle as a tree read is dropped, because the RAM has
-one port and a path is only a hint. A clear only touches the valid bit and is
+The scan engine publishes the output tree of a set operation on
+``scan_cache_tree_update_valid``, and its record is applied like one from the
+update engine. Both can change the table in the same cycle when they name
+different trees. The dispatcher's hazards keep them from naming the same
+tree in one cycle, and the checker asserts this.
+
+A path write in the same cycle as a search tree read is dropped, because the
+RAM has one port and a path is only a hint. A clear only touches the valid bit and is
 never lost, and a clear in the same cycle as a store wins.
 ``cache_fe_tree_read`` shows the current entry of the tree selected in the
 previous cycle.
@@ -231,10 +312,17 @@ is dirty and the write-back register is free.
 Verification
 ------------
 
-The unit testbench drives 32 requesters (contexts and four requesters above
-31), count-adds, node writes, tree table and path traffic and a memory model
-with random latency, interleaved fills, read errors and backpressure. The
-requesters are served oldest access first, as in the search unit. The memory
+The unit testbench drives 32 requesters on the three node request ports at
+once: contexts 0 to 23 on the search port, requesters 32, 35, 37 and 39 on
+the update port and 48, 53, 58 and 63 on the scan port. It also drives
+count-adds, node writes, tree table and path traffic on all three read ports,
+updates and publishes, and a memory model with random latency, interleaved
+fills, read errors and backpressure. The requesters of each port are served
+oldest access first, as in the search unit, and the update and scan ports
+hold a request until it is taken. The update and scan requesters pause 8 to
+55 cycles after a hit and the contexts up to 5, because at the contexts'
+rate the two higher ports would keep woken contexts out for longer than a
+line stays young. The memory
 model also holds write-backs back for stretches of up to 64 cycles, so that a
 miss shown before its victim's write-back reads the stale image. Hits
 are compared with a reference image of every node that includes the
@@ -250,6 +338,17 @@ stay certainly unwritten, and a flush that leaves such a change fails. Every
 requester must finish an access (a hit or a wake with ``error``) within 2,000
 cycles of random traffic.
 
+Each response must come on the requester's own port exactly four cycles after
+its handshake. The testbench checks that an update request is never passed
+over for a scan or search request, and that a cycle where it is passed over
+is one where the cache keeps the slot (an internal operation in the tag
+compare stage in the next cycle, the empty slot behind a count-add read, or
+the hold-back while a parked count-add or node write is released). A scan
+request must never lose to a search request. The three tree read results are
+compared, cycle by cycle, with a tree model that applies updates and
+publishes, including cycles where both change the table, and that follows the
+path rule of the update and scan ports.
+
 The invalidation test makes twelve lines resident, dirties eight of them with
 a node write or a count-add, and invalidates all twelve. The next read of
 each must miss and return the memory image. It then invalidates four nodes
@@ -257,6 +356,8 @@ while a miss on each is open, and four while a flush write-back of each is
 held by the memory model. The bound checker asserts that an invalidation is
 never taken while a miss slot for the id is open or a write-back of the id is
 shown. The bound checker asserts the response
-latency, one wake per parked response, unique miss slot ids, the pinned-way
+latency of each port, the port priority, stable update and scan requests,
+their requester ranges, distinct trees for an update and a publish in one
+cycle, one wake per parked response, unique miss slot ids, the pinned-way
 limit, stable handshakes and the invalidation rules above. The testbench
 also checks that no pinned or young way is chosen as a victim.

@@ -23,6 +23,7 @@ rtl/fx_nodecache_mshr.sv
 rtl/fx_nodecache_tree.sv
 rtl/fx_nodecache_hold.sv
 rtl/fx_nodecache_decide.sv
+rtl/fx_nodecache_port.sv
 rtl/fx_nodecache.sv
 rtl/fx_memory_fifo.sv
 rtl/fx_memory_skid.sv
@@ -33,4 +34,12 @@ rtl/fx_memory_limbo.sv
 rtl/fx_memory_stack.sv
 rtl/fx_memory_alloc.sv
 rtl/fx_memory.sv
+rtl/fx_scanset_pkg.sv
+rtl/fx_scanset_fetch.sv
+rtl/fx_scanset_stream.sv
+rtl/fx_scanset_merge.sv
+rtl/fx_scanset_pack.sv
+rtl/fx_scanset_plan.sv
+rtl/fx_scanset_build.sv
+rtl/fx_scanset.sv
 rtl/fx_top.sv

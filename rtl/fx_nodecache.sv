@@ -16,24 +16,40 @@ module fx_nodecache
     input  logic                             search_cache_path_write_valid,
     input  fx_path_write_t                   search_cache_path_write,
     input  logic                             search_cache_req_valid,
-    // The access kind is not used here, because latched reads are served like reads
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fx_node_req_t                     search_cache_req,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                             cache_search_req_ready,
     output logic                             cache_search_rsp_valid,
     output fx_node_rsp_t                     cache_search_rsp,
     output logic                             cache_wake_valid,
     output fx_wake_t                         cache_wake,
 
-    input  logic            upd_cache_count_add_valid,
-    input  fx_count_add_t   upd_cache_count_add,
-    output logic            cache_upd_count_add_ready,
-    input  logic            upd_cache_write_valid,
-    input  fx_node_write_t  upd_cache_write,
-    output logic            cache_upd_write_ready,
-    input  logic            upd_cache_tree_update_valid,
-    input  fx_tree_update_t upd_cache_tree_update,
+    input  logic                              upd_cache_req_valid,
+    input  fx_node_req_t                      upd_cache_req,
+    output logic                              cache_upd_req_ready,
+    output logic                              cache_upd_rsp_valid,
+    output fx_node_rsp_t                      cache_upd_rsp,
+    input  logic                              upd_cache_tree_read_valid,
+    input  logic            [TreeIdWidth-1:0] upd_cache_tree_read_tree,
+    output fx_tree_read_t                     cache_upd_tree_read,
+    input  logic                              upd_cache_count_add_valid,
+    input  fx_count_add_t                     upd_cache_count_add,
+    output logic                              cache_upd_count_add_ready,
+    input  logic                              upd_cache_write_valid,
+    input  fx_node_write_t                    upd_cache_write,
+    output logic                              cache_upd_write_ready,
+    input  logic                              upd_cache_tree_update_valid,
+    input  fx_tree_update_t                   upd_cache_tree_update,
+
+    input  logic                              scan_cache_req_valid,
+    input  fx_node_req_t                      scan_cache_req,
+    output logic                              cache_scan_req_ready,
+    output logic                              cache_scan_rsp_valid,
+    output fx_node_rsp_t                      cache_scan_rsp,
+    input  logic                              scan_cache_tree_read_valid,
+    input  logic            [TreeIdWidth-1:0] scan_cache_tree_read_tree,
+    output fx_tree_read_t                     cache_scan_tree_read,
+    input  logic                              scan_cache_tree_update_valid,
+    input  fx_tree_update_t                   scan_cache_tree_update,
 
     input  logic                             fe_cache_tree_write_valid,
     input  logic           [TreeIdWidth-1:0] fe_cache_tree_sel,
@@ -92,7 +108,10 @@ module fx_nodecache
   logic take_write_s0;
   logic take_flush_s0;
   logic take_inval_s0;
-  logic search_accept_s0;
+  logic slot_free_s0;
+  logic read_accept_s0;
+  logic [NodeIdWidth-1:0] read_id_s0;
+  logic [RequesterWidth-1:0] read_requester_s0;
   logic wb_idle;
 
   logic [NumTrees-1:0] tree_pin;
@@ -201,6 +220,7 @@ module fx_nodecache
   fx_node_rsp_e rsp_outcome_s4;
   logic [RequesterWidth-1:0] rsp_requester_s4;
   fx_node_t data_s4;
+  fx_node_rsp_t rsp_s4;
   logic wake_valid_s2;
   logic wake_valid_s3;
   logic wake_valid_q;
@@ -225,8 +245,16 @@ module fx_nodecache
       .cache_search_tree_read       (cache_search_tree_read),
       .search_cache_path_write_valid(search_cache_path_write_valid),
       .search_cache_path_write      (search_cache_path_write),
+      .upd_cache_tree_read_valid    (upd_cache_tree_read_valid),
+      .upd_cache_tree_read_tree     (upd_cache_tree_read_tree),
+      .cache_upd_tree_read          (cache_upd_tree_read),
+      .scan_cache_tree_read_valid   (scan_cache_tree_read_valid),
+      .scan_cache_tree_read_tree    (scan_cache_tree_read_tree),
+      .cache_scan_tree_read         (cache_scan_tree_read),
       .upd_cache_tree_update_valid  (upd_cache_tree_update_valid),
       .upd_cache_tree_update        (upd_cache_tree_update),
+      .scan_cache_tree_update_valid (scan_cache_tree_update_valid),
+      .scan_cache_tree_update       (scan_cache_tree_update),
       .fe_cache_tree_write_valid    (fe_cache_tree_write_valid),
       .fe_cache_tree_sel            (fe_cache_tree_sel),
       .fe_cache_tree_write          (fe_cache_tree_write),
@@ -360,9 +388,34 @@ module fx_nodecache
   assign take_inval_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
       !count_want && !write_want && !flush_want && inval_want;
 
-  assign cache_search_req_ready = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
-      !count_want && !write_want && !flush_want && !inval_want && !release_block;
-  assign search_accept_s0 = search_cache_req_valid && cache_search_req_ready;
+  assign slot_free_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && !count_want &&
+      !write_want && !flush_want && !inval_want && !release_block;
+
+  fx_nodecache_port u_port (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .upd_cache_req_valid   (upd_cache_req_valid),
+      .upd_cache_req         (upd_cache_req),
+      .cache_upd_req_ready   (cache_upd_req_ready),
+      .cache_upd_rsp_valid   (cache_upd_rsp_valid),
+      .cache_upd_rsp         (cache_upd_rsp),
+      .scan_cache_req_valid  (scan_cache_req_valid),
+      .scan_cache_req        (scan_cache_req),
+      .cache_scan_req_ready  (cache_scan_req_ready),
+      .cache_scan_rsp_valid  (cache_scan_rsp_valid),
+      .cache_scan_rsp        (cache_scan_rsp),
+      .search_cache_req_valid(search_cache_req_valid),
+      .search_cache_req      (search_cache_req),
+      .cache_search_req_ready(cache_search_req_ready),
+      .cache_search_rsp_valid(cache_search_rsp_valid),
+      .cache_search_rsp      (cache_search_rsp),
+      .slot_free_s0          (slot_free_s0),
+      .read_accept_s0        (read_accept_s0),
+      .read_id_s0            (read_id_s0),
+      .read_requester_s0     (read_requester_s0),
+      .rsp_valid_s4          (rsp_valid_s4),
+      .rsp_s4                (rsp_s4)
+  );
 
   fx_nodecache_decide u_decide (
       .clk                (clk),
@@ -373,7 +426,7 @@ module fx_nodecache
       .take_write_s0      (take_write_s0),
       .take_flush_s0      (take_flush_s0),
       .take_inval_s0      (take_inval_s0),
-      .search_accept_s0   (search_accept_s0),
+      .read_accept_s0     (read_accept_s0),
       .count_line_s0      (line_s2),
       .fill_head_s0       (fill_queue_head),
       .mshr_id            (mshr_id),
@@ -383,8 +436,8 @@ module fx_nodecache
       .flush_set_s0       (flush_set_q),
       .flush_dirty_s0     (flush_dirty),
       .inval_id_s0        (inval_id_q),
-      .search_id_s0       (search_cache_req.id),
-      .search_requester_s0(search_cache_req.requester),
+      .read_id_s0         (read_id_s0),
+      .read_requester_s0  (read_requester_s0),
       .row_valid          (row_valid),
       .row_filling        (row_filling),
       .row_dirty          (row_dirty),
@@ -632,10 +685,9 @@ module fx_nodecache
     end
   end
 
-  assign cache_search_rsp_valid = rsp_valid_s4;
-  assign cache_search_rsp.requester = rsp_requester_s4;
-  assign cache_search_rsp.outcome = rsp_outcome_s4;
-  assign cache_search_rsp.node = data_s4;
+  assign rsp_s4.requester = rsp_requester_s4;
+  assign rsp_s4.outcome = rsp_outcome_s4;
+  assign rsp_s4.node = data_s4;
 
   // Write-back buffer of one victim or flushed line
   always_ff @(posedge clk or negedge rst_n) begin

@@ -20,7 +20,7 @@ module fx_nodecache_decide
     input logic                                           take_write_s0,
     input logic                                           take_flush_s0,
     input logic                                           take_inval_s0,
-    input logic                                           search_accept_s0,
+    input logic                                           read_accept_s0,
     input logic     [  LineIdxWidth-1:0]                  count_line_s0,
     input fx_fill_t                                       fill_head_s0,
     input logic     [      NumMshrs-1:0][NodeIdWidth-1:0] mshr_id,
@@ -30,8 +30,8 @@ module fx_nodecache_decide
     input logic     [   SetIdxWidth-1:0]                  flush_set_s0,
     input logic     [     CacheWays-1:0]                  flush_dirty_s0,
     input logic     [   NodeIdWidth-1:0]                  inval_id_s0,
-    input logic     [   NodeIdWidth-1:0]                  search_id_s0,
-    input logic     [RequesterWidth-1:0]                  search_requester_s0,
+    input logic     [   NodeIdWidth-1:0]                  read_id_s0,
+    input logic     [RequesterWidth-1:0]                  read_requester_s0,
 
     // Set state and miss slots
     input logic [  CacheWays-1:0]                    row_valid,
@@ -217,7 +217,7 @@ module fx_nodecache_decide
       op_kind_s1  <= KindRead;
     end else begin
       op_valid_s1 <= take_count_write_s0 || take_fill_s0 || take_count_s0 || take_write_s0 ||
-          take_flush_s0 || take_inval_s0 || search_accept_s0;
+          take_flush_s0 || take_inval_s0 || read_accept_s0;
       if (take_count_write_s0) begin
         op_kind_s1 <= KindCountWrite;
       end else if (take_fill_s0) begin
@@ -230,7 +230,7 @@ module fx_nodecache_decide
         op_kind_s1 <= KindFlush;
       end else if (take_inval_s0) begin
         op_kind_s1 <= KindInval;
-      end else if (search_accept_s0) begin
+      end else if (read_accept_s0) begin
         op_kind_s1 <= KindRead;
       end
     end
@@ -252,9 +252,9 @@ module fx_nodecache_decide
       op_way_s1 <= first_way(flush_dirty_s0);
     end else if (take_inval_s0) begin
       op_id_s1 <= inval_id_s0;
-    end else if (search_accept_s0) begin
-      op_id_s1 <= search_id_s0;
-      op_requester_s1 <= search_requester_s0;
+    end else if (read_accept_s0) begin
+      op_id_s1 <= read_id_s0;
+      op_requester_s1 <= read_requester_s0;
     end
   end
 

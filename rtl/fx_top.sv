@@ -1,6 +1,6 @@
 // Forssa-IDX top level. The reset is synchronized once here and every unit
-// runs from the released copy. The update and scan engines are not part of
-// this build, so their ports on the cache and the memory unit are tied idle.
+// runs from the released copy. The update engine is not part of this build,
+// so its ports on the dispatcher, the cache and the memory unit are tied idle.
 module fx_top
   import fx_pkg::*;
 (
@@ -136,6 +136,26 @@ module fx_top
   logic             cache_wake_valid;
   fx_wake_t         cache_wake;
 
+  // Update engine and scan engine on the node cache
+  logic             upd_cache_req_valid;
+  fx_node_req_t     upd_cache_req;
+  logic             cache_upd_req_ready;
+  logic             cache_upd_rsp_valid;
+  fx_node_rsp_t     cache_upd_rsp;
+  logic             upd_cache_tree_read_valid;
+  logic [TreeIdWidth-1:0] upd_cache_tree_read_tree;
+  fx_tree_read_t    cache_upd_tree_read;
+  logic             scan_cache_req_valid;
+  fx_node_req_t     scan_cache_req;
+  logic             cache_scan_req_ready;
+  logic             cache_scan_rsp_valid;
+  fx_node_rsp_t     cache_scan_rsp;
+  logic             scan_cache_tree_read_valid;
+  logic [TreeIdWidth-1:0] scan_cache_tree_read_tree;
+  fx_tree_read_t    cache_scan_tree_read;
+  logic             scan_cache_tree_update_valid;
+  fx_tree_update_t  scan_cache_tree_update;
+
   // Update engine and node cache, idle in this build
   logic            upd_cache_count_add_valid;
   fx_count_add_t   upd_cache_count_add;
@@ -238,18 +258,10 @@ module fx_top
   assign upd_disp_start_ready = 1'b0;
   assign upd_disp_result_valid = 1'b0;
   assign upd_disp_result = '0;
-  assign scan_disp_start_ready = 1'b0;
-  assign scan_disp_result_valid = 1'b0;
-  assign scan_disp_result = '0;
-  assign scan_mem_out_valid = 1'b0;
-  assign scan_mem_out = '0;
-  assign scan_mem_node_valid = 1'b0;
-  assign scan_mem_node = '0;
-  assign scan_mem_reserve_valid = 1'b0;
-  assign scan_mem_reserve_count = '0;
-  assign scan_mem_unreserve_valid = 1'b0;
-  assign scan_mem_unreserve_count = '0;
-  assign scan_mem_alloc_valid = 1'b0;
+  assign upd_cache_req_valid = 1'b0;
+  assign upd_cache_req = '0;
+  assign upd_cache_tree_read_valid = 1'b0;
+  assign upd_cache_tree_read_tree = '0;
 
   // Answers to the engines not in this build
   logic unused_engine_answers;
@@ -264,18 +276,11 @@ module fx_top
     disp_upd_start_valid,
     disp_upd_start,
     disp_upd_result_ready,
-    disp_scan_start_valid,
-    disp_scan_start,
-    disp_scan_result_ready,
-    mem_scan_out_ready,
-    mem_scan_out_done_valid,
-    mem_scan_out_done_error,
-    mem_scan_node_ready,
-    mem_scan_node_idle,
-    mem_scan_reserve_ok,
-    mem_scan_alloc_ready,
-    mem_scan_alloc_id,
-    mem_upd_pool_quiet
+    mem_upd_pool_quiet,
+    cache_upd_req_ready,
+    cache_upd_rsp_valid,
+    cache_upd_rsp,
+    cache_upd_tree_read
   };
 
   fx_frontend u_frontend (
@@ -435,7 +440,65 @@ module fx_top
     .mem_cache_wb_ready           (mem_cache_wb_ready),
     .mem_cache_inval_valid        (mem_cache_inval_valid),
     .mem_cache_inval_id           (mem_cache_inval_id),
-    .cache_mem_inval_ready        (cache_mem_inval_ready)
+    .cache_mem_inval_ready        (cache_mem_inval_ready),
+    .upd_cache_req_valid          (upd_cache_req_valid),
+    .upd_cache_req                (upd_cache_req),
+    .cache_upd_req_ready          (cache_upd_req_ready),
+    .cache_upd_rsp_valid          (cache_upd_rsp_valid),
+    .cache_upd_rsp                (cache_upd_rsp),
+    .scan_cache_req_valid         (scan_cache_req_valid),
+    .scan_cache_req               (scan_cache_req),
+    .cache_scan_req_ready         (cache_scan_req_ready),
+    .cache_scan_rsp_valid         (cache_scan_rsp_valid),
+    .cache_scan_rsp               (cache_scan_rsp),
+    .upd_cache_tree_read_valid    (upd_cache_tree_read_valid),
+    .upd_cache_tree_read_tree     (upd_cache_tree_read_tree),
+    .cache_upd_tree_read          (cache_upd_tree_read),
+    .scan_cache_tree_read_valid   (scan_cache_tree_read_valid),
+    .scan_cache_tree_read_tree    (scan_cache_tree_read_tree),
+    .cache_scan_tree_read         (cache_scan_tree_read),
+    .scan_cache_tree_update_valid (scan_cache_tree_update_valid),
+    .scan_cache_tree_update       (scan_cache_tree_update)
+  );
+
+  fx_scanset u_scanset (
+    .clk                         (clk),
+    .rst_n                       (rst_sync_n),
+    .disp_scan_start_valid       (disp_scan_start_valid),
+    .disp_scan_start             (disp_scan_start),
+    .scan_disp_start_ready       (scan_disp_start_ready),
+    .scan_disp_result_valid      (scan_disp_result_valid),
+    .scan_disp_result            (scan_disp_result),
+    .disp_scan_result_ready      (disp_scan_result_ready),
+    .scan_cache_tree_read_valid  (scan_cache_tree_read_valid),
+    .scan_cache_tree_read_tree   (scan_cache_tree_read_tree),
+    .cache_scan_tree_read        (cache_scan_tree_read),
+    .scan_cache_tree_update_valid(scan_cache_tree_update_valid),
+    .scan_cache_tree_update      (scan_cache_tree_update),
+    .scan_cache_req_valid        (scan_cache_req_valid),
+    .scan_cache_req              (scan_cache_req),
+    .cache_scan_req_ready        (cache_scan_req_ready),
+    .cache_scan_rsp_valid        (cache_scan_rsp_valid),
+    .cache_scan_rsp              (cache_scan_rsp),
+    .cache_wake_valid            (cache_wake_valid),
+    .cache_wake                  (cache_wake),
+    .scan_mem_out_valid          (scan_mem_out_valid),
+    .scan_mem_out                (scan_mem_out),
+    .mem_scan_out_ready          (mem_scan_out_ready),
+    .mem_scan_out_done_valid     (mem_scan_out_done_valid),
+    .mem_scan_out_done_error     (mem_scan_out_done_error),
+    .scan_mem_node_valid         (scan_mem_node_valid),
+    .scan_mem_node               (scan_mem_node),
+    .mem_scan_node_ready         (mem_scan_node_ready),
+    .mem_scan_node_idle          (mem_scan_node_idle),
+    .scan_mem_reserve_valid      (scan_mem_reserve_valid),
+    .scan_mem_reserve_count      (scan_mem_reserve_count),
+    .mem_scan_reserve_ok         (mem_scan_reserve_ok),
+    .scan_mem_unreserve_valid    (scan_mem_unreserve_valid),
+    .scan_mem_unreserve_count    (scan_mem_unreserve_count),
+    .scan_mem_alloc_valid        (scan_mem_alloc_valid),
+    .mem_scan_alloc_ready        (mem_scan_alloc_ready),
+    .mem_scan_alloc_id           (mem_scan_alloc_id)
   );
 
   fx_memory u_memory (

@@ -5,22 +5,39 @@ module fx_nodecache_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                            search_cache_req_valid,
-    input fx_node_req_t                    search_cache_req,
-    input logic                            cache_search_req_ready,
-    input logic                            cache_search_rsp_valid,
-    input fx_node_rsp_t                    cache_search_rsp,
-    input logic                            cache_wake_valid,
-    input fx_wake_t                        cache_wake,
-    input logic                            cache_mem_miss_valid,
-    input fx_miss_t                        cache_mem_miss,
-    input logic                            mem_cache_miss_ready,
-    input logic                            cache_mem_wb_valid,
-    input fx_writeback_t                   cache_mem_wb,
-    input logic                            mem_cache_wb_ready,
-    input logic                            mem_cache_inval_valid,
-    input logic          [NodeIdWidth-1:0] mem_cache_inval_id,
-    input logic                            cache_mem_inval_ready,
+    input logic                              search_cache_req_valid,
+    input fx_node_req_t                      search_cache_req,
+    input logic                              cache_search_req_ready,
+    input logic                              cache_search_rsp_valid,
+    input fx_node_rsp_t                      cache_search_rsp,
+    input logic                              upd_cache_req_valid,
+    input fx_node_req_t                      upd_cache_req,
+    input logic                              cache_upd_req_ready,
+    input logic                              cache_upd_rsp_valid,
+    input fx_node_rsp_t                      cache_upd_rsp,
+    input logic                              scan_cache_req_valid,
+    input fx_node_req_t                      scan_cache_req,
+    input logic                              cache_scan_req_ready,
+    input logic                              cache_scan_rsp_valid,
+    input fx_node_rsp_t                      cache_scan_rsp,
+    input logic                              cache_wake_valid,
+    input fx_wake_t                          cache_wake,
+    input logic                              upd_cache_tree_update_valid,
+    input fx_tree_update_t                   upd_cache_tree_update,
+    input logic                              scan_cache_tree_update_valid,
+    input fx_tree_update_t                   scan_cache_tree_update,
+    input logic                              cache_mem_miss_valid,
+    input fx_miss_t                          cache_mem_miss,
+    input logic                              mem_cache_miss_ready,
+    input logic                              cache_mem_wb_valid,
+    input fx_writeback_t                     cache_mem_wb,
+    input logic                              mem_cache_wb_ready,
+    input logic                              mem_cache_inval_valid,
+    input logic            [NodeIdWidth-1:0] mem_cache_inval_id,
+    input logic                              cache_mem_inval_ready,
+
+    // Slot taken by an internal operation
+    input logic slot_free_s0,
 
     // Miss slots and pinned ways
     input logic [ NumMshrs-1:0]                  mshr_valid,
@@ -29,7 +46,9 @@ module fx_nodecache_checker
 );
 
   logic search_accept;
-  logic rsp_parked;
+  logic upd_accept;
+  logic scan_accept;
+  logic [NumRequesters-1:0] rsp_parked_mask;
   logic [NumRequesters-1:0] wake_mask;
   logic [NumRequesters-1:0] parked_q;
   logic [NumRequesters-1:0] parked_left;
@@ -38,8 +57,20 @@ module fx_nodecache_checker
   logic inval_mshr_open;
   logic pin_overflow;
 
+  function automatic logic [NumRequesters-1:0] park_bit(input logic valid, input fx_node_rsp_t rsp);
+    park_bit = (valid && (rsp.outcome == RspParked)) ? (NumRequesters'(1) << rsp.requester) : '0;
+  endfunction
+
   assign search_accept = search_cache_req_valid && cache_search_req_ready;
-  assign rsp_parked = cache_search_rsp_valid && (cache_search_rsp.outcome == RspParked);
+  assign upd_accept = upd_cache_req_valid && cache_upd_req_ready;
+  assign scan_accept = scan_cache_req_valid && cache_scan_req_ready;
+  assign rsp_parked_mask = park_bit(
+      cache_search_rsp_valid, cache_search_rsp
+  ) | park_bit(
+      cache_upd_rsp_valid, cache_upd_rsp
+  ) | park_bit(
+      cache_scan_rsp_valid, cache_scan_rsp
+  );
   assign wake_mask = cache_wake_valid ? cache_wake.mask : '0;
   assign parked_left = parked_q & ~wake_mask;
 
@@ -48,8 +79,7 @@ module fx_nodecache_checker
     if (!rst_n) begin
       parked_q <= '0;
     end else begin
-      parked_q <= parked_left |
-          (rsp_parked ? (NumRequesters'(1) << cache_search_rsp.requester) : '0);
+      parked_q <= parked_left | rsp_parked_mask;
     end
   end
 
@@ -90,10 +120,93 @@ module fx_nodecache_checker
       search_accept, 4
   ));
 
-  // Wake bookkeeping
-  a_one_park_per_requester :
+  a_upd_rsp_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_parked |-> !parked_left[cache_search_rsp.requester]);
+    upd_accept |-> ##4 (cache_upd_rsp_valid &&
+                        (cache_upd_rsp.requester == $past(
+      upd_cache_req.requester, 4
+  ))));
+
+  a_upd_rsp_only_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_upd_rsp_valid |-> $past(
+      upd_accept, 4
+  ));
+
+  a_scan_rsp_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scan_accept |-> ##4 (cache_scan_rsp_valid &&
+                         (cache_scan_rsp.requester == $past(
+      scan_cache_req.requester, 4
+  ))));
+
+  a_scan_rsp_only_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_scan_rsp_valid |-> $past(
+      scan_accept, 4
+  ));
+
+  // Port priority, the update port first
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {upd_accept, scan_accept, search_accept}
+  ));
+
+  a_upd_ready_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_upd_req_ready == slot_free_s0);
+
+  a_upd_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_cache_req_valid |-> !cache_scan_req_ready && !cache_search_req_ready);
+
+  a_scan_before_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scan_cache_req_valid |-> !cache_search_req_ready);
+
+  a_scan_ready_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !upd_cache_req_valid |-> (cache_scan_req_ready == slot_free_s0));
+
+  a_search_ready_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !upd_cache_req_valid && !scan_cache_req_valid |-> (cache_search_req_ready == slot_free_s0));
+
+  // Requests of the update and scan engines
+  a_upd_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_cache_req_valid && !cache_upd_req_ready |=> upd_cache_req_valid && $stable(
+      upd_cache_req
+  ));
+
+  a_scan_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scan_cache_req_valid && !cache_scan_req_ready |=> scan_cache_req_valid && $stable(
+      scan_cache_req
+  ));
+
+  a_upd_requester_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_cache_req_valid |-> (upd_cache_req.requester >= RequesterWidth'(RequesterUpdateBase)) &&
+                            (upd_cache_req.requester <
+                             RequesterWidth'(RequesterUpdateBase + NumUpdateSlots)) &&
+                            (upd_cache_req.kind == AccessLatchedRead));
+
+  a_scan_requester_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scan_cache_req_valid |-> (scan_cache_req.requester >= RequesterWidth'(RequesterScansetBase)));
+
+  // One tree is never changed by both engines in a cycle
+  a_tree_change_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_cache_tree_update_valid && scan_cache_tree_update_valid |->
+      (upd_cache_tree_update.tree != scan_cache_tree_update.tree));
+
+  // Wake bookkeeping
+  a_one_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {cache_search_rsp_valid, cache_upd_rsp_valid, cache_scan_rsp_valid}
+  ));
+
+  a_one_park_per_requester :
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_parked_mask & parked_left) == '0);
 
   a_wake_only_parked :
   assert property (@(posedge clk) disable iff (!rst_n)

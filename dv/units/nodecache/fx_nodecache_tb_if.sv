@@ -19,6 +19,14 @@ interface fx_nodecache_tb_if
   logic                              cache_wake_valid;
   fx_wake_t                          cache_wake;
 
+  logic                              upd_cache_req_valid;
+  fx_node_req_t                      upd_cache_req;
+  logic                              cache_upd_req_ready;
+  logic                              cache_upd_rsp_valid;
+  fx_node_rsp_t                      cache_upd_rsp;
+  logic                              upd_cache_tree_read_valid;
+  logic            [TreeIdWidth-1:0] upd_cache_tree_read_tree;
+  fx_tree_read_t                     cache_upd_tree_read;
   logic                              upd_cache_count_add_valid;
   fx_count_add_t                     upd_cache_count_add;
   logic                              cache_upd_count_add_ready;
@@ -27,6 +35,17 @@ interface fx_nodecache_tb_if
   logic                              cache_upd_write_ready;
   logic                              upd_cache_tree_update_valid;
   fx_tree_update_t                   upd_cache_tree_update;
+
+  logic                              scan_cache_req_valid;
+  fx_node_req_t                      scan_cache_req;
+  logic                              cache_scan_req_ready;
+  logic                              cache_scan_rsp_valid;
+  fx_node_rsp_t                      cache_scan_rsp;
+  logic                              scan_cache_tree_read_valid;
+  logic            [TreeIdWidth-1:0] scan_cache_tree_read_tree;
+  fx_tree_read_t                     cache_scan_tree_read;
+  logic                              scan_cache_tree_update_valid;
+  fx_tree_update_t                   scan_cache_tree_update;
 
   logic                              fe_cache_tree_write_valid;
   logic            [TreeIdWidth-1:0] fe_cache_tree_sel;

@@ -4,6 +4,15 @@ package fx_nodecache_tb_pkg;
 
   typedef bit [NodeBits-1:0] node_bits_t;
 
+  // Node request ports of the cache
+  typedef enum int {
+    PortSearch,
+    PortUpdate,
+    PortScan
+  } port_e;
+
+  localparam int unsigned NumPorts = 3;
+
   typedef enum int {
     ClientIdle,
     ClientWant,
@@ -55,6 +64,7 @@ package fx_nodecache_tb_pkg;
     int unsigned stores;
     int unsigned refusals;
     int unsigned collisions;
+    bit search_path_idle;
 
     function new();
       for (int tree = 0; tree < NumTrees; tree++) begin
@@ -64,10 +74,30 @@ package fx_nodecache_tb_pkg;
       end
     endfunction
 
-    function void clock(bit read_valid, bit write_valid, fx_path_write_t write, bit update_valid,
-                        fx_tree_update_t update, bit fe_valid, bit [TreeIdWidth-1:0] fe_sel,
-                        fx_tree_write_t fe_write);
+    function void change(fx_tree_update_t update);
       int tree;
+      tree = update.tree;
+      if (update.set_root) begin
+        entry[tree].root   = update.root;
+        entry[tree].height = update.height;
+      end
+      if (update.begin_change) begin
+        entry[tree].version++;
+        entry[tree].busy++;
+        path_valid[tree] = 1'b0;
+      end
+      if (update.end_change) begin
+        entry[tree].busy--;
+      end
+    endfunction
+
+    function void clock(bit read_valid, bit write_valid, fx_path_write_t write, bit update_valid,
+                        fx_tree_update_t update, bit publish_valid, fx_tree_update_t publish,
+                        bit fe_valid, bit [TreeIdWidth-1:0] fe_sel, fx_tree_write_t fe_write);
+      int tree;
+      // The update and scan reads get the path only in a cycle without
+      // search path traffic
+      search_path_idle = !read_valid && !write_valid;
       if (write_valid) begin
         tree = write.tree;
         if ((entry[tree].version != write.start_version) || write.start_busy ||
@@ -83,19 +113,10 @@ package fx_nodecache_tb_pkg;
         end
       end
       if (update_valid) begin
-        tree = update.tree;
-        if (update.set_root) begin
-          entry[tree].root   = update.root;
-          entry[tree].height = update.height;
-        end
-        if (update.begin_change) begin
-          entry[tree].version++;
-          entry[tree].busy++;
-          path_valid[tree] = 1'b0;
-        end
-        if (update.end_change) begin
-          entry[tree].busy--;
-        end
+        change(update);
+      end
+      if (publish_valid) begin
+        change(publish);
       end
       if (fe_valid) begin
         entry[fe_sel].root = fe_write.root;
@@ -106,10 +127,10 @@ package fx_nodecache_tb_pkg;
       end
     endfunction
 
-    function fx_tree_read_t read(int tree);
+    function fx_tree_read_t read(int tree, bit path_read);
       fx_tree_read_t result;
       result.tree = entry[tree];
-      result.path = path_valid[tree] ? path[tree] : '0;
+      result.path = (path_read && path_valid[tree]) ? path[tree] : '0;
       return result;
     endfunction
   endclass
@@ -242,7 +263,10 @@ package fx_nodecache_tb_pkg;
 
   // Requesters, update traffic, tree traffic and the reference node image
   class fx_nodecache_env;
-    localparam int unsigned NumClients = 32;
+    localparam int unsigned NumSearchClients = 24;
+    localparam int unsigned NumUpdateClients = 4;
+    localparam int unsigned NumScanClients = 4;
+    localparam int unsigned NumClients = NumSearchClients + NumUpdateClients + NumScanClients;
 
     virtual fx_nodecache_tb_if vif;
     fx_nodecache_tree_model trees;
@@ -275,7 +299,8 @@ package fx_nodecache_tb_pkg;
     int unsigned longest_retries;
     int unsigned longest_wait;
     bit progress_on;
-    int active_client;
+    int active[NumPorts];
+    fx_node_req_t request[NumPorts];
 
     bit traffic_on;
     bit tree_traffic_on;
@@ -293,12 +318,14 @@ package fx_nodecache_tb_pkg;
     bit [NodeIdWidth-1:0] inval_id;
     int unsigned invals;
 
-    fx_tree_read_t tree_expect[$];
-    longint unsigned tree_due[$];
+    fx_tree_read_t tree_expect[NumPorts][$];
+    longint unsigned tree_due[NumPorts][$];
     bit [TreeIdWidth-1:0] fe_sel_prev;
 
     int unsigned accepts;
     int unsigned hits;
+    int unsigned port_hits[NumPorts];
+    int unsigned port_parks[NumPorts];
     int unsigned parks;
     int unsigned retries;
     int unsigned wakes;
@@ -307,6 +334,10 @@ package fx_nodecache_tb_pkg;
     int unsigned count_adds;
     int unsigned node_writes;
     int unsigned tree_reads;
+    int unsigned port_tree_reads[NumPorts];
+    int unsigned port_paths[NumPorts];
+    int unsigned publishes;
+    int unsigned double_changes;
     int unsigned fe_reads;
 
     function new(virtual fx_nodecache_tb_if vif);
@@ -362,12 +393,43 @@ package fx_nodecache_tb_pkg;
         delay[client] = pick(8);
         waiting[client] = 0;
       end
-      active_client = -1;
+      foreach (active[port]) begin
+        active[port] = -1;
+      end
     endfunction
 
-    // Contexts 0 to 27 and four requesters above them
+    // Contexts on the search port, update slots and scan requesters above them
     function int requester_of(int client);
-      return (client < 28) ? client : 32 + (client - 28) * 9;
+      int update_requesters[NumUpdateClients] = '{32, 35, 37, 39};
+      int scan_requesters  [  NumScanClients] = '{48, 53, 58, 63};
+      if (client < NumSearchClients) begin
+        return client;
+      end else if (client < NumSearchClients + NumUpdateClients) begin
+        return update_requesters[client-NumSearchClients];
+      end
+      return scan_requesters[client-NumSearchClients-NumUpdateClients];
+    endfunction
+
+    function port_e port_of(int client);
+      if (client < NumSearchClients) begin
+        return PortSearch;
+      end else if (client < NumSearchClients + NumUpdateClients) begin
+        return PortUpdate;
+      end
+      return PortScan;
+    endfunction
+
+    // Pause after a hit. The update and scan ports win the slot, so at the
+    // search port's rate they would hold the search contexts back for longer
+    // than a line stays young after its fill.
+    function int unsigned pause_after_hit(int client);
+      port_e port;
+      port = port_of(client);
+      unique case (port)
+        PortUpdate: return 8 + pick(48);
+        PortScan: return 8 + pick(48);
+        default: return pick(6);
+      endcase
     endfunction
 
     function bit [NodeIdWidth-1:0] next_id(bit [NodeIdWidth-1:0] previous);
@@ -446,6 +508,82 @@ package fx_nodecache_tb_pkg;
       return left;
     endfunction
 
+    // Response of one port, checked against the requester's access
+    function void take_response(port_e port, fx_node_rsp_t rsp);
+      int client;
+      int requester;
+      requester = rsp.requester;
+      client = client_of[requester];
+      if ((client < 0) || (port_of(
+              client
+          ) != port) || (state[client] != ClientWait) || (due[client] != cycle)) begin
+        report($sformatf("unexpected response on port %s for requester %0d", port.name(), requester
+               ));
+        return;
+      end
+      last_outcome[client] = rsp.outcome;
+      unique case (rsp.outcome)
+        RspHit: begin
+          if (rsp.node !== expect_node[client]) begin
+            report($sformatf(
+                   "node %0h returned to requester %0d differs from the reference",
+                   client_id[client],
+                   requester
+                   ));
+          end
+          hits++;
+          port_hits[port]++;
+          finish_access(client);
+          state[client] = ClientIdle;
+          client_id[client] = next_id(client_id[client]);
+          delay[client] = pause_after_hit(client);
+        end
+        RspParked: begin
+          parks++;
+          port_parks[port]++;
+          access_parks[client]++;
+          state[client] = ClientParked;
+        end
+        RspRetry: begin
+          retries++;
+          access_retries[client]++;
+          state[client] = ClientIdle;
+          delay[client] = 4 + pick(40);
+        end
+        default: report("response with an unknown outcome");
+      endcase
+    endfunction
+
+    function void take_request(port_e port);
+      int client;
+      client = active[port];
+      if (client < 0) begin
+        report($sformatf("request taken on port %s that shows none", port.name()));
+        return;
+      end
+      state[client] = ClientWait;
+      due[client] = cycle + 4;
+      expect_node[client] = golden[client_id[client]];
+      active[port] = -1;
+      accepts++;
+    endfunction
+
+    function void check_tree_read(port_e port, fx_tree_read_t result);
+      fx_tree_read_t expected;
+      if ((tree_due[port].size() == 0) || (tree_due[port][0] != cycle)) begin
+        return;
+      end
+      expected = tree_expect[port].pop_front();
+      void'(tree_due[port].pop_front());
+      if (result !== expected) begin
+        report($sformatf(
+               "tree read on port %s differs: got %p expected %p", port.name(), result, expected));
+      end
+      tree_reads++;
+      port_tree_reads[port]++;
+      port_paths[port] += (expected.path != '0);
+    endfunction
+
     // Handshakes of one clock edge, with the values that the design saw
     function void sample ();
       int client;
@@ -454,43 +592,15 @@ package fx_nodecache_tb_pkg;
       cycle++;
       mem.cycle = cycle;
 
-      // Node response
+      // Node responses
       if (vif.cache_search_rsp_valid) begin
-        requester = vif.cache_search_rsp.requester;
-        client = client_of[requester];
-        if ((client < 0) || (state[client] != ClientWait) || (due[client] != cycle)) begin
-          report($sformatf("unexpected response for requester %0d", requester));
-        end else begin
-          last_outcome[client] = vif.cache_search_rsp.outcome;
-          unique case (vif.cache_search_rsp.outcome)
-            RspHit: begin
-              if (vif.cache_search_rsp.node !== expect_node[client]) begin
-                report($sformatf(
-                       "node %0h returned to requester %0d differs from the reference",
-                       client_id[client],
-                       requester
-                       ));
-              end
-              hits++;
-              finish_access(client);
-              state[client] = ClientIdle;
-              client_id[client] = next_id(client_id[client]);
-              delay[client] = pick(6);
-            end
-            RspParked: begin
-              parks++;
-              access_parks[client]++;
-              state[client] = ClientParked;
-            end
-            RspRetry: begin
-              retries++;
-              access_retries[client]++;
-              state[client] = ClientIdle;
-              delay[client] = 4 + pick(40);
-            end
-            default: report("response with an unknown outcome");
-          endcase
-        end
+        take_response(PortSearch, vif.cache_search_rsp);
+      end
+      if (vif.cache_upd_rsp_valid) begin
+        take_response(PortUpdate, vif.cache_upd_rsp);
+      end
+      if (vif.cache_scan_rsp_valid) begin
+        take_response(PortScan, vif.cache_scan_rsp);
       end
 
       // Wake
@@ -517,14 +627,15 @@ package fx_nodecache_tb_pkg;
         shared_wakes += (woken > 1);
       end
 
-      // Node request, taken ahead of count-adds and node writes of the same edge
+      // Node requests, taken ahead of count-adds and node writes of the same edge
       if (vif.search_cache_req_valid && vif.cache_search_req_ready) begin
-        client = active_client;
-        state[client] = ClientWait;
-        due[client] = cycle + 4;
-        expect_node[client] = golden[client_id[client]];
-        active_client = -1;
-        accepts++;
+        take_request(PortSearch);
+      end
+      if (vif.upd_cache_req_valid && vif.cache_upd_req_ready) begin
+        take_request(PortUpdate);
+      end
+      if (vif.scan_cache_req_valid && vif.cache_scan_req_ready) begin
+        take_request(PortScan);
       end
 
       if (count_valid && vif.cache_upd_count_add_ready) begin
@@ -597,25 +708,33 @@ package fx_nodecache_tb_pkg;
       fe_reads++;
       fe_sel_prev = vif.fe_cache_tree_sel;
 
-      // Tree read two cycles after its request
-      if ((tree_due.size() != 0) && (tree_due[0] == cycle)) begin
-        fx_tree_read_t expected;
-        expected = tree_expect.pop_front();
-        void'(tree_due.pop_front());
-        if (vif.cache_search_tree_read !== expected) begin
-          report($sformatf(
-                 "tree read differs: got %p expected %p", vif.cache_search_tree_read, expected));
-        end
-        tree_reads++;
-      end
+      // Tree reads two cycles after their request
+      check_tree_read(PortSearch, vif.cache_search_tree_read);
+      check_tree_read(PortUpdate, vif.cache_upd_tree_read);
+      check_tree_read(PortScan, vif.cache_scan_tree_read);
 
       trees.clock(vif.search_cache_tree_read_valid, vif.search_cache_path_write_valid,
                   vif.search_cache_path_write, vif.upd_cache_tree_update_valid,
-                  vif.upd_cache_tree_update, vif.fe_cache_tree_write_valid, vif.fe_cache_tree_sel,
+                  vif.upd_cache_tree_update, vif.scan_cache_tree_update_valid,
+                  vif.scan_cache_tree_update, vif.fe_cache_tree_write_valid, vif.fe_cache_tree_sel,
                   vif.fe_cache_tree_write);
+      publishes += vif.scan_cache_tree_update_valid;
+      double_changes += vif.upd_cache_tree_update_valid && vif.scan_cache_tree_update_valid;
       if (vif.search_cache_tree_read_valid) begin
-        tree_expect.push_back(trees.read(vif.search_cache_tree_read_tree));
-        tree_due.push_back(cycle + 2);
+        tree_expect[PortSearch].push_back(trees.read(vif.search_cache_tree_read_tree, 1'b1));
+        tree_due[PortSearch].push_back(cycle + 2);
+      end
+      if (vif.upd_cache_tree_read_valid) begin
+        tree_expect[PortUpdate].push_back(trees.read(
+                                          vif.upd_cache_tree_read_tree, trees.search_path_idle));
+        tree_due[PortUpdate].push_back(cycle + 2);
+      end
+      if (vif.scan_cache_tree_read_valid) begin
+        tree_expect[PortScan].push_back(
+            trees.read(
+            vif.scan_cache_tree_read_tree, trees.search_path_idle && !vif.upd_cache_tree_read_valid
+            ));
+        tree_due[PortScan].push_back(cycle + 2);
       end
     endfunction
 
@@ -634,23 +753,36 @@ package fx_nodecache_tb_pkg;
           end
         end
       end
-      // Oldest access first, as the search unit arbitrates its contexts
-      if (active_client < 0) begin
-        start = pick(NumClients);
-        for (int step = 0; step < NumClients; step++) begin
-          client = (start + step) % NumClients;
-          if ((state[client] == ClientWant) &&
-              ((active_client < 0) || (waiting[client] > waiting[active_client]))) begin
-            active_client = client;
+      // Oldest access first on each port, as the search unit arbitrates its
+      // contexts. The update and scan ports hold their request until taken.
+      foreach (active[port]) begin
+        if (active[port] < 0) begin
+          start = pick(NumClients);
+          for (int step = 0; step < NumClients; step++) begin
+            client = (start + step) % NumClients;
+            if ((port_of(
+                    client
+                ) == port_e'(port)) && (state[client] == ClientWant) &&
+                    ((active[port] < 0) || (waiting[client] > waiting[active[port]]))) begin
+              active[port] = client;
+            end
+          end
+          if (active[port] >= 0) begin
+            request[port].requester = RequesterWidth'(requester_of(active[port]));
+            request[port].kind = (port_e'(port) == PortUpdate) ? AccessLatchedRead : AccessRead;
+            request[port].id = client_id[active[port]];
           end
         end
       end
-      vif.search_cache_req_valid = (active_client >= 0);
-      if (active_client >= 0) begin
-        vif.search_cache_req.requester = RequesterWidth'(requester_of(active_client));
-        vif.search_cache_req.kind = (pick(4) == 0) ? AccessLatchedRead : AccessRead;
-        vif.search_cache_req.id = client_id[active_client];
+      if (active[PortSearch] >= 0) begin
+        request[PortSearch].kind = (pick(4) == 0) ? AccessLatchedRead : AccessRead;
       end
+      vif.search_cache_req_valid = (active[PortSearch] >= 0);
+      vif.search_cache_req = request[PortSearch];
+      vif.upd_cache_req_valid = (active[PortUpdate] >= 0);
+      vif.upd_cache_req = request[PortUpdate];
+      vif.scan_cache_req_valid = (active[PortScan] >= 0);
+      vif.scan_cache_req = request[PortScan];
 
       // Count-adds and node writes
       if (!count_valid && traffic_on && (pick(100) < count_percent)) begin
@@ -686,6 +818,20 @@ package fx_nodecache_tb_pkg;
       flush_pulse = 1'b0;
     endfunction
 
+    // Start or end of a structure change that keeps the busy count in range
+    function void set_change(ref fx_tree_update_t update);
+      int tree;
+      tree = update.tree;
+      if (trees.entry[tree].busy == 0) begin
+        update.begin_change = 1'b1;
+      end else if (trees.entry[tree].busy >= 3) begin
+        update.end_change = 1'b1;
+      end else begin
+        update.begin_change = pick(2);
+        update.end_change   = pick(2);
+      end
+    endfunction
+
     function void drive_trees();
       int tree;
       fx_path_write_t path_write;
@@ -697,7 +843,14 @@ package fx_nodecache_tb_pkg;
       vif.search_cache_tree_read_valid = 1'b0;
       vif.search_cache_tree_read_tree = '0;
       vif.search_cache_path_write_valid = 1'b0;
+      vif.upd_cache_tree_read_valid = 1'b0;
+      vif.upd_cache_tree_read_tree = '0;
+      vif.scan_cache_tree_read_valid = 1'b0;
+      vif.scan_cache_tree_read_tree = '0;
       vif.upd_cache_tree_update_valid = 1'b0;
+      vif.upd_cache_tree_update = '0;
+      vif.scan_cache_tree_update_valid = 1'b0;
+      vif.scan_cache_tree_update = '0;
 
       if (setup_write.size() != 0) begin
         vif.fe_cache_tree_write_valid = 1'b1;
@@ -711,6 +864,10 @@ package fx_nodecache_tb_pkg;
 
       vif.search_cache_tree_read_valid = pick(100) < 40;
       vif.search_cache_tree_read_tree = TreeIdWidth'(pick(16));
+      vif.upd_cache_tree_read_valid = pick(100) < 30;
+      vif.upd_cache_tree_read_tree = TreeIdWidth'(pick(16));
+      vif.scan_cache_tree_read_valid = pick(100) < 30;
+      vif.scan_cache_tree_read_tree = TreeIdWidth'(pick(16));
 
       // Paths of trees 0 to 15, mostly with the current version
       tree = pick(16);
@@ -738,16 +895,27 @@ package fx_nodecache_tb_pkg;
         update.set_root = (tree >= 16) && (pick(2) == 0);
         update.root = $urandom;
         update.height = HeightWidth'(pick(MaxHeight + 1));
-        if (trees.entry[tree].busy == 0) begin
-          update.begin_change = 1'b1;
-        end else if (trees.entry[tree].busy >= 3) begin
-          update.end_change = 1'b1;
-        end else begin
-          update.begin_change = pick(2);
-          update.end_change   = pick(2);
-        end
+        set_change(update);
         vif.upd_cache_tree_update_valid = 1'b1;
         vif.upd_cache_tree_update = update;
+      end
+
+      // Publishes of set results on trees 16 and above, never on the tree the
+      // update engine changes in the same cycle
+      if (pick(100) < 5) begin
+        do begin
+          tree = 16 + pick(NumTrees - 16);
+        end while (vif.upd_cache_tree_update_valid && (tree == vif.upd_cache_tree_update.tree));
+        update = '0;
+        update.tree = TreeIdWidth'(tree);
+        update.set_root = 1'b1;
+        update.root = $urandom;
+        update.height = HeightWidth'(pick(MaxHeight + 1));
+        if (pick(4) == 0) begin
+          set_change(update);
+        end
+        vif.scan_cache_tree_update_valid = 1'b1;
+        vif.scan_cache_tree_update = update;
       end
       if (pick(100) < 2) begin
         vif.fe_cache_tree_write_valid = 1'b1;
@@ -760,8 +928,10 @@ package fx_nodecache_tb_pkg;
 
     function bit quiet();
       bit result;
-      result = (active_client < 0) && !count_valid && !write_valid && !inval_valid && mem.idle() &&
-          (tree_due.size() == 0);
+      result = !count_valid && !write_valid && !inval_valid && mem.idle();
+      for (int port = 0; port < NumPorts; port++) begin
+        result &= (active[port] < 0) && (tree_due[port].size() == 0);
+      end
       for (int client = 0; client < NumClients; client++) begin
         result &= (state[client] == ClientIdle);
       end

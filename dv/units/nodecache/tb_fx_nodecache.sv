@@ -30,6 +30,14 @@ module tb_fx_nodecache;
       .cache_search_rsp             (tb_if.cache_search_rsp),
       .cache_wake_valid             (tb_if.cache_wake_valid),
       .cache_wake                   (tb_if.cache_wake),
+      .upd_cache_req_valid          (tb_if.upd_cache_req_valid),
+      .upd_cache_req                (tb_if.upd_cache_req),
+      .cache_upd_req_ready          (tb_if.cache_upd_req_ready),
+      .cache_upd_rsp_valid          (tb_if.cache_upd_rsp_valid),
+      .cache_upd_rsp                (tb_if.cache_upd_rsp),
+      .upd_cache_tree_read_valid    (tb_if.upd_cache_tree_read_valid),
+      .upd_cache_tree_read_tree     (tb_if.upd_cache_tree_read_tree),
+      .cache_upd_tree_read          (tb_if.cache_upd_tree_read),
       .upd_cache_count_add_valid    (tb_if.upd_cache_count_add_valid),
       .upd_cache_count_add          (tb_if.upd_cache_count_add),
       .cache_upd_count_add_ready    (tb_if.cache_upd_count_add_ready),
@@ -38,6 +46,16 @@ module tb_fx_nodecache;
       .cache_upd_write_ready        (tb_if.cache_upd_write_ready),
       .upd_cache_tree_update_valid  (tb_if.upd_cache_tree_update_valid),
       .upd_cache_tree_update        (tb_if.upd_cache_tree_update),
+      .scan_cache_req_valid         (tb_if.scan_cache_req_valid),
+      .scan_cache_req               (tb_if.scan_cache_req),
+      .cache_scan_req_ready         (tb_if.cache_scan_req_ready),
+      .cache_scan_rsp_valid         (tb_if.cache_scan_rsp_valid),
+      .cache_scan_rsp               (tb_if.cache_scan_rsp),
+      .scan_cache_tree_read_valid   (tb_if.scan_cache_tree_read_valid),
+      .scan_cache_tree_read_tree    (tb_if.scan_cache_tree_read_tree),
+      .cache_scan_tree_read         (tb_if.cache_scan_tree_read),
+      .scan_cache_tree_update_valid (tb_if.scan_cache_tree_update_valid),
+      .scan_cache_tree_update       (tb_if.scan_cache_tree_update),
       .fe_cache_tree_write_valid    (tb_if.fe_cache_tree_write_valid),
       .fe_cache_tree_sel            (tb_if.fe_cache_tree_sel),
       .fe_cache_tree_write          (tb_if.fe_cache_tree_write),
@@ -59,27 +77,42 @@ module tb_fx_nodecache;
   );
 
   bind fx_nodecache fx_nodecache_checker u_checker (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .search_cache_req_valid(search_cache_req_valid),
-      .search_cache_req      (search_cache_req),
-      .cache_search_req_ready(cache_search_req_ready),
-      .cache_search_rsp_valid(cache_search_rsp_valid),
-      .cache_search_rsp      (cache_search_rsp),
-      .cache_wake_valid      (cache_wake_valid),
-      .cache_wake            (cache_wake),
-      .cache_mem_miss_valid  (cache_mem_miss_valid),
-      .cache_mem_miss        (cache_mem_miss),
-      .mem_cache_miss_ready  (mem_cache_miss_ready),
-      .cache_mem_wb_valid    (cache_mem_wb_valid),
-      .cache_mem_wb          (cache_mem_wb),
-      .mem_cache_wb_ready    (mem_cache_wb_ready),
-      .mem_cache_inval_valid (mem_cache_inval_valid),
-      .mem_cache_inval_id    (mem_cache_inval_id),
-      .cache_mem_inval_ready (cache_mem_inval_ready),
-      .mshr_valid            (u_mshr.valid_q),
-      .mshr_id               (u_mshr.id_q),
-      .line_pinned           (u_tags.pinned_q)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .search_cache_req_valid      (search_cache_req_valid),
+      .search_cache_req            (search_cache_req),
+      .cache_search_req_ready      (cache_search_req_ready),
+      .cache_search_rsp_valid      (cache_search_rsp_valid),
+      .cache_search_rsp            (cache_search_rsp),
+      .upd_cache_req_valid         (upd_cache_req_valid),
+      .upd_cache_req               (upd_cache_req),
+      .cache_upd_req_ready         (cache_upd_req_ready),
+      .cache_upd_rsp_valid         (cache_upd_rsp_valid),
+      .cache_upd_rsp               (cache_upd_rsp),
+      .scan_cache_req_valid        (scan_cache_req_valid),
+      .scan_cache_req              (scan_cache_req),
+      .cache_scan_req_ready        (cache_scan_req_ready),
+      .cache_scan_rsp_valid        (cache_scan_rsp_valid),
+      .cache_scan_rsp              (cache_scan_rsp),
+      .cache_wake_valid            (cache_wake_valid),
+      .cache_wake                  (cache_wake),
+      .upd_cache_tree_update_valid (upd_cache_tree_update_valid),
+      .upd_cache_tree_update       (upd_cache_tree_update),
+      .scan_cache_tree_update_valid(scan_cache_tree_update_valid),
+      .scan_cache_tree_update      (scan_cache_tree_update),
+      .cache_mem_miss_valid        (cache_mem_miss_valid),
+      .cache_mem_miss              (cache_mem_miss),
+      .mem_cache_miss_ready        (mem_cache_miss_ready),
+      .cache_mem_wb_valid          (cache_mem_wb_valid),
+      .cache_mem_wb                (cache_mem_wb),
+      .mem_cache_wb_ready          (mem_cache_wb_ready),
+      .mem_cache_inval_valid       (mem_cache_inval_valid),
+      .mem_cache_inval_id          (mem_cache_inval_id),
+      .cache_mem_inval_ready       (cache_mem_inval_ready),
+      .slot_free_s0                (slot_free_s0),
+      .mshr_valid                  (u_mshr.valid_q),
+      .mshr_id                     (u_mshr.id_q),
+      .line_pinned                 (u_tags.pinned_q)
   );
 
   // Clock and watchdog
@@ -134,6 +167,44 @@ module tb_fx_nodecache;
     if (trace_on && tb_if.search_cache_req_valid && tb_if.cache_search_req_ready &&
         (tb_if.search_cache_req.id == trace_id)) begin
       $display("%0t trace %0h: read by %0d", $time, trace_id, tb_if.search_cache_req.requester);
+    end
+  end
+
+  // The update port is passed over only for a slot that the cache keeps for
+  // itself, which shows as an internal operation in the tag compare stage in
+  // the next cycle, the empty slot behind a count-add read, or the hold-back
+  // while a parked count-add or node write is released. The scan port loses
+  // only to the update port and the cache, and the search port to all.
+  int unsigned update_contended;
+  int unsigned update_passed_over;
+  bit update_passed_q;
+  always @(posedge clk) begin
+    bit update_accept;
+    bit scan_accept;
+    bit search_accept;
+    bit internal_s1;
+    if (tb_if.rst_n) begin
+      update_accept = tb_if.upd_cache_req_valid && tb_if.cache_upd_req_ready;
+      scan_accept   = tb_if.scan_cache_req_valid && tb_if.cache_scan_req_ready;
+      search_accept = tb_if.search_cache_req_valid && tb_if.cache_search_req_ready;
+      internal_s1   = u_dut.u_decide.op_valid_s1 && !u_dut.u_decide.rsp_valid_s1;
+      if (update_passed_q && !internal_s1) begin
+        report("update request passed over for a slot that no internal operation took");
+      end
+      update_passed_q = tb_if.upd_cache_req_valid && !update_accept && !u_dut.bubble_s0 &&
+          !u_dut.release_block;
+      update_passed_over += update_passed_q;
+      if (tb_if.upd_cache_req_valid && (scan_accept || search_accept)) begin
+        report("scan or search request taken ahead of a waiting update request");
+      end
+      if (tb_if.scan_cache_req_valid && search_accept) begin
+        report("search request taken ahead of a waiting scan request");
+      end
+      if ((update_accept + scan_accept + search_accept) > 1) begin
+        report("two node requests taken in one cycle");
+      end
+      update_contended += tb_if.upd_cache_req_valid &&
+          (tb_if.scan_cache_req_valid || tb_if.search_cache_req_valid);
     end
   end
 
@@ -461,6 +532,15 @@ module tb_fx_nodecache;
     $display("victim checks %0d pinned line observations %0d", victim_checks, pinned_seen);
     $display("longest access %0d cycles with %0d parks and %0d retries", env.longest_wait,
              env.longest_parks, env.longest_retries);
+    for (int port = 0; port < NumPorts; port++) begin
+      port_e name;
+      name = port_e'(port);
+      $display("port %s hits %0d parks %0d tree reads %0d with a path %0d", name.name(),
+               env.port_hits[port], env.port_parks[port], env.port_tree_reads[port],
+               env.port_paths[port]);
+    end
+    $display("update requests contended %0d passed over %0d, publishes %0d (%0d with an update)",
+             update_contended, update_passed_over, env.publishes, env.double_changes);
     $display(
         "write-back stalls %0d invalidations %0d (misses %0d, behind a miss %0d, behind a write-back %0d)",
         env.mem.wb_stalls, env.invals, inval_misses, held_by_miss, held_by_writeback);
@@ -471,7 +551,12 @@ module tb_fx_nodecache;
         (env.trees.stores >= 50) && (env.trees.refusals >= 50) && (pinned_seen > 0) &&
         (victim_checks >= 100) && (env.mem.fill_errors > 0) && (env.mem.wb_stalls >= 20) &&
         (env.invals >= InvalNodes + 8) && (inval_misses >= InvalNodes) && (held_by_miss == 4) &&
-        (held_by_writeback == 4);
+        (held_by_writeback == 4) && (update_contended >= 500) && (env.publishes >= 50) &&
+        (env.double_changes >= 5);
+    for (int port = 0; port < NumPorts; port++) begin
+      enough &= (env.port_hits[port] >= 200) && (env.port_parks[port] >= 20) &&
+          (env.port_tree_reads[port] >= 1000) && (env.port_paths[port] >= 10);
+    end
     if (!enough) begin
       report("too few accesses or events for a meaningful run");
     end
