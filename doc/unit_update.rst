@@ -1,0 +1,240 @@
+Update engine
+=============
+
+``fx_update`` runs the second pass of INSERT and DELETE. Each op that the
+dispatcher hands over takes one of eight slots and makes a latched descent
+from its tree's anchor to the leaf. Wherever a node is safe and the node
+reservation covers the worst case below it, the slot releases its latched
+ancestors, each with a count-add of the op's count delta. At the leaf the
+slot reserves its exact need, and the modification then runs in
+``fx_update_modify``, which drives the node datapath and writes the new
+images. The rules of the protocol model are followed as they stand there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fx_update.sv``
+     - Slot state machines, slot age, arbitration of the shared ports, the
+       node request, count-add and result registers
+   * - ``fx_update_latch.sv``
+     - Latch table of ten entries per slot, parking and hand-off
+   * - ``fx_update_visit.sv``
+     - Check of each latched node read and choice of the entry on the path
+   * - ``fx_update_modify.sv``
+     - Modification of one slot at a time, with the datapath instance
+
+The file order for a build is ``fx_update_latch.sv``, ``fx_update_visit.sv``,
+``fx_update_modify.sv`` and ``fx_update.sv``, after ``fx_pkg.sv``,
+``fx_update_pkg.sv`` and the datapath files.
+
+Slots
+-----
+
+An op keeps its slot from the start handshake to its result. The count delta
+follows from ``found`` at pass one: +1 for a new key, 0 for an overwrite and
+-1 for a delete. A slot moves through these states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Work
+   * - anchor try
+     - Latch the tree's anchor (entry 0)
+   * - tree read
+     - Read root and height. A delete whose limbo reservation is below the
+       height drops the anchor, reserves the height in limbo and starts
+       again. An empty tree goes straight to the leaf step.
+   * - node try, read
+     - Latch the next node (entry 1 + level), then read it
+   * - reserve
+     - At a safe node, set the node reservation to the worst case below
+       (the node's level for a new key, zero otherwise), then release the
+       ancestors
+   * - leaf
+     - Reserve the exact need and continue, or decide NO_SPACE, or release
+       everything and wait for a quiet pool
+   * - sibling try
+     - Latch the sibling (entry 9) of an underflowing node while its parent
+       is held, left first
+   * - modify wait, modify
+     - Wait for the modification engine, then let it run
+   * - release
+     - Release the latches named in two masks, plain or with a count-add
+   * - unreserve, result
+     - Return what is left of both reservations, then report
+
+A node is safe for a new key when its fill is below 30, for a delete when it
+is above 15, and always for an overwrite. A root leaf is safe for a delete
+from fill 2 and an internal root from fill 3. The exact need of a new key is
+the number of full nodes from the leaf up, plus one more when every level is
+full, because the root then splits. An empty tree needs one node.
+
+Descents of all slots interleave. Each shared port is given to the oldest
+slot that wants it, using an age matrix written when a slot starts. The
+ports that have a ready (node requests, count-adds, results) go through
+registers, so a request never changes while it waits.
+
+Latches
+-------
+
+The latch table holds, per slot, a valid bit and a 33-bit key for the
+anchor, eight path levels and the sibling. An anchor key is the tree id with
+bit 32 set, so it never matches a node id. A try compares its key with all 80
+entries. A free key is granted at once. A held key parks the slot on that key.
+
+Releases go through one port, one per cycle. A release gives the latch
+straight to the oldest slot parked on the key, so a parked slot never has to
+retry. A try that arrives in the cycle of the matching release takes part in
+that choice, which closes the window between a park and the release it waits
+for. Count-adds are released in the cycle in which the cache accepts them,
+and plain releases take the port in other cycles.
+
+Node reads
+----------
+
+Every node read of a descent is checked in the cycle after the response:
+tree id, level, dead flag, fences around the key and a fill of 1 to 30. The
+same stage compares the key with the 30 entries, picks the last entry at or
+below the key and registers its child, both neighbours' ids and the fill.
+The model shows that this check never fails under latches. We keep it, and a
+failure releases every latch and starts again from the anchor.
+
+A ``RspRetry`` issues the read again, and a ``RspParked`` waits for the
+slot's wake bit. A wake with ``error`` stops the slot and raises
+``modify_read_error`` for one cycle.
+
+Modification
+------------
+
+One slot at a time owns the modification engine. It rereads every image it
+needs under the slot's latches, so the slots keep only ids, entry indexes
+and fills. Each level runs one datapath command, and its images are written
+in the datapath's order before the next level starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Writes and table changes
+   * - Overwrite or leaf edit
+     - The leaf
+   * - Split, parent has room
+     - New right node, parent, left node
+   * - Split, parent full
+     - New right node now. The parent's command follows at the next level,
+       and the left node is written on the way down.
+   * - Root split
+     - New right node, new root, ``set_root`` with the height plus one, old
+       root
+   * - Borrow
+     - Receiving node, parent, donor
+   * - Merge
+     - Left node, parent, dead right node, then its free
+   * - Root collapse
+     - Merged node, ``set_root`` to the remaining child, dead old root, dead
+       right node, then both frees
+   * - Emptied root leaf
+     - ``set_root`` to none, the dead leaf, its free
+   * - Insert into an empty tree
+     - New leaf, then ``set_root`` with height 1
+
+For a cascade the datapath writes image 0 of each split level on the way up
+and keeps the separator, both counts and the new id. On the way down each
+level's command is issued again on the unchanged image it holds under its
+latch, which gives the same left image, and only image 2 is written. This
+keeps the write order of the datapath without a store of left images. Every
+change of structure has ``begin_change`` before its first write and
+``end_change`` after its last.
+
+A delete that merges and leaves a non-root parent with 14 entries gives the
+engine back after that level's writes. The slot releases the merged node and
+the sibling, latches the parent's sibling and waits for the engine again, so
+the engine never waits on a latch. At the end the slot releases the written
+levels, the sibling and the anchor plainly and the latched ancestors above
+them with a count-add.
+
+Reservations
+------------
+
+A delete reserves limbo entries equal to the height, checked under the
+anchor. A free spends one entry, and the rest is returned at the end.
+
+At a safe node the node reservation is set to the worst case below, and a
+reservation that fails leaves the ancestors latched. So a reservation is
+below the exact need at the leaf only when no node on the path was safe, and
+then no count-add has been applied. If the reserve fails while
+``mem_upd_pool_quiet`` is high, the op releases its latches and completes
+NO_SPACE. If it fails while the pool is not quiet, the slot releases its
+latches and its reservation, leaves its pass and waits for a quiet pool
+before it starts again from the anchor.
+
+Pass mask
+---------
+
+Bit ``c`` of ``upd_mem_pass_active`` is set from the tree table read of the
+slot serving context ``c`` until its last latch is released after the
+modification, so an overwrite keeps it until its leaf write is done. It is
+low while a slot waits for limbo entries or for a quiet pool.
+
+What is serialized
+------------------
+
+Only the modification is serialized. Descents, latch waits, reservations
+and releases of all slots run together. The engine holds one slot for one
+leaf edit for about 15 cycles (a read, six datapath cycles and the write),
+and a split level takes about 25. Under the 70/30 mix at full load about ten
+inserts are in flight, so a leaf edit waits at most for seven others, about
+100 to 200 cycles, well inside 600 cycles. A split cascade through three
+levels holds the engine for about 150 cycles, which is rare. A cache miss
+during a modification stalls the engine for the fill, which is the main risk
+to the bound when the tree is not resident. Ops on one leaf serialize on its
+latch whatever the engine does.
+
+Verification
+------------
+
+The unit testbench in ``dv/units/update`` drives the engine from models
+written from the port rules: a node store behind a cache model that answers
+every request four cycles later with a hit, a park followed by a wake after
+5 to 25 cycles, or a retry, and applies count-adds and writes in order, a
+tree table with busy counts, an allocator with a limited pool and a limbo of
+64 entries with context masks. A dispatcher model issues INSERT and DELETE
+from a queue, never two ops on one key at a time, with ``found`` and the old
+value taken from a reference map when the op is issued. Each result is
+compared with the reference.
+
+After every batch the testbench walks every tree and checks the rules of the
+node format section of the interface specification (ordered keys within
+fences, level, fill, exact counts, right links, one visit per node), that
+every node in use is reachable, that no tree has a change in progress and
+that every reservation has been returned. It then compares the keys and
+values with the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - What it covers
+   * - 31 inserts into an empty tree
+     - Insert into an empty tree, root split
+   * - 200 overwrites, delete of every key
+     - Overwrite, borrow, merge, root collapse, deleting the last key
+   * - 8000 ascending inserts into one tree
+     - Split cascades through three levels, height 4
+   * - Random mixes on four trees
+     - Borrows and merges on both sides, parking and hand-off
+   * - Inserts into a pool of six free nodes
+     - NO_SPACE with the tree unchanged while an insert into a non-full leaf
+       succeeds
+   * - Two trees on a short pool, then an insert with every free node in limbo
+     - The wait for a quiet pool, and success once limbo drains
+   * - A wake with ``error`` for a read in pass two
+     - One ``modify_read_error`` pulse
+
+The test fails unless each structure step, a root split, a collapse, an
+emptied tree and a split at level 2 were reached. The bound checker asserts
+stable handshakes, latch exclusivity, releases only of held latches, the
+count-add deltas and the NO_SPACE payload.

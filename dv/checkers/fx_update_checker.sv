@@ -1,0 +1,172 @@
+// Assertions of the update engine, attached with bind
+module fx_update_checker
+  import fx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic            disp_upd_start_valid,
+    input logic            upd_disp_start_ready,
+    input logic            upd_disp_result_valid,
+    input fx_result_t      upd_disp_result,
+    input logic            disp_upd_result_ready,
+    input logic            upd_cache_req_valid,
+    input fx_node_req_t    upd_cache_req,
+    input logic            cache_upd_req_ready,
+    input logic            upd_cache_count_add_valid,
+    input fx_count_add_t   upd_cache_count_add,
+    input logic            cache_upd_count_add_ready,
+    input logic            upd_cache_write_valid,
+    input fx_node_write_t  upd_cache_write,
+    input logic            cache_upd_write_ready,
+    input logic            upd_cache_tree_update_valid,
+    input fx_tree_update_t upd_cache_tree_update,
+    input logic            upd_mem_alloc_valid,
+    input logic            mem_upd_alloc_ready,
+    input logic            upd_mem_free_valid,
+    input logic [NodeIdWidth-1:0] upd_mem_free_id,
+    input logic            mem_upd_free_ready,
+    input logic            upd_mem_reserve_valid,
+    input logic [NodeIdWidth-1:0] upd_mem_reserve_count,
+    input logic            upd_mem_unreserve_valid,
+    input logic [NodeIdWidth-1:0] upd_mem_unreserve_count,
+
+    input logic                          try_granted,
+    input logic [NumUpdateSlots-1:0][9:0] held,
+    input logic [NumUpdateSlots-1:0][9:0][NodeIdWidth:0] latch_key,
+    input logic                          release_valid,
+    input logic [2:0]                    release_slot,
+    input logic [3:0]                    release_entry,
+    input logic                          try_valid,
+    input logic [2:0]                    try_slot,
+    input logic [3:0]                    try_entry,
+    input logic                          count_accept,
+    input logic [2:0]                    count_slot_q
+);
+
+  logic exclusive;
+
+  always_comb begin
+    exclusive = 1'b1;
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      for (int e = 0; e < 10; e++) begin
+        for (int t = 0; t < NumUpdateSlots; t++) begin
+          for (int f = 0; f < 10; f++) begin
+            if ((s != t || e != f) && held[s][e] && held[t][f] &&
+                latch_key[s][e] == latch_key[t][f]) begin
+              exclusive = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Handshakes hold their payload until taken
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_req_valid && !cache_upd_req_ready |=> upd_cache_req_valid && $stable(upd_cache_req));
+  a_count_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_count_add_valid && !cache_upd_count_add_ready |=>
+      upd_cache_count_add_valid && $stable(upd_cache_count_add));
+  a_write_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_write_valid && !cache_upd_write_ready |=>
+      upd_cache_write_valid && $stable(upd_cache_write));
+  a_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_alloc_valid && !mem_upd_alloc_ready |=> upd_mem_alloc_valid);
+  a_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_free_valid && !mem_upd_free_ready |=> upd_mem_free_valid && $stable(upd_mem_free_id));
+  a_result_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_disp_result_valid && !disp_upd_result_ready |=>
+      upd_disp_result_valid && $stable(upd_disp_result));
+
+  // Requests name update slots and latched reads
+  a_req_requester :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_req_valid |-> upd_cache_req.requester >= RequesterWidth'(RequesterUpdateBase) &&
+      upd_cache_req.requester < RequesterWidth'(RequesterUpdateBase + NumUpdateSlots) &&
+      upd_cache_req.kind == AccessLatchedRead);
+  a_count_delta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_count_add_valid |-> upd_cache_count_add.delta == CountWidth'(1) ||
+      upd_cache_count_add.delta == '1);
+  a_reserve_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_reserve_valid |-> upd_mem_reserve_count != '0);
+  a_unreserve_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_unreserve_valid |-> upd_mem_unreserve_count != '0);
+  a_tree_update_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_tree_update_valid |-> $onehot({upd_cache_tree_update.set_root,
+      upd_cache_tree_update.begin_change, upd_cache_tree_update.end_change}));
+
+  // Latches
+  a_latch_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) exclusive);
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> held[release_slot][release_entry]);
+  a_try_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      try_valid |-> !held[try_slot][try_entry]);
+  a_count_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_accept |-> release_valid && release_slot == count_slot_q);
+
+  // Results
+  a_no_space_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_disp_result_valid && upd_disp_result.status == StatusNoSpace |->
+      upd_disp_result.key == '0 && upd_disp_result.value == '0 && !upd_disp_result.changed);
+
+  logic unused_inputs;
+  assign unused_inputs = ^{disp_upd_start_valid, upd_disp_start_ready, try_granted};
+
+endmodule
+
+bind fx_update fx_update_checker u_fx_update_checker (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .disp_upd_start_valid       (disp_upd_start_valid),
+    .upd_disp_start_ready       (upd_disp_start_ready),
+    .upd_disp_result_valid      (upd_disp_result_valid),
+    .upd_disp_result            (upd_disp_result),
+    .disp_upd_result_ready      (disp_upd_result_ready),
+    .upd_cache_req_valid        (upd_cache_req_valid),
+    .upd_cache_req              (upd_cache_req),
+    .cache_upd_req_ready        (cache_upd_req_ready),
+    .upd_cache_count_add_valid  (upd_cache_count_add_valid),
+    .upd_cache_count_add        (upd_cache_count_add),
+    .cache_upd_count_add_ready  (cache_upd_count_add_ready),
+    .upd_cache_write_valid      (upd_cache_write_valid),
+    .upd_cache_write            (upd_cache_write),
+    .cache_upd_write_ready      (cache_upd_write_ready),
+    .upd_cache_tree_update_valid(upd_cache_tree_update_valid),
+    .upd_cache_tree_update      (upd_cache_tree_update),
+    .upd_mem_alloc_valid        (upd_mem_alloc_valid),
+    .mem_upd_alloc_ready        (mem_upd_alloc_ready),
+    .upd_mem_free_valid         (upd_mem_free_valid),
+    .upd_mem_free_id            (upd_mem_free_id),
+    .mem_upd_free_ready         (mem_upd_free_ready),
+    .upd_mem_reserve_valid      (upd_mem_reserve_valid),
+    .upd_mem_reserve_count      (upd_mem_reserve_count),
+    .upd_mem_unreserve_valid    (upd_mem_unreserve_valid),
+    .upd_mem_unreserve_count    (upd_mem_unreserve_count),
+    .try_granted                (try_granted),
+    .held                       (held),
+    .latch_key                  (u_latch.key_q),
+    .release_valid              (release_valid),
+    .release_slot               (release_slot),
+    .release_entry              (release_entry),
+    .try_valid                  (try_valid),
+    .try_slot                   (try_slot),
+    .try_entry                  (try_entry),
+    .count_accept               (count_accept),
+    .count_slot_q               (count_slot_q)
+);

@@ -1,0 +1,13 @@
+rtl/fx_pkg.sv
+rtl/fx_update_pkg.sv
+rtl/fx_update_datapath_edit.sv
+rtl/fx_update_datapath_shape.sv
+rtl/fx_update_datapath_count.sv
+rtl/fx_update_datapath.sv
+rtl/fx_update_latch.sv
+rtl/fx_update_visit.sv
+rtl/fx_update_modify.sv
+rtl/fx_update.sv
+dv/checkers/fx_update_datapath_checker.sv
+dv/checkers/fx_update_checker.sv
+dv/units/update/tb_fx_update.sv

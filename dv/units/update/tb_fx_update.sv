@@ -1,0 +1,870 @@
+// Unit testbench of the update engine
+module tb_fx_update;
+  import fx_pkg::*;
+
+  localparam int unsigned LimboEntries = 64;
+  localparam int unsigned Watchdog = 40000;
+  localparam int unsigned MinOps = 4000;
+  localparam int unsigned MaxInFlight = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT ports
+  logic                   disp_upd_start_valid;
+  fx_upd_start_t          disp_upd_start;
+  logic                   upd_disp_start_ready;
+  logic                   upd_disp_result_valid;
+  fx_result_t             upd_disp_result;
+  logic                   disp_upd_result_ready;
+  logic                   upd_cache_tree_read_valid;
+  logic [TreeIdWidth-1:0] upd_cache_tree_read_tree;
+  fx_tree_read_t          cache_upd_tree_read;
+  logic                   upd_cache_tree_update_valid;
+  fx_tree_update_t        upd_cache_tree_update;
+  logic                   upd_cache_req_valid;
+  fx_node_req_t           upd_cache_req;
+  logic                   cache_upd_req_ready;
+  logic                   cache_upd_rsp_valid;
+  fx_node_rsp_t           cache_upd_rsp;
+  logic                   cache_wake_valid;
+  fx_wake_t               cache_wake;
+  logic                   upd_cache_count_add_valid;
+  fx_count_add_t          upd_cache_count_add;
+  logic                   cache_upd_count_add_ready;
+  logic                   upd_cache_write_valid;
+  fx_node_write_t         upd_cache_write;
+  logic                   cache_upd_write_ready;
+  logic                   upd_mem_reserve_valid;
+  logic [NodeIdWidth-1:0] upd_mem_reserve_count;
+  logic                   mem_upd_reserve_ok;
+  logic                   upd_mem_unreserve_valid;
+  logic [NodeIdWidth-1:0] upd_mem_unreserve_count;
+  logic                   upd_mem_alloc_valid;
+  logic                   mem_upd_alloc_ready;
+  logic [NodeIdWidth-1:0] mem_upd_alloc_id;
+  logic                   mem_upd_pool_quiet;
+  logic                   upd_mem_free_valid;
+  logic [NodeIdWidth-1:0] upd_mem_free_id;
+  logic                   mem_upd_free_ready;
+  logic                   upd_mem_limbo_reserve_valid;
+  logic [            6:0] upd_mem_limbo_reserve_count;
+  logic                   mem_upd_limbo_reserve_ok;
+  logic                   upd_mem_limbo_unreserve_valid;
+  logic [            6:0] upd_mem_limbo_unreserve_count;
+  logic [NumContexts-1:0] upd_mem_pass_active;
+  fx_fatal_t              upd_fe_fatal;
+
+  fx_update dut (.*);
+
+  // Bookkeeping
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned ops_done = 0;
+  int unsigned no_space_count = 0;
+  int unsigned max_latency = 0;
+  int unsigned last_progress = 0;
+
+  // Node store and pool
+  typedef enum int {
+    NodeFree,
+    NodeUsed,
+    NodeLimbo,
+    NodeStolen
+  } node_state_e;
+
+  fx_node_t             store         [int unsigned];
+  node_state_e          node_state    [int unsigned];
+  int unsigned          free_list     [$];
+  int unsigned          reserved = 0;
+  int unsigned          limbo_reserved = 0;
+  int unsigned          limbo_id      [$];
+  logic [NumContexts-1:0] limbo_mask  [$];
+  int unsigned          limbo_age     [$];
+  int unsigned          last_quiet_fail = 0;
+
+  // Tree table
+  fx_tree_entry_t       table_q       [NumTrees];
+
+  // Reference map and dispatcher
+  typedef struct {
+    int          tree;
+    logic [63:0] key;
+    logic [7:0]  opcode;
+    logic [63:0] value;
+  } op_t;
+
+  typedef struct {
+    int          tree;
+    logic [63:0] key;
+    logic [7:0]  opcode;
+    logic [63:0] value;
+    logic        found;
+    logic [63:0] old_value;
+    int unsigned issued;
+  } flight_t;
+
+  logic [63:0]          ref_map       [NumTrees][logic [63:0]];
+  op_t                  op_queue      [$];
+  flight_t              flight        [NumContexts];
+  logic [NumContexts-1:0] ctx_busy = '0;
+  int unsigned          key_busy      [string];
+
+  // Knobs of the cache and memory models
+  int unsigned          park_pct = 10;
+  int unsigned          retry_pct = 5;
+  int unsigned          ready_pct = 80;
+  int unsigned          limbo_delay = 8;
+  bit                   inject_error = 1'b0;
+  bit                   error_injected = 1'b0;
+  int unsigned          fatal_seen = 0;
+
+  // Coverage
+  int unsigned          cov_step      [8];
+  int unsigned          cov_split_level = 0;
+  int unsigned          cov_quiet_wait = 0;
+  int unsigned          cov_root_split = 0;
+  int unsigned          cov_collapse = 0;
+  int unsigned          cov_empty = 0;
+  int unsigned          cov_parks = 0;
+
+  function automatic string key_name(int tree, logic [63:0] key);
+    return $sformatf("%0d:%0h", tree, key);
+  endfunction
+
+  // Pool setup
+  task automatic pool_init(int unsigned size);
+    for (int unsigned i = 0; i < size; i++) begin
+      free_list.push_back(i + 100);
+      node_state[i+100] = NodeFree;
+    end
+  endtask
+
+  task automatic pool_steal(int unsigned keep);
+    while (free_list.size() > keep + reserved) begin
+      node_state[free_list[$]] = NodeStolen;
+      void'(free_list.pop_back());
+    end
+  endtask
+
+  task automatic pool_return();
+    foreach (node_state[id]) begin
+      if (node_state[id] == NodeStolen) begin
+        node_state[id] = NodeFree;
+        free_list.push_back(id);
+      end
+    end
+  endtask
+
+  // Same-cycle allocator answers
+  always_comb begin
+    mem_upd_reserve_ok = upd_mem_reserve_count <= NodeIdWidth'(free_list.size() - reserved);
+    mem_upd_limbo_reserve_ok = int'(upd_mem_limbo_reserve_count) <=
+        int'(LimboEntries) - limbo_id.size() - int'(limbo_reserved);
+    mem_upd_pool_quiet = (reserved == 0) && (limbo_id.size() == 0);
+    mem_upd_alloc_id = (free_list.size() != 0) ? free_list[0] : '1;
+  end
+
+  // Cache, tree table and allocator models
+  typedef struct {
+    logic         valid;
+    fx_node_rsp_t rsp;
+  } rsp_stage_t;
+
+  rsp_stage_t  rsp_pipe[4];
+  int unsigned wake_due[int unsigned];
+  logic        wake_error_due[int unsigned];
+  logic [1:0]  tree_pipe_valid;
+  logic [1:0][TreeIdWidth-1:0] tree_pipe_tree;
+
+  assign cache_upd_rsp_valid = rsp_pipe[3].valid;
+  assign cache_upd_rsp = rsp_pipe[3].rsp;
+
+  always @(posedge clk) begin
+    fx_node_rsp_t rsp;
+    logic [NumRequesters-1:0] mask;
+    logic werr;
+    int unsigned pick;
+    int unsigned slot;
+    if (rst_n) begin
+      cycle <= cycle + 1;
+
+      // Count-adds and writes first, so a read in the same cycle sees them
+      if (upd_cache_count_add_valid && cache_upd_count_add_ready) begin
+        int unsigned id;
+        id = upd_cache_count_add.id;
+        if (!store.exists(id) || node_state[id] != NodeUsed) begin
+          $error("count-add to node %0d that is not in use", id);
+          errors++;
+        end else begin
+          store[id].header.count += upd_cache_count_add.delta;
+          store[id].entries[upd_cache_count_add.entry].value[63:32] += upd_cache_count_add.delta;
+        end
+      end
+      if (upd_cache_write_valid && cache_upd_write_ready) begin
+        int unsigned id;
+        id = upd_cache_write.id;
+        if (!node_state.exists(id) || node_state[id] != NodeUsed) begin
+          $error("write to node %0d that is not in use", id);
+          errors++;
+        end
+        store[id] = upd_cache_write.node;
+      end
+
+      // Node requests, answered four cycles later
+      rsp_pipe[3] <= rsp_pipe[2];
+      rsp_pipe[2] <= rsp_pipe[1];
+      rsp_pipe[1] <= rsp_pipe[0];
+      rsp_pipe[0].valid <= 1'b0;
+      if (upd_cache_req_valid && cache_upd_req_ready) begin
+        rsp = '0;
+        rsp.requester = upd_cache_req.requester;
+        if (upd_cache_req.kind != AccessLatchedRead) begin
+          $error("update request of kind %0d", upd_cache_req.kind);
+          errors++;
+        end
+        pick = $urandom_range(99);
+        slot = upd_cache_req.requester;
+        if (inject_error && !error_injected) begin
+          rsp.outcome = RspParked;
+          error_injected = 1'b1;
+          wake_due[slot] = cycle + 5 + $urandom_range(6);
+          wake_error_due[slot] = 1'b1;
+        end else if (pick < park_pct) begin
+          rsp.outcome = RspParked;
+          cov_parks++;
+          wake_due[slot] = cycle + 5 + $urandom_range(20);
+          wake_error_due[slot] = 1'b0;
+        end else if (pick < park_pct + retry_pct) begin
+          rsp.outcome = RspRetry;
+        end else begin
+          rsp.outcome = RspHit;
+          if (!store.exists(upd_cache_req.id)) begin
+            $error("read of node %0d that was never written", upd_cache_req.id);
+            errors++;
+          end else begin
+            rsp.node = store[upd_cache_req.id];
+          end
+        end
+        rsp_pipe[0].valid <= 1'b1;
+        rsp_pipe[0].rsp <= rsp;
+      end
+
+      // Wakes of parked requesters
+      mask = '0;
+      werr = 1'b0;
+      foreach (wake_due[r]) begin
+        if (wake_due[r] <= cycle) begin
+          mask[r] = 1'b1;
+          werr |= wake_error_due[r];
+        end
+      end
+      foreach (mask[r]) begin
+        if (mask[r]) begin
+          wake_due.delete(r);
+          wake_error_due.delete(r);
+        end
+      end
+      cache_wake_valid <= mask != '0;
+      cache_wake.mask <= mask;
+      cache_wake.error <= werr;
+
+      // Tree table: a read sees the entry as it stands in the next cycle
+      tree_pipe_valid <= {tree_pipe_valid[0], upd_cache_tree_read_valid};
+      tree_pipe_tree <= {tree_pipe_tree[0], upd_cache_tree_read_tree};
+      if (tree_pipe_valid[0]) begin
+        cache_upd_tree_read <= '0;
+        cache_upd_tree_read.tree <= table_q[tree_pipe_tree[0]];
+      end
+      if (upd_cache_tree_update_valid) begin
+        automatic int t = upd_cache_tree_update.tree;
+        if (upd_cache_tree_update.begin_change) begin
+          table_q[t].version <= table_q[t].version + 1'b1;
+          table_q[t].busy <= table_q[t].busy + 1'b1;
+        end
+        if (upd_cache_tree_update.end_change) begin
+          if (table_q[t].busy == '0) begin
+            $error("end_change of tree %0d without a change open", t);
+            errors++;
+          end
+          table_q[t].busy <= table_q[t].busy - 1'b1;
+        end
+        if (upd_cache_tree_update.set_root) begin
+          if (table_q[t].busy == '0) begin
+            $error("root of tree %0d set outside a structure change", t);
+            errors++;
+          end
+          if (upd_cache_tree_update.height > table_q[t].height) cov_root_split++;
+          else if (upd_cache_tree_update.height == '0) cov_empty++;
+          else if (upd_cache_tree_update.height < table_q[t].height) cov_collapse++;
+          table_q[t].root <= upd_cache_tree_update.root;
+          table_q[t].height <= upd_cache_tree_update.height;
+        end
+      end
+
+      // Allocator
+      if (upd_mem_reserve_valid) begin
+        if (mem_upd_reserve_ok) reserved += upd_mem_reserve_count;
+        else if (mem_upd_pool_quiet) last_quiet_fail = cycle;
+        else cov_quiet_wait++;
+      end
+      if (upd_mem_unreserve_valid) begin
+        if (upd_mem_unreserve_count > reserved) begin
+          $error("unreserve of %0d with %0d reserved", upd_mem_unreserve_count, reserved);
+          errors++;
+          reserved = 0;
+        end else begin
+          reserved -= upd_mem_unreserve_count;
+        end
+      end
+      if (upd_mem_alloc_valid && mem_upd_alloc_ready) begin
+        node_state[free_list[0]] = NodeUsed;
+        void'(free_list.pop_front());
+        reserved--;
+      end
+      if (upd_mem_limbo_reserve_valid && mem_upd_limbo_reserve_ok) begin
+        limbo_reserved += upd_mem_limbo_reserve_count;
+      end
+      if (upd_mem_limbo_unreserve_valid) begin
+        if (upd_mem_limbo_unreserve_count > limbo_reserved) begin
+          $error("limbo unreserve of %0d with %0d reserved", upd_mem_limbo_unreserve_count,
+                 limbo_reserved);
+          errors++;
+          limbo_reserved = 0;
+        end else begin
+          limbo_reserved -= upd_mem_limbo_unreserve_count;
+        end
+      end
+
+      // Limbo drains once the mask of passes at the free has cleared
+      for (int i = limbo_id.size() - 1; i >= 0; i--) begin
+        limbo_mask[i] &= upd_mem_pass_active;
+        if (limbo_mask[i] == '0) begin
+          if (limbo_age[i] == 0) begin
+            node_state[limbo_id[i]] = NodeFree;
+            free_list.push_back(limbo_id[i]);
+            limbo_id.delete(i);
+            limbo_mask.delete(i);
+            limbo_age.delete(i);
+          end else begin
+            limbo_age[i]--;
+          end
+        end
+      end
+      if (upd_mem_free_valid && mem_upd_free_ready) begin
+        if (node_state[upd_mem_free_id] != NodeUsed || !store[upd_mem_free_id].header.flags.dead) begin
+          $error("free of node %0d that is not a dead node in use", upd_mem_free_id);
+          errors++;
+        end
+        node_state[upd_mem_free_id] = NodeLimbo;
+        limbo_id.push_back(upd_mem_free_id);
+        limbo_mask.push_back(upd_mem_pass_active);
+        limbo_age.push_back($urandom_range(limbo_delay));
+        limbo_reserved--;
+      end
+
+      // Ready signals of the next cycle
+      cache_upd_req_ready <= $urandom_range(99) < ready_pct;
+      cache_upd_count_add_ready <= $urandom_range(99) < ready_pct;
+      cache_upd_write_ready <= $urandom_range(99) < ready_pct;
+      mem_upd_alloc_ready <= ($urandom_range(99) < ready_pct) && (reserved > 0) &&
+          (free_list.size() > 0);
+      mem_upd_free_ready <= ($urandom_range(99) < ready_pct) && (limbo_reserved > 0);
+      disp_upd_result_ready <= $urandom_range(99) < 90;
+
+      if (upd_fe_fatal.modify_read_error) fatal_seen++;
+    end
+  end
+
+  // Coverage of datapath steps
+  always @(posedge clk) begin
+    if (rst_n && dut.u_modify.dp_cmd_valid && dut.u_modify.dp_cmd_ready) begin
+      cov_step[dut.u_modify.dp_cmd.op.step]++;
+      if (dut.u_modify.dp_cmd.op.step == fx_update_pkg::StepSplit &&
+          int'(dut.u_modify.level_q) + 1 > cov_split_level) begin
+        cov_split_level = int'(dut.u_modify.level_q) + 1;
+      end
+    end
+  end
+
+  // Dispatcher: issue in queue order, one op per key at a time
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (disp_upd_start_valid && upd_disp_start_ready) begin
+        disp_upd_start_valid <= 1'b0;
+      end
+      if (!(disp_upd_start_valid && !upd_disp_start_ready) && op_queue.size() != 0) begin
+        op_t op;
+        int ctx;
+        op = op_queue[0];
+        ctx = -1;
+        for (int c = 0; c < NumContexts; c++) begin
+          if (!ctx_busy[c] && ctx < 0) ctx = c;
+        end
+        if ($countones(ctx_busy) >= MaxInFlight) ctx = -1;
+        if (ctx >= 0 && !key_busy.exists(key_name(op.tree, op.key))) begin
+          automatic logic found = ref_map[op.tree].exists(op.key);
+          void'(op_queue.pop_front());
+          if (op.opcode == OpDelete && !found) begin
+            // The dispatcher completes it after pass one
+            ops_done++;
+          end else begin
+            fx_upd_start_t start;
+            start = '0;
+            start.op.ctx = CtxIdWidth'(ctx);
+            start.op.opcode = op.opcode;
+            start.op.tree_a = TreeIdWidth'(op.tree);
+            start.op.key = op.key;
+            start.op.value = op.value;
+            start.found = found;
+            start.old_value = found ? ref_map[op.tree][op.key] : '0;
+            flight[ctx] = '{op.tree, op.key, op.opcode, op.value, found, start.old_value, cycle};
+            ctx_busy[ctx] = 1'b1;
+            key_busy[key_name(op.tree, op.key)] = 1;
+            disp_upd_start <= start;
+            disp_upd_start_valid <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Results against the reference
+  always @(posedge clk) begin
+    if (rst_n && upd_disp_result_valid && disp_upd_result_ready) begin
+      automatic int ctx = upd_disp_result.ctx;
+      automatic flight_t f = flight[ctx];
+      automatic int unsigned latency = cycle - f.issued;
+      last_progress = cycle;
+      if (!ctx_busy[ctx]) begin
+        $error("result for idle context %0d", ctx);
+        errors++;
+      end else begin
+        if (latency > max_latency) max_latency = latency;
+        if (f.opcode == OpInsert && upd_disp_result.status == StatusNoSpace) begin
+          no_space_count++;
+          if (f.found || upd_disp_result.key != '0 || upd_disp_result.value != '0 ||
+              upd_disp_result.changed || upd_disp_result.replaced) begin
+            $error("bad NO_SPACE result for key %0h", f.key);
+            errors++;
+          end
+          if (last_quiet_fail < f.issued) begin
+            $error("NO_SPACE for key %0h without a failed reservation in a quiet pool", f.key);
+            errors++;
+          end
+        end else if (f.opcode == OpInsert) begin
+          if (upd_disp_result.status != StatusOk || upd_disp_result.key != f.key ||
+              upd_disp_result.replaced != f.found || !upd_disp_result.changed ||
+              upd_disp_result.value != (f.found ? f.old_value : 64'd0)) begin
+            $error("INSERT %0d:%0h result status %0d replaced %0b value %0h, expected found %0b old %0h",
+                   f.tree, f.key, upd_disp_result.status, upd_disp_result.replaced,
+                   upd_disp_result.value, f.found, f.old_value);
+            errors++;
+          end
+          ref_map[f.tree][f.key] = f.value;
+        end else begin
+          if (upd_disp_result.status != StatusOk || upd_disp_result.key != f.key ||
+              upd_disp_result.replaced || !upd_disp_result.changed ||
+              upd_disp_result.value != f.old_value) begin
+            $error("DELETE %0d:%0h result status %0d value %0h, expected %0h", f.tree, f.key,
+                   upd_disp_result.status, upd_disp_result.value, f.old_value);
+            errors++;
+          end
+          ref_map[f.tree].delete(f.key);
+        end
+      end
+      ctx_busy[ctx] = 1'b0;
+      key_busy.delete(key_name(f.tree, f.key));
+      ops_done++;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (rst_n && ctx_busy != '0 && cycle - last_progress > Watchdog) begin
+      $fatal(1, "no result for %0d cycles with contexts %h in flight", Watchdog, ctx_busy);
+    end
+  end
+
+  // Tree walk
+  int unsigned reach_count [int unsigned];
+
+  function automatic int unsigned walk(int tree, int unsigned id, int level, bit is_root,
+                                       logic [63:0] low, bit low_inf, logic [63:0] high,
+                                       bit high_inf, ref logic [63:0] keys[$],
+                                       ref logic [63:0] values[$], ref int unsigned levels[8][$]);
+    fx_node_t n;
+    int unsigned total;
+    if (!store.exists(id)) begin
+      $error("tree %0d reaches node %0d with no image", tree, id);
+      errors++;
+      return 0;
+    end
+    n = store[id];
+    levels[level].push_back(id);
+    if (reach_count.exists(id)) reach_count[id]++;
+    else reach_count[id] = 1;
+    if (node_state[id] != NodeUsed) begin
+      $error("tree %0d reaches node %0d in state %s", tree, id, node_state[id].name());
+      errors++;
+    end
+    if (n.header.tree != TreeIdWidth'(tree) || int'(n.header.level) != level ||
+        n.header.flags.dead || n.header.flags.low_inf != low_inf ||
+        n.header.flags.high_inf != high_inf || (!low_inf && n.header.low_fence != low) ||
+        (!high_inf && n.header.high_fence != high)) begin
+      $error("tree %0d node %0d header: tree %0d level %0d/%0d dead %0b fences %0h/%0b %0h/%0b expected %0h/%0b %0h/%0b",
+             tree, id, n.header.tree, n.header.level, level, n.header.flags.dead,
+             n.header.low_fence, n.header.flags.low_inf, n.header.high_fence,
+             n.header.flags.high_inf, low, low_inf, high, high_inf);
+      errors++;
+      return 0;
+    end
+    if (n.header.fill > NodeEntries || (!is_root && n.header.fill < MinFill) || n.header.fill == 0 ||
+        (is_root && level > 0 && n.header.fill < 2)) begin
+      $error("tree %0d node %0d level %0d fill %0d", tree, id, level, n.header.fill);
+      errors++;
+    end
+    for (int i = 0; i < n.header.fill; i++) begin
+      if ((i > 0 && n.entries[i].key <= n.entries[i-1].key) ||
+          (!low_inf && n.entries[i].key < low) || (!high_inf && n.entries[i].key >= high)) begin
+        $error("tree %0d node %0d entry %0d key %0h out of order or fences", tree, id, i,
+               n.entries[i].key);
+        errors++;
+      end
+    end
+    total = 0;
+    if (level == 0) begin
+      for (int i = 0; i < n.header.fill; i++) begin
+        keys.push_back(n.entries[i].key);
+        values.push_back(n.entries[i].value);
+      end
+      total = n.header.fill;
+    end else begin
+      for (int i = 0; i < n.header.fill; i++) begin
+        automatic logic [63:0] child_low = (i == 0) ? low : n.entries[i].key;
+        automatic bit child_low_inf = (i == 0) ? low_inf : 1'b0;
+        automatic bit last = (i + 1 == n.header.fill);
+        automatic logic [63:0] child_high = last ? high : n.entries[i+1].key;
+        automatic bit child_high_inf = last ? high_inf : 1'b0;
+        automatic int unsigned sub;
+        if (i == 0 && !low_inf && n.entries[0].key != low) begin
+          $error("tree %0d node %0d entry 0 key %0h differs from low fence", tree, id,
+                 n.entries[0].key);
+          errors++;
+        end
+        sub = walk(tree, n.entries[i].value[31:0], level - 1, 1'b0, child_low, child_low_inf,
+                   child_high, child_high_inf, keys, values, levels);
+        if (sub != n.entries[i].value[63:32]) begin
+          $error("tree %0d node %0d entry %0d child count %0d, subtree holds %0d", tree, id, i,
+                 n.entries[i].value[63:32], sub);
+          errors++;
+        end
+        total += sub;
+      end
+    end
+    if (n.header.count != total) begin
+      $error("tree %0d node %0d count %0d, subtree holds %0d", tree, id, n.header.count, total);
+      errors++;
+    end
+    return total;
+  endfunction
+
+  task automatic check_trees();
+    reach_count.delete();
+    for (int t = 0; t < NumTrees; t++) begin
+      logic [63:0] keys[$];
+      logic [63:0] values[$];
+      int unsigned levels[8][$];
+      int index;
+      logic [63:0] k;
+      if (table_q[t].busy != 0) begin
+        $error("tree %0d busy count %0d at idle", t, table_q[t].busy);
+        errors++;
+      end
+      if (table_q[t].height == 0) begin
+        if (table_q[t].root != NodeNone || ref_map[t].num() != 0) begin
+          $error("tree %0d empty with root %0h and %0d reference keys", t, table_q[t].root,
+                 ref_map[t].num());
+          errors++;
+        end
+        continue;
+      end
+      void'(walk(t, table_q[t].root, table_q[t].height - 1, 1'b1, '0, 1'b1, '0, 1'b1, keys,
+                 values, levels));
+      for (int l = 0; l < 8; l++) begin
+        for (int i = 0; i < levels[l].size(); i++) begin
+          automatic int unsigned expected = (i + 1 < levels[l].size()) ? levels[l][i+1] : NodeNone;
+          if (store[levels[l][i]].header.right != expected) begin
+            $error("tree %0d node %0d right link %0h, expected %0h", t, levels[l][i],
+                   store[levels[l][i]].header.right, expected);
+            errors++;
+          end
+        end
+      end
+      if (keys.size() != ref_map[t].num()) begin
+        $error("tree %0d holds %0d keys, reference %0d", t, keys.size(), ref_map[t].num());
+        errors++;
+      end
+      index = 0;
+      if (ref_map[t].first(k)) begin
+        do begin
+          if (index < keys.size() && (keys[index] != k || values[index] != ref_map[t][k])) begin
+            $error("tree %0d entry %0d is %0h=%0h, reference %0h=%0h", t, index, keys[index],
+                   values[index], k, ref_map[t][k]);
+            errors++;
+            break;
+          end
+          index++;
+        end while (ref_map[t].next(k));
+      end
+    end
+    foreach (node_state[id]) begin
+      if (node_state[id] == NodeUsed && !reach_count.exists(id)) begin
+        $error("node %0d allocated but not reachable", id);
+        errors++;
+      end
+      if (reach_count.exists(id) && reach_count[id] != 1) begin
+        $error("node %0d reached %0d times", id, reach_count[id]);
+        errors++;
+      end
+    end
+    if (reserved != 0 || limbo_reserved != 0 || limbo_id.size() != 0) begin
+      $error("pool not settled: %0d reserved, %0d limbo reserved, %0d in limbo", reserved,
+             limbo_reserved, limbo_id.size());
+      errors++;
+    end
+  endtask
+
+  // Test steps
+  task automatic drain();
+    int unsigned start;
+    start = cycle;
+    while (op_queue.size() != 0 || ctx_busy != '0 || disp_upd_start_valid) @(posedge clk);
+    repeat (40) @(posedge clk);
+  endtask
+
+  task automatic push(int tree, logic [63:0] key, logic [7:0] opcode, logic [63:0] value = '0);
+    op_t op;
+    op.tree = tree;
+    op.key = key;
+    op.opcode = opcode;
+    op.value = value;
+    op_queue.push_back(op);
+  endtask
+
+  task automatic batch_check(string name);
+    drain();
+    check_trees();
+    $display("[%0d] %s: %0d ops done, %0d errors, max latency %0d", cycle, name, ops_done, errors,
+             max_latency);
+  endtask
+
+  function automatic int height_of(int tree);
+    return table_q[tree].height;
+  endfunction
+
+  task automatic test_root_split();
+    for (int i = 1; i <= 31; i++) push(0, 64'(i * 10), OpInsert, 64'(i));
+    batch_check("root split");
+    if (height_of(0) != 2) begin
+      $error("tree 0 height %0d after 31 inserts", height_of(0));
+      errors++;
+    end
+  endtask
+
+  task automatic test_cascade(int unsigned count);
+    max_latency = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      push(1, 64'(i * 4 + 1000), OpInsert, 64'(i));
+      if (i % 1000 == 999) batch_check($sformatf("cascade %0d", i + 1));
+    end
+    batch_check("cascade");
+    $display("tree 1 height %0d after %0d ascending inserts", height_of(1), count);
+  endtask
+
+  task automatic test_delete_all(int tree);
+    logic [63:0] keys[$];
+    logic [63:0] k;
+    if (ref_map[tree].first(k)) begin
+      do keys.push_back(k); while (ref_map[tree].next(k));
+    end
+    keys.shuffle();
+    foreach (keys[i]) begin
+      push(tree, keys[i], OpDelete);
+      if (i % 200 == 199) batch_check("delete batch");
+    end
+    batch_check($sformatf("delete all of tree %0d", tree));
+    if (height_of(tree) != 0) begin
+      $error("tree %0d height %0d after deleting every key", tree, height_of(tree));
+      errors++;
+    end
+  endtask
+
+  task automatic test_overwrite(int tree);
+    logic [63:0] keys[$];
+    logic [63:0] k;
+    if (ref_map[tree].first(k)) begin
+      do keys.push_back(k); while (ref_map[tree].next(k));
+    end
+    keys.shuffle();
+    for (int i = 0; i < keys.size() && i < 200; i++) push(tree, keys[i], OpInsert, $urandom());
+    batch_check("overwrite");
+  endtask
+
+  task automatic test_random(int unsigned count, int unsigned key_range, int insert_pct);
+    max_latency = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      automatic int tree = 2 + $urandom_range(3);
+      automatic logic [63:0] key = 64'($urandom_range(key_range));
+      if ($urandom_range(99) < insert_pct) push(tree, key, OpInsert, {$urandom(), $urandom()});
+      else push(tree, key, OpDelete);
+      if (i % 400 == 399) batch_check($sformatf("random %0d", i + 1));
+    end
+    batch_check("random");
+  endtask
+
+  // NO_SPACE for an insert that needs a split, while an insert into a non-full leaf succeeds
+  task automatic test_no_space();
+    int unsigned prior;
+    logic [63:0] full_key;
+    logic [63:0] fit_key;
+    int unsigned i;
+    pool_steal(6);
+    prior = no_space_count;
+    i = 0;
+    while (no_space_count == prior && i < 2000) begin
+      push(6, 64'(i * 10 + 10), OpInsert, 64'(i));
+      drain();
+      i++;
+    end
+    check_trees();
+    if (no_space_count == prior) begin
+      $error("no NO_SPACE after %0d inserts into a small pool", i);
+      errors++;
+    end
+    full_key = 64'(i * 10 + 10);
+    fit_key = 64'(15);
+    prior = no_space_count;
+    push(6, full_key, OpInsert, 64'hf);
+    push(6, fit_key, OpInsert, 64'h1);
+    batch_check("no space");
+    if (no_space_count != prior + 1 || !ref_map[6].exists(fit_key) || ref_map[6].exists(full_key)) begin
+      $error("expected NO_SPACE for %0h and success for %0h", full_key, fit_key);
+      errors++;
+    end
+    // Deletes and inserts of two trees on a short pool, with a slow limbo, exercise the wait
+    // for a quiet pool
+    limbo_delay = 60;
+    for (int unsigned j = 0; j < 800; j++) begin
+      automatic logic [63:0] key = 64'($urandom_range(i * 10 + 40));
+      automatic int tree = $urandom_range(1) ? 6 : 8;
+      if ($urandom_range(99) < 60) push(tree, key, OpInsert, 64'(j));
+      else push(tree, key, OpDelete);
+    end
+    batch_check("short pool");
+
+    // An insert that finds the pool short while freed nodes wait in limbo must wait, not fail
+    limbo_delay = 3000;
+    begin
+      logic [63:0] k;
+      int unsigned n;
+      n = 0;
+      if (ref_map[6].first(k)) begin
+        do begin
+          push(6, k, OpDelete);
+          n++;
+        end while (ref_map[6].next(k) && n < 60);
+      end
+    end
+    while (op_queue.size() != 0 || ctx_busy != '0 || disp_upd_start_valid) @(posedge clk);
+    pool_steal(0);
+    prior = cov_quiet_wait;
+    if (limbo_id.size() == 0) begin
+      $error("no node in limbo after merging deletes");
+      errors++;
+    end
+    push(9, 64'h1, OpInsert, 64'hf);
+    batch_check("insert waits for limbo");
+    if (!ref_map[9].exists(64'h1)) begin
+      $error("insert into an empty tree failed while nodes waited in limbo");
+      errors++;
+    end
+    if (cov_quiet_wait == prior) begin
+      $error("insert on a short pool with nodes in limbo did not wait");
+      errors++;
+    end
+    limbo_delay = 8;
+    pool_return();
+  endtask
+
+  task automatic test_read_error();
+    int unsigned start;
+    inject_error = 1'b1;
+    push(0, 64'h55, OpInsert, 64'h1);
+    start = cycle;
+    while (fatal_seen == 0 && cycle - start < 2000) @(posedge clk);
+    if (fatal_seen != 1) begin
+      $error("read error in pass two gave %0d fatal pulses", fatal_seen);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int unsigned cascade_count;
+    if (!$value$plusargs("CASCADE=%d", cascade_count)) cascade_count = 8000;
+    disp_upd_start_valid = 1'b0;
+    disp_upd_start = '0;
+    disp_upd_result_ready = 1'b0;
+    cache_upd_req_ready = 1'b0;
+    cache_upd_count_add_ready = 1'b0;
+    cache_upd_write_ready = 1'b0;
+    mem_upd_alloc_ready = 1'b0;
+    mem_upd_free_ready = 1'b0;
+    cache_wake_valid = 1'b0;
+    cache_wake = '0;
+    cache_upd_tree_read = '0;
+    tree_pipe_valid = '0;
+    tree_pipe_tree = '0;
+    foreach (rsp_pipe[i]) rsp_pipe[i] = '{1'b0, '0};
+    foreach (cov_step[i]) cov_step[i] = 0;
+    for (int t = 0; t < NumTrees; t++) table_q[t] = '{root: NodeNone, default: '0};
+    pool_init(1200);
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    test_root_split();
+    test_overwrite(0);
+    test_delete_all(0);
+    for (int i = 1; i <= 40; i++) push(0, 64'(i * 7), OpInsert, 64'(i));
+    batch_check("insert after empty");
+    test_cascade(cascade_count);
+    test_random(3000, 1500, 60);
+    test_delete_all(1);
+    test_random(1500, 600, 35);
+    test_no_space();
+    test_read_error();
+
+    $display("steps: none %0d split %0d borrow left %0d right %0d merge left %0d right %0d new leaf %0d",
+             cov_step[0], cov_step[1], cov_step[2], cov_step[3], cov_step[4], cov_step[5],
+             cov_step[6]);
+    $display("deepest split level %0d, root splits %0d, collapses %0d, emptied %0d, quiet waits %0d, parks %0d, no space %0d",
+             cov_split_level, cov_root_split, cov_collapse, cov_empty, cov_quiet_wait, cov_parks,
+             no_space_count);
+    $display("max latency %0d cycles, %0d ops", max_latency, ops_done);
+    if (cov_step[1] == 0 || cov_step[2] == 0 || cov_step[3] == 0 || cov_step[4] == 0 ||
+        cov_step[5] == 0 || cov_step[6] == 0 || cov_root_split == 0 || cov_collapse == 0 ||
+        cov_empty == 0) begin
+      $error("a structure change was not reached");
+      errors++;
+    end
+    if (cov_split_level < 3) begin
+      $error("no split cascade through three levels (deepest %0d)", cov_split_level);
+      errors++;
+    end
+    if (errors == 0 && ops_done >= MinOps) $display("PASSED %0d ops", ops_done);
+    else $display("FAILED %0d errors, %0d ops", errors, ops_done);
+    $finish;
+  end
+
+endmodule

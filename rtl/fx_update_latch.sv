@@ -1,0 +1,139 @@
+// Node latches of the update slots. Each slot holds up to ten latches: the
+// tree anchor, one per path level and one sibling. A try on a held id parks
+// the slot, and a release hands the latch straight to the oldest slot parked
+// on that id, including a slot whose try arrives in the same cycle.
+module fx_update_latch
+  import fx_pkg::*;
+#(
+    localparam int unsigned Slots = NumUpdateSlots,
+    localparam int unsigned SlotWidth = $clog2(NumUpdateSlots),
+    localparam int unsigned Entries = 10,
+    localparam int unsigned EntryWidth = 4,
+    localparam int unsigned LatchKeyWidth = NodeIdWidth + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                     slot_latch_try_valid,
+    input  logic [    SlotWidth-1:0] slot_latch_try_slot,
+    input  logic [   EntryWidth-1:0] slot_latch_try_entry,
+    input  logic [LatchKeyWidth-1:0] slot_latch_try_key,
+    output logic                     latch_slot_try_granted,
+
+    input logic                  slot_latch_release_valid,
+    input logic [ SlotWidth-1:0] slot_latch_release_slot,
+    input logic [EntryWidth-1:0] slot_latch_release_entry,
+
+    input logic [Slots-1:0][Slots-1:0] slot_latch_older,
+
+    output logic                 latch_slot_handoff_valid,
+    output logic [SlotWidth-1:0] latch_slot_handoff_slot,
+
+    output logic [Slots-1:0][Entries-1:0] latch_slot_held
+);
+
+  logic [        Slots-1:0][      Entries-1:0]                    held_q;
+  logic [        Slots-1:0][      Entries-1:0][LatchKeyWidth-1:0] key_q;
+  logic [        Slots-1:0]                                       park_valid_q;
+  logic [        Slots-1:0][   EntryWidth-1:0]                    park_entry_q;
+  logic [        Slots-1:0][LatchKeyWidth-1:0]                    park_key_q;
+
+  logic                                                           try_held;
+  logic [LatchKeyWidth-1:0]                                       release_key;
+  logic [        Slots-1:0]                                       waiter;
+  logic [        Slots-1:0]                                       chosen;
+  logic                                                           try_waits;
+  logic                                                           try_handoff;
+  logic                                                           try_park;
+  logic                                                           parked_handoff;
+  logic [    SlotWidth-1:0]                                       parked_slot;
+
+  // Try lookup
+  always_comb begin
+    try_held = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      for (int e = 0; e < Entries; e++) begin
+        if (held_q[s][e] && (key_q[s][e] == slot_latch_try_key)) try_held = 1'b1;
+      end
+    end
+  end
+
+  // Waiters on the released id
+  assign release_key = key_q[slot_latch_release_slot][slot_latch_release_entry];
+  assign try_waits = slot_latch_try_valid && try_held && slot_latch_release_valid &&
+      (slot_latch_try_key == release_key);
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      waiter[s] = slot_latch_release_valid && park_valid_q[s] && (park_key_q[s] == release_key);
+    end
+    if (try_waits) waiter[slot_latch_try_slot] = 1'b1;
+  end
+
+  // Oldest waiter
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      chosen[s] = waiter[s];
+      for (int t = 0; t < Slots; t++) begin
+        if (waiter[t] && slot_latch_older[t][s]) chosen[s] = 1'b0;
+      end
+    end
+  end
+
+  assign try_handoff = try_waits && chosen[slot_latch_try_slot];
+  assign latch_slot_try_granted = slot_latch_try_valid && (!try_held || try_handoff);
+  assign try_park = slot_latch_try_valid && !latch_slot_try_granted;
+
+  always_comb begin
+    parked_handoff = 1'b0;
+    parked_slot = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (chosen[s] && park_valid_q[s]) begin
+        parked_handoff = 1'b1;
+        parked_slot = SlotWidth'(s);
+      end
+    end
+  end
+
+  assign latch_slot_handoff_valid = parked_handoff;
+  assign latch_slot_handoff_slot  = parked_slot;
+
+  // Latch table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      key_q  <= '0;
+    end else begin
+      if (slot_latch_release_valid) begin
+        held_q[slot_latch_release_slot][slot_latch_release_entry] <= 1'b0;
+      end
+      if (parked_handoff) begin
+        held_q[parked_slot][park_entry_q[parked_slot]] <= 1'b1;
+        key_q[parked_slot][park_entry_q[parked_slot]]  <= release_key;
+      end
+      if (latch_slot_try_granted) begin
+        held_q[slot_latch_try_slot][slot_latch_try_entry] <= 1'b1;
+        key_q[slot_latch_try_slot][slot_latch_try_entry]  <= slot_latch_try_key;
+      end
+    end
+  end
+
+  // Parked slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= '0;
+      park_entry_q <= '0;
+      park_key_q   <= '0;
+    end else begin
+      if (parked_handoff) park_valid_q[parked_slot] <= 1'b0;
+      if (try_park) begin
+        park_valid_q[slot_latch_try_slot] <= 1'b1;
+        park_entry_q[slot_latch_try_slot] <= slot_latch_try_entry;
+        park_key_q[slot_latch_try_slot]   <= slot_latch_try_key;
+      end
+    end
+  end
+
+  assign latch_slot_held = held_q;
+
+endmodule

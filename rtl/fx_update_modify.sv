@@ -1,0 +1,660 @@
+// Modification of one update slot at a time. It works level by level up the
+// slot's latched chain: it rereads the latched images it needs, runs one
+// datapath command and writes the returned images, with the tree table
+// change and the frees placed in the order that latch-free readers rely on.
+// A split cascade writes the new right nodes on the way up and replays each
+// level's command on the way down to write the shrunken left nodes last.
+module fx_update_modify
+  import fx_pkg::*;
+  import fx_update_pkg::*;
+#(
+    localparam int unsigned SlotWidth = $clog2(NumUpdateSlots),
+    localparam int unsigned Entries   = 10,
+    localparam int unsigned KindWidth = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Token slot
+    input  logic                                      slot_mod_start,
+    input  logic [  SlotWidth-1:0]                    slot_mod_slot,
+    input  logic [  KindWidth-1:0]                    slot_mod_kind,
+    input  logic [TreeIdWidth-1:0]                    slot_mod_tree,
+    input  logic [   KeyWidth-1:0]                    slot_mod_key,
+    input  logic [ ValueWidth-1:0]                    slot_mod_value,
+    input  logic [HeightWidth-1:0]                    slot_mod_height,
+    input  logic [ LevelWidth-1:0]                    slot_mod_level,
+    input  logic [  MaxHeight-1:0][  NodeIdWidth-1:0] slot_mod_path_id,
+    input  logic [  MaxHeight-1:0][EntryIdxWidth-1:0] slot_mod_path_index,
+    input  logic [  MaxHeight-1:0][    FillWidth-1:0] slot_mod_path_fill,
+    input  logic [NodeIdWidth-1:0]                    slot_mod_sibling_id,
+    input  logic                                      slot_mod_sibling_left,
+    input  logic [    Entries-1:0]                    slot_mod_held,
+    output logic                                      mod_slot_busy,
+    output logic                                      mod_slot_done_valid,
+    output logic                                      mod_slot_done_cascade,
+    output logic [    Entries-1:0]                    mod_slot_done_plain,
+    output logic [    Entries-1:0]                    mod_slot_done_count,
+    output logic                                      mod_slot_alloc_fire,
+    output logic                                      mod_slot_free_fire,
+
+    // Latched reads through the request register
+    output logic                           mod_req_valid,
+    output logic         [NodeIdWidth-1:0] mod_req_id,
+    input  logic                           mod_req_taken,
+    input  logic                           cache_upd_rsp_valid,
+    input  fx_node_rsp_t                   cache_upd_rsp,
+    input  logic                           cache_wake_valid,
+    input  fx_wake_t                       cache_wake,
+
+    output logic            upd_cache_write_valid,
+    output fx_node_write_t  upd_cache_write,
+    input  logic            cache_upd_write_ready,
+    output logic            upd_cache_tree_update_valid,
+    output fx_tree_update_t upd_cache_tree_update,
+
+    output logic                   upd_mem_alloc_valid,
+    input  logic                   mem_upd_alloc_ready,
+    input  logic [NodeIdWidth-1:0] mem_upd_alloc_id,
+    output logic                   upd_mem_free_valid,
+    output logic [NodeIdWidth-1:0] upd_mem_free_id,
+    input  logic                   mem_upd_free_ready,
+
+    output logic mod_read_error
+);
+
+  localparam logic [KindWidth-1:0] KindOverwrite = 2'd0;
+  localparam logic [KindWidth-1:0] KindInsert = 2'd1;
+  localparam int unsigned EntryAnchor = 0;
+  localparam int unsigned EntrySibling = 9;
+  localparam logic [NodeIdWidth-1:0] RequesterBase = NodeIdWidth'(RequesterUpdateBase);
+
+  typedef enum logic [3:0] {
+    ModIdle,
+    ModPlan,
+    ModAlloc,
+    ModRead,
+    ModResponse,
+    ModWake,
+    ModCommand,
+    ModResult,
+    ModBegin,
+    ModWrite,
+    ModFree,
+    ModNext,
+    ModEnd,
+    ModDone,
+    ModHalt
+  } fx_mod_state_e;
+
+  typedef enum logic [1:0] {
+    AfterFinish,
+    AfterUp,
+    AfterDown,
+    AfterCascade
+  } fx_mod_after_e;
+
+  typedef enum logic [2:0] {
+    RootNone,
+    RootSplit,
+    RootCollapse,
+    RootEmpty,
+    RootNewLeaf
+  } fx_mod_root_e;
+
+  fx_mod_state_e                                        state_q;
+  logic              [  SlotWidth-1:0]                  slot_q;
+  logic              [ LevelWidth-1:0]                  level_q;
+  logic                                                 down_q;
+  logic              [  MaxHeight-1:0]                  written_q;
+  logic                                                 change_open_q;
+  logic              [  MaxHeight-1:0][   KeyWidth-1:0] rec_separator_q;
+  logic              [  MaxHeight-1:0][ CountWidth-1:0] rec_left_q;
+  logic              [  MaxHeight-1:0][ CountWidth-1:0] rec_right_q;
+  logic              [  MaxHeight-1:0][NodeIdWidth-1:0] rec_new_q;
+  fx_node_t                                             node_image_q;
+  fx_node_t                                             sibling_image_q;
+  fx_node_t                                             parent_image_q;
+  logic              [            2:0]                  read_pending_q;
+  logic              [            1:0]                  alloc_need_q;
+  logic              [NodeIdWidth-1:0]                  new_id_q;
+  logic              [NodeIdWidth-1:0]                  root_id_q;
+  logic              [            2:0]                  write_step_q;
+  logic              [            1:0]                  free_pending_q;
+  logic              [            1:0][NodeIdWidth-1:0] free_id_q;
+
+  // Registered plan of the current step
+  fx_update_edit_e                                      plan_edit_q;
+  fx_update_step_e                                      plan_step_q;
+  fx_update_parent_e                                    plan_parent_q;
+  logic                                                 plan_node_root_q;
+  logic                                                 plan_parent_root_q;
+  logic              [            2:0]                  plan_write_mask_q;
+  fx_mod_root_e                                         plan_root_q;
+  fx_mod_after_e                                        plan_after_q;
+  logic                                                 plan_structural_q;
+  logic                                                 plan_record_q;
+  logic                                                 plan_rebalance_q;
+  logic              [            2:0]                  plan_reads_q;
+  logic              [  MaxHeight-1:0]                  plan_written_q;
+
+  // Plan of the next step
+  fx_update_edit_e                                      plan_edit;
+  fx_update_step_e                                      plan_step;
+  fx_update_parent_e                                    plan_parent;
+  logic                                                 plan_node_root;
+  logic                                                 plan_parent_root;
+  logic              [            2:0]                  plan_write_mask;
+  fx_mod_root_e                                         plan_root;
+  fx_mod_after_e                                        plan_after;
+  logic                                                 plan_structural;
+  logic                                                 plan_record;
+  logic                                                 plan_rebalance;
+  logic              [            2:0]                  plan_reads;
+  logic              [            1:0]                  plan_allocs;
+  logic              [  MaxHeight-1:0]                  plan_written;
+
+  logic              [ LevelWidth-1:0]                  root_level;
+  logic                                                 at_root;
+  logic              [ LevelWidth-1:0]                  parent_level;
+  logic                                                 node_full;
+  logic                                                 parent_full;
+  logic              [  MaxHeight-1:0]                  up_to_level;
+  logic              [  MaxHeight-1:0]                  up_to_parent;
+
+  fx_update_cmd_t                                       dp_cmd;
+  logic                                                 dp_cmd_valid;
+  logic                                                 dp_cmd_ready;
+  logic                                                 dp_result_valid;
+  fx_update_result_t                                    dp_result;
+  logic                                                 dp_result_ready;
+
+  logic                                                 my_response;
+  logic                                                 my_wake;
+  logic              [            1:0]                  read_target;
+  logic                                                 write_is_root;
+  logic                                                 write_is_image;
+  logic              [            1:0]                  write_position;
+  fx_mod_root_e                                         root_now;
+  logic                                                 image_wanted;
+  logic                                                 write_advance;
+  logic                                                 merge_step;
+  logic              [  MaxHeight-1:0]                  path_mask;
+  logic              [    Entries-1:0]                  written_entries;
+  logic              [    Entries-1:0]                  above_entries;
+
+  // Levels
+  assign root_level = LevelWidth'(slot_mod_height - HeightWidth'(1));
+  assign at_root = (level_q == root_level);
+  assign parent_level = level_q + LevelWidth'(1);
+  assign node_full = slot_mod_path_fill[level_q] == FillWidth'(NodeEntries);
+  assign parent_full = slot_mod_path_fill[parent_level] == FillWidth'(NodeEntries);
+
+  always_comb begin
+    for (int l = 0; l < MaxHeight; l++) begin
+      up_to_level[l]  = (LevelWidth'(l) <= level_q);
+      up_to_parent[l] = (LevelWidth'(l) <= level_q) || (LevelWidth'(l) == parent_level);
+    end
+  end
+
+  // Step plan
+  always_comb begin
+    plan_edit = EditNone;
+    plan_step = StepNone;
+    plan_parent = ParentNone;
+    plan_node_root = 1'b0;
+    plan_parent_root = 1'b0;
+    plan_write_mask = 3'b001;
+    plan_root = RootNone;
+    plan_after = AfterFinish;
+    plan_structural = 1'b0;
+    plan_record = 1'b0;
+    plan_rebalance = 1'b0;
+    plan_reads = 3'b001;
+    plan_allocs = 2'd0;
+    plan_written = up_to_level;
+
+    unique case (slot_mod_kind)
+      KindOverwrite: begin
+        plan_edit = EditLeafPut;
+      end
+
+      KindInsert: begin
+        plan_edit = (level_q == '0) ? EditLeafPut : EditChildSplit;
+        if (slot_mod_height == '0) begin
+          plan_edit = EditNone;
+          plan_step = StepNewLeaf;
+          plan_root = RootNewLeaf;
+          plan_structural = 1'b1;
+          plan_reads = 3'b000;
+          plan_allocs = 2'd1;
+          plan_written = '0;
+        end else if (down_q) begin
+          plan_step = StepSplit;
+          plan_write_mask = 3'b100;
+          plan_structural = 1'b1;
+          plan_after = (level_q == '0) ? AfterFinish : AfterDown;
+          plan_written = written_q;
+        end else if (!node_full) begin
+          plan_structural = (level_q != '0);
+          plan_after = (level_q == '0) ? AfterFinish : AfterDown;
+        end else if (at_root) begin
+          plan_step = StepSplit;
+          plan_parent = ParentNewRoot;
+          plan_write_mask = 3'b111;
+          plan_root = RootSplit;
+          plan_structural = 1'b1;
+          plan_allocs = 2'd2;
+          plan_after = (level_q == '0) ? AfterFinish : AfterDown;
+        end else if (!parent_full) begin
+          plan_step = StepSplit;
+          plan_parent = ParentUpdate;
+          plan_write_mask = 3'b111;
+          plan_structural = 1'b1;
+          plan_reads = 3'b101;
+          plan_allocs = 2'd1;
+          plan_after = (level_q == '0) ? AfterFinish : AfterDown;
+          plan_written = up_to_parent;
+        end else begin
+          plan_step = StepSplit;
+          plan_structural = 1'b1;
+          plan_record = 1'b1;
+          plan_allocs = 2'd1;
+          plan_after = AfterUp;
+        end
+      end
+
+      default: begin
+        plan_edit = (level_q == '0) ? EditLeafRemove : EditNone;
+        if (at_root) begin
+          plan_node_root = 1'b1;
+          plan_root = RootEmpty;
+          plan_structural = slot_mod_path_fill[level_q] == FillWidth'(1);
+        end else if (level_q == '0 && slot_mod_path_fill[0] > FillWidth'(MinFill)) begin
+          plan_structural = 1'b0;
+        end else begin
+          plan_rebalance = 1'b1;
+          plan_parent = ParentUpdate;
+          plan_parent_root = (parent_level == root_level);
+          plan_write_mask = 3'b111;
+          plan_root = RootCollapse;
+          plan_structural = 1'b1;
+          plan_reads = 3'b111;
+          plan_written = up_to_parent;
+          plan_after = (!plan_parent_root &&
+              slot_mod_path_fill[parent_level] == FillWidth'(MinFill)) ? AfterCascade : AfterFinish;
+        end
+      end
+    endcase
+  end
+
+  // Datapath command
+  assign merge_step = plan_rebalance_q && (sibling_image_q.header.fill <= FillWidth'(MinFill));
+
+  always_comb begin
+    dp_cmd.op = '0;
+    dp_cmd.op.slot = slot_q;
+    dp_cmd.op.edit = plan_edit_q;
+    dp_cmd.op.step = plan_step_q;
+    dp_cmd.op.parent_mode = plan_parent_q;
+    dp_cmd.op.node_root = plan_node_root_q;
+    dp_cmd.op.parent_root = plan_parent_root_q;
+    dp_cmd.op.tree = slot_mod_tree;
+    dp_cmd.op.key = slot_mod_key;
+    dp_cmd.op.value = slot_mod_value;
+    dp_cmd.op.node_id = slot_mod_path_id[level_q];
+    dp_cmd.op.parent_id = slot_mod_path_id[parent_level];
+    dp_cmd.op.sibling_id = slot_mod_sibling_id;
+    dp_cmd.op.parent_index = slot_mod_path_index[parent_level];
+    dp_cmd.op.new_id = down_q ? rec_new_q[level_q] : new_id_q;
+    dp_cmd.op.root_id = root_id_q;
+    if (level_q != '0) begin
+      dp_cmd.op.index = slot_mod_path_index[level_q];
+      dp_cmd.op.index_count = rec_left_q[level_q-LevelWidth'(1)];
+      dp_cmd.op.child_key = rec_separator_q[level_q-LevelWidth'(1)];
+      dp_cmd.op.child_id = rec_new_q[level_q-LevelWidth'(1)];
+      dp_cmd.op.child_count = rec_right_q[level_q-LevelWidth'(1)];
+    end
+    if (plan_rebalance_q) begin
+      if (merge_step) dp_cmd.op.step = slot_mod_sibling_left ? StepMergeLeft : StepMergeRight;
+      else dp_cmd.op.step = slot_mod_sibling_left ? StepBorrowLeft : StepBorrowRight;
+    end
+    if (plan_step_q == StepNewLeaf) dp_cmd.op.node_id = NodeNone;
+    dp_cmd.node = plan_reads_q[0] ? node_image_q : '0;
+    dp_cmd.sibling = plan_reads_q[1] ? sibling_image_q : '0;
+    dp_cmd.parent = plan_reads_q[2] ? parent_image_q : '0;
+  end
+
+  assign dp_cmd_valid = (state_q == ModCommand);
+
+  fx_update_datapath u_datapath (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_dp_cmd_valid   (dp_cmd_valid),
+      .ctrl_dp_cmd         (dp_cmd),
+      .dp_ctrl_cmd_ready   (dp_cmd_ready),
+      .dp_ctrl_result_valid(dp_result_valid),
+      .dp_ctrl_result      (dp_result),
+      .ctrl_dp_result_ready(dp_result_ready)
+  );
+
+  // Reads
+  always_comb begin
+    read_target = 2'd0;
+    if (read_pending_q[0]) read_target = 2'd0;
+    else if (read_pending_q[1]) read_target = 2'd1;
+    else read_target = 2'd2;
+  end
+
+  assign mod_req_valid = (state_q == ModRead);
+  always_comb begin
+    unique case (read_target)
+      2'd0: mod_req_id = slot_mod_path_id[level_q];
+      2'd1: mod_req_id = slot_mod_sibling_id;
+      default: mod_req_id = slot_mod_path_id[parent_level];
+    endcase
+  end
+
+  assign my_response = cache_upd_rsp_valid && (state_q == ModResponse) &&
+      (cache_upd_rsp.requester == RequesterWidth'(RequesterBase) + RequesterWidth'(slot_q));
+  assign my_wake = cache_wake_valid && (state_q == ModWake) &&
+      cache_wake.mask[RequesterUpdateBase+int'(slot_q)];
+  assign mod_read_error = my_wake && cache_wake.error;
+
+  // Write sequence: even steps place a tree table change, odd steps an image
+  assign write_position = write_step_q[2:1];
+  assign write_is_root = (state_q == ModWrite) && !write_step_q[0] && (write_step_q != 3'd7);
+  assign write_is_image = (state_q == ModWrite) && write_step_q[0];
+
+  always_comb begin
+    root_now = RootNone;
+    unique case (plan_root_q)
+      RootSplit: root_now = (write_position == 2'd2) ? RootSplit : RootNone;
+      RootCollapse:
+      root_now = (write_position == 2'd1 && dp_result.root_collapse) ? RootCollapse : RootNone;
+      RootEmpty: root_now = (write_position == 2'd0 && dp_result.root_empty) ? RootEmpty : RootNone;
+      RootNewLeaf: root_now = (write_position == 2'd3) ? RootNewLeaf : RootNone;
+      default: root_now = RootNone;
+    endcase
+  end
+
+  assign image_wanted = write_is_image && plan_write_mask_q[write_position] &&
+      dp_result.images[write_position].write;
+  assign upd_cache_write_valid = image_wanted;
+  assign upd_cache_write.id = dp_result.images[write_position].id;
+  assign upd_cache_write.node = dp_result.images[write_position].node;
+  assign write_advance = (state_q == ModWrite) && (write_step_q != 3'd7) &&
+      (!image_wanted || cache_upd_write_ready);
+  assign dp_result_ready = (state_q == ModWrite) && (write_step_q == 3'd7);
+
+  // Tree table changes
+  always_comb begin
+    upd_cache_tree_update_valid = 1'b0;
+    upd_cache_tree_update = '0;
+    upd_cache_tree_update.tree = slot_mod_tree;
+    if (state_q == ModBegin) begin
+      upd_cache_tree_update_valid = 1'b1;
+      upd_cache_tree_update.begin_change = 1'b1;
+    end else if (state_q == ModEnd && change_open_q) begin
+      upd_cache_tree_update_valid = 1'b1;
+      upd_cache_tree_update.end_change = 1'b1;
+    end else if (write_is_root && root_now != RootNone) begin
+      upd_cache_tree_update_valid = 1'b1;
+      upd_cache_tree_update.set_root = 1'b1;
+      unique case (root_now)
+        RootSplit: begin
+          upd_cache_tree_update.root   = root_id_q;
+          upd_cache_tree_update.height = slot_mod_height + HeightWidth'(1);
+        end
+        RootCollapse: begin
+          upd_cache_tree_update.root   = dp_result.root_child;
+          upd_cache_tree_update.height = slot_mod_height - HeightWidth'(1);
+        end
+        RootEmpty: begin
+          upd_cache_tree_update.root   = NodeNone;
+          upd_cache_tree_update.height = '0;
+        end
+        default: begin
+          upd_cache_tree_update.root   = new_id_q;
+          upd_cache_tree_update.height = HeightWidth'(1);
+        end
+      endcase
+    end
+  end
+
+  // Allocation and frees
+  assign upd_mem_alloc_valid = (state_q == ModAlloc);
+  assign mod_slot_alloc_fire = upd_mem_alloc_valid && mem_upd_alloc_ready;
+  assign upd_mem_free_valid = (state_q == ModFree) && (free_pending_q != '0);
+  assign upd_mem_free_id = free_pending_q[0] ? free_id_q[0] : free_id_q[1];
+  assign mod_slot_free_fire = upd_mem_free_valid && mem_upd_free_ready;
+
+  // Release masks at the end
+  assign path_mask = (state_q == ModDone && plan_after_q == AfterCascade) ?
+      (MaxHeight'(1) << level_q) : written_q;
+  always_comb begin
+    written_entries = '0;
+    above_entries = '0;
+    written_entries[EntryAnchor] = 1'b1;
+    written_entries[EntrySibling] = 1'b1;
+    for (int l = 0; l < MaxHeight; l++) begin
+      written_entries[1+l] = path_mask[l];
+      above_entries[1+l]   = !path_mask[l];
+    end
+  end
+
+  always_comb begin
+    mod_slot_done_plain = '0;
+    mod_slot_done_count = '0;
+    if (plan_after_q == AfterCascade) begin
+      mod_slot_done_plain = slot_mod_held & written_entries & ~(Entries'(1) << EntryAnchor);
+    end else if (slot_mod_kind == KindOverwrite) begin
+      mod_slot_done_plain = slot_mod_held;
+    end else begin
+      mod_slot_done_plain = slot_mod_held & written_entries;
+      mod_slot_done_count = slot_mod_held & above_entries;
+    end
+  end
+
+  assign mod_slot_done_valid = (state_q == ModDone);
+  assign mod_slot_done_cascade = (plan_after_q == AfterCascade);
+  assign mod_slot_busy = (state_q != ModIdle);
+
+  logic unused_result;
+  assign unused_result = ^{dp_result.slot, dp_result.found, dp_result.found_value};
+
+  // Control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ModIdle;
+      slot_q <= '0;
+      level_q <= '0;
+      down_q <= 1'b0;
+      written_q <= '0;
+      change_open_q <= 1'b0;
+      read_pending_q <= '0;
+      alloc_need_q <= '0;
+      new_id_q <= '0;
+      root_id_q <= '0;
+      write_step_q <= '0;
+      free_pending_q <= '0;
+      free_id_q <= '0;
+      plan_edit_q <= EditNone;
+      plan_step_q <= StepNone;
+      plan_parent_q <= ParentNone;
+      plan_node_root_q <= 1'b0;
+      plan_parent_root_q <= 1'b0;
+      plan_write_mask_q <= '0;
+      plan_root_q <= RootNone;
+      plan_after_q <= AfterFinish;
+      plan_structural_q <= 1'b0;
+      plan_record_q <= 1'b0;
+      plan_rebalance_q <= 1'b0;
+      plan_reads_q <= '0;
+      plan_written_q <= '0;
+    end else begin
+      unique case (state_q)
+        ModIdle: begin
+          if (slot_mod_start) begin
+            slot_q <= slot_mod_slot;
+            level_q <= slot_mod_level;
+            down_q <= 1'b0;
+            written_q <= '0;
+            change_open_q <= 1'b0;
+            state_q <= ModPlan;
+          end
+        end
+
+        ModPlan: begin
+          plan_edit_q <= plan_edit;
+          plan_step_q <= plan_step;
+          plan_parent_q <= plan_parent;
+          plan_node_root_q <= plan_node_root;
+          plan_parent_root_q <= plan_parent_root;
+          plan_write_mask_q <= plan_write_mask;
+          plan_root_q <= plan_root;
+          plan_after_q <= plan_after;
+          plan_structural_q <= plan_structural;
+          plan_record_q <= plan_record;
+          plan_rebalance_q <= plan_rebalance;
+          plan_written_q <= plan_written;
+          read_pending_q <= plan_reads;
+          plan_reads_q <= plan_reads;
+          alloc_need_q <= plan_allocs;
+          if (plan_allocs != '0) state_q <= ModAlloc;
+          else if (plan_reads != '0) state_q <= ModRead;
+          else state_q <= ModCommand;
+        end
+
+        ModAlloc: begin
+          if (mem_upd_alloc_ready) begin
+            if (alloc_need_q == 2'd2) root_id_q <= mem_upd_alloc_id;
+            else new_id_q <= mem_upd_alloc_id;
+            alloc_need_q <= alloc_need_q - 2'd1;
+            if (alloc_need_q == 2'd1) begin
+              state_q <= (read_pending_q != '0) ? ModRead : ModCommand;
+            end
+          end
+        end
+
+        ModRead: begin
+          if (mod_req_taken) state_q <= ModResponse;
+        end
+
+        ModResponse: begin
+          if (my_response) begin
+            unique case (cache_upd_rsp.outcome)
+              RspHit: begin
+                read_pending_q[read_target] <= 1'b0;
+                state_q <= ((read_pending_q & ~(3'b001 << read_target)) != '0) ?
+                    ModRead : ModCommand;
+              end
+              RspParked: state_q <= ModWake;
+              default:   state_q <= ModRead;
+            endcase
+          end
+        end
+
+        ModWake: begin
+          if (my_wake) state_q <= cache_wake.error ? ModHalt : ModRead;
+        end
+
+        ModCommand: begin
+          if (dp_cmd_ready) state_q <= ModResult;
+        end
+
+        ModResult: begin
+          if (dp_result_valid) begin
+            write_step_q <= '0;
+            state_q <= (plan_structural_q && !change_open_q) ? ModBegin : ModWrite;
+          end
+        end
+
+        ModBegin: begin
+          change_open_q <= 1'b1;
+          state_q <= ModWrite;
+        end
+
+        ModWrite: begin
+          if (write_advance) write_step_q <= write_step_q + 3'd1;
+          if (write_step_q == 3'd7) begin
+            free_pending_q <= '0;
+            free_id_q[0]   <= dp_result.images[ImageLast].id;
+            free_id_q[1]   <= dp_result.images[ImageParent].id;
+            if (plan_rebalance_q && merge_step) free_pending_q[0] <= 1'b1;
+            if (plan_root_q == RootCollapse && dp_result.root_collapse) free_pending_q[1] <= 1'b1;
+            if (plan_root_q == RootEmpty && dp_result.root_empty) begin
+              free_pending_q[0] <= 1'b1;
+              free_id_q[0] <= dp_result.images[ImageFirst].id;
+            end
+            if (!down_q) written_q <= plan_written_q;
+            state_q <= ModFree;
+          end
+        end
+
+        ModFree: begin
+          if (free_pending_q == '0) begin
+            state_q <= ModNext;
+          end else if (mem_upd_free_ready) begin
+            if (free_pending_q[0]) free_pending_q[0] <= 1'b0;
+            else free_pending_q[1] <= 1'b0;
+          end
+        end
+
+        ModNext: begin
+          unique case (plan_after_q)
+            AfterUp: begin
+              level_q <= level_q + LevelWidth'(1);
+              state_q <= ModPlan;
+            end
+            AfterDown: begin
+              level_q <= level_q - LevelWidth'(1);
+              down_q  <= 1'b1;
+              state_q <= ModPlan;
+            end
+            default: state_q <= ModEnd;
+          endcase
+        end
+
+        ModEnd: begin
+          change_open_q <= 1'b0;
+          state_q <= ModDone;
+        end
+
+        ModDone: begin
+          state_q <= ModIdle;
+        end
+
+        default: begin
+          state_q <= ModHalt;
+        end
+      endcase
+    end
+  end
+
+  // Images are data, loaded before every use
+  always_ff @(posedge clk) begin
+    if (my_response && cache_upd_rsp.outcome == RspHit) begin
+      unique case (read_target)
+        2'd0: node_image_q <= cache_upd_rsp.node;
+        2'd1: sibling_image_q <= cache_upd_rsp.node;
+        default: parent_image_q <= cache_upd_rsp.node;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_separator_q <= '0;
+      rec_left_q <= '0;
+      rec_right_q <= '0;
+      rec_new_q <= '0;
+    end else if (state_q == ModWrite && write_step_q == 3'd7 && plan_record_q) begin
+      rec_separator_q[level_q] <= dp_result.separator;
+      rec_left_q[level_q] <= dp_result.left_count;
+      rec_right_q[level_q] <= dp_result.right_count;
+      rec_new_q[level_q] <= new_id_q;
+    end
+  end
+
+endmodule
