@@ -115,11 +115,25 @@ place.
 
 Commands that complete INVALID still go to the dispatcher with ``invalid``
 set, and only ``ring``, ``tag``, ``opcode``, ``result_write`` and
-``result_index`` are meaningful in them. A command is INVALID for an unknown
-opcode, an opcode whose engine is not in this build, a bad composition field,
-``tree_a`` of 64 or more, or, for the set operations, any tree id of 64 or
-more or ``tree_out`` equal to an input. The opcodes of this build are listed
-in one function, ``opcode_in_build``, in the decode block.
+``result_index`` are meaningful in them. The checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commands
+     - INVALID when
+   * - every command
+     - the opcode is not one of 0x01 to 0x0C, or a composition field is bad
+   * - SEARCH, INSERT, DELETE, PRED, SUCC, MIN, MAX, COUNT, SCAN
+     - ``tree_a`` is 64 or more
+   * - UNION, INTERSECT, DIFFERENCE
+     - ``tree_a``, ``tree_b`` or ``tree_out`` is 64 or more, or ``tree_out``
+       equals ``tree_a`` or ``tree_b``
+
+The opcodes of this build are listed in one function, ``opcode_in_build``, in
+the decode block, and every command of the interface specification is now in
+it. For example, a UNION of trees 3 and 4 into tree 3 completes INVALID and
+names no tree.
 
 Completion slots
 ----------------
@@ -229,10 +243,13 @@ later keys from them. Each seed runs these parts in order:
 - two rings with full two-entry completion rings and 24 posted descriptors
   each, while a third ring must complete 10 commands
 - at least 3,000 random commands over all eight rings with random ring
-  sizes, bases near page boundaries, random composition and INVALID cases
+  sizes, bases near page boundaries, random composition and INVALID cases,
+  among them set operations whose ``tree_b`` or ``tree_out`` is out of range
+  or equal to an input
 - a fetch error on one ring while another keeps running, then re-enable
 - interrupt status against the responses sent, and the ``irq`` level
 - a fatal cause, after which no fetch or command may appear
 
-A run passes only with no error and at least the minimum number of
-completions (``+MIN_OPS``, 3,000 by default).
+A run passes only with no error, at least the minimum number of completions
+(``+MIN_OPS``, 3,000 by default), and both valid set operations and set
+operations that are INVALID for their trees alone.

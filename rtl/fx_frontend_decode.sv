@@ -75,16 +75,14 @@ module fx_frontend_decode
     compose_field_t [ComposeFields-1:0] fields;
   } compose_entry_t;
 
-  // Commands whose engines are part of this build
+  // Commands of this build
   function automatic logic opcode_in_build(input logic [7:0] opcode);
     unique case (opcode)
       OpSearch, OpPred, OpSucc, OpMin, OpMax, OpCount: opcode_in_build = 1'b1;
+      OpInsert, OpDelete: opcode_in_build = 1'b1;
+      OpScan, OpUnion, OpIntersect, OpDifference: opcode_in_build = 1'b1;
       default: opcode_in_build = 1'b0;
     endcase
-  endfunction
-
-  function automatic logic opcode_known(input logic [7:0] opcode);
-    opcode_known = (opcode >= OpSearch) && (opcode <= OpDifference);
   endfunction
 
   function automatic logic trees_valid(input logic [7:0] opcode, input logic [7:0] tree_a,
@@ -255,7 +253,7 @@ module fx_frontend_decode
     compose_op.ring = compose_ring_q;
     compose_op.tag = desc.tag;
     compose_op.opcode = desc.opcode;
-    compose_op.invalid = !opcode_known(desc.opcode) || !opcode_in_build(desc.opcode) ||
+    compose_op.invalid = !opcode_in_build(desc.opcode) ||
         !trees_valid(desc.opcode, desc.tree_a, desc.tree_b, desc.tree_out) || compose_entry_q.bad;
     compose_op.tree_a = desc.tree_a[TreeIdWidth-1:0];
     compose_op.tree_b = desc.tree_b[TreeIdWidth-1:0];

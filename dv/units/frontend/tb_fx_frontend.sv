@@ -14,8 +14,8 @@ module tb_fx_frontend;
   fe_dispatcher dispatcher;
   fe_software   software;
 
-  int unsigned min_ops = 3000;
-  int unsigned errors;
+  int unsigned  min_ops = 3000;
+  int unsigned  errors;
 
   initial begin
     clk = 1'b0;
@@ -25,63 +25,63 @@ module tb_fx_frontend;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
 
   fx_frontend u_dut (
-    .clk                      (clk),
-    .rst_n                    (vif.rst_n),
-    .s_axil_awvalid           (vif.s_axil_awvalid),
-    .s_axil_awready           (vif.s_axil_awready),
-    .s_axil_awaddr            (vif.s_axil_awaddr),
-    .s_axil_awprot            (vif.s_axil_awprot),
-    .s_axil_wvalid            (vif.s_axil_wvalid),
-    .s_axil_wready            (vif.s_axil_wready),
-    .s_axil_wdata             (vif.s_axil_wdata),
-    .s_axil_wstrb             (vif.s_axil_wstrb),
-    .s_axil_bvalid            (vif.s_axil_bvalid),
-    .s_axil_bready            (vif.s_axil_bready),
-    .s_axil_bresp             (vif.s_axil_bresp),
-    .s_axil_arvalid           (vif.s_axil_arvalid),
-    .s_axil_arready           (vif.s_axil_arready),
-    .s_axil_araddr            (vif.s_axil_araddr),
-    .s_axil_arprot            (vif.s_axil_arprot),
-    .s_axil_rvalid            (vif.s_axil_rvalid),
-    .s_axil_rready            (vif.s_axil_rready),
-    .s_axil_rdata             (vif.s_axil_rdata),
-    .s_axil_rresp             (vif.s_axil_rresp),
-    .irq                      (vif.irq),
-    .fe_disp_op_valid         (vif.fe_disp_op_valid),
-    .fe_disp_op               (vif.fe_disp_op),
-    .disp_fe_op_ready         (vif.disp_fe_op_ready),
-    .disp_fe_retire_valid     (vif.disp_fe_retire_valid),
-    .disp_fe_retire           (vif.disp_fe_retire),
-    .fe_disp_retire_ready     (vif.fe_disp_retire_ready),
-    .fe_disp_halt             (vif.fe_disp_halt),
-    .disp_fe_idle             (vif.disp_fe_idle),
-    .fe_disp_csn_tree         (vif.fe_disp_csn_tree),
-    .disp_fe_csn              (vif.disp_fe_csn),
-    .fe_cache_tree_write_valid(vif.fe_cache_tree_write_valid),
-    .fe_cache_tree_sel        (vif.fe_cache_tree_sel),
-    .fe_cache_tree_write      (vif.fe_cache_tree_write),
-    .cache_fe_tree_read       (vif.cache_fe_tree_read),
-    .fe_cache_flush_start     (vif.fe_cache_flush_start),
-    .cache_fe_flush_busy      (vif.cache_fe_flush_busy),
-    .mem_fe_flush_busy        (vif.mem_fe_flush_busy),
-    .fe_mem_stack_write_valid (vif.fe_mem_stack_write_valid),
-    .fe_mem_stack_write       (vif.fe_mem_stack_write),
-    .fe_mem_fetch_valid       (vif.fe_mem_fetch_valid),
-    .fe_mem_fetch             (vif.fe_mem_fetch),
-    .mem_fe_fetch_ready       (vif.mem_fe_fetch_ready),
-    .mem_fe_fetch_beat_valid  (vif.mem_fe_fetch_beat_valid),
-    .mem_fe_fetch_beat        (vif.mem_fe_fetch_beat),
-    .fe_mem_cpl_valid         (vif.fe_mem_cpl_valid),
-    .fe_mem_cpl               (vif.fe_mem_cpl),
-    .mem_fe_cpl_ready         (vif.mem_fe_cpl_ready),
-    .mem_fe_cpl_done_valid    (vif.mem_fe_cpl_done_valid),
-    .mem_fe_cpl_done          (vif.mem_fe_cpl_done),
-    .fe_cfg                   (vif.fe_cfg),
-    .mem_fe_alloc_status      (vif.mem_fe_alloc_status),
-    .fe_mem_bump_write_valid  (vif.fe_mem_bump_write_valid),
-    .fe_mem_bump_write        (vif.fe_mem_bump_write),
-    .mem_fe_fatal             (vif.mem_fe_fatal),
-    .mem_fe_idle              (vif.mem_fe_idle)
+      .clk                      (clk),
+      .rst_n                    (vif.rst_n),
+      .s_axil_awvalid           (vif.s_axil_awvalid),
+      .s_axil_awready           (vif.s_axil_awready),
+      .s_axil_awaddr            (vif.s_axil_awaddr),
+      .s_axil_awprot            (vif.s_axil_awprot),
+      .s_axil_wvalid            (vif.s_axil_wvalid),
+      .s_axil_wready            (vif.s_axil_wready),
+      .s_axil_wdata             (vif.s_axil_wdata),
+      .s_axil_wstrb             (vif.s_axil_wstrb),
+      .s_axil_bvalid            (vif.s_axil_bvalid),
+      .s_axil_bready            (vif.s_axil_bready),
+      .s_axil_bresp             (vif.s_axil_bresp),
+      .s_axil_arvalid           (vif.s_axil_arvalid),
+      .s_axil_arready           (vif.s_axil_arready),
+      .s_axil_araddr            (vif.s_axil_araddr),
+      .s_axil_arprot            (vif.s_axil_arprot),
+      .s_axil_rvalid            (vif.s_axil_rvalid),
+      .s_axil_rready            (vif.s_axil_rready),
+      .s_axil_rdata             (vif.s_axil_rdata),
+      .s_axil_rresp             (vif.s_axil_rresp),
+      .irq                      (vif.irq),
+      .fe_disp_op_valid         (vif.fe_disp_op_valid),
+      .fe_disp_op               (vif.fe_disp_op),
+      .disp_fe_op_ready         (vif.disp_fe_op_ready),
+      .disp_fe_retire_valid     (vif.disp_fe_retire_valid),
+      .disp_fe_retire           (vif.disp_fe_retire),
+      .fe_disp_retire_ready     (vif.fe_disp_retire_ready),
+      .fe_disp_halt             (vif.fe_disp_halt),
+      .disp_fe_idle             (vif.disp_fe_idle),
+      .fe_disp_csn_tree         (vif.fe_disp_csn_tree),
+      .disp_fe_csn              (vif.disp_fe_csn),
+      .fe_cache_tree_write_valid(vif.fe_cache_tree_write_valid),
+      .fe_cache_tree_sel        (vif.fe_cache_tree_sel),
+      .fe_cache_tree_write      (vif.fe_cache_tree_write),
+      .cache_fe_tree_read       (vif.cache_fe_tree_read),
+      .fe_cache_flush_start     (vif.fe_cache_flush_start),
+      .cache_fe_flush_busy      (vif.cache_fe_flush_busy),
+      .mem_fe_flush_busy        (vif.mem_fe_flush_busy),
+      .fe_mem_stack_write_valid (vif.fe_mem_stack_write_valid),
+      .fe_mem_stack_write       (vif.fe_mem_stack_write),
+      .fe_mem_fetch_valid       (vif.fe_mem_fetch_valid),
+      .fe_mem_fetch             (vif.fe_mem_fetch),
+      .mem_fe_fetch_ready       (vif.mem_fe_fetch_ready),
+      .mem_fe_fetch_beat_valid  (vif.mem_fe_fetch_beat_valid),
+      .mem_fe_fetch_beat        (vif.mem_fe_fetch_beat),
+      .fe_mem_cpl_valid         (vif.fe_mem_cpl_valid),
+      .fe_mem_cpl               (vif.fe_mem_cpl),
+      .mem_fe_cpl_ready         (vif.mem_fe_cpl_ready),
+      .mem_fe_cpl_done_valid    (vif.mem_fe_cpl_done_valid),
+      .mem_fe_cpl_done          (vif.mem_fe_cpl_done),
+      .fe_cfg                   (vif.fe_cfg),
+      .mem_fe_alloc_status      (vif.mem_fe_alloc_status),
+      .fe_mem_bump_write_valid  (vif.fe_mem_bump_write_valid),
+      .fe_mem_bump_write        (vif.fe_mem_bump_write),
+      .mem_fe_fatal             (vif.mem_fe_fatal),
+      .mem_fe_idle              (vif.mem_fe_idle)
   );
 
   // Tree table, CSNs, flush and allocator of the other units
@@ -131,7 +131,7 @@ module tb_fx_frontend;
     end
     // The memory unit's spill outlasts the cache's write-back walk
     vif.cache_fe_flush_busy <= flush_left > 2;
-    vif.mem_fe_flush_busy <= flush_left != 0;
+    vif.mem_fe_flush_busy   <= flush_left != 0;
   end
 
   // Agents, sampled at the edge and driven between edges
@@ -186,12 +186,12 @@ module tb_fx_frontend;
       @(posedge clk);
       // Access offered during reset must not be taken
       vif.s_axil_awvalid = 1'b1;
-      vif.s_axil_wvalid = 1'b1;
+      vif.s_axil_wvalid  = 1'b1;
       vif.s_axil_arvalid = 1'b1;
-      vif.s_axil_awaddr = RegIntEnable;
-      vif.s_axil_wdata = 32'h0001_0003;
-      vif.s_axil_wstrb = 4'hf;
-      vif.s_axil_araddr = RegId;
+      vif.s_axil_awaddr  = RegIntEnable;
+      vif.s_axil_wdata   = 32'h0001_0003;
+      vif.s_axil_wstrb   = 4'hf;
+      vif.s_axil_araddr  = RegId;
       #1;
       if (vif.s_axil_awready || vif.s_axil_wready || vif.s_axil_arready || vif.s_axil_bvalid ||
           vif.s_axil_rvalid) begin
@@ -207,10 +207,10 @@ module tb_fx_frontend;
     end
     @(negedge clk);
     vif.s_axil_awvalid = 1'b0;
-    vif.s_axil_wvalid = 1'b0;
+    vif.s_axil_wvalid  = 1'b0;
     vif.s_axil_arvalid = 1'b0;
-    vif.s_axil_bready = 1'b1;
-    vif.s_axil_rready = 1'b1;
+    vif.s_axil_bready  = 1'b1;
+    vif.s_axil_rready  = 1'b1;
     @(posedge clk);
     if (!vif.s_axil_bvalid || !vif.s_axil_rvalid || vif.s_axil_rdata != 32'h4658_0001) begin
       fail("first access after reset not answered");
@@ -251,8 +251,17 @@ module tb_fx_frontend;
     lite.expect_read(RegStackDepth, 32'd678, "STACK_DEPTH");
     lite.expect_read(RegLimboCount, 32'd9, "LIMBO_COUNT");
     begin
-      bit [11:0] holes[9] = '{12'h018, 12'h01c, 12'h044, 12'h05c, 12'h074, 12'h0fc, 12'h300,
-                              12'h7fc, 12'hffc};
+      bit [11:0] holes[9] = '{
+          12'h018,
+          12'h01c,
+          12'h044,
+          12'h05c,
+          12'h074,
+          12'h0fc,
+          12'h300,
+          12'h7fc,
+          12'hffc
+      };
       foreach (holes[i]) begin
         lite.write(holes[i], 32'hdead_beef);
         lite.expect_read(holes[i], 0, "unmapped");
@@ -361,10 +370,10 @@ module tb_fx_frontend;
       int unsigned head = (model.fail_index[ring] >= 0) ? model.fail_index[ring] :
           model.posted[ring].size();
       lite.expect_read(ring_reg(ring, RingSqHead), head % sq_size, $sformatf("SQ_HEAD %0d", ring));
-      lite.expect_read(ring_reg(ring, RingCqTail), model.cpl_written[ring] % cq_size,
-                       $sformatf("CQ_TAIL %0d", ring));
-      lite.expect_read(ring_reg(ring, RingStatus), (model.fail_index[ring] >= 0) ? 1 : 0,
-                       $sformatf("RING_STATUS %0d", ring));
+      lite.expect_read(ring_reg(ring, RingCqTail), model.cpl_written[ring] % cq_size, $sformatf(
+                       "CQ_TAIL %0d", ring));
+      lite.expect_read(ring_reg(ring, RingStatus), (model.fail_index[ring] >= 0) ? 1 : 0, $sformatf(
+                       "RING_STATUS %0d", ring));
     end
   endtask
 
@@ -412,8 +421,10 @@ module tb_fx_frontend;
       @(posedge clk);
       @(posedge clk);
       if (memory.last_cpl_cycle != dispatcher.last_retire_cycle + 1) begin
-        fail($sformatf("retire to completion took %0d cycles",
-                       memory.last_cpl_cycle - dispatcher.last_retire_cycle));
+        fail($sformatf(
+             "retire to completion took %0d cycles",
+             memory.last_cpl_cycle - dispatcher.last_retire_cycle
+             ));
       end
       drain();
     end
@@ -449,8 +460,11 @@ module tb_fx_frontend;
     end
     idle_cycles(200);
     if (model.cpl_written[0] != 2 || model.cpl_written[1] != 2) begin
-      fail($sformatf("full completion rings wrote %0d and %0d entries", model.cpl_written[0],
-                     model.cpl_written[1]));
+      fail($sformatf(
+           "full completion rings wrote %0d and %0d entries",
+           model.cpl_written[0],
+           model.cpl_written[1]
+           ));
     end
     lite.expect_read(ring_reg(0, RingStatus), 2, "RING_STATUS active while blocked");
     lite.expect_read(RegStatus, 0, "STATUS busy while blocked", 32'h1);
@@ -464,10 +478,13 @@ module tb_fx_frontend;
   task automatic traffic_test(int unsigned target);
     int unsigned start_ops = model.total_cpl;
     for (int ring = 0; ring < NumRings; ring++) begin
-      bit [47:0] sq_base = {16'($urandom), 32'h1000_0000 * (ring + 1)} +
-          48'(64 * $urandom_range(127, 0));
+      bit [47:0] sq_base = {16'($urandom), 32'h1000_0000 * (ring + 1)} + 48'(64 * $urandom_range(
+          127, 0
+      ));
       bit [47:0] cq_base = {16'($urandom), 32'h8000_0000 + 32'h0100_0000 * ring} +
-          48'(32 * $urandom_range(255, 0));
+          48'(32 * $urandom_range(
+          255, 0
+      ));
       software.configure(ring, $urandom_range(8, 1), $urandom_range(6, 1), sq_base, cq_base);
     end
     while (model.total_cpl - start_ops < target) begin
@@ -566,7 +583,10 @@ module tb_fx_frontend;
     errors += lite.errors + model.errors + memory.errors + software.errors;
     $display("ops %0d (invalid %0d, composed keys %0d), completions %0d, errors %0d",
              model.total_ops, model.total_invalid, model.total_composed, model.total_cpl, errors);
-    if (errors == 0 && model.total_cpl >= min_ops) begin
+    $display("set operations %0d valid, %0d INVALID for their trees alone", model.total_set_ops,
+             model.total_set_invalid);
+    if (errors == 0 && model.total_cpl >= min_ops && model.total_set_ops != 0 &&
+        model.total_set_invalid != 0) begin
       $display("PASSED tb_fx_frontend with %0d completions", model.total_cpl);
     end else begin
       $error("FAILED tb_fx_frontend");

@@ -55,11 +55,11 @@ package tb_fx_frontend_pkg;
     task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
       @(negedge vif.clk);
       vif.s_axil_awvalid = 1'b1;
-      vif.s_axil_awaddr = addr;
-      vif.s_axil_wvalid = 1'b1;
-      vif.s_axil_wdata = data;
-      vif.s_axil_wstrb = strb;
-      vif.s_axil_bready = 1'b1;
+      vif.s_axil_awaddr  = addr;
+      vif.s_axil_wvalid  = 1'b1;
+      vif.s_axil_wdata   = data;
+      vif.s_axil_wstrb   = strb;
+      vif.s_axil_bready  = 1'b1;
       do @(posedge vif.clk); while (!vif.s_axil_awready);
       if (!vif.s_axil_wready) begin
         errors++;
@@ -67,7 +67,7 @@ package tb_fx_frontend_pkg;
       end
       @(negedge vif.clk);
       vif.s_axil_awvalid = 1'b0;
-      vif.s_axil_wvalid = 1'b0;
+      vif.s_axil_wvalid  = 1'b0;
       while (!vif.s_axil_bvalid) @(negedge vif.clk);
       @(posedge vif.clk);
       if (vif.s_axil_bresp != 2'b00) begin
@@ -81,8 +81,8 @@ package tb_fx_frontend_pkg;
     task read(bit [11:0] addr, output bit [31:0] data);
       @(negedge vif.clk);
       vif.s_axil_arvalid = 1'b1;
-      vif.s_axil_araddr = addr;
-      vif.s_axil_rready = 1'b1;
+      vif.s_axil_araddr  = addr;
+      vif.s_axil_rready  = 1'b1;
       do @(posedge vif.clk); while (!vif.s_axil_arready);
       @(negedge vif.clk);
       vif.s_axil_arvalid = 1'b0;
@@ -103,8 +103,7 @@ package tb_fx_frontend_pkg;
       read(addr, data);
       if ((data & mask) !== (expected & mask)) begin
         errors++;
-        $error("register %s at %h reads %h, expected %h", what, addr, data & mask,
-               expected & mask);
+        $error("register %s at %h reads %h, expected %h", what, addr, data & mask, expected & mask);
       end
     endtask
   endclass
@@ -132,6 +131,8 @@ package tb_fx_frontend_pkg;
 
     int unsigned total_ops;
     int unsigned total_invalid;
+    int unsigned total_set_ops;
+    int unsigned total_set_invalid;
     int unsigned total_composed;
     int unsigned total_cpl;
 
@@ -150,18 +151,23 @@ package tb_fx_frontend_pkg;
       cpl_written[ring] = 0;
       for (int index = 0; index < NumResultRegs; index++) begin
         result_reg[ring][index] = '0;
-        if (pending_write[ring][index] != 0) fail($sformatf("ring %0d restarted with writers", ring));
+        if (pending_write[ring][index] != 0)
+          fail($sformatf("ring %0d restarted with writers", ring));
       end
     endfunction
 
     function bit supported(bit [7:0] opcode);
-      return opcode inside {8'h01, 8'h04, 8'h05, 8'h06, 8'h07, 8'h08};
+      return opcode inside {[8'h01 : 8'h0c]};
+    endfunction
+
+    function bit set_operation(bit [7:0] opcode);
+      return opcode inside {8'h0a, 8'h0b, 8'h0c};
     endfunction
 
     // Key composition as the specification states it
     function bit [63:0] compose(int ring, fx_desc_t desc, output bit bad, output bit early);
       bit [63:0] key = desc.key;
-      bad = 0;
+      bad   = 0;
       early = 0;
       for (int field = 0; field < 4; field++) begin
         fx_compose_t c = desc.compose[field];
@@ -186,8 +192,12 @@ package tb_fx_frontend_pkg;
       return key;
     endfunction
 
+    // A set operation also needs tree_b and tree_out, with an output apart from its inputs
     function bit expect_invalid(fx_desc_t desc, bit bad);
-      return !supported(desc.opcode) || desc.tree_a >= 64 || bad;
+      if (!supported(desc.opcode) || desc.tree_a >= 64 || bad) return 1;
+      if (!set_operation(desc.opcode)) return 0;
+      return desc.tree_b >= 64 || desc.tree_out >= 64 || desc.tree_out == desc.tree_a ||
+          desc.tree_out == desc.tree_b;
     endfunction
 
     // Op handed to the dispatcher
@@ -208,25 +218,50 @@ package tb_fx_frontend_pkg;
       desc = posted[ring][dispatched[ring]];
       key = compose(ring, desc, bad, early);
       invalid = expect_invalid(desc, bad);
-      if (early) fail($sformatf("ring %0d op %0d read a register before its writer retired",
-                                ring, dispatched[ring]));
+      if (early)
+        fail($sformatf(
+             "ring %0d op %0d read a register before its writer retired", ring, dispatched[ring]));
       if (op.tag !== desc.tag || op.opcode !== desc.opcode || op.invalid !== invalid ||
           op.result_write !== desc.flags.result_write ||
           op.result_index !== desc.flags.result_index) begin
-        fail($sformatf("ring %0d op %0d: tag %h/%h opcode %h/%h invalid %0d/%0d rw %0d/%0d",
-                       ring, dispatched[ring], op.tag, desc.tag, op.opcode, desc.opcode,
-                       op.invalid, invalid, op.result_write, desc.flags.result_write));
+        fail($sformatf(
+             "ring %0d op %0d: tag %h/%h opcode %h/%h invalid %0d/%0d rw %0d/%0d",
+             ring,
+             dispatched[ring],
+             op.tag,
+             desc.tag,
+             op.opcode,
+             desc.opcode,
+             op.invalid,
+             invalid,
+             op.result_write,
+             desc.flags.result_write
+             ));
       end
       if (!invalid) begin
         if (op.key !== key || op.tree_a !== desc.tree_a[5:0] || op.upper_key !== desc.upper_key ||
             op.value !== desc.value || op.out_addr !== desc.out_addr[47:0] ||
             op.max_count !== desc.max_count) begin
-          fail($sformatf("ring %0d op %0d: key %h expected %h, fields differ", ring,
-                         dispatched[ring], op.key, key));
+          fail($sformatf(
+               "ring %0d op %0d: key %h expected %h, fields differ",
+               ring,
+               dispatched[ring],
+               op.key,
+               key
+               ));
+        end
+        if (set_operation(
+                desc.opcode
+            ) && (op.tree_b !== desc.tree_b[5:0] || op.tree_out !== desc.tree_out[5:0])) begin
+          fail($sformatf("ring %0d op %0d: set operation trees differ", ring, dispatched[ring]));
         end
         if (key != desc.key) total_composed++;
+        if (set_operation(desc.opcode)) total_set_ops++;
       end else begin
         total_invalid++;
+        if (set_operation(desc.opcode) && supported(desc.opcode) && desc.tree_a < 64 && !bad) begin
+          total_set_invalid++;
+        end
       end
       if (desc.flags.result_write) pending_write[ring][desc.flags.result_index]++;
       dispatched[ring]++;
@@ -273,12 +308,12 @@ package tb_fx_frontend_pkg;
       expected.phase = phase;
       addr = cq_base[ring] + 48'(32 * slot);
       if (w.addr !== addr) begin
-        fail($sformatf("ring %0d completion %0d at %h, expected %h", ring, cpl_written[ring],
-                       w.addr, addr));
+        fail($sformatf(
+             "ring %0d completion %0d at %h, expected %h", ring, cpl_written[ring], w.addr, addr));
       end
       if (got !== expected) begin
-        fail($sformatf("ring %0d completion %0d is %h, expected %h", ring, cpl_written[ring],
-                       got, expected));
+        fail($sformatf(
+             "ring %0d completion %0d is %h, expected %h", ring, cpl_written[ring], got, expected));
       end
       written_cpl[ring].push_back(expected);
       cpl_written[ring]++;
@@ -314,7 +349,7 @@ package tb_fx_frontend_pkg;
     int unsigned errors;
 
     function new(vif_t vif, fe_model model);
-      this.vif = vif;
+      this.vif   = vif;
       this.model = model;
     endfunction
 
@@ -355,9 +390,9 @@ package tb_fx_frontend_pkg;
       if (due < beat_last_due[ring]) due = beat_last_due[ring];
       for (int beat = 0; beat < 2 * count; beat++) begin
         beat_t b;
-        b.due = due + beat;
-        b.data = load(req.addr + 48'(32 * beat));
-        b.last = beat == 2 * count - 1;
+        b.due   = due + beat;
+        b.data  = load(req.addr + 48'(32 * beat));
+        b.last  = beat == 2 * count - 1;
         b.error = beat == error_beat;
         beats[ring].push_back(b);
       end
@@ -378,7 +413,7 @@ package tb_fx_frontend_pkg;
     endfunction
 
     // At the clock edge
-    function void sample();
+    function void sample ();
       if (vif.fe_mem_fetch_valid && vif.mem_fe_fetch_ready) take_fetch(vif.fe_mem_fetch);
       if (vif.fe_mem_cpl_valid && vif.mem_fe_cpl_ready) take_cpl(vif.fe_mem_cpl);
       if (vif.mem_fe_fetch_beat_valid && vif.mem_fe_fetch_beat.last) begin
@@ -404,16 +439,16 @@ package tb_fx_frontend_pkg;
             !vif.mem_fe_fetch_beat_valid) begin
           beat_t b = beats[ring].pop_front();
           vif.mem_fe_fetch_beat_valid = 1'b1;
-          vif.mem_fe_fetch_beat.ring = 3'(ring);
-          vif.mem_fe_fetch_beat.data = b.data;
-          vif.mem_fe_fetch_beat.last = b.last;
+          vif.mem_fe_fetch_beat.ring  = 3'(ring);
+          vif.mem_fe_fetch_beat.data  = b.data;
+          vif.mem_fe_fetch_beat.last  = b.last;
           vif.mem_fe_fetch_beat.error = b.error;
         end
         if (done_due[ring].size() != 0 && done_due[ring][0] <= vif.cycle &&
             !vif.mem_fe_cpl_done_valid) begin
           void'(done_due[ring].pop_front());
           vif.mem_fe_cpl_done_valid = 1'b1;
-          vif.mem_fe_cpl_done.ring = 3'(ring);
+          vif.mem_fe_cpl_done.ring  = 3'(ring);
           vif.mem_fe_cpl_done.error = $urandom_range(49, 0) == 0;
         end
         if (beats[ring].size() != 0 || done_due[ring].size() != 0) idle = 0;
@@ -438,7 +473,7 @@ package tb_fx_frontend_pkg;
     bit force_busy;
 
     function new(vif_t vif, fe_model model);
-      this.vif = vif;
+      this.vif   = vif;
       this.model = model;
     endfunction
 
@@ -447,7 +482,7 @@ package tb_fx_frontend_pkg;
       return !presenting;
     endfunction
 
-    function void sample();
+    function void sample ();
       if (vif.fe_disp_op_valid && vif.disp_fe_op_ready) begin
         fx_op_t op = vif.fe_disp_op;
         model.check_op(op);
@@ -526,7 +561,7 @@ package tb_fx_frontend_pkg;
       model.sq_base[ring] = sq_base;
       model.cq_base[ring] = cq_base;
       for (int slot = 0; slot < (1 << cq_log2); slot++) begin
-        memory.mem[cq_base + 48'(32 * slot)] = '0;
+        memory.mem[cq_base+48'(32*slot)] = '0;
       end
       lite.write(ring_reg(ring, RingSqBaseLo), sq_base[31:0]);
       lite.write(ring_reg(ring, RingSqBaseHi), 32'(sq_base[47:32]));
@@ -542,16 +577,41 @@ package tb_fx_frontend_pkg;
     function fx_desc_t random_desc();
       fx_desc_t desc;
       int pick;
-      desc = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-              $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      desc = {
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      };
       pick = $urandom_range(99, 0);
-      if (pick < 75) desc.opcode = 8'($urandom_range(8, 4));
-      else if (pick < 82) desc.opcode = 8'h01;
-      else if (pick < 92) desc.opcode = 8'($urandom_range(12, 9));
-      else if (pick < 95) desc.opcode = 8'($urandom_range(3, 2));
+      if (pick < 55) desc.opcode = 8'($urandom_range(8, 4));
+      else if (pick < 65) desc.opcode = 8'h01;
+      else if (pick < 75) desc.opcode = 8'($urandom_range(3, 2));
+      else if (pick < 95) desc.opcode = 8'($urandom_range(12, 9));
       else desc.opcode = $urandom_range(1, 0) ? 8'h00 : 8'($urandom_range(255, 13));
       desc.tree_a = ($urandom_range(19, 0) == 0) ? 8'($urandom_range(255, 64)) :
           8'($urandom_range(63, 0));
+      pick = $urandom_range(99, 0);
+      if (pick < 5) desc.tree_b = 8'($urandom_range(255, 64));
+      else if (pick < 30) desc.tree_b = desc.tree_a;
+      else desc.tree_b = 8'($urandom_range(63, 0));
+      pick = $urandom_range(99, 0);
+      if (pick < 5) desc.tree_out = 8'($urandom_range(255, 64));
+      else if (pick < 12) desc.tree_out = desc.tree_a;
+      else if (pick < 19) desc.tree_out = desc.tree_b;
+      else desc.tree_out = 8'($urandom_range(63, 0));
       desc.flags.result_write = $urandom_range(99, 0) < 40;
       for (int field = 0; field < 4; field++) begin
         fx_compose_t c = desc.compose[field];
@@ -562,7 +622,9 @@ package tb_fx_frontend_pkg;
         c.dst_offset = 6'($urandom_range(64 - w, 0));
         if ($urandom_range(49, 0) == 0) begin
           w = $urandom_range(64, 2);
-          case ($urandom_range(3, 0))
+          case ($urandom_range(
+              3, 0
+          ))
             0: c.width = 7'd0;
             1: c.width = 7'($urandom_range(127, 65));
             2: begin
@@ -612,8 +674,9 @@ package tb_fx_frontend_pkg;
         fx_cpl_t entry = fx_cpl_t'(memory.load(model.cq_base[ring] + 48'(32 * slot)));
         if (entry.phase !== phase) break;
         if (consumed[ring] >= model.written_cpl[ring].size()) begin
-          fail($sformatf("ring %0d: entry %0d carries a new phase but was never written", ring,
-                         consumed[ring]));
+          fail($sformatf(
+               "ring %0d: entry %0d carries a new phase but was never written", ring, consumed[ring]
+               ));
           break;
         end
         if (entry !== model.written_cpl[ring][consumed[ring]]) begin
