@@ -6,7 +6,7 @@ include tools/synth.mk
 BUILD := build
 SEEDS ?= 1 2 3
 TOP_SEEDS ?= 1 2
-UNIT_TESTS := frontend dispatch nodecache search memory update_datapath scanset
+UNIT_TESTS := frontend dispatch nodecache search memory update_datapath update scanset
 TOP_TESTS ?= smoke lookup_random edges empty_single chained invalid cq_full two_blocked \
 	fetch_error node_error reset interrupts registers same_key fatal
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth
@@ -24,12 +24,10 @@ all: lint test elab
 
 ci: lint elab test mutants
 
-# Lint of the shipped file list, and of the update datapath that is not yet in the top
+# Lint of the shipped file list
 lint:
 	$(VERILATOR_LINT) -f $(RTL_LIST) -f $(MACRO_LIST)
 	slang --top fx_top -f $(RTL_LIST) -f $(MACRO_LIST)
-	verilator --lint-only -Wall --top-module fx_update_datapath rtl/lint.vlt -f rtl/fx_update_datapath.f
-	slang --top fx_update_datapath -f rtl/fx_update_datapath.f
 
 # Elaboration check for latches, loops and bad nets
 elab:

@@ -546,14 +546,6 @@ nodes that the output needs cannot be reserved it completes NO_SPACE. In all
 three cases no tree changes. ``tree_a`` may equal ``tree_b``. An empty result
 leaves the output tree empty and does not count as a change.
 
-Features not in this build
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The engines for INSERT, DELETE, SCAN and the set operations are not part of
-this build. Their opcodes complete INVALID like an unknown opcode until those
-engines are added. Trees are handed in through ``TREE_CMD`` after they have
-been written to memory.
-
 Commit sequence numbers
 -----------------------
 
@@ -621,7 +613,8 @@ Errors
        complete. ``SQ_HEAD`` stays at the first descriptor of the failed
        fetch. Re-enabling the ring clears the error.
    * - Error response on a node read for a lookup, PRED, SUCC, MIN, MAX,
-       COUNT, a scan or a set operation input
+       COUNT, the first pass of an INSERT or DELETE, a scan or a set
+       operation input
      - That command completes MEM_ERROR. Other commands waiting for the same
        node also complete MEM_ERROR. The node is not cached.
    * - Error response on a node read in an update's second pass or

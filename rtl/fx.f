@@ -34,6 +34,15 @@ rtl/fx_memory_limbo.sv
 rtl/fx_memory_stack.sv
 rtl/fx_memory_alloc.sv
 rtl/fx_memory.sv
+rtl/fx_update_pkg.sv
+rtl/fx_update_datapath_count.sv
+rtl/fx_update_datapath_edit.sv
+rtl/fx_update_datapath_shape.sv
+rtl/fx_update_datapath.sv
+rtl/fx_update_latch.sv
+rtl/fx_update_visit.sv
+rtl/fx_update_modify.sv
+rtl/fx_update.sv
 rtl/fx_scanset_pkg.sv
 rtl/fx_scanset_fetch.sv
 rtl/fx_scanset_stream.sv

@@ -1,6 +1,5 @@
 // Forssa-IDX top level. The reset is synchronized once here and every unit
-// runs from the released copy. The update engine is not part of this build,
-// so its ports on the dispatcher, the cache and the memory unit are tied idle.
+// runs from the released copy.
 module fx_top
   import fx_pkg::*;
 (
@@ -156,7 +155,7 @@ module fx_top
   logic             scan_cache_tree_update_valid;
   fx_tree_update_t  scan_cache_tree_update;
 
-  // Update engine and node cache, idle in this build
+  // Update engine and node cache
   logic            upd_cache_count_add_valid;
   fx_count_add_t   upd_cache_count_add;
   logic            cache_upd_count_add_ready;
@@ -209,7 +208,7 @@ module fx_top
   fx_fatal_t        mem_fe_fatal;
   logic             mem_fe_idle;
 
-  // Update engine and allocator, idle in this build
+  // Update engine and allocator
   logic                   upd_mem_reserve_valid;
   logic [NodeIdWidth-1:0] upd_mem_reserve_count;
   logic                   mem_upd_reserve_ok;
@@ -227,8 +226,14 @@ module fx_top
   logic                   upd_mem_limbo_unreserve_valid;
   logic [6:0]             upd_mem_limbo_unreserve_count;
 
-  // Search pipeline and node reclaim
+  // Traversal passes that keep freed nodes in limbo
   logic [NumContexts-1:0] search_mem_pass_active;
+  logic [NumContexts-1:0] upd_mem_pass_active;
+  logic [NumContexts-1:0] pass_active;
+
+  // Fatal causes of the memory unit and the update engine
+  fx_fatal_t mem_fatal;
+  fx_fatal_t upd_fe_fatal;
 
   // Reset release
   fx_rst_sync u_rst_sync (
@@ -237,51 +242,8 @@ module fx_top
     .rst_sync_n(rst_sync_n)
   );
 
-  // Engines not in this build
-  assign upd_cache_count_add_valid = 1'b0;
-  assign upd_cache_count_add = '0;
-  assign upd_cache_write_valid = 1'b0;
-  assign upd_cache_write = '0;
-  assign upd_cache_tree_update_valid = 1'b0;
-  assign upd_cache_tree_update = '0;
-  assign upd_mem_reserve_valid = 1'b0;
-  assign upd_mem_reserve_count = '0;
-  assign upd_mem_unreserve_valid = 1'b0;
-  assign upd_mem_unreserve_count = '0;
-  assign upd_mem_alloc_valid = 1'b0;
-  assign upd_mem_free_valid = 1'b0;
-  assign upd_mem_free_id = '0;
-  assign upd_mem_limbo_reserve_valid = 1'b0;
-  assign upd_mem_limbo_reserve_count = '0;
-  assign upd_mem_limbo_unreserve_valid = 1'b0;
-  assign upd_mem_limbo_unreserve_count = '0;
-  assign upd_disp_start_ready = 1'b0;
-  assign upd_disp_result_valid = 1'b0;
-  assign upd_disp_result = '0;
-  assign upd_cache_req_valid = 1'b0;
-  assign upd_cache_req = '0;
-  assign upd_cache_tree_read_valid = 1'b0;
-  assign upd_cache_tree_read_tree = '0;
-
-  // Answers to the engines not in this build
-  logic unused_engine_answers;
-  assign unused_engine_answers = ^{
-    cache_upd_count_add_ready,
-    cache_upd_write_ready,
-    mem_upd_reserve_ok,
-    mem_upd_alloc_ready,
-    mem_upd_alloc_id,
-    mem_upd_free_ready,
-    mem_upd_limbo_reserve_ok,
-    disp_upd_start_valid,
-    disp_upd_start,
-    disp_upd_result_ready,
-    mem_upd_pool_quiet,
-    cache_upd_req_ready,
-    cache_upd_rsp_valid,
-    cache_upd_rsp,
-    cache_upd_tree_read
-  };
+  assign pass_active = search_mem_pass_active | upd_mem_pass_active;
+  assign mem_fe_fatal = mem_fatal | upd_fe_fatal;
 
   fx_frontend u_frontend (
     .clk                    (clk),
@@ -461,6 +423,54 @@ module fx_top
     .scan_cache_tree_update       (scan_cache_tree_update)
   );
 
+  fx_update u_update (
+    .clk                          (clk),
+    .rst_n                        (rst_sync_n),
+    .disp_upd_start_valid         (disp_upd_start_valid),
+    .disp_upd_start               (disp_upd_start),
+    .upd_disp_start_ready         (upd_disp_start_ready),
+    .upd_disp_result_valid        (upd_disp_result_valid),
+    .upd_disp_result              (upd_disp_result),
+    .disp_upd_result_ready        (disp_upd_result_ready),
+    .upd_cache_tree_read_valid    (upd_cache_tree_read_valid),
+    .upd_cache_tree_read_tree     (upd_cache_tree_read_tree),
+    .cache_upd_tree_read          (cache_upd_tree_read),
+    .upd_cache_tree_update_valid  (upd_cache_tree_update_valid),
+    .upd_cache_tree_update        (upd_cache_tree_update),
+    .upd_cache_req_valid          (upd_cache_req_valid),
+    .upd_cache_req                (upd_cache_req),
+    .cache_upd_req_ready          (cache_upd_req_ready),
+    .cache_upd_rsp_valid          (cache_upd_rsp_valid),
+    .cache_upd_rsp                (cache_upd_rsp),
+    .cache_wake_valid             (cache_wake_valid),
+    .cache_wake                   (cache_wake),
+    .upd_cache_count_add_valid    (upd_cache_count_add_valid),
+    .upd_cache_count_add          (upd_cache_count_add),
+    .cache_upd_count_add_ready    (cache_upd_count_add_ready),
+    .upd_cache_write_valid        (upd_cache_write_valid),
+    .upd_cache_write              (upd_cache_write),
+    .cache_upd_write_ready        (cache_upd_write_ready),
+    .upd_mem_reserve_valid        (upd_mem_reserve_valid),
+    .upd_mem_reserve_count        (upd_mem_reserve_count),
+    .mem_upd_reserve_ok           (mem_upd_reserve_ok),
+    .upd_mem_unreserve_valid      (upd_mem_unreserve_valid),
+    .upd_mem_unreserve_count      (upd_mem_unreserve_count),
+    .upd_mem_alloc_valid          (upd_mem_alloc_valid),
+    .mem_upd_alloc_ready          (mem_upd_alloc_ready),
+    .mem_upd_alloc_id             (mem_upd_alloc_id),
+    .mem_upd_pool_quiet           (mem_upd_pool_quiet),
+    .upd_mem_free_valid           (upd_mem_free_valid),
+    .upd_mem_free_id              (upd_mem_free_id),
+    .mem_upd_free_ready           (mem_upd_free_ready),
+    .upd_mem_limbo_reserve_valid  (upd_mem_limbo_reserve_valid),
+    .upd_mem_limbo_reserve_count  (upd_mem_limbo_reserve_count),
+    .mem_upd_limbo_reserve_ok     (mem_upd_limbo_reserve_ok),
+    .upd_mem_limbo_unreserve_valid(upd_mem_limbo_unreserve_valid),
+    .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
+    .upd_mem_pass_active          (upd_mem_pass_active),
+    .upd_fe_fatal                 (upd_fe_fatal)
+  );
+
   fx_scanset u_scanset (
     .clk                         (clk),
     .rst_n                       (rst_sync_n),
@@ -560,7 +570,7 @@ module fx_top
     .mem_fe_alloc_status    (mem_fe_alloc_status),
     .fe_mem_bump_write_valid(fe_mem_bump_write_valid),
     .fe_mem_bump_write      (fe_mem_bump_write),
-    .mem_fe_fatal           (mem_fe_fatal),
+    .mem_fe_fatal           (mem_fatal),
     .mem_fe_idle            (mem_fe_idle),
     .upd_mem_reserve_valid  (upd_mem_reserve_valid),
     .upd_mem_reserve_count  (upd_mem_reserve_count),
@@ -577,7 +587,7 @@ module fx_top
     .upd_mem_free_valid     (upd_mem_free_valid),
     .upd_mem_free_id        (upd_mem_free_id),
     .mem_upd_free_ready     (mem_upd_free_ready),
-    .search_mem_pass_active (search_mem_pass_active),
+    .search_mem_pass_active (pass_active),
     .upd_mem_limbo_reserve_valid(upd_mem_limbo_reserve_valid),
     .upd_mem_limbo_reserve_count(upd_mem_limbo_reserve_count),
     .mem_upd_limbo_reserve_ok(mem_upd_limbo_reserve_ok),
