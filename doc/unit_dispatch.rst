@@ -4,9 +4,11 @@ Dispatcher
 ``fx_dispatch`` holds the 32 contexts of ops in flight. It tracks hazards
 between them, starts ops on the search pipeline, the update engine or the scan
 engine once their hazards have cleared, and retires them in ring order, which
-is where commit sequence numbers (CSNs) are assigned. Every table is built
-from flops because the compare reads all 32 entries in one cycle and the start
-and retire paths read other entries in the same cycle.
+is where commit sequence numbers (CSNs) are assigned. The tables that the
+hazard compare reads every cycle (hazard entries and keys) are built from
+flops, together with the small fields of the retire record. The rest of each
+op and the results sit in one-read one-write RAMs (``fx_ram_1r1w``), which
+the wrapper builds from 32x46 register file macros.
 
 .. list-table::
    :header-rows: 1
@@ -19,18 +21,19 @@ and retire paths read other entries in the same cycle.
      - Contexts, hazard compare, dependency and age matrices, routing and
        results
    * - ``fx_dispatch_start.sv``
-     - One start port: oldest candidate, row write bypass and the hold of an
-       offer, used three times
+     - One start port: oldest candidate, row write bypass, the offer register
+       and the port's RAM of op data, used three times
    * - ``fx_dispatch_retire.sv``
      - Ring lists, retire select, CSN stage, output register and CSN table
 
 Normal operation
 ----------------
 
-An op is taken from the front end into the lowest free context. Its fields go
-into the op table and its hazard entry (class and id of each named tree, with
-the key kept in the op table) is written in the same cycle. The pipeline then
-runs in three steps.
+An op is taken from the front end into the lowest free context. In the same
+cycle its hazard entry (class and id of each named tree), its key, its retire
+fields (ring, tag, opcode and result register) and its op data (upper key,
+value, output address and count limit) are written. The pipeline then runs in
+three steps.
 
 .. list-table::
    :header-rows: 1
@@ -63,7 +66,7 @@ empty. Each start port offers its oldest ready context, found through the
 32x32 age matrix, and falls back to the op in the row write stage. Once
 offered, a start is held on the same context until the engine takes it.
 Results of all three engines are always accepted and written into the result
-table of their context.
+RAM of their engine at the context's address.
 
 Routing
 -------
@@ -129,6 +132,69 @@ start is offered one cycle after its lookup result.
      - ``fx_result_t``
      - Ready is always high.
 
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Size
+     - Storage
+     - Read by
+   * - Hazard entries
+     - 32 x 27
+     - flops
+     - compare, start payloads, retire select
+   * - Keys
+     - 32 x 64
+     - flops
+     - compare, start payloads
+   * - Retire fields
+     - 32 x 30
+     - flops
+     - start payloads (opcode), retire record
+   * - Op data, one copy per start port
+     - 32 x 208
+     - RAM, five macros per copy
+     - start payloads
+   * - Lookup results (``found``, value)
+     - 32 x 65
+     - RAM wrapper, built from flops
+     - update start
+   * - Results, one per engine
+     - 32 x 134
+     - RAM, three macros each
+     - retire select
+
+The op data is kept three times because all three start ports can offer in
+the same cycle, and the results are kept per engine because all three
+engines can answer in the same cycle. Retirement reads the three result RAMs
+when it selects a context and takes the one of the engine that finished it:
+the scan result for a scan-port op, the update result once an update has
+started, and the lookup result otherwise.
+
+Start offers
+------------
+
+A start port registers its offer (valid and context) and reads the op data
+from its RAM in the same cycle, so the data arrives with the offer. To keep
+the latencies of the flop tables, each port chooses from the next state of
+the contexts instead of the current one. A context is a candidate in the next
+cycle when it will hold hazards, will not have started and will have an empty
+row. Its row will be empty when it is empty now, when the row write of this
+cycle gives it an empty vector, or when it holds only the context that
+retires in this cycle. The bypass is likewise taken one stage earlier, from
+the op in the compare stage whose conflicts with the next cycle's hazard
+holders are empty. On the update port a lookup result of this cycle makes
+its context a candidate of the next cycle.
+
+The update offer can read the lookup RAM in the very cycle that the lookup
+result is written, and the RAM then returns the old entry. That result is
+therefore kept in a register beside the RAM and used instead of the read
+data. For example, an INSERT whose lookup result arrives in cycle T is read
+in T and offered in T+1 with the ``found`` and value of that result.
+
 Retirement
 ----------
 
@@ -157,7 +223,8 @@ waiter in the same cycle.
    * - result handshake on any port to ``disp_fe_retire_valid``
      - 3
 
-The dispatcher takes one op and retires one op per cycle. ``disp_fe_op_ready``
+These are the same as with the tables in flops. The dispatcher takes one op
+and retires one op per cycle. ``disp_fe_op_ready``
 is low during halt and when every context is in use. ``disp_fe_csn`` shows the
 retired CSN of ``fe_disp_csn_tree`` one cycle after the request.
 
@@ -173,10 +240,12 @@ that retires in that very cycle. The op one stage ahead does not hold hazards
 yet when the next op is compared, so it is added to the compare scope as a
 bypass. Without it, two back-to-back conflicting ops would run together.
 
-The ready check of the row write stage uses the unmasked hold bits, so that
-no path runs from ``fe_disp_retire_ready`` to ``disp_search_start_valid``. An
-op that waits only on a context retiring in that cycle starts one cycle
-later.
+The bypass check uses the hold bits of the row write cycle, as the ready
+check of the row write stage did before the offers were registered. An op
+that waits only on a context retiring in its row write cycle starts one cycle
+later. Paths from ``fe_disp_retire_ready`` and the start readies now end at
+the offer registers and the RAM read addresses, so no input reaches a start
+output through logic.
 
 Pipeline model
 --------------

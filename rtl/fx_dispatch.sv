@@ -2,9 +2,11 @@
 // compared against the hazards of every context in flight, and writes its row
 // of the dependency matrix a cycle later. Ops whose rows are empty start
 // oldest first on the search or the scan port, and an INSERT or DELETE goes
-// on to the update port after its lookup in the search pipeline. Results
-// retire in ring order through fx_dispatch_retire, which assigns commit
-// sequence numbers and releases the context's hazards.
+// on to the update port after its lookup in the search pipeline. The start
+// ports choose from the next state of the contexts because their op data
+// comes from RAMs a cycle after the read. Results retire in ring order through
+// fx_dispatch_retire, which assigns commit sequence numbers and releases the
+// context's hazards.
 module fx_dispatch
   import fx_pkg::*;
   import fx_dispatch_pkg::*;
@@ -47,19 +49,39 @@ module fx_dispatch
   typedef logic [CtxIdWidth-1:0] ctx_id_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic fx_start_t start_of(input fx_op_t op, input ctx_id_t ctx);
+  function automatic fx_start_t start_of(input fx_op_info_t info, input fx_hazard_t hazard,
+                                         input logic [KeyWidth-1:0] key, input fx_op_data_t data,
+                                         input ctx_id_t ctx);
     fx_start_t start;
     start.ctx = ctx;
-    start.opcode = op.opcode;
-    start.tree_a = op.tree_a;
-    start.tree_b = op.tree_b;
-    start.tree_out = op.tree_out;
-    start.key = op.key;
-    start.upper_key = op.upper_key;
-    start.value = op.value;
-    start.out_addr = op.out_addr;
-    start.max_count = op.max_count;
+    start.opcode = info.opcode;
+    start.tree_a = hazard.tree_a;
+    start.tree_b = hazard.tree_b;
+    start.tree_out = hazard.tree_out;
+    start.key = key;
+    start.upper_key = data.upper_key;
+    start.value = data.value;
+    start.out_addr = data.out_addr;
+    start.max_count = data.max_count;
     return start;
+  endfunction
+
+  function automatic fx_op_info_t info_of(input fx_op_t op);
+    return
+    '{
+        ring: op.ring,
+        tag: op.tag,
+        opcode: op.opcode,
+        result_write: op.result_write,
+        result_index: op.result_index
+    }
+    ;
+  endfunction
+
+  function automatic fx_op_data_t data_of(input fx_op_t op);
+    return
+    '{upper_key: op.upper_key, value: op.value, out_addr: op.out_addr, max_count: op.max_count}
+    ;
   endfunction
 
   function automatic fx_result_entry_t entry_of(input fx_result_t result);
@@ -87,9 +109,9 @@ module fx_dispatch
   ctx_mask_t ctx_delete_q;
   ctx_mask_t older_q[NumContexts];
   ctx_mask_t row_q[NumContexts];
-  fx_op_t op_table_q[NumContexts];
+  fx_op_info_t info_table_q[NumContexts];
+  logic [KeyWidth-1:0] key_table_q[NumContexts];
   fx_hazard_t hazard_table_q[NumContexts];
-  fx_result_entry_t result_table_q[NumContexts];
 
   // Dispatch pipeline
   logic s1_valid_q;
@@ -99,7 +121,6 @@ module fx_dispatch
   logic [KeyWidth-1:0] s1_key_q;
   logic s2_valid_q;
   ctx_id_t s2_ctx_q;
-  logic s2_scan_q;
   logic s2_invalid_q;
   ctx_mask_t s2_conflict_q;
 
@@ -125,9 +146,11 @@ module fx_dispatch
   assign scan_accept_s0 = (fe_disp_op.opcode == OpScan) || fx_is_set_op(fe_disp_op.opcode);
   assign writer_accept_s0 = (fe_disp_op.opcode == OpInsert) || (fe_disp_op.opcode == OpDelete);
 
+  // The key stays in flops for the hazard compare
   always_ff @(posedge clk) begin
     if (accept_s0) begin
-      op_table_q[alloc_ctx_s0] <= fe_disp_op;
+      info_table_q[alloc_ctx_s0] <= info_of(fe_disp_op);
+      key_table_q[alloc_ctx_s0] <= fe_disp_op.key;
       hazard_table_q[alloc_ctx_s0] <= hazard_accept_s0;
     end
   end
@@ -183,7 +206,7 @@ module fx_dispatch
   always_comb begin
     for (int i = 0; i < NumContexts; i++) begin
       conflict_s1[i] = compare_scope_s1[i] &&
-          fx_hazard_conflict(s1_hazard_q, hazard_table_q[i], s1_key_q == op_table_q[i].key);
+          fx_hazard_conflict(s1_hazard_q, hazard_table_q[i], s1_key_q == key_table_q[i]);
     end
   end
 
@@ -191,14 +214,12 @@ module fx_dispatch
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
       s2_ctx_q <= '0;
-      s2_scan_q <= 1'b0;
       s2_invalid_q <= 1'b0;
       s2_conflict_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
         s2_ctx_q <= s1_ctx_q;
-        s2_scan_q <= s1_scan_q;
         s2_invalid_q <= (s1_hazard_q.class_a == ClassNone);
         s2_conflict_q <= conflict_s1;
       end
@@ -210,95 +231,214 @@ module fx_dispatch
   ctx_mask_t row_write_s2;
   logic row_write_valid_s2;
   ctx_mask_t row_write_onehot_s2;
-  logic ready_s2;
 
   assign row_write_valid_s2 = s2_valid_q && !s2_invalid_q;
   assign row_write_s2 = s2_conflict_q & ctx_hold_q & ~release_onehot_s3;
   assign row_write_onehot_s2 = row_write_valid_s2 ? (ctx_mask_t'(1) << s2_ctx_q) : '0;
-  assign ready_s2 = row_write_valid_s2 && !(|(s2_conflict_q & ctx_hold_q));
 
   // Invalid ops finish in the row write stage
   ctx_mask_t invalid_done_s2;
 
   assign invalid_done_s2 = (s2_valid_q && s2_invalid_q) ? (ctx_mask_t'(1) << s2_ctx_q) : '0;
 
-  // Start ports, oldest ready context first on each
-  ctx_mask_t first_ready;
-  ctx_mask_t search_candidate;
-  ctx_mask_t scan_candidate;
-  ctx_id_t   search_start_ctx;
-  ctx_id_t   scan_start_ctx;
-  ctx_id_t   upd_start_ctx;
+  // Next state of the start candidates. Each start port registers its offer
+  // and reads the op data with it, so it chooses from the contexts as they
+  // will be in the next cycle. A row that holds only the retiring context
+  // empties at the retire handshake.
+  ctx_mask_t hold_next;
+  ctx_mask_t started_next;
+  ctx_mask_t row_empty_next;
+  ctx_mask_t first_ready_next;
+  ctx_mask_t search_candidate_next;
+  ctx_mask_t scan_candidate_next;
+  ctx_mask_t upd_candidate_next;
   ctx_mask_t search_start_onehot;
   ctx_mask_t scan_start_onehot;
   ctx_mask_t upd_start_onehot;
+  ctx_mask_t upd_wait_set;
+  logic ready_s1;
+
+  assign hold_next = (ctx_hold_q | row_write_onehot_s2) & ~release_onehot_s3;
+  assign started_next = ctx_started_q | search_start_onehot | scan_start_onehot | invalid_done_s2;
 
   always_comb begin
     for (int i = 0; i < NumContexts; i++) begin
-      first_ready[i] = ctx_hold_q[i] && !ctx_started_q[i] && !(|row_q[i]);
+      if (row_write_onehot_s2[i]) begin
+        row_empty_next[i] = !(|row_write_s2);
+      end else begin
+        row_empty_next[i] = (row_q[i] == '0) ||
+            (release_s3 && ((row_q[i] & ~(ctx_mask_t'(1) << release_ctx_s3)) == '0));
+      end
     end
   end
 
-  assign search_candidate = first_ready & ~ctx_scan_q;
-  assign scan_candidate   = first_ready & ctx_scan_q;
+  assign first_ready_next = hold_next & ~started_next & row_empty_next;
+  assign search_candidate_next = first_ready_next & ~ctx_scan_q;
+  assign scan_candidate_next = first_ready_next & ctx_scan_q;
+  assign upd_candidate_next = (ctx_upd_wait_q | upd_wait_set) & ~upd_start_onehot &
+      ~release_onehot_s3;
+
+  // The op in the compare stage, if it will enter the row write stage ready
+  assign ready_s1 = s1_valid_q && (s1_hazard_q.class_a != ClassNone) &&
+      !(|(conflict_s1 & hold_next));
+
+  // Start ports, oldest ready context first on each
+  ctx_id_t search_start_ctx;
+  ctx_id_t scan_start_ctx;
+  ctx_id_t upd_start_ctx;
+  fx_op_data_t search_start_data;
+  fx_op_data_t scan_start_data;
+  fx_op_data_t upd_start_data;
+  logic upd_offer_read;
+  ctx_id_t upd_offer_ctx_next;
+  fx_op_data_t data_accept_s0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic search_offer_read;
+  logic scan_offer_read;
+  ctx_id_t search_offer_ctx_next;
+  ctx_id_t scan_offer_ctx_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign data_accept_s0 = data_of(fe_disp_op);
 
   fx_dispatch_start u_search_start (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .candidate   (search_candidate),
-      .older       (older_q),
-      .bypass_valid(ready_s2 && !s2_scan_q),
-      .bypass_ctx  (s2_ctx_q),
-      .start_valid (disp_search_start_valid),
-      .start_ctx   (search_start_ctx),
-      .start_ready (search_disp_start_ready),
-      .start_onehot(search_start_onehot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .candidate_next   (search_candidate_next),
+      .older            (older_q),
+      .bypass_valid_next(ready_s1 && !s1_scan_q),
+      .bypass_ctx_next  (s1_ctx_q),
+      .data_write       (accept_s0),
+      .data_write_ctx   (alloc_ctx_s0),
+      .data_write_value (data_accept_s0),
+      .offer_read       (search_offer_read),
+      .offer_ctx_next   (search_offer_ctx_next),
+      .start_valid      (disp_search_start_valid),
+      .start_ctx        (search_start_ctx),
+      .start_data       (search_start_data),
+      .start_ready      (search_disp_start_ready),
+      .start_onehot     (search_start_onehot)
   );
 
   fx_dispatch_start u_scan_start (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .candidate   (scan_candidate),
-      .older       (older_q),
-      .bypass_valid(ready_s2 && s2_scan_q),
-      .bypass_ctx  (s2_ctx_q),
-      .start_valid (disp_scan_start_valid),
-      .start_ctx   (scan_start_ctx),
-      .start_ready (scan_disp_start_ready),
-      .start_onehot(scan_start_onehot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .candidate_next   (scan_candidate_next),
+      .older            (older_q),
+      .bypass_valid_next(ready_s1 && s1_scan_q),
+      .bypass_ctx_next  (s1_ctx_q),
+      .data_write       (accept_s0),
+      .data_write_ctx   (alloc_ctx_s0),
+      .data_write_value (data_accept_s0),
+      .offer_read       (scan_offer_read),
+      .offer_ctx_next   (scan_offer_ctx_next),
+      .start_valid      (disp_scan_start_valid),
+      .start_ctx        (scan_start_ctx),
+      .start_data       (scan_start_data),
+      .start_ready      (scan_disp_start_ready),
+      .start_onehot     (scan_start_onehot)
   );
 
   // The second pass of an INSERT or DELETE waits for its lookup result only
   fx_dispatch_start u_upd_start (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .candidate   (ctx_upd_wait_q),
-      .older       (older_q),
-      .bypass_valid(1'b0),
-      .bypass_ctx  ('0),
-      .start_valid (disp_upd_start_valid),
-      .start_ctx   (upd_start_ctx),
-      .start_ready (upd_disp_start_ready),
-      .start_onehot(upd_start_onehot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .candidate_next   (upd_candidate_next),
+      .older            (older_q),
+      .bypass_valid_next(1'b0),
+      .bypass_ctx_next  ('0),
+      .data_write       (accept_s0),
+      .data_write_ctx   (alloc_ctx_s0),
+      .data_write_value (data_accept_s0),
+      .offer_read       (upd_offer_read),
+      .offer_ctx_next   (upd_offer_ctx_next),
+      .start_valid      (disp_upd_start_valid),
+      .start_ctx        (upd_start_ctx),
+      .start_data       (upd_start_data),
+      .start_ready      (upd_disp_start_ready),
+      .start_onehot     (upd_start_onehot)
   );
 
-  assign disp_search_start = start_of(op_table_q[search_start_ctx], search_start_ctx);
-  assign disp_scan_start   = start_of(op_table_q[scan_start_ctx], scan_start_ctx);
+  // Lookup results for the update port. The update offer can be read in the
+  // cycle that its lookup result is written, when the RAM still returns the
+  // old entry, so that result is forwarded.
+  fx_lookup_t lookup_write;
+  fx_lookup_t lookup_rdata;
+  fx_lookup_t lookup_forward_q;
+  logic lookup_forward_valid_q;
+  fx_lookup_t upd_lookup;
 
-  always_comb begin
-    disp_upd_start.op = start_of(op_table_q[upd_start_ctx], upd_start_ctx);
-    disp_upd_start.found = result_table_q[upd_start_ctx].status == StatusOk;
-    disp_upd_start.old_value = result_table_q[upd_start_ctx].value;
+  assign lookup_write = '{
+          found: search_disp_result.status == StatusOk,
+          value: search_disp_result.value
+      };
+
+  fx_ram_1r1w #(
+      .Depth(NumContexts),
+      .Width($bits(fx_lookup_t))
+  ) u_lookup (
+      .clk  (clk),
+      .re   (upd_offer_read),
+      .raddr(upd_offer_ctx_next),
+      .rdata(lookup_rdata),
+      .we   (search_disp_result_valid),
+      .waddr(search_disp_result.ctx),
+      .wdata(lookup_write)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_forward_valid_q <= 1'b0;
+    end else if (upd_offer_read) begin
+      lookup_forward_valid_q <= search_disp_result_valid &&
+          (search_disp_result.ctx == upd_offer_ctx_next);
+    end
   end
 
-  // Results. A lookup result of an INSERT or DELETE is kept in the result
-  // table as the second pass's found flag and old value. A DELETE of an
-  // absent key and a read error finish there.
+  always_ff @(posedge clk) begin
+    if (upd_offer_read) begin
+      lookup_forward_q <= lookup_write;
+    end
+  end
+
+  assign upd_lookup = lookup_forward_valid_q ? lookup_forward_q : lookup_rdata;
+
+  // Start payloads
+  assign disp_search_start = start_of(
+      info_table_q[search_start_ctx],
+      hazard_table_q[search_start_ctx],
+      key_table_q[search_start_ctx],
+      search_start_data,
+      search_start_ctx
+  );
+  assign disp_scan_start = start_of(
+      info_table_q[scan_start_ctx],
+      hazard_table_q[scan_start_ctx],
+      key_table_q[scan_start_ctx],
+      scan_start_data,
+      scan_start_ctx
+  );
+
+  always_comb begin
+    disp_upd_start.op = start_of(
+      info_table_q[upd_start_ctx],
+      hazard_table_q[upd_start_ctx],
+      key_table_q[upd_start_ctx],
+      upd_start_data,
+      upd_start_ctx
+    );
+    disp_upd_start.found = upd_lookup.found;
+    disp_upd_start.old_value = upd_lookup.value;
+  end
+
+  // Results. A lookup result of an INSERT or DELETE is kept in the lookup
+  // RAM as the second pass's found flag and old value. A DELETE of an absent
+  // key and a read error finish there.
   ctx_mask_t search_result_onehot;
   ctx_mask_t upd_result_onehot;
   ctx_mask_t scan_result_onehot;
   logic pass_one_update;
-  ctx_mask_t upd_wait_set;
   ctx_mask_t search_done;
 
   assign disp_search_result_ready = 1'b1;
@@ -317,15 +457,74 @@ module fx_dispatch
   assign upd_wait_set = pass_one_update ? search_result_onehot : '0;
   assign search_done = pass_one_update ? '0 : search_result_onehot;
 
-  always_ff @(posedge clk) begin
-    if (search_disp_result_valid) begin
-      result_table_q[search_disp_result.ctx] <= entry_of(search_disp_result);
+  // Result RAMs, one per engine because all three can answer in one cycle.
+  // Retirement reads the three when it selects a context and takes the one of
+  // the engine that finished it.
+  logic result_read;
+  ctx_id_t result_read_ctx;
+  fx_result_entry_t search_result_rdata;
+  fx_result_entry_t upd_result_rdata;
+  fx_result_entry_t scan_result_rdata;
+  logic result_from_scan_q;
+  logic result_from_upd_q;
+  fx_result_entry_t retire_result;
+
+  fx_ram_1r1w #(
+      .Depth(NumContexts),
+      .Width($bits(fx_result_entry_t))
+  ) u_search_result (
+      .clk  (clk),
+      .re   (result_read),
+      .raddr(result_read_ctx),
+      .rdata(search_result_rdata),
+      .we   (search_disp_result_valid),
+      .waddr(search_disp_result.ctx),
+      .wdata(entry_of(search_disp_result))
+  );
+
+  fx_ram_1r1w #(
+      .Depth(NumContexts),
+      .Width($bits(fx_result_entry_t))
+  ) u_upd_result (
+      .clk  (clk),
+      .re   (result_read),
+      .raddr(result_read_ctx),
+      .rdata(upd_result_rdata),
+      .we   (upd_disp_result_valid),
+      .waddr(upd_disp_result.ctx),
+      .wdata(entry_of(upd_disp_result))
+  );
+
+  fx_ram_1r1w #(
+      .Depth(NumContexts),
+      .Width($bits(fx_result_entry_t))
+  ) u_scan_result (
+      .clk  (clk),
+      .re   (result_read),
+      .raddr(result_read_ctx),
+      .rdata(scan_result_rdata),
+      .we   (scan_disp_result_valid),
+      .waddr(scan_disp_result.ctx),
+      .wdata(entry_of(scan_disp_result))
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_from_scan_q <= 1'b0;
+      result_from_upd_q  <= 1'b0;
+    end else if (result_read) begin
+      result_from_scan_q <= ctx_scan_q[result_read_ctx];
+      result_from_upd_q  <= ctx_upd_run_q[result_read_ctx];
     end
-    if (upd_disp_result_valid) begin
-      result_table_q[upd_disp_result.ctx] <= entry_of(upd_disp_result);
-    end
-    if (scan_disp_result_valid) begin
-      result_table_q[scan_disp_result.ctx] <= entry_of(scan_disp_result);
+  end
+
+  always_comb begin
+    if (result_from_scan_q) begin
+      retire_result = scan_result_rdata;
+    end else if (result_from_upd_q) begin
+      retire_result = upd_result_rdata;
+    end else begin
+      retire_result = search_result_rdata;
     end
   end
 
@@ -398,8 +597,10 @@ module fx_dispatch
       .accept_ring_s0      (fe_disp_op.ring),
       .ctx_done            (ctx_done_q),
       .hazard_table        (hazard_table_q),
-      .result_table        (result_table_q),
-      .op_table            (op_table_q),
+      .info_table          (info_table_q),
+      .result_read         (result_read),
+      .result_read_ctx     (result_read_ctx),
+      .sel_result          (retire_result),
       .disp_fe_retire_valid(disp_fe_retire_valid),
       .disp_fe_retire      (disp_fe_retire),
       .fe_disp_retire_ready(fe_disp_retire_ready),

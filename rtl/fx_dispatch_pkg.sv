@@ -21,6 +21,29 @@ package fx_dispatch_pkg;
     logic [ValueWidth-1:0] value;
   } fx_result_entry_t;
 
+  // Op fields that only the engines read, kept in the start ports' RAMs
+  typedef struct packed {
+    logic [KeyWidth-1:0] upper_key;
+    logic [ValueWidth-1:0] value;
+    logic [AxiAddrWidth-1:0] out_addr;
+    logic [31:0] max_count;
+  } fx_op_data_t;
+
+  // Op fields kept in flops for the start payloads and the retire record
+  typedef struct packed {
+    logic [RingIdWidth-1:0] ring;
+    logic [TagWidth-1:0] tag;
+    logic [7:0] opcode;
+    logic result_write;
+    logic [ResultIdxWidth-1:0] result_index;
+  } fx_op_info_t;
+
+  // Lookup result that the update start carries
+  typedef struct packed {
+    logic found;
+    logic [ValueWidth-1:0] value;
+  } fx_lookup_t;
+
   function automatic fx_hazard_t fx_hazard_of(
       input logic invalid, input logic [7:0] opcode, input logic [TreeIdWidth-1:0] tree_a,
       input logic [TreeIdWidth-1:0] tree_b, input logic [TreeIdWidth-1:0] tree_out);

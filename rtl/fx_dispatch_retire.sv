@@ -1,7 +1,8 @@
 // Retirement of the dispatcher. A select stage picks, round robin, a ring
 // whose oldest op has finished and pops it from the ring's linked list, and a
 // CSN stage reads the CSNs of the op's trees, adds one for a writer that
-// changed its tree and loads the retire record. The CSN table is written at
+// changed its tree and loads the retire record. The result is read from the
+// dispatcher's result RAMs as the op is selected. The CSN table is written at
 // the retire handshake.
 module fx_dispatch_retire
   import fx_pkg::*;
@@ -16,8 +17,10 @@ module fx_dispatch_retire
     input  logic             [   RingIdWidth-1:0] accept_ring_s0,
     input  logic             [   NumContexts-1:0] ctx_done,
     input  fx_hazard_t                            hazard_table        [NumContexts],
-    input  fx_result_entry_t                      result_table        [NumContexts],
-    input  fx_op_t                                op_table            [NumContexts],
+    input  fx_op_info_t                           info_table          [NumContexts],
+    output logic                                  result_read,
+    output logic             [    CtxIdWidth-1:0] result_read_ctx,
+    input  fx_result_entry_t                      sel_result,
     output logic                                  disp_fe_retire_valid,
     output fx_retire_t                            disp_fe_retire,
     input  logic                                  fe_disp_retire_ready,
@@ -129,7 +132,10 @@ module fx_dispatch_retire
     end
   end
 
-  // Select stage
+  // Select stage, with the result read of the selected context
+  assign result_read = sel_load;
+  assign result_read_ctx = ring_head_q[retire_ring];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid_q <= 1'b0;
@@ -159,7 +165,6 @@ module fx_dispatch_retire
 
   // Commit sequence numbers. The record in the output stage has not retired
   // yet, so its new CSN is forwarded to the op behind it.
-  fx_result_entry_t sel_result;
   logic sel_invalid;
   logic sel_set_op;
   logic sel_write_a;
@@ -178,7 +183,6 @@ module fx_dispatch_retire
     return (pending_valid && (pending_tree == tree)) ? pending_value : table_value;
   endfunction
 
-  assign sel_result = result_table[sel_ctx_q];
   assign sel_invalid = sel_info_q.invalid;
   assign sel_set_op = sel_info_q.set_op;
   assign sel_write_a = sel_result.changed && (sel_info_q.class_a == ClassPointWrite);
@@ -209,11 +213,11 @@ module fx_dispatch_retire
   assign csn_out_new = csn_out_current + 1'b1;
 
   always_comb begin
-    sel_record.ring = op_table[sel_ctx_q].ring;
-    sel_record.tag = op_table[sel_ctx_q].tag;
-    sel_record.opcode = op_table[sel_ctx_q].opcode;
-    sel_record.result_write = op_table[sel_ctx_q].result_write;
-    sel_record.result_index = op_table[sel_ctx_q].result_index;
+    sel_record.ring = info_table[sel_ctx_q].ring;
+    sel_record.tag = info_table[sel_ctx_q].tag;
+    sel_record.opcode = info_table[sel_ctx_q].opcode;
+    sel_record.result_write = info_table[sel_ctx_q].result_write;
+    sel_record.result_index = info_table[sel_ctx_q].result_index;
     if (sel_invalid) begin
       sel_record.status = StatusInvalid;
       sel_record.replaced = 1'b0;

@@ -1,62 +1,90 @@
-// Start port of the dispatcher. It offers the oldest candidate context, or
-// the op in the row write stage when no context waits, and holds the offer on
-// the same context until the engine takes it.
+// Start port of the dispatcher. It picks the offer of the next cycle from the
+// next state of the contexts: the held offer, else the oldest candidate, else
+// the op that enters the row write stage ready. The offer is registered and
+// its op data is read from the port's own RAM in the same cycle, so the data
+// arrives with the offer.
 module fx_dispatch_start
   import fx_pkg::*;
   import fx_dispatch_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic [NumContexts-1:0] candidate,
-    input  logic [NumContexts-1:0] older       [NumContexts],
-    input  logic                   bypass_valid,
-    input  logic [ CtxIdWidth-1:0] bypass_ctx,
-    output logic                   start_valid,
-    output logic [ CtxIdWidth-1:0] start_ctx,
-    input  logic                   start_ready,
-    output logic [NumContexts-1:0] start_onehot
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [NumContexts-1:0] candidate_next,
+    input  logic        [NumContexts-1:0] older            [NumContexts],
+    input  logic                          bypass_valid_next,
+    input  logic        [ CtxIdWidth-1:0] bypass_ctx_next,
+    input  logic                          data_write,
+    input  logic        [ CtxIdWidth-1:0] data_write_ctx,
+    input  fx_op_data_t                   data_write_value,
+    output logic                          offer_read,
+    output logic        [ CtxIdWidth-1:0] offer_ctx_next,
+    output logic                          start_valid,
+    output logic        [ CtxIdWidth-1:0] start_ctx,
+    output fx_op_data_t                   start_data,
+    input  logic                          start_ready,
+    output logic        [NumContexts-1:0] start_onehot
 );
 
-  logic                   lock_valid_q;
-  logic [ CtxIdWidth-1:0] lock_ctx_q;
-  logic [NumContexts-1:0] oldest;
-  logic                   any;
-  logic                   fire;
+  logic                   offer_valid_q;
+  logic [ CtxIdWidth-1:0] offer_ctx_q;
+  logic [NumContexts-1:0] oldest_next;
+  logic                   any_next;
+  logic                   offer_hold;
+  logic                   offer_valid_next;
 
-  // Oldest candidate
+  // Oldest candidate of the next cycle
   always_comb begin
     for (int i = 0; i < NumContexts; i++) begin
-      oldest[i] = candidate[i] && !(|(candidate & older[i]));
+      oldest_next[i] = candidate_next[i] && !(|(candidate_next & older[i]));
     end
   end
 
-  assign any = |candidate;
-
-  always_comb begin
-    if (lock_valid_q) begin
-      start_ctx = lock_ctx_q;
-    end else if (any) begin
-      start_ctx = fx_lowest_set(oldest);
-    end else begin
-      start_ctx = bypass_ctx;
-    end
-  end
-
-  assign start_valid = lock_valid_q || any || bypass_valid;
-  assign fire = start_valid && start_ready;
-  assign start_onehot = fire ? (NumContexts'(1) << start_ctx) : '0;
+  assign any_next   = |candidate_next;
 
   // Hold the offer until the engine takes it
+  assign offer_hold = offer_valid_q && !start_ready;
+
+  always_comb begin
+    if (offer_hold) begin
+      offer_ctx_next = offer_ctx_q;
+    end else if (any_next) begin
+      offer_ctx_next = fx_lowest_set(oldest_next);
+    end else begin
+      offer_ctx_next = bypass_ctx_next;
+    end
+  end
+
+  assign offer_valid_next = offer_hold || any_next || bypass_valid_next;
+  assign offer_read = offer_valid_next && !offer_hold;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_valid_q <= 1'b0;
-      lock_ctx_q   <= '0;
+      offer_valid_q <= 1'b0;
+      offer_ctx_q   <= '0;
     end else begin
-      lock_valid_q <= start_valid && !start_ready;
-      if (start_valid && !start_ready) begin
-        lock_ctx_q <= start_ctx;
+      offer_valid_q <= offer_valid_next;
+      if (offer_read) begin
+        offer_ctx_q <= offer_ctx_next;
       end
     end
   end
+
+  // Op data, read with the offer
+  fx_ram_1r1w #(
+      .Depth(NumContexts),
+      .Width($bits(fx_op_data_t))
+  ) u_data (
+      .clk  (clk),
+      .re   (offer_read),
+      .raddr(offer_ctx_next),
+      .rdata(start_data),
+      .we   (data_write),
+      .waddr(data_write_ctx),
+      .wdata(data_write_value)
+  );
+
+  assign start_valid  = offer_valid_q;
+  assign start_ctx    = offer_ctx_q;
+  assign start_onehot = (offer_valid_q && start_ready) ? (NumContexts'(1) << offer_ctx_q) : '0;
 
 endmodule

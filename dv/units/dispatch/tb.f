@@ -1,4 +1,6 @@
 rtl/fx_pkg.sv
+rtl/fx_ram_1r1w.sv
+dv/macros/fakeregfile_32x46.sv
 rtl/fx_dispatch_pkg.sv
 rtl/fx_dispatch_start.sv
 rtl/fx_dispatch_retire.sv
