@@ -69,9 +69,13 @@ a run, which also catches a node whose keys do not increase.
 
 The rank of an internal node is the sum of the child counts of entries 0 to
 ``s-1``, and the mask of entry ``i`` is ``c_{i+1}``. The first select stage
-adds five counts per group and the second adds the six group sums. The sum is
-added to the context's total one cycle later, outside the loop, so the adders
-never hold up the next access.
+adds five counts per group and the second adds the six group sums. Each stage
+reduces its counts to two with carry-save steps and adds the pair with a
+Kogge-Stone prefix adder (``fx_count_compress`` and ``fx_count_add`` in
+``fx_search_pkg.sv``). We build the adder by hand because synthesis makes a
+plain ``+`` a ripple chain, and five or six counts in a row then left under
+50 ps of the cycle. The sum is added to the context's total one cycle later,
+outside the loop, so the adders never hold up the next access.
 
 Starts and latency
 ------------------

@@ -129,4 +129,52 @@ package fx_search_pkg;
     logic [ValueWidth-1:0] result_value;
   } fx_search_context_t;
 
+  typedef logic [CountWidth-1:0] fx_count_t;
+
+  // Carry-save step of three counts, carry already shifted into place
+  typedef struct packed {
+    fx_count_t sum;
+    fx_count_t carry;
+  } fx_count_pair_t;
+
+  function automatic fx_count_pair_t fx_count_compress(
+      input fx_count_t first, input fx_count_t second, input fx_count_t third);
+    fx_count_pair_t pair;
+    logic [CountWidth-2:0] majority;
+    pair.sum = first ^ second ^ third;
+    majority = (first[CountWidth-2:0] & second[CountWidth-2:0]) |
+        (first[CountWidth-2:0] & third[CountWidth-2:0]) |
+        (second[CountWidth-2:0] & third[CountWidth-2:0]);
+    pair.carry = {majority, 1'b0};
+    return pair;
+  endfunction
+
+  // Two-operand count sum as a Kogge-Stone prefix tree. Synthesis builds the
+  // plain operator as a ripple chain, which is too slow behind a compressor.
+  function automatic fx_count_t fx_count_add(input fx_count_t first, input fx_count_t second);
+    fx_count_t generate_bits;
+    fx_count_t propagate_bits;
+    fx_count_t half_sum;
+    half_sum = first ^ second;
+    generate_bits = first & second;
+    propagate_bits = half_sum;
+    for (int span = 1; span < CountWidth; span = span * 2) begin
+      fx_count_t generate_next;
+      fx_count_t propagate_next;
+      for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+        if (bit_index >= span) begin
+          generate_next[bit_index] = generate_bits[bit_index] |
+              (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+          propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+        end else begin
+          generate_next[bit_index]  = generate_bits[bit_index];
+          propagate_next[bit_index] = propagate_bits[bit_index];
+        end
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return half_sum ^ {generate_bits[CountWidth-2:0], 1'b0};
+  endfunction
+
 endpackage

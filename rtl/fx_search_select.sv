@@ -2,7 +2,8 @@
 // beside them. Keys in a node increase, so the compare vector is a run of
 // ones from entry 0 and the selected entry is the one where the run ends.
 // The first stage reduces each group of five entries, the second combines the
-// groups and decides what the access does to its context.
+// groups and decides what the access does to its context. Both rank sums run
+// through carry-save compressors into one prefix adder per stage.
 module fx_search_select
   import fx_pkg::*;
   import fx_search_pkg::*;
@@ -26,11 +27,15 @@ module fx_search_select
 
   // Stage one: one-hot select of entries s, s+1 and s-1 within each group
   always_comb begin
-    logic [  NodeEntries:0] run;
-    logic [NodeEntries-1:0] last;
-    logic [NodeEntries-1:0] following;
-    logic [NodeEntries-1:0] prior;
-    logic                   internal;
+    logic           [  NodeEntries:0] run;
+    logic           [NodeEntries-1:0] last;
+    logic           [NodeEntries-1:0] following;
+    logic           [NodeEntries-1:0] prior;
+    logic                             internal;
+    fx_count_t                        rank_operand[GroupEntries];
+    fx_count_pair_t                   rank_first;
+    fx_count_pair_t                   rank_second;
+    fx_count_pair_t                   rank_third;
 
     run = {1'b0, compare_q.take};
     internal = compare_q.issue.level != '0;
@@ -58,7 +63,6 @@ module fx_search_select
       select_d.next_used[g] = 1'b0;
       select_d.left[g] = '0;
       select_d.index[g] = '0;
-      select_d.rank[g] = '0;
       for (int j = 0; j < GroupEntries; j++) begin
         int e;
         e = g * GroupEntries + j;
@@ -69,10 +73,15 @@ module fx_search_select
         select_d.index[g] |= EntryIdxWidth'(e) & {EntryIdxWidth{last[e]}};
 
         // Rank mask of entry e is the compare result of entry e+1
-        if (internal && run[e+1]) begin
-          select_d.rank[g] += compare_q.entries[e].value[ValueWidth-1-:CountWidth];
-        end
+        rank_operand[j] = compare_q.entries[e].value[ValueWidth-1-:CountWidth] &
+            {CountWidth{internal && run[e+1]}};
       end
+
+      // Five counts to two, then one carry-propagate add
+      rank_first = fx_count_compress(rank_operand[0], rank_operand[1], rank_operand[2]);
+      rank_second = fx_count_compress(rank_first.sum, rank_first.carry, rank_operand[3]);
+      rank_third = fx_count_compress(rank_second.sum, rank_second.carry, rank_operand[4]);
+      select_d.rank[g] = fx_count_add(rank_third.sum, rank_third.carry);
     end
   end
 
@@ -91,12 +100,16 @@ module fx_search_select
   end
 
   // Stage two: combine groups
-  fx_entry_t                     pick;
-  fx_entry_t                     next;
-  logic                          next_used;
-  logic      [  NodeIdWidth-1:0] left;
-  logic      [EntryIdxWidth-1:0] index;
-  logic      [   CountWidth-1:0] rank;
+  fx_entry_t                          pick;
+  fx_entry_t                          next;
+  logic                               next_used;
+  logic           [  NodeIdWidth-1:0] left;
+  logic           [EntryIdxWidth-1:0] index;
+  fx_count_t                          rank;
+  fx_count_pair_t                     rank_low;
+  fx_count_pair_t                     rank_high;
+  fx_count_pair_t                     rank_merge;
+  fx_count_pair_t                     rank_pair;
 
   always_comb begin
     pick = '0;
@@ -104,16 +117,21 @@ module fx_search_select
     next_used = 1'b0;
     left = '0;
     index = '0;
-    rank = '0;
     for (int g = 0; g < RankGroups; g++) begin
       pick |= select_q.pick[g];
       next |= select_q.next[g];
       next_used |= select_q.next_used[g];
       left |= select_q.left[g];
       index |= select_q.index[g];
-      rank += select_q.rank[g];
     end
   end
+
+  // Six group ranks to two, then one carry-propagate add
+  assign rank_low = fx_count_compress(select_q.rank[0], select_q.rank[1], select_q.rank[2]);
+  assign rank_high = fx_count_compress(select_q.rank[3], select_q.rank[4], select_q.rank[5]);
+  assign rank_merge = fx_count_compress(rank_low.sum, rank_low.carry, rank_high.sum);
+  assign rank_pair = fx_count_compress(rank_merge.sum, rank_merge.carry, rank_high.carry);
+  assign rank = fx_count_add(rank_pair.sum, rank_pair.carry);
 
   // Decision
   // The key and tree of the access are used by the compare stage only
