@@ -7,7 +7,7 @@ entries, scan output and nodes, and hands out node ids to the update and scan
 engines. Freed ids wait in a limbo
 until no reader can still hold them and then return to a free stack, whose
 lower part lives in the free-list region in memory. The unit is split into
-six parts, each in its own file, with two small helpers.
+six parts, each in its own file, with three small helpers.
 
 .. list-table::
    :header-rows: 1
@@ -33,6 +33,8 @@ six parts, each in its own file, with two small helpers.
      - Two-entry register slice used on AR and AW
    * - ``fx_memory_fifo``
      - Flop FIFO
+   * - ``fx_memory_sum``
+     - Multi-operand sum: carry-save steps and a Kogge-Stone adder
 
 Reclaim ports
 -------------
@@ -80,7 +82,13 @@ Reads
 -----
 
 A miss is registered in a miss stage together with its node address and the
-result of a compare against the write-back buffer. A miss that matches goes to
+result of a compare against the write-back buffer. The address and every
+other wide sum of the unit (write-back addresses, the free-list region
+addresses, the spilled count, the reservations and the available count) go
+through ``fx_memory_sum``. Synthesis builds a plain ``+`` as a ripple chain,
+which left these paths with 1 to 130 ps of the cycle. The helper folds the
+operands through carry-save steps, late inputs last, and adds the final pair
+with a prefix tree. A miss that matches goes to
 the buffer's forward engine. Every other miss competes with descriptor fetches
 for the AR slice, and we alternate between the two when both wait. The slice
 takes one request per cycle, so reads issue back to back, and its input ready
@@ -125,7 +133,14 @@ came from. The
 entry is then queued for its node write (ID ``56 + entry``). The RAM serves one
 access per cycle with this priority: W rows, copies, forward reads.
 
-Each entry keeps its node id and five flags:
+Each entry keeps its node id, the node's byte address and five flags. The
+address is summed from ``POOL_BASE`` when the write-back is taken, so the
+write issue only chooses an entry. Note that a node taken before a change of
+``POOL_BASE`` is therefore written at the old base, where the issue used to
+read the register. The pool base is meant to be written only while the engine
+is idle, and then no node is buffered.
+
+The flags are these:
 
 .. list-table::
    :header-rows: 1

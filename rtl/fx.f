@@ -27,6 +27,7 @@ rtl/fx_nodecache_port.sv
 rtl/fx_nodecache.sv
 rtl/fx_memory_fifo.sv
 rtl/fx_memory_skid.sv
+rtl/fx_memory_sum.sv
 rtl/fx_memory_read.sv
 rtl/fx_memory_wbuf.sv
 rtl/fx_memory_write.sv

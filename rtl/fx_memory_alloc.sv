@@ -67,9 +67,8 @@ module fx_memory_alloc
   logic [NodeIdWidth-1:0] scan_reserve_amount;
   logic [NodeIdWidth-1:0] upd_unreserve_amount;
   logic [NodeIdWidth-1:0] scan_unreserve_amount;
-  logic [NodeIdWidth-1:0] reserve_amount;
-  logic [NodeIdWidth-1:0] unreserve_amount;
   logic [WideWidth-1:0] recount;
+  logic [NodeIdWidth-1:0] available_step;
 
   // Configuration changes
   assign pool_size_change = (cfg_pool_size != pool_size_q);
@@ -104,8 +103,6 @@ module fx_memory_alloc
   assign scan_reserve_amount = mem_scan_reserve_ok ? scan_mem_reserve_count : '0;
   assign upd_unreserve_amount = upd_mem_unreserve_valid ? upd_mem_unreserve_count : '0;
   assign scan_unreserve_amount = scan_mem_unreserve_valid ? scan_mem_unreserve_count : '0;
-  assign reserve_amount = upd_reserve_amount + scan_reserve_amount;
-  assign unreserve_amount = upd_unreserve_amount + scan_unreserve_amount;
   assign reserve_any = mem_upd_reserve_ok || mem_scan_reserve_ok;
   assign unreserve_any = upd_mem_unreserve_valid || scan_mem_unreserve_valid;
 
@@ -137,12 +134,47 @@ module fx_memory_alloc
   assign upd_reserved_en  = mem_upd_reserve_ok || upd_mem_unreserve_valid || upd_alloc_take;
   assign scan_reserved_en = mem_scan_reserve_ok || scan_mem_unreserve_valid || scan_alloc_take;
 
+  // The reserve amounts depend on the compares with the available count, so they go last
+  logic [NodeIdWidth-1:0] upd_reserved_next;
+  logic [NodeIdWidth-1:0] scan_reserved_next;
+
+  fx_memory_sum #(
+      .Width(NodeIdWidth),
+      .Count(5)
+  ) u_upd_reserved (
+      .operand(
+      '{
+          upd_reserved_q,
+          NodeIdWidth'(2),
+          ~NodeIdWidth'(upd_alloc_take),
+          ~upd_unreserve_amount,
+          upd_reserve_amount
+      }
+      ),
+      .sum(upd_reserved_next)
+  );
+
+  fx_memory_sum #(
+      .Width(NodeIdWidth),
+      .Count(5)
+  ) u_scan_reserved (
+      .operand(
+      '{
+          scan_reserved_q,
+          NodeIdWidth'(2),
+          ~NodeIdWidth'(scan_alloc_take),
+          ~scan_unreserve_amount,
+          scan_reserve_amount
+      }
+      ),
+      .sum(scan_reserved_next)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_reserved_q <= '0;
     end else if (upd_reserved_en) begin
-      upd_reserved_q <= upd_reserved_q + upd_reserve_amount - upd_unreserve_amount -
-          NodeIdWidth'(upd_alloc_take);
+      upd_reserved_q <= upd_reserved_next;
     end
   end
 
@@ -150,8 +182,7 @@ module fx_memory_alloc
     if (!rst_n) begin
       scan_reserved_q <= '0;
     end else if (scan_reserved_en) begin
-      scan_reserved_q <= scan_reserved_q + scan_reserve_amount - scan_unreserve_amount -
-          NodeIdWidth'(scan_alloc_take);
+      scan_reserved_q <= scan_reserved_next;
     end
   end
 
@@ -159,9 +190,43 @@ module fx_memory_alloc
 
   // Available count, clamped at zero when a bump write passes the pool size. An allocation
   // moves the bump or the depth and the reservations together, so it leaves the count alone.
-  assign recount = WideWidth'(pool_size_q) - WideWidth'(bump_q) + WideWidth'(stack_depth) -
-      WideWidth'(upd_reserved_q) - WideWidth'(scan_reserved_q) + WideWidth'(unreserve_amount) +
-      WideWidth'(stack_push);
+  // Both sums take the registers first and the engines' counts last. Each subtrahend is
+  // added inverted, and the constant operand holds their plus ones and the pushed id.
+  fx_memory_sum #(
+      .Width(WideWidth),
+      .Count(8)
+  ) u_recount (
+      .operand(
+      '{
+          WideWidth'(pool_size_q),
+          ~WideWidth'(bump_q),
+          WideWidth'(stack_depth),
+          ~WideWidth'(upd_reserved_q),
+          ~WideWidth'(scan_reserved_q),
+          WideWidth'(3'd3 + 3'(stack_push)),
+          WideWidth'(upd_unreserve_amount),
+          WideWidth'(scan_unreserve_amount)
+      }
+      ),
+      .sum(recount)
+  );
+
+  fx_memory_sum #(
+      .Width(NodeIdWidth),
+      .Count(6)
+  ) u_available_step (
+      .operand(
+      '{
+          available_q,
+          NodeIdWidth'(2'd2 + 2'(stack_push)),
+          upd_unreserve_amount,
+          scan_unreserve_amount,
+          ~upd_reserve_amount,
+          ~scan_reserve_amount
+      }
+      ),
+      .sum(available_step)
+  );
   assign available_en = resync_q || reserve_any || unreserve_any || stack_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,7 +236,7 @@ module fx_memory_alloc
       if (resync_q) begin
         available_q <= recount[WideWidth-1] ? '0 : recount[NodeIdWidth-1:0];
       end else begin
-        available_q <= available_q - reserve_amount + unreserve_amount + NodeIdWidth'(stack_push);
+        available_q <= available_step;
       end
     end
   end

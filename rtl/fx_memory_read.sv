@@ -86,6 +86,7 @@ module fx_memory_read
   logic miss_take;
   logic miss_advance_s1;
   logic miss_valid_en;
+  logic [AxiAddrWidth-1:0] miss_addr;
 
   // AR arbitration
   logic ar_request_miss;
@@ -156,11 +157,19 @@ module fx_memory_read
   always_ff @(posedge clk) begin
     if (miss_take) begin
       miss_mshr_s1 <= cache_mem_miss.mshr;
-      miss_addr_s1 <= fx_node_addr(cfg_pool_base, cache_mem_miss.id);
+      miss_addr_s1 <= miss_addr;
       miss_forward_s1 <= wbuf_read_match_valid;
       miss_entry_s1 <= wbuf_read_match_entry;
     end
   end
+
+  fx_memory_sum #(
+      .Width(AxiAddrWidth),
+      .Count(2)
+  ) u_miss_addr (
+      .operand('{cfg_pool_base, AxiAddrWidth'({cache_mem_miss.id, 9'd0})}),
+      .sum    (miss_addr)
+  );
 
   assign read_wbuf_forward_valid = miss_valid_s1 && miss_forward_s1;
   assign read_wbuf_forward_entry = miss_entry_s1;

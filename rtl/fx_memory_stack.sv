@@ -160,10 +160,33 @@ module fx_memory_stack
   assign refill_take = stack_read_refill_valid && read_stack_refill_ready;
 
   // Region addresses, rebuilt in the cycle after the depth moves
+  logic [AxiAddrWidth-1:0] spill_addr;
+  logic [AxiAddrWidth-1:0] refill_addr;
+
+  fx_memory_sum #(
+      .Width(AxiAddrWidth),
+      .Count(2)
+  ) u_spill_addr (
+      .operand('{AxiAddrWidth'({spilled_q, 2'd0}), cfg_free_list_base}),
+      .sum    (spill_addr)
+  );
+
+  fx_memory_sum #(
+      .Width(AxiAddrWidth),
+      .Count(2)
+  ) u_refill_addr (
+      .operand(
+      '{
+          AxiAddrWidth'({spilled_less_one[NodeIdWidth-1:GroupCountWidth-1], 7'd0}),
+          cfg_free_list_base
+      }
+      ),
+      .sum(refill_addr)
+  );
+
   always_ff @(posedge clk) begin
-    spill_addr_q <= cfg_free_list_base + AxiAddrWidth'({spilled_q, 2'd0});
-    refill_addr_q <= cfg_free_list_base +
-        AxiAddrWidth'({spilled_less_one[NodeIdWidth-1:GroupCountWidth-1], 7'd0});
+    spill_addr_q  <= spill_addr;
+    refill_addr_q <= refill_addr;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -268,6 +291,26 @@ module fx_memory_stack
 
   assign spilled_en = fe_mem_stack_write_valid || spill_take || refill_take;
 
+  // Both moves of the depth are summed ahead of the late spill handshake
+  logic [NodeIdWidth-1:0] spilled_up;
+  logic [NodeIdWidth-1:0] spilled_down;
+
+  fx_memory_sum #(
+      .Width(NodeIdWidth),
+      .Count(2)
+  ) u_spilled_up (
+      .operand('{spilled_q, NodeIdWidth'(spill_count)}),
+      .sum    (spilled_up)
+  );
+
+  fx_memory_sum #(
+      .Width(NodeIdWidth),
+      .Count(3)
+  ) u_spilled_down (
+      .operand('{spilled_q, NodeIdWidth'(1), ~NodeIdWidth'(refill_size)}),
+      .sum    (spilled_down)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spilled_q <= '0;
@@ -275,9 +318,9 @@ module fx_memory_stack
       if (fe_mem_stack_write_valid) begin
         spilled_q <= fe_mem_stack_write;
       end else if (spill_take) begin
-        spilled_q <= spilled_q + NodeIdWidth'(spill_count);
+        spilled_q <= spilled_up;
       end else begin
-        spilled_q <= spilled_q - NodeIdWidth'(refill_size);
+        spilled_q <= spilled_down;
       end
     end
   end

@@ -63,6 +63,8 @@ module fx_memory_wbuf
   logic [Entries-1:0] entry_done_q;
   logic [Entries-1:0] entry_scan_q;
   logic [NodeIdWidth-1:0] entry_id_q[Entries];
+  logic [AxiAddrWidth-1:0] entry_addr_q[Entries];
+  logic [AxiAddrWidth-1:0] wb_addr;
   logic [Entries-1:0] entry_blocker_q[Entries];
   logic [Entries-1:0] entry_same_wb;
   logic [Entries-1:0] entry_same_miss;
@@ -248,10 +250,20 @@ module fx_memory_wbuf
 
     always_ff @(posedge clk) begin
       if (alloc_here) begin
-        entry_id_q[entry] <= wb_in.id;
+        entry_id_q[entry]   <= wb_in.id;
+        entry_addr_q[entry] <= wb_addr;
       end
     end
   end
+
+  // Byte address of the node, kept with the entry for the issue
+  fx_memory_sum #(
+      .Width(AxiAddrWidth),
+      .Count(2)
+  ) u_wb_addr (
+      .operand('{cfg_pool_base, AxiAddrWidth'({wb_in.id, 9'd0})}),
+      .sum    (wb_addr)
+  );
 
   // Staging register, shifted down one row per copy
   assign stage_busy_en = wb_take || copy_end;
@@ -324,7 +336,7 @@ module fx_memory_wbuf
   assign wbuf_write_issue_valid = !issue_empty && entry_filled_q[issue_head] &&
       (entry_blocker_q[issue_head] == '0);
   assign wbuf_write_issue_entry = issue_head;
-  assign wbuf_write_issue_addr = fx_node_addr(cfg_pool_base, entry_id_q[issue_head]);
+  assign wbuf_write_issue_addr = entry_addr_q[issue_head];
   assign issue_pop = wbuf_write_issue_valid && write_wbuf_issue_ready;
 
   fx_memory_fifo #(

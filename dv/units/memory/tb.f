@@ -2,6 +2,7 @@ rtl/fx_pkg.sv
 rtl/fx_ram_sp.sv
 dv/macros/fakeram7_64x256.sv
 dv/macros/fakeram7_256x256.sv
+rtl/fx_memory_sum.sv
 rtl/fx_memory_fifo.sv
 rtl/fx_memory_skid.sv
 rtl/fx_memory_read.sv
