@@ -46,7 +46,8 @@ Decode works in two stages. In the select stage a ring is eligible when its
 oldest committed descriptor has a completion slot and reads no result
 register that an older command of the same ring still owes. One eligible
 ring is chosen round robin, the slot is reserved, the pool entry is read and
-freed, and the owed count of the register the command writes goes up. The
+freed (each ring's head entry is kept in a register that follows the read
+pointer, so the free takes one index after the ring choice), and the owed count of the register the command writes goes up. The
 owed count rises at select rather than at the dispatcher handshake, so a
 younger command one stage behind still sees it. In the compose stage the key
 is built and the command is checked, and the result goes into a three-entry

@@ -85,6 +85,7 @@ module fx_frontend_fetch
   logic          [  QueuePtrWidth-1:0] queue_write_q       [NumRings];
   logic          [  QueuePtrWidth-1:0] queue_commit_q      [NumRings];
   logic          [  QueuePtrWidth-1:0] queue_read_q        [NumRings];
+  logic          [     EntryWidth-1:0] head_entry_q        [NumRings];
 
   // Pool
   logic          [DescPoolEntries-1:0] free_q;
@@ -167,7 +168,7 @@ module fx_frontend_fetch
     end
   end
 
-  assign pop_entry = queue_entry_q[decode_pop_ring][queue_read_q[decode_pop_ring][QueuePtrWidth-2:0]];
+  assign pop_entry = head_entry_q[decode_pop_ring];
 
   // Free map
   always_ff @(posedge clk or negedge rst_n) begin
@@ -443,8 +444,26 @@ module fx_frontend_fetch
       end
     end
 
+    // Head entry register, so that the pop frees its entry through one index.
+    // An entry written into the slot that becomes the head is taken directly.
+    logic [QueuePtrWidth-2:0] head_slot_next;
+
+    assign head_slot_next = queue_read_q[ring][QueuePtrWidth-2:0] + (QueuePtrWidth - 1)'(pop_here);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_entry_q[ring] <= '0;
+      end else if (pop_here || second_here) begin
+        if (second_here && (queue_write_q[ring][QueuePtrWidth-2:0] == head_slot_next)) begin
+          head_entry_q[ring] <= current_entry_q[ring];
+        end else begin
+          head_entry_q[ring] <= queue_entry_q[ring][head_slot_next];
+        end
+      end
+    end
+
     assign fetch_head_valid[ring] = queue_read_q[ring] != queue_commit_q[ring];
-    assign fetch_head_entry[ring] = queue_entry_q[ring][queue_read_q[ring][QueuePtrWidth-2:0]];
+    assign fetch_head_entry[ring] = head_entry_q[ring];
     assign fetch_head_read_mask[ring] =
         queue_read_mask_q[ring][queue_read_q[ring][QueuePtrWidth-2:0]];
     assign fetch_head_result_write[ring] =
