@@ -1,10 +1,15 @@
 #!/usr/bin/env bash
-# Draws planted-fault lines of one unit: draw.sh UNIT COUNT SEED FIRST_ID
+# Draws planted-fault lines of one unit: draw.sh UNIT COUNT SEED FIRST_ID [FILE...]
 set -euo pipefail
 unit=$1
 count=$2
 seed=$3
 first_id=$4
+shift 4
+files=("$@")
+if [[ ${#files[@]} -eq 0 ]]; then
+  files=(rtl/fx_"$unit"*.sv)
+fi
 here=$(dirname "$0")
 operators="$here/operators.tsv"
 tab=$'\t'
@@ -12,7 +17,7 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # Candidate lines: RTL statements holding one of the operators
-for file in rtl/fx_"$unit"*.sv; do
+for file in "${files[@]}"; do
   awk -v file="$file" -v ops="$operators" '
     BEGIN { while ((getline line < ops) > 0) { split(line, pair, "\t"); old[++n] = pair[1] } }
     /^[ \t]*\/\// { next }
