@@ -31,6 +31,8 @@ The unit is split into these files:
      - Tags, line state and young bits in flops
    * - ``fx_nodecache_mshr``
      - 32 miss slots with an id CAM
+   * - ``fx_nodecache_guard``
+     - Eviction guard of lines whose fill woke requesters
    * - ``fx_nodecache_data``
      - Eight data banks
    * - ``fx_nodecache_tree``
@@ -53,14 +55,15 @@ each cycle. A node request accepted in cycle ``t`` is answered in cycle
      - Work
    * - t
      - slot choice
-     - request registered
+     - request registered, miss-slot CAM of the granted id
    * - t+1
      - tag compare
-     - tag and miss-slot compare, victim choice, every line and miss-slot
-       state change
+     - tag compare, victim choice, every line and miss-slot state change
+       decided
    * - t+2
      - bank access
-     - read or write of the eight banks
+     - read or write of the eight banks, line and miss-slot changes
+       written
    * - t+3
      - data register
      - bank data registered, victims captured for write-back
@@ -68,10 +71,30 @@ each cycle. A node request accepted in cycle ``t`` is answered in cycle
      - output
      - response valid of the port that made the request
 
-Because hits, merges into a miss slot, allocations and installs all happen in
-the tag compare stage, there is no window between them. A request that misses
-while the fill for its node is in flight finds the miss slot and merges into
-it. A request after the install finds the tag.
+Because hits, merges into a miss slot, allocations and installs are all
+decided in the tag compare stage, there is no window between them. A request
+that misses while the fill for its node is in flight finds the miss slot and
+merges into it. A request after the install finds the tag.
+
+The decisions are written one cycle after the tag compare stage makes them,
+because fanning them out to every set and every miss slot in the same cycle
+does not fit the clock. The row update of a set (state bits, pseudo-LRU,
+young bits, tag and attributes of one way) waits in a register inside
+``fx_nodecache_tags``, and the next slot reads it in place of the set's flops
+when it names the same set. A flag registered in stage 0 says whether it
+does, so the bypass needs no set compare. The set is also registered one-hot,
+and the set read is an AND-OR over the 64 rows. An allocation or merge waits
+in a register inside ``fx_nodecache_mshr`` in the same way. The lookup of the
+next slot counts a pending allocation as an open slot with its id, the free
+slot choice skips it, and the wake of a last fill word includes a pending
+merge. The miss queue is pushed when the allocation is written.
+
+The miss-slot CAM runs in stage 0. It compares the node request's id and the
+id of the held count-add, node write or invalidation that the slot choice
+would take, each on its own, and registers the matches of the granted one.
+A slot released by the last fill word in that cycle is left out, and an
+allocation decided in that cycle is caught by a compare of the granted id
+with the id in the tag compare stage.
 
 The slot goes, in this order, to the write half of a count-add, to a fill
 word, to a count-add or node write (older first), to a flush read, to an
@@ -123,9 +146,10 @@ most one response valid is high in a cycle. The kind of an access is not used,
 because latched reads are served like reads.
 
 A search context that is woken while the update and scan engines keep the
-slot busy may come back after its line has stopped being young (see below),
-and then miss again. The fixed priority is only safe as long as the two
-engines leave the search port a fair share of the slots.
+slot busy may come back long after its line has stopped being young (see
+below). The eviction guard keeps such a line until the context has issued
+again, so the fixed priority delays the context but does not make it miss
+again.
 
 Misses and wakes
 ----------------
@@ -161,6 +185,32 @@ repeat without end. The window covers the wake latency of three cycles and a
 few cycles of arbitration in the requester. A set whose ways are all pinned,
 filling or young answers ``RspRetry``.
 
+Eviction guard
+--------------
+
+A young window alone does not cover a requester that waits long for its port.
+When the last fill word installs a line and wakes requesters, the line takes
+one of eight guard entries, which holds the line index, the woken mask and a
+timer of 256 cycles. Every node request accepted on any port clears its
+requester's bit in every entry. An entry is freed, and its line released,
+when the mask is empty, when the timer runs out or when an invalidation drops
+the line. A line with an entry is held and is not a victim, in the same way
+as a young line. An install that finds all eight entries busy gets only the
+young window.
+
+For example, contexts 3 and 17 park on node 0x243 and are woken by its fill.
+Context 3 issues again two cycles later and hits. Context 17 waits 200 cycles
+for the search port while misses keep evicting the other lines of the set.
+The line of 0x243 stays, and context 17's request frees the entry and hits.
+
+The held bit of a line is written a cycle after the entry is claimed or freed.
+The young bit covers the line in the cycle after its install, and an invalid
+way is never held, so the line that an invalidation drops is a victim again
+at once.
+
+Fill words
+----------
+
 Each fill word takes a slot and writes one bank. The header word (bank 0)
 records the tree and level in the miss slot. The last word installs the tag,
 sets the pin state, frees the slot and wakes every waiter. The wake travels
@@ -184,7 +234,9 @@ Count-add and node write
 
 A count-add reads the line in one slot, leaves the next slot empty and writes
 bank 0 and the entry's bank (``(entry + 2) / 4``) two slots after the read,
-from the data register. The empty slot keeps any other access to the line
+from the data register. The header count and the entry's count are picked
+from the bank data when the data register is loaded, so the cycle of the
+write holds only the two adders. The empty slot keeps any other access to the line
 from reading the banks before the write. The line is marked dirty at the read.
 
 A node write writes all eight banks in one slot. On a miss it takes a clean
@@ -319,10 +371,11 @@ count-adds, node writes, tree table and path traffic on all three read ports,
 updates and publishes, and a memory model with random latency, interleaved
 fills, read errors and backpressure. The requesters of each port are served
 oldest access first, as in the search unit, and the update and scan ports
-hold a request until it is taken. The update and scan requesters pause 8 to
-55 cycles after a hit and the contexts up to 5, because at the contexts'
-rate the two higher ports would keep woken contexts out for longer than a
-line stays young. The memory
+hold a request until it is taken. Every requester pauses up to 5 cycles
+after a hit, so the update and scan ports want a slot almost every cycle and
+woken contexts often wait hundreds of cycles, well past the young window.
+Without the eviction guard, seeds 3, 5 and 6 of the unit test fail the
+progress check at this rate. The memory
 model also holds write-backs back for stretches of up to 64 cycles, so that a
 miss shown before its victim's write-back reads the stale image. Hits
 are compared with a reference image of every node that includes the
@@ -336,7 +389,8 @@ them, and a write-back of a node with none fails. Because equal images of two
 changes leave open which one was written, the changes after the last match
 stay certainly unwritten, and a flush that leaves such a change fails. Every
 requester must finish an access (a hit or a wake with ``error``) within 2,000
-cycles of random traffic.
+cycles of random traffic. The reads of the invalidation test repeat an access
+that was woken with ``error`` until it hits.
 
 Each response must come on the requester's own port exactly four cycles after
 its handshake. The testbench checks that an update request is never passed
@@ -360,4 +414,4 @@ latency of each port, the port priority, stable update and scan requests,
 their requester ranges, distinct trees for an update and a publish in one
 cycle, one wake per parked response, unique miss slot ids, the pinned-way
 limit, stable handshakes and the invalidation rules above. The testbench
-also checks that no pinned or young way is chosen as a victim.
+also checks that no pinned, young or held way is chosen as a victim.

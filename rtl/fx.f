@@ -20,6 +20,7 @@ rtl/fx_nodecache_fifo.sv
 rtl/fx_nodecache_data.sv
 rtl/fx_nodecache_tags.sv
 rtl/fx_nodecache_mshr.sv
+rtl/fx_nodecache_guard.sv
 rtl/fx_nodecache_tree.sv
 rtl/fx_nodecache_hold.sv
 rtl/fx_nodecache_decide.sv

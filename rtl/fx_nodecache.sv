@@ -118,11 +118,14 @@ module fx_nodecache
   logic [NumTrees-1:0][HeightWidth-1:0] tree_height;
 
   // Stage 1, tag compare
+  logic [NodeIdWidth-1:0] held_id_s0;
   logic op_valid_s1;
   logic [NodeIdWidth-1:0] op_id_s1;
   logic [RequesterWidth-1:0] op_requester_s1;
   fx_fill_t fill_s1;
   logic [SetIdxWidth-1:0] set_s1;
+  logic [CacheSets-1:0] set_select_s1;
+  logic same_set_s1;
   logic [TagBits-1:0] tag_s1;
   logic fill_slot_s1;
   logic count_read_slot_s1;
@@ -134,6 +137,7 @@ module fx_nodecache
   logic [CacheWays-1:0] row_dirty;
   logic [CacheWays-1:0] row_pinned;
   logic [CacheWays-1:0] row_young;
+  logic [CacheWays-1:0] row_held;
   logic [CacheWays-1:0][TagBits-1:0] row_tag;
   logic [CacheWays-1:0][TreeIdWidth-1:0] row_tree;
   logic [CacheWays-1:0][LevelWidth-1:0] row_level;
@@ -171,9 +175,11 @@ module fx_nodecache
   logic [TreeIdWidth-1:0] mshr_attr_tree;
   logic [LevelWidth-1:0] mshr_attr_level;
   logic mshr_release;
+  logic mshr_alloc_apply;
+  logic [MshrIdxWidth-1:0] mshr_alloc_apply_idx;
   logic bank_read_s1;
   logic victim_read_s1;
-  logic [NodeIdWidth-1:0] victim_id_s1;
+  logic [WayIdxWidth-1:0] victim_way_s1;
   logic rsp_valid_s1;
   fx_node_rsp_e rsp_outcome_s1;
   logic count_hit_s1;
@@ -186,6 +192,8 @@ module fx_nodecache
   logic wake_valid_s1;
   logic inval_done_s1;
   logic inval_wait_s1;
+  logic line_drop_s1;
+  logic [WayIdxWidth-1:0] hit_way_s1;
 
   // Stage 2, bank access
   logic op_valid_s2;
@@ -193,6 +201,8 @@ module fx_nodecache
   logic bank_read_s2;
   logic victim_s2;
   logic [NodeIdWidth-1:0] victim_id_s2;
+  logic [CacheWays-1:0][TagBits-1:0] victim_tags_s2;
+  logic [WayIdxWidth-1:0] victim_way_s2;
   logic rsp_valid_s2;
   fx_node_rsp_e rsp_outcome_s2;
   logic [RequesterWidth-1:0] rsp_requester_s2;
@@ -220,6 +230,9 @@ module fx_nodecache
   fx_node_rsp_e rsp_outcome_s4;
   logic [RequesterWidth-1:0] rsp_requester_s4;
   fx_node_t data_s4;
+  fx_node_t read_node_s3;
+  logic [CountWidth-1:0] header_count_s4;
+  logic [CountWidth-1:0] entry_count_s4;
   fx_node_rsp_t rsp_s4;
   logic wake_valid_s2;
   logic wake_valid_s3;
@@ -388,6 +401,11 @@ module fx_nodecache
   assign take_inval_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
       !count_want && !write_want && !flush_want && inval_want;
 
+  // Id of the held operation that the slot choice would take, from flops only.
+  // The miss-slot CAM compares it apart from the node request.
+  assign held_id_s0 = (count_want && (count_first_q || !write_want)) ? count_q.id :
+      write_want ? write_q.id : inval_id_q;
+
   assign slot_free_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && !count_want &&
       !write_want && !flush_want && !inval_want && !release_block;
 
@@ -443,6 +461,7 @@ module fx_nodecache
       .row_dirty          (row_dirty),
       .row_pinned         (row_pinned),
       .row_young          (row_young),
+      .row_held           (row_held),
       .row_tag            (row_tag),
       .row_tree           (row_tree),
       .row_level          (row_level),
@@ -463,6 +482,8 @@ module fx_nodecache
       .op_requester_s1    (op_requester_s1),
       .fill_s1            (fill_s1),
       .set_s1             (set_s1),
+      .set_select_s1      (set_select_s1),
+      .same_set_s1        (same_set_s1),
       .tag_s1             (tag_s1),
       .fill_slot_s1       (fill_slot_s1),
       .count_read_slot_s1 (count_read_slot_s1),
@@ -492,7 +513,7 @@ module fx_nodecache
       .mshr_release       (mshr_release),
       .bank_read_s1       (bank_read_s1),
       .victim_read_s1     (victim_read_s1),
-      .victim_id_s1       (victim_id_s1),
+      .victim_way_s1      (victim_way_s1),
       .rsp_valid_s1       (rsp_valid_s1),
       .rsp_outcome_s1     (rsp_outcome_s1),
       .count_hit_s1       (count_hit_s1),
@@ -504,13 +525,17 @@ module fx_nodecache
       .fill_last_s1       (fill_last_s1),
       .wake_valid_s1      (wake_valid_s1),
       .inval_done_s1      (inval_done_s1),
-      .inval_wait_s1      (inval_wait_s1)
+      .inval_wait_s1      (inval_wait_s1),
+      .line_drop_s1       (line_drop_s1),
+      .hit_way_s1         (hit_way_s1)
   );
 
   fx_nodecache_tags u_tags (
       .clk              (clk),
       .rst_n            (rst_n),
       .read_set         (set_s1),
+      .read_select      (set_select_s1),
+      .read_same_set    (same_set_s1),
       .read_valid       (row_valid),
       .read_filling     (row_filling),
       .read_dirty       (row_dirty),
@@ -539,33 +564,53 @@ module fx_nodecache
       .attr_write_level (attr_level)
   );
 
+  // Lines of fills that woke requesters stay until those requesters return
+  fx_nodecache_guard u_guard (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .install_s1          (wake_valid_s1 && !fill_s1.error),
+      .install_line_s1     ({set_s1, way_s1}),
+      .install_waiters     (wake_s2.mask),
+      .request_s0          (read_accept_s0),
+      .request_requester_s0(read_requester_s0),
+      .drop_s1             (line_drop_s1),
+      .drop_line_s1        ({set_s1, hit_way_s1}),
+      .read_select         (set_select_s1),
+      .read_held           (row_held)
+  );
+
   fx_nodecache_mshr u_mshr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lookup_id      (op_id_s1),
-      .lookup_hit     (mshr_lookup_hit),
-      .lookup_idx     (mshr_lookup_idx),
-      .free_valid     (mshr_free_valid),
-      .free_idx       (mshr_free_idx),
-      .slot_id        (mshr_id),
-      .slot_way       (mshr_way),
-      .slot_waiters   (mshr_waiters),
-      .slot_tree      (mshr_tree),
-      .slot_level     (mshr_level),
-      .alloc_valid    (mshr_alloc),
-      .alloc_idx      (mshr_free_idx),
-      .alloc_id       (op_id_s1),
-      .alloc_way      (mshr_alloc_way),
-      .alloc_waiters  (mshr_alloc_waiters),
-      .merge_valid    (mshr_merge),
-      .merge_idx      (mshr_lookup_idx),
-      .merge_requester(op_requester_s1),
-      .attr_valid     (mshr_attr),
-      .attr_idx       (fill_s1.mshr),
-      .attr_tree      (mshr_attr_tree),
-      .attr_level     (mshr_attr_level),
-      .release_valid  (mshr_release),
-      .release_idx    (fill_s1.mshr)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lookup_read_s0   (read_accept_s0),
+      .lookup_read_id_s0(read_id_s0),
+      .lookup_held_id_s0(held_id_s0),
+      .lookup_id        (op_id_s1),
+      .lookup_hit       (mshr_lookup_hit),
+      .lookup_idx       (mshr_lookup_idx),
+      .free_valid       (mshr_free_valid),
+      .free_idx         (mshr_free_idx),
+      .slot_id          (mshr_id),
+      .slot_way         (mshr_way),
+      .slot_waiters     (mshr_waiters),
+      .slot_tree        (mshr_tree),
+      .slot_level       (mshr_level),
+      .alloc_valid      (mshr_alloc),
+      .alloc_idx        (mshr_free_idx),
+      .alloc_id         (op_id_s1),
+      .alloc_way        (mshr_alloc_way),
+      .alloc_waiters    (mshr_alloc_waiters),
+      .merge_valid      (mshr_merge),
+      .merge_idx        (mshr_lookup_idx),
+      .merge_requester  (op_requester_s1),
+      .attr_valid       (mshr_attr),
+      .attr_idx         (fill_s1.mshr),
+      .attr_tree        (mshr_attr_tree),
+      .attr_level       (mshr_attr_level),
+      .release_valid    (mshr_release),
+      .release_idx      (fill_s1.mshr),
+      .alloc_apply      (mshr_alloc_apply),
+      .alloc_apply_idx  (mshr_alloc_apply_idx)
   );
 
   // Stage 2 registers
@@ -594,7 +639,8 @@ module fx_nodecache
   always_ff @(posedge clk) begin
     if (op_valid_s1) begin
       line_s2 <= {set_s1, way_s1};
-      victim_id_s2 <= victim_id_s1;
+      victim_tags_s2 <= row_tag;
+      victim_way_s2 <= victim_way_s1;
       rsp_outcome_s2 <= rsp_outcome_s1;
       rsp_requester_s2 <= op_requester_s1;
     end
@@ -607,14 +653,16 @@ module fx_nodecache
     end
   end
 
-  // Count-add on the node read two slots before
+  // Count-add on the node read two slots before. The two counts are picked
+  // out of the bank data a stage early, which leaves the cycle of the bank
+  // write to the adders.
   assign count_bank = BankIdxWidth'(({1'b0, count_q.entry} + 6'd2) >> 2);
 
   always_comb begin
     count_node = data_s4;
-    count_node.header.count = data_s4.header.count + count_q.delta;
+    count_node.header.count = header_count_s4 + count_q.delta;
     count_node.entries[count_q.entry].value[ValueWidth-1-:CountWidth] =
-        data_s4.entries[count_q.entry].value[ValueWidth-1-:CountWidth] + count_q.delta;
+        entry_count_s4 + count_q.delta;
   end
 
   // Bank access
@@ -643,6 +691,9 @@ module fx_nodecache
       .bank_rdata(bank_rdata)
   );
 
+  // The victim's tag is picked from the registered row, off the way choice
+  assign victim_id_s2 = {victim_tags_s2[victim_way_s2], line_s2[LineIdxWidth-1:WayIdxWidth]};
+
   // Stage 3 registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -665,9 +716,13 @@ module fx_nodecache
   end
 
   // Data register and response
+  assign read_node_s3 = bank_rdata;
+
   always_ff @(posedge clk) begin
     if (bank_read_s3 && !victim_s3) begin
       data_s4 <= bank_rdata;
+      header_count_s4 <= read_node_s3.header.count;
+      entry_count_s4 <= read_node_s3.entries[count_q.entry].value[ValueWidth-1-:CountWidth];
     end
   end
 
@@ -747,17 +802,17 @@ module fx_nodecache
   assign cache_wake_valid = wake_valid_q;
   assign cache_wake = wake_q;
 
-  // Misses in allocation order. A miss is not shown while a victim is on its
-  // way to the memory unit, because a later miss on the victim's id must find
-  // it in the write-back buffer.
+  // Misses in allocation order, pushed when the slot is written. A miss is
+  // not shown while a victim is on its way to the memory unit, because a
+  // later miss on the victim's id must find it in the write-back buffer.
   fx_nodecache_fifo #(
       .Depth(NumMshrs),
       .Width(MshrIdxWidth)
   ) u_miss_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (mshr_alloc),
-      .push_data(mshr_free_idx),
+      .push     (mshr_alloc_apply),
+      .push_data(mshr_alloc_apply_idx),
       .pop      (miss_pop),
       .head_data(miss_queue_head),
       .empty    (miss_queue_empty),

@@ -1,7 +1,7 @@
 // Tag compare stage of the node cache. It registers the slot granted in stage
 // 0, compares the tags and miss slots of its set, picks a victim and decides
-// every line and miss-slot change of the cycle. Victims skip pinned, filling
-// and young ways.
+// every line and miss-slot change of the cycle. Victims skip pinned, filling,
+// young and held ways.
 module fx_nodecache_decide
   import fx_pkg::*;
 #(
@@ -39,6 +39,7 @@ module fx_nodecache_decide
     input logic [  CacheWays-1:0]                    row_dirty,
     input logic [  CacheWays-1:0]                    row_pinned,
     input logic [  CacheWays-1:0]                    row_young,
+    input logic [  CacheWays-1:0]                    row_held,
     input logic [  CacheWays-1:0][      TagBits-1:0] row_tag,
     input logic [  CacheWays-1:0][  TreeIdWidth-1:0] row_tree,
     input logic [  CacheWays-1:0][   LevelWidth-1:0] row_level,
@@ -61,6 +62,8 @@ module fx_nodecache_decide
     output logic     [RequesterWidth-1:0] op_requester_s1,
     output fx_fill_t                      fill_s1,
     output logic     [   SetIdxWidth-1:0] set_s1,
+    output logic     [     CacheSets-1:0] set_select_s1,
+    output logic                          same_set_s1,
     output logic     [       TagBits-1:0] tag_s1,
     output logic                          fill_slot_s1,
     output logic                          count_read_slot_s1,
@@ -94,7 +97,7 @@ module fx_nodecache_decide
     // Outcome
     output logic                           bank_read_s1,
     output logic                           victim_read_s1,
-    output logic         [NodeIdWidth-1:0] victim_id_s1,
+    output logic         [WayIdxWidth-1:0] victim_way_s1,
     output logic                           rsp_valid_s1,
     output fx_node_rsp_e                   rsp_outcome_s1,
     output logic                           count_hit_s1,
@@ -106,7 +109,9 @@ module fx_nodecache_decide
     output logic                           fill_last_s1,
     output logic                           wake_valid_s1,
     output logic                           inval_done_s1,
-    output logic                           inval_wait_s1
+    output logic                           inval_wait_s1,
+    output logic                           line_drop_s1,
+    output logic         [WayIdxWidth-1:0] hit_way_s1
 );
 
   localparam int unsigned PinCountWidth = $clog2(CacheWays + 1);
@@ -186,6 +191,8 @@ module fx_nodecache_decide
   /* verilator lint_on UNUSEDSIGNAL */
 
   kind_e op_kind_s1;
+  logic op_take_s0;
+  logic [NodeIdWidth-1:0] op_id_s0;
   logic [WayIdxWidth-1:0] op_way_s1;
   logic [CacheWays-1:0] hit_ways;
   logic [CacheWays-1:0] want_pin;
@@ -216,8 +223,7 @@ module fx_nodecache_decide
       op_valid_s1 <= 1'b0;
       op_kind_s1  <= KindRead;
     end else begin
-      op_valid_s1 <= take_count_write_s0 || take_fill_s0 || take_count_s0 || take_write_s0 ||
-          take_flush_s0 || take_inval_s0 || read_accept_s0;
+      op_valid_s1 <= op_take_s0;
       if (take_count_write_s0) begin
         op_kind_s1 <= KindCountWrite;
       end else if (take_fill_s0) begin
@@ -236,24 +242,54 @@ module fx_nodecache_decide
     end
   end
 
+  // Node id of the granted slot
+  always_comb begin
+    op_id_s0 = read_id_s0;
+    if (take_count_write_s0) begin
+      op_id_s0 = NodeIdWidth'(count_line_s0[LineIdxWidth-1:WayIdxWidth]);
+    end else if (take_fill_s0) begin
+      op_id_s0 = mshr_id[fill_head_s0.mshr];
+    end else if (take_count_s0) begin
+      op_id_s0 = count_id_s0;
+    end else if (take_write_s0) begin
+      op_id_s0 = write_id_s0;
+    end else if (take_flush_s0) begin
+      op_id_s0 = NodeIdWidth'(flush_set_s0);
+    end else if (take_inval_s0) begin
+      op_id_s0 = inval_id_s0;
+    end
+  end
+
+  assign op_take_s0 = take_count_write_s0 || take_fill_s0 || take_count_s0 || take_write_s0 ||
+      take_flush_s0 || take_inval_s0 || read_accept_s0;
+
+  // The set is also kept one-hot, so that each select bit of the set read
+  // drives one set's row instead of the whole read multiplexer
+  // Whether the next slot reads the set that this slot may write, so the
+  // row bypass needs no set compare behind the flops
+  always_ff @(posedge clk) begin
+    same_set_s1 <= (op_id_s0[SetIdxWidth-1:0] == set_s1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_take_s0) begin
+      op_id_s1 <= op_id_s0;
+      set_select_s1 <= CacheSets'(1) << op_id_s0[SetIdxWidth-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take_count_write_s0) begin
-      op_id_s1  <= NodeIdWidth'(count_line_s0[LineIdxWidth-1:WayIdxWidth]);
       op_way_s1 <= count_line_s0[WayIdxWidth-1:0];
     end else if (take_fill_s0) begin
-      op_id_s1  <= mshr_id[fill_head_s0.mshr];
       op_way_s1 <= mshr_way[fill_head_s0.mshr];
-    end else if (take_count_s0) begin
-      op_id_s1 <= count_id_s0;
-    end else if (take_write_s0) begin
-      op_id_s1 <= write_id_s0;
     end else if (take_flush_s0) begin
-      op_id_s1  <= NodeIdWidth'(flush_set_s0);
       op_way_s1 <= first_way(flush_dirty_s0);
-    end else if (take_inval_s0) begin
-      op_id_s1 <= inval_id_s0;
-    end else if (read_accept_s0) begin
-      op_id_s1 <= read_id_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_accept_s0) begin
       op_requester_s1 <= read_requester_s0;
     end
   end
@@ -283,7 +319,9 @@ module fx_nodecache_decide
   assign hit = |hit_ways;
   assign hit_way = first_way(hit_ways);
   assign pin_room = count_ones(row_pinned) < PinCountWidth'(MaxPinnedWays);
-  assign eligible = ~row_pinned & ~row_filling & ~row_young;
+  // A held way that is no longer valid was just invalidated, and its hold
+  // ends in this cycle
+  assign eligible = ~row_pinned & ~row_filling & ~row_young & ~(row_held & row_valid);
   assign victim_valid = |eligible;
   assign victim_way = (|(eligible & ~row_valid)) ? first_way(
       eligible & ~row_valid
@@ -317,7 +355,6 @@ module fx_nodecache_decide
     mshr_merge = 1'b0;
     mshr_attr = 1'b0;
     mshr_release = 1'b0;
-    mshr_alloc_waiters = '0;
     count_hit_s1 = 1'b0;
     count_stop_s1 = 1'b0;
     count_park_s1 = 1'b0;
@@ -341,7 +378,6 @@ module fx_nodecache_decide
           end else if (alloc_ok) begin
             rsp_outcome_s1 = RspParked;
             do_alloc = 1'b1;
-            mshr_alloc_waiters = NumRequesters'(1) << op_requester_s1;
           end
         end
         KindFill: begin
@@ -472,7 +508,12 @@ module fx_nodecache_decide
     end
   end
 
+  // The waiters of a new slot depend on the kind only, so they are ready early
+  assign mshr_alloc_waiters = (op_kind_s1 == KindRead) ? (NumRequesters'(1) << op_requester_s1) :
+      '0;
   assign mshr_alloc_way = victim_way;
-  assign victim_id_s1   = {row_tag[victim_source_way], set_s1};
+  assign line_drop_s1 = do_inval;
+  assign hit_way_s1 = hit_way;
+  assign victim_way_s1 = victim_source_way;
 
 endmodule

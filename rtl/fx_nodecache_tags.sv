@@ -1,7 +1,8 @@
 // Tags, line state, node attributes and pseudo-LRU of the node cache. Every
-// field is a flop so that the tag compare stage reads and writes one set in
-// the same cycle. Only that stage writes, which makes it the single ordering
-// point for hits, misses and installs. A line stays young for two ticks of a
+// field is a flop, and the tag compare stage is the only writer, which makes
+// it the single ordering point for hits, misses and installs. Its row update
+// is registered and written one cycle later, and the read of that cycle sees
+// the pending update through a bypass. A line stays young for two ticks of a
 // shared age counter after its install, so its waiters can reach it before
 // the next miss in the set may evict it.
 module fx_nodecache_tags
@@ -17,6 +18,8 @@ module fx_nodecache_tags
 
     // Set of the tag compare stage
     input  logic [SetIdxWidth-1:0]                  read_set,
+    input  logic [  CacheSets-1:0]                  read_select,
+    input  logic                                    read_same_set,
     output logic [  CacheWays-1:0]                  read_valid,
     output logic [  CacheWays-1:0]                  read_filling,
     output logic [  CacheWays-1:0]                  read_dirty,
@@ -49,6 +52,22 @@ module fx_nodecache_tags
     input logic [ LevelWidth-1:0] attr_write_level
 );
 
+  typedef struct packed {
+    logic [SetIdxWidth-1:0] set;
+    logic [CacheWays-1:0] line_valid;
+    logic [CacheWays-1:0] filling;
+    logic [CacheWays-1:0] dirty;
+    logic [CacheWays-1:0] pinned;
+    logic [PlruBits-1:0] plru;
+    logic [CacheWays-1:0] young_set;
+    logic [CacheWays-1:0] young_clear;
+    logic [CacheWays-1:0] tag_ways;
+    logic [TagBits-1:0] tag;
+    logic [CacheWays-1:0] attr_ways;
+    logic [TreeIdWidth-1:0] tree;
+    logic [LevelWidth-1:0] level;
+  } row_update_t;
+
   logic [CacheWays-1:0] valid_q[CacheSets];
   logic [CacheWays-1:0] filling_q[CacheSets];
   logic [CacheWays-1:0] dirty_q[CacheSets];
@@ -61,17 +80,86 @@ module fx_nodecache_tags
   logic [CacheWays-1:0][TagBits-1:0] tag_q[CacheSets];
   logic [CacheWays-1:0][TreeIdWidth-1:0] tree_q[CacheSets];
   logic [CacheWays-1:0][LevelWidth-1:0] level_q[CacheSets];
+  logic update_valid_q;
+  row_update_t update_q;
+  logic read_bypass;
+  logic flush_bypass;
 
-  assign read_valid = valid_q[read_set];
-  assign read_filling = filling_q[read_set];
-  assign read_dirty = dirty_q[read_set];
-  assign read_pinned = pinned_q[read_set];
-  assign read_young = young_q[read_set];
-  assign read_plru = plru_q[read_set];
-  assign read_tag = tag_q[read_set];
-  assign read_tree = tree_q[read_set];
-  assign read_level = level_q[read_set];
-  assign flush_dirty = dirty_q[flush_set];
+  // Row update, written in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= write_valid;
+    end
+  end
+
+  // The payload is taken every cycle, because write_valid is late and would
+  // otherwise enable every flop of it
+  always_ff @(posedge clk) begin
+    update_q.set <= read_set;
+    update_q.line_valid <= write_line_valid;
+    update_q.filling <= write_filling;
+    update_q.dirty <= write_dirty;
+    update_q.pinned <= write_pinned;
+    update_q.plru <= write_plru;
+    update_q.young_set <= write_young_set;
+    update_q.young_clear <= write_young_clear;
+    update_q.tag_ways <= tag_write_valid ? (CacheWays'(1) << tag_write_way) : '0;
+    update_q.tag <= tag_write_tag;
+    update_q.attr_ways <= attr_write_valid ? (CacheWays'(1) << attr_write_way) : '0;
+    update_q.tree <= attr_write_tree;
+    update_q.level <= attr_write_level;
+  end
+
+  // Set read with the pending update bypassed in
+  assign read_bypass  = update_valid_q && read_same_set;
+  assign flush_bypass = update_valid_q && (update_q.set == flush_set);
+
+  // The set is read through its one-hot select as an AND-OR
+  always_comb begin
+    read_valid = '0;
+    read_filling = '0;
+    read_dirty = '0;
+    read_pinned = '0;
+    read_young = '0;
+    read_plru = '0;
+    read_tag = '0;
+    read_tree = '0;
+    read_level = '0;
+    for (int set = 0; set < CacheSets; set++) begin
+      if (read_select[set]) begin
+        read_valid = read_valid | valid_q[set];
+        read_filling = read_filling | filling_q[set];
+        read_dirty = read_dirty | dirty_q[set];
+        read_pinned = read_pinned | pinned_q[set];
+        read_young = read_young | young_q[set];
+        read_plru = read_plru | plru_q[set];
+        read_tag = read_tag | tag_q[set];
+        read_tree = read_tree | tree_q[set];
+        read_level = read_level | level_q[set];
+      end
+    end
+    if (read_bypass) begin
+      read_valid = update_q.line_valid;
+      read_filling = update_q.filling;
+      read_dirty = update_q.dirty;
+      read_pinned = update_q.pinned;
+      read_young = (read_young | update_q.young_set) & ~update_q.young_clear;
+      read_plru = update_q.plru;
+      for (int way = 0; way < CacheWays; way++) begin
+        if (update_q.tag_ways[way]) begin
+          read_tag[way] = update_q.tag;
+        end
+        if (update_q.attr_ways[way]) begin
+          read_tree[way]  = update_q.tree;
+          read_level[way] = update_q.level;
+        end
+      end
+    end
+  end
+
+  assign flush_dirty = flush_bypass ? update_q.dirty : dirty_q[flush_set];
 
   // Age tick
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,23 +176,22 @@ module fx_nodecache_tags
     logic row_enable;
     logic [CacheWays-1:0] young_set;
     logic [CacheWays-1:0] young_keep;
-    logic [CacheWays-1:0] young_next;
 
-    assign row_enable = write_valid && (read_set == SetIdxWidth'(set));
+    assign row_enable = update_valid_q && (update_q.set == SetIdxWidth'(set));
 
-    // A young line turns aging at the first tick and old at the second
-    assign young_set = row_enable ? write_young_set : '0;
-    assign young_keep = young_q[set] & ~(row_enable ? write_young_clear : '0) &
+    // A young line turns aging at the first tick and old at the second. The
+    // install is written a cycle late, so a tick in that cycle already ages it.
+    assign young_set = row_enable ? update_q.young_set : '0;
+    assign young_keep = (young_q[set] | young_set) & ~(row_enable ? update_q.young_clear : '0) &
         ~(tick ? aging_q[set] : '0);
-    assign young_next = young_set | young_keep;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         young_q[set] <= '0;
         aging_q[set] <= '0;
       end else if (tick || row_enable) begin
-        young_q[set] <= young_next;
-        aging_q[set] <= young_keep & (aging_q[set] | (tick ? '1 : '0)) & ~young_set;
+        young_q[set] <= young_keep;
+        aging_q[set] <= young_keep & ((aging_q[set] & ~young_set) | (tick ? '1 : '0));
       end
     end
 
@@ -117,26 +204,26 @@ module fx_nodecache_tags
         pinned_q[set] <= '0;
         plru_q[set] <= '0;
       end else if (row_enable) begin
-        valid_q[set] <= write_line_valid;
-        filling_q[set] <= write_filling;
-        dirty_q[set] <= write_dirty;
-        pinned_q[set] <= write_pinned;
-        plru_q[set] <= write_plru;
+        valid_q[set] <= update_q.line_valid;
+        filling_q[set] <= update_q.filling;
+        dirty_q[set] <= update_q.dirty;
+        pinned_q[set] <= update_q.pinned;
+        plru_q[set] <= update_q.plru;
       end
     end
 
     // Tags and attributes, guarded by the valid bits
     for (genvar way = 0; way < CacheWays; way++) begin : g_way
       always_ff @(posedge clk) begin
-        if (row_enable && tag_write_valid && (tag_write_way == WayIdxWidth'(way))) begin
-          tag_q[set][way] <= tag_write_tag;
+        if (row_enable && update_q.tag_ways[way]) begin
+          tag_q[set][way] <= update_q.tag;
         end
       end
 
       always_ff @(posedge clk) begin
-        if (row_enable && attr_write_valid && (attr_write_way == WayIdxWidth'(way))) begin
-          tree_q[set][way]  <= attr_write_tree;
-          level_q[set][way] <= attr_write_level;
+        if (row_enable && update_q.attr_ways[way]) begin
+          tree_q[set][way]  <= update_q.tree;
+          level_q[set][way] <= update_q.level;
         end
       end
     end

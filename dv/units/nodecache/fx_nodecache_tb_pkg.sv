@@ -419,17 +419,10 @@ package fx_nodecache_tb_pkg;
       return PortScan;
     endfunction
 
-    // Pause after a hit. The update and scan ports win the slot, so at the
-    // search port's rate they would hold the search contexts back for longer
-    // than a line stays young after its fill.
-    function int unsigned pause_after_hit(int client);
-      port_e port;
-      port = port_of(client);
-      unique case (port)
-        PortUpdate: return 8 + pick(48);
-        PortScan: return 8 + pick(48);
-        default: return pick(6);
-      endcase
+    // Pause after a hit, the same on every port. The update and scan ports
+    // win the slot at this rate, which the eviction guard has to survive.
+    function int unsigned pause_after_hit();
+      return pick(6);
     endfunction
 
     function bit [NodeIdWidth-1:0] next_id(bit [NodeIdWidth-1:0] previous);
@@ -536,7 +529,7 @@ package fx_nodecache_tb_pkg;
           finish_access(client);
           state[client] = ClientIdle;
           client_id[client] = next_id(client_id[client]);
-          delay[client] = pause_after_hit(client);
+          delay[client] = pause_after_hit();
         end
         RspParked: begin
           parks++;

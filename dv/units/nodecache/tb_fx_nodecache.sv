@@ -224,7 +224,7 @@ module tb_fx_nodecache;
     end
   end
 
-  // Pinned and young ways are never chosen as victims
+  // Pinned, young and held ways are never chosen as victims
   int unsigned victim_checks;
   always @(posedge clk) begin
     if (tb_if.rst_n && u_dut.u_decide.op_valid_s1 &&
@@ -233,6 +233,14 @@ module tb_fx_nodecache;
       if (u_dut.u_decide.row_pinned[u_dut.u_decide.victim_way]) begin
         report($sformatf(
                "pinned way %0d of set %0d chosen as victim",
+               u_dut.u_decide.victim_way,
+               u_dut.u_decide.set_s1
+               ));
+      end
+      if (u_dut.u_decide.row_held[u_dut.u_decide.victim_way] &&
+          u_dut.u_decide.row_valid[u_dut.u_decide.victim_way]) begin
+        report($sformatf(
+               "held way %0d of set %0d chosen as victim",
                u_dut.u_decide.victim_way,
                u_dut.u_decide.set_s1
                ));
@@ -288,7 +296,8 @@ module tb_fx_nodecache;
     repeat (8) @(posedge clk);
   endtask
 
-  // One access by client 0 until it hits, with the first outcome
+  // Accesses by client 0 until one hits, with the first outcome. A fill
+  // error leaves the line invalid, so the access is repeated after it.
   task automatic read_node(input bit [NodeIdWidth-1:0] id, output fx_node_rsp_e first);
     int unsigned tries;
     tries = 0;
@@ -306,8 +315,8 @@ module tb_fx_nodecache;
       if (tries > 64) begin
         $fatal(1, "read of node %0h did not hit", id);
       end
-    end while ((env.last_outcome[0] != RspHit) && !env.last_error[0]);
-    env.last_error[0] = 1'b0;
+      env.last_error[0] = 1'b0;
+    end while (env.last_outcome[0] != RspHit);
   endtask
 
   task automatic invalidate(input bit [NodeIdWidth-1:0] id);
@@ -546,7 +555,7 @@ module tb_fx_nodecache;
         env.mem.wb_stalls, env.invals, inval_misses, held_by_miss, held_by_writeback);
 
     enough = (env.hits >= 2000) && (env.parks >= 200) && (env.mem.misses >= 100) &&
-        (env.parks > env.mem.misses) && (env.mem.writebacks >= 20) && (flushed >= 1) &&
+        (env.shared_wakes >= 20) && (env.mem.writebacks >= 20) && (flushed >= 1) &&
         (env.count_adds >= 50) && (env.node_writes >= 20) && (env.tree_reads >= 1000) &&
         (env.trees.stores >= 50) && (env.trees.refusals >= 50) && (pinned_seen > 0) &&
         (victim_checks >= 100) && (env.mem.fill_errors > 0) && (env.mem.wb_stalls >= 20) &&
