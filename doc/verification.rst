@@ -1,0 +1,333 @@
+Forssa-IDX verification
+=======================
+
+The top-level testbench drives the block only through its ports. Register
+accesses go through an AXI4-Lite driver, and every memory transaction of the
+manager port is answered by a memory model that holds host memory in a sparse
+array. Software is played by one ring agent per ring, which writes
+descriptors into ring memory, rings the doorbell, picks up completions by
+their phase bit and hands completion slots back through ``CQ_HEAD``. Trees are
+written into the node pool by a tree builder and handed in through the tree
+table registers while the engine is idle. Expected results come only from a
+transaction-level reference model, so no value is taken from the design.
+
+The testbench is written in plain SystemVerilog classes (no UVM) and lives in
+``dv/tb``. ``dv/tb/tb.f`` lists its files, the top is ``tb_fx_top`` and the
+test is chosen with ``+TEST=<name>``. The design's file list and the macro
+list go in front of it. A run passes when the simulator exits with 0 and the
+log holds a line that starts with ``PASSED``.
+
+Components
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - File
+     - Role
+   * - ``fx_axi_mem``
+     - ``fx_axi_mem.sv``
+     - AXI4 subordinate and host memory, checks of the AXI rules and the ID
+       table, error injection, bandwidth counters
+   * - ``fx_axil_driver``
+     - ``fx_axil_driver.sv``
+     - Register reads and writes, one at a time, response checked
+   * - ``fx_ring_agent``
+     - ``fx_ring_agent.sv``
+     - Ring set-up, posting, doorbells, completion pick-up, ``CQ_HEAD``
+       return, optional hold of ``CQ_HEAD``
+   * - ``fx_tree_builder``
+     - ``fx_tree_builder.sv``
+     - Well-formed trees of a chosen height, fill and key pattern
+   * - ``fx_ref_model``
+     - ``fx_ref_model.sv``
+     - One ordered map per tree, command table, decode and key composition
+   * - ``fx_scoreboard``
+     - ``fx_scoreboard.sv``
+     - Per-completion checks in ring order and result replay in CSN order
+   * - ``fx_tree_checker``
+     - ``fx_tree_checker.sv``
+     - Walk of a tree's memory image after a flush
+   * - ``fx_env``, tests
+     - ``fx_env.sv``, ``fx_tests.sv``
+     - Reset, configuration, traffic, the final verdict
+
+Memory model
+~~~~~~~~~~~~
+
+Host memory is kept as 32-byte beats in an associative array, so the pool can
+be spread over a large address range at no cost. Every read burst waits a
+configurable latency (4 cycles plus up to 3 of jitter by default, 60 cycles
+without jitter in the bandwidth test). Read beats of ready bursts are picked
+at random across IDs, so beats interleave and bursts on different IDs finish
+out of order, while one ID keeps its order. Interleaving can be switched off.
+Each channel has its own throttle in percent: ``arready``, ``awready`` and
+``wready`` are dropped at random, and ``rvalid`` and ``bvalid`` are held back
+at random. Write data may arrive ahead of its address.
+
+The model checks on every burst:
+
+- ``arsize``/``awsize`` 5, INCR, cache ``0011``, prot 0, beat-aligned address
+  and no 4 KiB crossing.
+- The ID against the ID table of the interface specification. Node reads and
+  writes are 16 beats, 512-byte aligned and inside the pool. Descriptor
+  fetches of ring ``n`` use ID ``32 + n``, carry whole descriptors and stay
+  inside ring ``n``'s submission ring. Completion writes of ring ``n`` use ID
+  ``40 + n``, are one beat with a full strobe and fall inside ring ``n``'s
+  completion ring. IDs that the table does not give to a direction are errors.
+- A stalled request keeps ``valid`` and its payload until it is taken.
+- ``wlast`` is set exactly on the last beat of a burst.
+- ``rready`` and ``bready`` are low while ``rst_n`` is low. Every outstanding
+  transaction is dropped at reset, since the memory path is reset together with
+  the block.
+
+Errors are injected as ``SLVERR`` for an address range and a transaction
+kind (node read, descriptor fetch, completion write, node write).
+
+Ring agent
+~~~~~~~~~~
+
+The agent keeps absolute counts of posted, consumed and released entries. It
+posts a random batch of up to ``max_batch`` descriptors and writes ``SQ_TAIL``
+once per batch, so doorbells land at varying offsets. A slot is reused only
+after its completion has been seen, which keeps at most ``2^SQ_SIZE - 1``
+descriptors posted. Completions are found by their phase bit and returned in
+batches through ``CQ_HEAD``. With ``hold_cq`` set the agent keeps reading its
+completion ring but returns nothing, so the ring fills.
+
+The agent also watches the completion writes on the port. Each one must go to
+the next slot in order, and it must never land on an entry that software has
+not yet returned.
+
+Reference model and scoreboard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each tree is an associative array of keys to values. ``first`` and ``last``
+give MIN and MAX. SUCC, PRED and COUNT use a binary search over a sorted copy
+of the keys, because in one of our simulators ``next`` and ``prev`` do not
+search from an index that is not in the array. The self-test checks all of
+them against a walk and against a brute-force list. INSERT and DELETE are
+modelled as well.
+
+Which commands exist in the build is decided in one place,
+``fx_ref_model::engine_present``, and every other opcode is expected to
+complete INVALID. All twelve commands are in the build. The model predicts the
+results of the lookups, INSERT and DELETE (``fx_ref_model::modelled``). SCAN
+and the set operations are not modelled yet, so tests send them only in forms
+that must complete INVALID (a bad tree id, a bad composition field, or an
+output tree equal to an input).
+
+The scoreboard takes completions from each ring in ring order and checks right
+away:
+
+- The tag and opcode are those of the oldest posted descriptor of the ring,
+  which also proves ring order.
+- Bits 6:5 are zero and ``replaced`` is only set by INSERT. The agent finds
+  entries by the phase of the pass, so a wrong phase leaves an entry unseen,
+  which the order check of the completion writes or the watchdog reports.
+- INVALID is reported exactly for the INVALID cases, with key, value and all
+  CSNs zero.
+- ``csn_b`` and ``csn_out`` are zero outside set operations, and the CSNs of
+  one ring on one tree never fall.
+
+Key composition is worked out from the ring's four result registers. The
+scoreboard fills them from the completions of the same ring in ring order,
+each of which is itself checked, and clears them when the ring is enabled.
+
+Results are checked by replay. Completions are collected per tree, sorted by
+CSN with successful writers ahead of readers of the same CSN, and run against
+the model at every drain point. A reader must report the CSN that the model
+has reached, and a writer must raise it by exactly one. A DELETE that finds
+nothing counts as a reader.
+
+Tree checker
+~~~~~~~~~~~~
+
+The tree checker flushes the cache through ``CTRL.FLUSH`` while the engine is
+idle, reads each tree's root and height from the tree table and ``BUMP``, and
+walks the image from the root. It checks the rules of the node format: keys
+increase strictly within the fences, entry keys match the children's low fences and
+the children's high fences follow, all leaves are at level 0 and the root at
+``height - 1``, every non-root node holds at least 15 entries, subtree and
+child counts are exact, right links chain each level, each node is reached
+once and lies below ``BUMP``, and the tree id and reserved header bytes are
+right. The keys and values found must equal the model's map.
+
+Tests
+-----
+
+Every test ends with a replay of all completions and fails when any check
+failed or when fewer commands than its minimum were checked. A watchdog stops
+a run after 4,000,000 cycles (``+MAX_CYCLES``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does and checks
+   * - ``smoke``
+     - 24 SEARCHes on a height-2 tree from ring 0, hits and misses.
+   * - ``lookup_random``
+     - 14 trees of heights 0 to 4 with random fill and key patterns and one
+       tree of height 5, random ring sizes (including 4,096-entry rings) and
+       unaligned ring bases. Random SEARCH, PRED, SUCC, MIN, MAX and COUNT
+       from all eight rings, 15% with result registers and composition.
+       Sixteen phases of 1,000 commands, each with new backpressure (every
+       third phase without), read latency, jitter and interleaving. The tree
+       checker runs after every phase.
+   * - ``update_random``
+     - Four trees (empty, one leaf, heights 2 and 3) under random INSERT,
+       DELETE and lookups from all rings, 10% with composition. Even phases
+       grow the trees (35% INSERT, a quarter of them of new random keys),
+       odd phases shrink them (65% DELETE, mostly of existing keys). Eight phases of
+       1,000 commands, with the tree checker after each and ``TREE_CSN``
+       compared with the model at the end.
+   * - ``lookup_miss``
+     - 8,000 random lookups on a height-5 tree at minimum fill and a
+       height-4 tree of about 4,000 nodes, so most of them miss the node
+       cache. Read latency up to 40 cycles with 60 cycles of jitter, throttled
+       channels and interleaving on and off.
+   * - ``edges``
+     - SEARCH, PRED, SUCC and COUNT at keys 0, 1, all ones, below the minimum,
+       above the maximum and at both ends, COUNT with ``key > upper_key`` and
+       over the full range, on trees that hold keys 0 and all ones and on
+       trees that do not.
+   * - ``empty_single``
+     - An empty tree, single-leaf trees of 1, 2 and 30 keys, a tree that was
+       never handed in. Every lookup kind from all rings.
+   * - ``chained``
+     - Walks through a tree of MIN followed by SUCCs that each take their key
+       from the result register the one before wrote, so each command waits
+       on an owed register. Random composition (source register, half, offsets
+       and widths) from all rings.
+   * - ``invalid``
+     - Unknown opcodes, any opcode not in the build, ``tree_a`` of 64 and
+       above, composition fields with a width of 0 or above 64 or with
+       ``s + w`` or ``d + w`` above 64, disabled fields full of junk, and set
+       operations whose output is one of their inputs. Many INVALID commands
+       write a result register, which must then read zero.
+   * - ``cq_full``
+     - Ring 0 has an 8-entry completion ring that is never returned and 40
+       posted commands. The other rings must finish 1,260 commands. Ring 0
+       must write exactly 8 completions, and returning the slots completes
+       the rest.
+   * - ``two_blocked``
+     - Rings 0 and 1 have 4-entry completion rings held full and 20 posted
+       descriptors each. Ring 2 must still complete 400 commands.
+   * - ``fetch_error``
+     - A descriptor slot of ring 3 answers ``SLVERR``. Ring 3 must stop with
+       ``FETCH_ERROR``, ``SQ_HEAD`` at or before the failed slot, exactly the
+       descriptors before ``SQ_HEAD`` completed, ``INT_STATUS`` bit 11 and
+       ``irq``. The other rings finish. Re-enabling the ring clears the error
+       and it runs again.
+   * - ``node_error``
+     - A leaf and an unrelated internal node answer ``SLVERR``. SEARCHes whose
+       path passes either node must complete MEM_ERROR, the others succeed.
+       Once the error is gone, the same keys are found.
+   * - ``reset``
+     - Reset while all rings run. The register port must be quiet through the
+       synchronizer and must take a read presented in the first cycle after
+       the release. Afterwards all 64 trees read empty in the tree table and
+       through MIN and SEARCH, registers hold their reset values, and rebuilt
+       trees work.
+   * - ``interrupts``
+     - ``INT_STATUS`` completion bits of the rings that ran, ``INT_ENABLE``
+       masking, write-one-to-clear and ``irq`` following the enabled bits.
+   * - ``registers``
+     - ``ID``, reset values, address bits that read zero, byte strobes,
+       unmapped offsets, read-only registers, tree table staging and version,
+       ring pointers after traffic. A ring with ``SQ_SIZE`` 13 must not
+       fetch. With a node read held for 3,000 cycles, BUMP, STACK_DEPTH and
+       TREE_CMD writes must set ``REG_REJECT`` and change nothing.
+   * - ``tree_swap``
+     - Eight rounds of lookups, each followed by new trees of random height
+       (0 to 4) built on fresh node ids and handed in through ``TREE_CMD``
+       under the same tree ids, so a stale cached path shows up as a wrong
+       result. Then every ring is disabled and enabled again, and commands
+       that compose from its result registers must see zeros.
+   * - ``fatal``
+     - A completion write of ring 4 answers ``SLVERR``. ``STATUS.FATAL``,
+       ``FATAL_CAUSE`` bit 1, ``INT_STATUS`` bit 16 and ``irq`` must follow,
+       and no ring may fetch or complete anything posted afterwards.
+   * - ``same_key``
+     - Bursts of SEARCH, INSERT, DELETE and COUNT on one key from all eight
+       rings at random offsets, 100 rounds, checked by ring order, CSN order
+       and replay.
+   * - ``latency``
+     - Idle SEARCH on a height-4 tree whose path was just read. Cycles from
+       the handshake of the last read beat of the descriptor to the first
+       cycle of ``m_axi_awvalid`` of its completion, worst of 50.
+   * - ``throughput_one_ring``, ``throughput_eight_rings``
+     - 4,000 random SEARCHes on a height-3 tree whose leaves were all read
+       before, from one ring or from eight, 128-entry rings. Cycles per
+       completion between the 10th and 90th percentile of completion writes.
+   * - ``latency_mix``
+     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, on trees
+       of heights 2 and 3 from all eight rings with 128-entry rings.
+       Each command is timed from the handshake of the last read beat of its
+       descriptor to the first cycle of ``m_axi_awvalid`` of its completion,
+       pairing the k-th descriptor of a ring with its k-th completion.
+       ``+INSERT_PCT`` changes the mix for diagnosis.
+   * - ``bandwidth``
+     - 3,000 random SEARCHes on a height-4 tree of more than 4,096 nodes,
+       eight times the node cache, with 60-cycle read latency. Read beats per
+       cycle over the middle of the run.
+
+Targets
+~~~~~~~
+
+The target tests print their figure and fail when it is missed. The figures
+are those of the interface specification, section Latency and throughput.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Measure
+     - Target
+   * - ``latency``
+     - Worst idle SEARCH latency
+     - at most 48 cycles
+   * - ``throughput_one_ring``
+     - Cycles per completion, one ring
+     - at most 6
+   * - ``throughput_eight_rings``
+     - Cycles per completion, eight rings
+     - at most 6
+   * - ``latency_mix``
+     - Worst command latency, 70/30 SEARCH and INSERT
+     - at most 600 cycles
+   * - ``bandwidth``
+     - Read beats per cycle
+     - at least 0.70
+
+Coverage
+~~~~~~~~
+
+The scoreboard samples a covergroup on every completion: opcode (each lookup,
+INSERT and DELETE, SCAN and the set operations, unknown), status (OK,
+NOT_FOUND, NO_SPACE, INVALID, MEM_ERROR), ring, use of composition and of a
+result write, and the cross of opcode and status. The memory model counts
+injected errors per kind and node reads. Line and branch coverage of the design come from the other simulator
+run of the same testbench.
+
+Self-test
+~~~~~~~~~
+
+``tb_selftest`` (file list ``dv/tb/selftest.f``) runs without the design. It
+builds trees of heights 0 to 4 in every fill and key pattern and runs the tree
+checker on them, damages a tree in eleven ways (key order, leaf count, child
+count, right link, half fill, level, tree id, a child reached twice, a value,
+a key on the fence, height) and expects the checker to find each, checks PRED,
+SUCC, SEARCH, MIN, MAX and COUNT of the model against a brute-force list, and
+checks key composition and the INVALID rules on worked examples.
+
+Limits
+------
+
+SCAN and the set operations are not modelled, so their results, the scan
+output buffer and set-operation trees are not checked. NO_SPACE is never
+provoked (the pool is large) and node write errors, node read errors in an
+update's second pass and the free-list region are not tested. MEM_ERROR is
+predicted only for SEARCH, whose node path is known exactly.

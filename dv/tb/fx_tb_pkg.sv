@@ -1,0 +1,15 @@
+// Testbench classes of Forssa-IDX
+package fx_tb_pkg;
+  import fx_pkg::*;
+
+  `include "fx_tb_types.sv"
+  `include "fx_axi_mem.sv"
+  `include "fx_axil_driver.sv"
+  `include "fx_ref_model.sv"
+  `include "fx_tree_builder.sv"
+  `include "fx_tree_checker.sv"
+  `include "fx_scoreboard.sv"
+  `include "fx_ring_agent.sv"
+  `include "fx_env.sv"
+  `include "fx_tests.sv"
+endpackage

@@ -1,0 +1,4 @@
++incdir+dv/tb
+dv/tb/fx_tb_if.sv
+dv/tb/fx_tb_pkg.sv
+dv/tb/tb_fx_top.sv

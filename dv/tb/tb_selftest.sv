@@ -1,0 +1,281 @@
+// Checks of the tree builder, tree checker and reference model without the design
+module tb_selftest;
+  import fx_pkg::*;
+  import fx_tb_pkg::*;
+
+  logic clk = 0;
+  always #1 clk = ~clk;
+
+  fx_axi_if axi (clk);
+
+  int unsigned failures;
+
+  task automatic expect_true(bit cond, string what);
+    if (!cond) begin
+      failures++;
+      $error("selftest: %s", what);
+    end
+  endtask
+
+  // Trees of every height pass, and each kind of damage is found
+  task automatic check_builder(fx_axi_mem mem, fx_ref_model model, fx_tree_builder builder,
+                               fx_tree_checker tree_check);
+    int unsigned shapes = 0;
+    for (int height = 0; height <= 4; height++)
+      for (int mode = 0; mode < 3; mode++) begin
+        fx_tree_image img;
+        int unsigned n;
+        builder.fill = fx_tree_builder::fill_e'(mode);
+        builder.keys = fx_tree_builder::keys_e'(mode);
+        builder.root_children_max = (height >= 4) ? 2 : 5;
+        img = builder.build(height, height);
+        tree_check.bump = builder.bump;
+        n = tree_check.check(height, img.root, img.height);
+        foreach (tree_check.problems[i]) $display("  %s", tree_check.problems[i]);
+        expect_true(n == 0, $sformatf("clean tree height %0d mode %0d has %0d problems", height, mode, n));
+        $display("tree %0d height %0d fill mode %0d: %0d nodes, %0d keys", height, height, mode,
+                 img.node_count, model.trees[height].size());
+        shapes++;
+      end
+
+    begin
+      fx_tree_image img;
+      builder.fill = fx_tree_builder::FillMin;
+      builder.root_children_max = 2;
+      img = builder.build(5, 5);
+      tree_check.bump = builder.bump;
+      expect_true(tree_check.check(5, img.root, 5) == 0, "clean tree of height 5");
+      $display("tree 5 height 5: %0d nodes, %0d keys", img.node_count, model.trees[5].size());
+    end
+
+    // Damage a height-3 tree one way at a time and restore it
+    begin
+      fx_tree_image img;
+      builder.fill = fx_tree_builder::FillRandom;
+      builder.keys = fx_tree_builder::KeysSparse;
+      builder.root_children_max = 3;
+      img = builder.build(10, 3);
+      tree_check.bump = builder.bump;
+      expect_true(tree_check.check(10, img.root, 3) == 0, "clean tree 10");
+      for (int damage = 0; damage < 11; damage++) begin
+        fx_node leaf = img.levels[0][1];
+        fx_node inner = img.levels[1][0];
+        bit [47:0] leaf_addr = mem.pool_base + 512 * leaf.id;
+        bit [47:0] inner_addr = mem.pool_base + 512 * inner.id;
+        bit [4095:0] leaf_save = mem.read_block(leaf_addr, 16);
+        bit [4095:0] inner_save = mem.read_block(inner_addr, 16);
+        fx_node_t n;
+        int unsigned got;
+        string what;
+        bit [31:0] root = img.root;
+        int unsigned height = 3;
+        case (damage)
+          0: begin
+            n = leaf_save;
+            {n.entries[2].key, n.entries[3].key} = {n.entries[3].key, n.entries[2].key};
+            mem.write_block(leaf_addr, n, 16);
+            what = "keys out of order";
+          end
+          1: begin
+            n = leaf_save;
+            n.header.count++;
+            mem.write_block(leaf_addr, n, 16);
+            what = "leaf count off";
+          end
+          2: begin
+            n = inner_save;
+            n.entries[1].value[63:32]++;
+            mem.write_block(inner_addr, n, 16);
+            what = "child count off";
+          end
+          3: begin
+            n = leaf_save;
+            n.header.right = NodeNone;
+            mem.write_block(leaf_addr, n, 16);
+            what = "right link broken";
+          end
+          4: begin
+            n = leaf_save;
+            n.header.fill = 14;
+            n.header.count = 14;
+            mem.write_block(leaf_addr, n, 16);
+            what = "leaf under half full";
+          end
+          5: begin
+            n = leaf_save;
+            n.header.level = 1;
+            mem.write_block(leaf_addr, n, 16);
+            what = "wrong level";
+          end
+          6: begin
+            n = leaf_save;
+            n.header.tree = 11;
+            mem.write_block(leaf_addr, n, 16);
+            what = "wrong tree id";
+          end
+          7: begin
+            n = inner_save;
+            n.entries[2].value[31:0] = n.entries[1].value[31:0];
+            mem.write_block(inner_addr, n, 16);
+            what = "child reached twice";
+          end
+          8: begin
+            n = leaf_save;
+            n.entries[0].value ^= 1;
+            mem.write_block(leaf_addr, n, 16);
+            what = "value differs from the model";
+          end
+          9: begin
+            n = leaf_save;
+            n.entries[n.header.fill - 1].key = n.header.high_fence;
+            mem.write_block(leaf_addr, n, 16);
+            what = "key on the high fence";
+          end
+          10: begin
+            height = 4;
+            what = "height off by one";
+          end
+        endcase
+        got = tree_check.check(10, root, height);
+        $display("damage '%s': %0d problems, first: %s", what, got,
+                 got ? tree_check.problems[0] : "none");
+        expect_true(got != 0, $sformatf("tree_check missed: %s", what));
+        mem.write_block(leaf_addr, leaf_save, 16);
+        mem.write_block(inner_addr, inner_save, 16);
+      end
+      expect_true(tree_check.check(10, img.root, 3) == 0, "restored tree 10");
+    end
+  endtask
+
+  // Model queries against a brute-force scan of a sorted list
+  task automatic check_model(fx_ref_model model, fx_tree_builder builder);
+    for (int round = 0; round < 6; round++) begin
+      key_t list[$];
+      int unsigned tree = 20 + round;
+      builder.keys = fx_tree_builder::keys_e'(round % 3);
+      builder.root_children_max = 3;
+      void'(builder.build(tree, round % 3));
+      foreach (model.trees[tree].kv[k]) list.push_back(k);
+      for (int q = 0; q < 400; q++) begin
+        key_t key, upper;
+        fx_result_s r;
+        bit have;
+        key_t expect_key;
+        longint unsigned expect_count;
+        case ($urandom_range(4))
+          0: key = list.size() ? list[$urandom_range(list.size() - 1)] : 0;
+          1: key = list.size() ? list[$urandom_range(list.size() - 1)] + 1 : 1;
+          2: key = 0;
+          3: key = '1;
+          default: key = {$urandom, $urandom};
+        endcase
+        upper = $urandom_range(1) ? key + $urandom_range(5000) : {$urandom, $urandom};
+
+        r = model.execute(OpSearch, tree, key, 0, 0);
+        have = 0;
+        foreach (list[i]) if (list[i] == key) have = 1;
+        expect_true(have == (r.status == StatusOk) && r.key == key, $sformatf("SEARCH %0h", key));
+
+        r = model.execute(OpPred, tree, key, 0, 0);
+        have = 0;
+        foreach (list[i]) if (list[i] < key) begin have = 1; expect_key = list[i]; end
+        expect_true(have == (r.status == StatusOk) && (!have || r.key == expect_key) &&
+                    (have || r.key == key), $sformatf("PRED %0h", key));
+
+        r = model.execute(OpSucc, tree, key, 0, 0);
+        have = 0;
+        for (int i = list.size() - 1; i >= 0; i--) if (list[i] > key) begin have = 1; expect_key = list[i]; end
+        expect_true(have == (r.status == StatusOk) && (!have || r.key == expect_key),
+                    $sformatf("SUCC %0h", key));
+
+        r = model.execute(OpCount, tree, key, upper, 0);
+        expect_count = 0;
+        foreach (list[i]) if (list[i] >= key && list[i] <= upper) expect_count++;
+        expect_true(r.value == expect_count && r.status == StatusOk && r.key == 0,
+                    $sformatf("COUNT %0h..%0h gave %0d, list %0d", key, upper, r.value, expect_count));
+        expect_true(model.trees[tree].count_walk(key, upper) == expect_count,
+                    $sformatf("walked COUNT %0h..%0h", key, upper));
+      end
+      begin
+        fx_result_s rmin = model.execute(OpMin, tree, 0, 0, 0);
+        fx_result_s rmax = model.execute(OpMax, tree, 0, 0, 0);
+        if (list.size() == 0)
+          expect_true(rmin.status == StatusNotFound && rmax.status == StatusNotFound &&
+                      rmin.key == 0 && rmax.key == 0, "MIN and MAX of an empty tree");
+        else
+          expect_true(rmin.key == list[0] && rmax.key == list[$], "MIN and MAX");
+      end
+      $display("model round %0d: %0d keys", round, list.size());
+    end
+  endtask
+
+  // Key composition examples worked by hand
+  task automatic check_compose();
+    fx_desc_t desc = '0;
+    bit [127:0] regs[4];
+    key_t key;
+    bit bad;
+    regs[0] = {64'h1111_2222_3333_4444, 64'haaaa_bbbb_cccc_dddd};
+    regs[1] = '0;
+    regs[2] = '0;
+    regs[3] = {64'h0, 64'hffff_ffff_ffff_ffff};
+    desc.opcode = OpSearch;
+    desc.key = 64'h0123_4567_89ab_cdef;
+    desc.compose[0] = '{enable: 1, src_index: 0, value_half: 0, src_offset: 0, dst_offset: 0,
+                        width: 16, reserved: 0};
+    bad = fx_ref_model::decode(desc, regs, key);
+    expect_true(!bad && key == 64'h0123_4567_89ab_dddd, $sformatf("compose low 16 gave %h", key));
+    desc.compose[1] = '{enable: 1, src_index: 0, value_half: 1, src_offset: 48, dst_offset: 32,
+                        width: 16, reserved: 0};
+    bad = fx_ref_model::decode(desc, regs, key);
+    expect_true(!bad && key == 64'h0123_1111_89ab_dddd, $sformatf("compose value half gave %h", key));
+    desc.compose[2] = '{enable: 1, src_index: 3, value_half: 0, src_offset: 0, dst_offset: 0,
+                        width: 64, reserved: 0};
+    bad = fx_ref_model::decode(desc, regs, key);
+    expect_true(!bad && key == '1, $sformatf("compose full width gave %h", key));
+    desc.compose[3] = '{enable: 1, src_index: 3, value_half: 0, src_offset: 1, dst_offset: 0,
+                        width: 64, reserved: 0};
+    bad = fx_ref_model::decode(desc, regs, key);
+    expect_true(bad, "s + w over 64 is INVALID");
+    desc.compose[3] = '{enable: 0, src_index: 3, value_half: 0, src_offset: 1, dst_offset: 0,
+                        width: 0, reserved: 0};
+    bad = fx_ref_model::decode(desc, regs, key);
+    expect_true(!bad, "a disabled field is ignored");
+    desc.compose[3].enable = 0;
+    desc.opcode = OpUnion;
+    desc.tree_a = 3;
+    desc.tree_b = 4;
+    desc.tree_out = 3;
+    bad = fx_ref_model::decode(desc, regs, key);
+    expect_true(bad, "a set operation into one of its inputs is INVALID");
+    desc.tree_out = 5;
+    bad = fx_ref_model::decode(desc, regs, key);
+    expect_true(!bad, "a set operation into a third tree is valid");
+    desc.opcode = 8'h0d;
+    bad = fx_ref_model::decode(desc, regs, key);
+    expect_true(bad, "opcode 0x0d is INVALID");
+  endtask
+
+  initial begin
+    fx_axi_mem mem;
+    fx_ref_model model;
+    fx_tree_builder builder;
+    fx_tree_checker tree_check;
+
+    mem = new(axi);
+    mem.pool_base = fx_layout::PoolBase;
+    model = new();
+    builder = new(mem, model, fx_layout::PoolBase);
+    tree_check = new(mem, model);
+    tree_check.pool_base = fx_layout::PoolBase;
+    tree_check.pool_nodes = fx_layout::PoolNodes;
+
+    check_builder(mem, model, builder, tree_check);
+    check_model(model, builder);
+    check_compose();
+
+    if (failures == 0 && fx_report::errors == 0) $display("PASSED selftest");
+    else $display("FAILED selftest: %0d failures", failures);
+    $finish;
+  end
+endmodule
