@@ -31,7 +31,8 @@ run_one() {
   indent=$(sed -n "${line}p" "$dir/$file" | sed 's/[^ ].*//')
   awk -v n="$line" -v text="$indent$new" 'FNR == n { print text; next } { print }' "$dir/$file" > "$dir/$file.new"
   mv "$dir/$file.new" "$dir/$file"
-  timeout 900 make -C "$dir" "$test" SEEDS=1 > "$dir/run.log" 2>&1
+  # A fault can make a testbench report every cycle, so logs are capped at 1 GiB
+  (ulimit -f 2097152; timeout 900 make -C "$dir" "$test" SEEDS=1 > "$dir/run.log" 2>&1)
   local status=$?
   if [[ $status -eq 0 ]]; then
     echo "$id survived"
