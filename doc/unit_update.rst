@@ -5,10 +5,12 @@ Update engine
 dispatcher hands over takes one of eight slots and makes a latched descent
 from its tree's anchor to the leaf. Wherever a node is safe and the node
 reservation covers the worst case below it, the slot releases its latched
-ancestors, each with a count-add of the op's count delta. At the leaf the
-slot reserves its exact need, and the modification then runs in
-``fx_update_modify``, which drives the node datapath and writes the new
-images. The rules of the protocol model are followed as they stand there.
+ancestors, each with a count-add of the op's count delta. An edit that stays
+inside its leaf goes from the leaf read straight into the node datapath in
+``fx_update_edit``, and edits of different slots overlap there one per cycle.
+Every other change reserves its exact need at the leaf and runs in
+``fx_update_modify``, one slot at a time. The rules of the protocol model are
+followed as they stand there.
 
 .. list-table::
    :header-rows: 1
@@ -23,11 +25,13 @@ images. The rules of the protocol model are followed as they stand there.
    * - ``fx_update_visit.sv``
      - Check of each latched node read and choice of the entry on the path
    * - ``fx_update_modify.sv``
-     - Modification of one slot at a time, with the datapath instance
+     - Structural modification of one slot at a time
+   * - ``fx_update_edit.sv``
+     - Leaf edits, the datapath instance and the node write port
 
 The file order for a build is ``fx_update_latch.sv``, ``fx_update_visit.sv``,
-``fx_update_modify.sv`` and ``fx_update.sv``, after ``fx_pkg.sv``,
-``fx_update_pkg.sv`` and the datapath files.
+``fx_update_modify.sv``, ``fx_update_edit.sv`` and ``fx_update.sv``, after
+``fx_pkg.sv``, ``fx_update_pkg.sv`` and the datapath files.
 
 Slots
 -----
@@ -59,6 +63,9 @@ follows from ``found`` at pass one: +1 for a new key, 0 for an overwrite and
    * - sibling try
      - Latch the sibling (entry 9) of an underflowing node while its parent
        is held, left first
+   * - edit read, edit wait, edit run
+     - Read the latched leaf for a leaf edit, offer it to the datapath and
+       wait for its write
    * - modify wait, modify
      - Wait for the modification engine, then let it run
    * - release
@@ -106,10 +113,37 @@ A ``RspRetry`` issues the read again, and a ``RspParked`` waits for the
 slot's wake bit. A wake with ``error`` stops the slot and raises
 ``modify_read_error`` for one cycle.
 
-Modification
-------------
+Leaf edits
+----------
 
-One slot at a time owns the modification engine. It rereads every image it
+Most changes stay inside one leaf: an overwrite, an insert into a leaf with
+fewer than 30 entries, and a delete from a non-root leaf with more than 15.
+None of them allocates, frees or touches the tree table. The leaf visit of
+the descent already has the image, so ``fx_update_edit`` registers the
+response for one cycle and offers the edit in the next, together with the
+visit's check. An accepted edit makes the slot release its ancestors (with
+count-adds for a new key or a delete) while the edit is in the datapath, and
+only the leaf stays latched until its write. This is the release that a safe
+leaf makes anyway. One response register is enough because every captured
+image is offered exactly once.
+
+An edit that finds the datapath stalled is dropped, and the slot continues
+as before: it reserves at the leaf, reads the latched leaf again (edit read)
+and offers the edit once more. A retry or a park of that read is handled as
+in the descent.
+
+The datapath carries the slot number through its six stages, and a mask of
+slots with an edit inside tells an edit result from a result of the
+structural engine. The result at the output owns the node write port, so the
+two never write at once. Edits take the datapath ahead of the structural
+engine. While the structural engine offers a command, no edit read is
+issued and no leaf visit goes to the datapath, so it waits for at most the
+edits already between response and offer.
+
+Structural modification
+-----------------------
+
+One slot at a time owns the structural engine. It rereads every image it
 needs under the slot's latches, so the slots keep only ids, entry indexes
 and fills. Each level runs one datapath command, and its images are written
 in the datapath's order before the next level starts.
@@ -182,16 +216,15 @@ low while a slot waits for limbo entries or for a quiet pool.
 What is serialized
 ------------------
 
-Only the modification is serialized. Descents, latch waits, reservations
-and releases of all slots run together. The engine holds one slot for one
-leaf edit for about 15 cycles (a read, six datapath cycles and the write),
-and a split level takes about 25. Under the 70/30 mix at full load about ten
-inserts are in flight, so a leaf edit waits at most for seven others, about
-100 to 200 cycles, well inside 600 cycles. A split cascade through three
-levels holds the engine for about 150 cycles, which is rare. A cache miss
-during a modification stalls the engine for the fill, which is the main risk
-to the bound when the tree is not resident. Ops on one leaf serialize on its
-latch whatever the engine does.
+Only structural changes are serialized. Descents, latch waits,
+reservations, releases and leaf edits of all slots run together, and a leaf
+edit takes the datapath for one cycle. A split level holds the structural
+engine for about 25 cycles and a cascade through three levels for about 150,
+but under random inserts only about one insert in twenty splits. A cache
+miss during a structural change stalls that engine for the fill, while leaf
+edits go on. Ops on one leaf serialize on its latch, and the inserts of one
+tree serialize on its anchor and root latches, which every descent holds for
+about one node read each.
 
 Verification
 ------------
@@ -235,6 +268,7 @@ values with the reference.
      - One ``modify_read_error`` pulse
 
 The test fails unless each structure step, a root split, a collapse, an
-emptied tree and a split at level 2 were reached. The bound checker asserts
+emptied tree, a split at level 2 and leaf edits both from the visit and
+after a second read were reached. The bound checker asserts
 stable handshakes, latch exclusivity, releases only of held latches, the
 count-add deltas and the NO_SPACE payload.

@@ -44,6 +44,7 @@ rtl/fx_update_datapath.sv
 rtl/fx_update_latch.sv
 rtl/fx_update_visit.sv
 rtl/fx_update_modify.sv
+rtl/fx_update_edit.sv
 rtl/fx_update.sv
 rtl/fx_scanset_pkg.sv
 rtl/fx_scanset_fetch.sv

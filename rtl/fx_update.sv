@@ -2,10 +2,11 @@
 // one of eight slots and makes a latched descent from its tree's anchor,
 // releasing ancestors with count-adds wherever a node is safe and the node
 // reservation covers the worst case below. Descents of all slots interleave
-// on shared ports, and the modification then runs one slot at a time in
-// fx_update_modify.
+// on shared ports. Edits inside one leaf overlap in fx_update_edit, and
+// structural changes run one slot at a time in fx_update_modify.
 module fx_update
   import fx_pkg::*;
+  import fx_update_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -69,6 +70,9 @@ module fx_update
   localparam int unsigned KindWidth = 2;
   localparam int unsigned EntryAnchor = 0;
   localparam int unsigned EntrySibling = 9;
+  localparam logic [Entries-1:0] LeafEntry = Entries'(1) << 1;
+  localparam logic [Entries-1:0] LeafWritten = Entries'(1) << EntryAnchor | Entries'(1) << 1 |
+      Entries'(1) << EntrySibling;
 
   localparam logic [KindWidth-1:0] KindOverwrite = 2'd0;
   localparam logic [KindWidth-1:0] KindInsert = 2'd1;
@@ -93,139 +97,162 @@ module fx_update
     SlotSiblingTry,
     SlotModifyWait,
     SlotModify,
+    SlotEditRead,
+    SlotEditWait,
+    SlotEditMiss,
+    SlotEditRun,
     SlotUnreserve,
     SlotResult,
     SlotHalt
   } fx_slot_state_e;
 
   // Slot registers
-  fx_slot_state_e [        Slots-1:0]                                     state_q;
-  fx_slot_state_e [        Slots-1:0]                                     after_q;
-  logic           [        Slots-1:0][ CtxIdWidth-1:0]                    ctx_q;
-  logic           [        Slots-1:0][  KindWidth-1:0]                    kind_q;
-  logic           [        Slots-1:0][TreeIdWidth-1:0]                    tree_q;
-  logic           [        Slots-1:0][   KeyWidth-1:0]                    key_q;
-  logic           [        Slots-1:0][ ValueWidth-1:0]                    value_q;
-  logic           [        Slots-1:0][ ValueWidth-1:0]                    old_value_q;
-  logic           [        Slots-1:0][HeightWidth-1:0]                    height_q;
-  logic           [        Slots-1:0][ LevelWidth-1:0]                    level_q;
-  logic           [        Slots-1:0][ LevelWidth-1:0]                    work_level_q;
-  logic           [        Slots-1:0][NodeIdWidth-1:0]                    next_id_q;
-  logic           [        Slots-1:0][HeightWidth-1:0]                    target_q;
-  logic           [        Slots-1:0][HeightWidth-1:0]                    node_held_q;
-  logic           [        Slots-1:0][HeightWidth-1:0]                    limbo_held_q;
-  logic           [        Slots-1:0]                                     no_space_q;
-  logic           [        Slots-1:0][    Entries-1:0]                    plain_q;
-  logic           [        Slots-1:0][    Entries-1:0]                    count_q;
-  logic           [        Slots-1:0]                                     pass_q;
-  logic           [        Slots-1:0][      Slots-1:0]                    older_q;
+  fx_slot_state_e    [        Slots-1:0]                                     state_q;
+  fx_slot_state_e    [        Slots-1:0]                                     after_q;
+  logic              [        Slots-1:0][ CtxIdWidth-1:0]                    ctx_q;
+  logic              [        Slots-1:0][  KindWidth-1:0]                    kind_q;
+  logic              [        Slots-1:0][TreeIdWidth-1:0]                    tree_q;
+  logic              [        Slots-1:0][   KeyWidth-1:0]                    key_q;
+  logic              [        Slots-1:0][ ValueWidth-1:0]                    value_q;
+  logic              [        Slots-1:0][ ValueWidth-1:0]                    old_value_q;
+  logic              [        Slots-1:0][HeightWidth-1:0]                    height_q;
+  logic              [        Slots-1:0][ LevelWidth-1:0]                    level_q;
+  logic              [        Slots-1:0][ LevelWidth-1:0]                    work_level_q;
+  logic              [        Slots-1:0][NodeIdWidth-1:0]                    next_id_q;
+  logic              [        Slots-1:0][HeightWidth-1:0]                    target_q;
+  logic              [        Slots-1:0][HeightWidth-1:0]                    node_held_q;
+  logic              [        Slots-1:0][HeightWidth-1:0]                    limbo_held_q;
+  logic              [        Slots-1:0]                                     no_space_q;
+  logic              [        Slots-1:0][    Entries-1:0]                    plain_q;
+  logic              [        Slots-1:0][    Entries-1:0]                    count_q;
+  logic              [        Slots-1:0]                                     pass_q;
+  logic              [        Slots-1:0]                                     edit_finished_q;
+  logic              [        Slots-1:0][      Slots-1:0]                    older_q;
 
   // Latched path of each slot
-  logic           [        Slots-1:0][  MaxHeight-1:0][  NodeIdWidth-1:0] path_id_q;
-  logic           [        Slots-1:0][  MaxHeight-1:0][EntryIdxWidth-1:0] path_index_q;
-  logic           [        Slots-1:0][  MaxHeight-1:0][    FillWidth-1:0] path_fill_q;
-  logic           [        Slots-1:0][  MaxHeight-1:0][  NodeIdWidth-1:0] path_left_q;
-  logic           [        Slots-1:0][  MaxHeight-1:0][  NodeIdWidth-1:0] path_right_q;
-  logic           [        Slots-1:0][  MaxHeight-1:0]                    path_has_left_q;
+  logic              [        Slots-1:0][  MaxHeight-1:0][  NodeIdWidth-1:0] path_id_q;
+  logic              [        Slots-1:0][  MaxHeight-1:0][EntryIdxWidth-1:0] path_index_q;
+  logic              [        Slots-1:0][  MaxHeight-1:0][    FillWidth-1:0] path_fill_q;
+  logic              [        Slots-1:0][  MaxHeight-1:0][  NodeIdWidth-1:0] path_left_q;
+  logic              [        Slots-1:0][  MaxHeight-1:0][  NodeIdWidth-1:0] path_right_q;
+  logic              [        Slots-1:0][  MaxHeight-1:0]                    path_has_left_q;
 
   // Shared port state
-  logic                                                                   req_valid_q;
-  fx_node_req_t                                                           req_q;
-  logic                                                                   count_valid_q;
-  logic           [    SlotWidth-1:0]                                     count_slot_q;
-  logic           [   EntryWidth-1:0]                                     count_entry_q;
-  fx_count_add_t                                                          count_add_q;
-  logic                                                                   result_valid_q;
-  fx_result_t                                                             result_q;
-  logic           [              1:0]                                     tree_pipe_valid_q;
-  logic           [              1:0][  SlotWidth-1:0]                    tree_pipe_slot_q;
-  logic                                                                   token_start_q;
-  logic           [    SlotWidth-1:0]                                     token_slot_q;
-  logic                                                                   fatal_q;
+  logic                                                                      req_valid_q;
+  fx_node_req_t                                                              req_q;
+  logic                                                                      count_valid_q;
+  logic              [    SlotWidth-1:0]                                     count_slot_q;
+  logic              [   EntryWidth-1:0]                                     count_entry_q;
+  fx_count_add_t                                                             count_add_q;
+  logic                                                                      result_valid_q;
+  fx_result_t                                                                result_q;
+  logic              [              1:0]                                     tree_pipe_valid_q;
+  logic              [              1:0][  SlotWidth-1:0]                    tree_pipe_slot_q;
+  logic                                                                      token_start_q;
+  logic              [    SlotWidth-1:0]                                     token_slot_q;
+  logic                                                                      fatal_q;
 
   // Requests and grants
-  logic           [        Slots-1:0]                                     free_slot;
-  logic           [        Slots-1:0]                                     busy_slot;
-  logic                                                                   start_fire;
-  logic           [    SlotWidth-1:0]                                     start_slot;
-  logic           [        Slots-1:0]                                     want_try;
-  logic           [        Slots-1:0]                                     want_tree;
-  logic           [        Slots-1:0]                                     want_read;
-  logic           [        Slots-1:0]                                     want_reserve;
-  logic           [        Slots-1:0]                                     want_unreserve;
-  logic           [        Slots-1:0]                                     want_limbo;
-  logic           [        Slots-1:0]                                     want_limbo_return;
-  logic           [        Slots-1:0]                                     want_count;
-  logic           [        Slots-1:0]                                     want_plain;
-  logic           [        Slots-1:0]                                     want_token;
-  logic           [        Slots-1:0]                                     want_result;
-  logic           [        Slots-1:0]                                     grant_try;
-  logic           [        Slots-1:0]                                     grant_tree;
-  logic           [        Slots-1:0]                                     grant_read;
-  logic           [        Slots-1:0]                                     grant_reserve;
-  logic           [        Slots-1:0]                                     grant_unreserve;
-  logic           [        Slots-1:0]                                     grant_limbo;
-  logic           [        Slots-1:0]                                     grant_limbo_return;
-  logic           [        Slots-1:0]                                     grant_count;
-  logic           [        Slots-1:0]                                     grant_plain;
-  logic           [        Slots-1:0]                                     grant_token;
-  logic           [        Slots-1:0]                                     grant_result;
+  logic              [        Slots-1:0]                                     free_slot;
+  logic              [        Slots-1:0]                                     busy_slot;
+  logic                                                                      start_fire;
+  logic              [    SlotWidth-1:0]                                     start_slot;
+  logic              [        Slots-1:0]                                     want_try;
+  logic              [        Slots-1:0]                                     want_tree;
+  logic              [        Slots-1:0]                                     want_read;
+  logic              [        Slots-1:0]                                     want_reserve;
+  logic              [        Slots-1:0]                                     want_unreserve;
+  logic              [        Slots-1:0]                                     want_limbo;
+  logic              [        Slots-1:0]                                     want_limbo_return;
+  logic              [        Slots-1:0]                                     want_count;
+  logic              [        Slots-1:0]                                     want_plain;
+  logic              [        Slots-1:0]                                     want_token;
+  logic              [        Slots-1:0]                                     want_result;
+  logic              [        Slots-1:0]                                     grant_try;
+  logic              [        Slots-1:0]                                     grant_tree;
+  logic              [        Slots-1:0]                                     grant_read;
+  logic              [        Slots-1:0]                                     grant_reserve;
+  logic              [        Slots-1:0]                                     grant_unreserve;
+  logic              [        Slots-1:0]                                     grant_limbo;
+  logic              [        Slots-1:0]                                     grant_limbo_return;
+  logic              [        Slots-1:0]                                     grant_count;
+  logic              [        Slots-1:0]                                     grant_plain;
+  logic              [        Slots-1:0]                                     grant_token;
+  logic              [        Slots-1:0]                                     grant_result;
 
-  logic           [        Slots-1:0][HeightWidth-1:0]                    need;
-  logic           [        Slots-1:0][HeightWidth-1:0]                    goal;
-  logic           [        Slots-1:0][    Entries-1:0]                    above;
-  logic           [        Slots-1:0][NodeIdWidth-1:0]                    sibling_id;
-  logic           [        Slots-1:0]                                     sibling_left;
-  logic           [        Slots-1:0][ EntryWidth-1:0]                    count_pick;
-  logic           [        Slots-1:0][ EntryWidth-1:0]                    plain_pick;
-  logic           [        Slots-1:0]                                     count_busy;
-  logic           [        Slots-1:0]                                     safe_visit;
-  logic           [        Slots-1:0]                                     underflow_leaf;
+  logic              [        Slots-1:0][HeightWidth-1:0]                    need;
+  logic              [        Slots-1:0][HeightWidth-1:0]                    goal;
+  logic              [        Slots-1:0][    Entries-1:0]                    above;
+  logic              [        Slots-1:0][NodeIdWidth-1:0]                    sibling_id;
+  logic              [        Slots-1:0]                                     sibling_left;
+  logic              [        Slots-1:0][ EntryWidth-1:0]                    count_pick;
+  logic              [        Slots-1:0][ EntryWidth-1:0]                    plain_pick;
+  logic              [        Slots-1:0]                                     count_busy;
+  logic              [        Slots-1:0]                                     safe_visit;
+  logic              [        Slots-1:0]                                     underflow_leaf;
+  logic              [        Slots-1:0]                                     leaf_only;
+  logic              [        Slots-1:0]                                     visit_leaf_only;
+  logic                                                                      edit_go;
+  logic              [        Slots-1:0]                                     edit_wait;
+  logic              [        Slots-1:0]                                     edit_remove;
+  logic              [        Slots-1:0][NodeIdWidth-1:0]                    edit_leaf;
 
   // Submodule signals
-  logic                                                                   try_valid;
-  logic           [    SlotWidth-1:0]                                     try_slot;
-  logic           [   EntryWidth-1:0]                                     try_entry;
-  logic           [LatchKeyWidth-1:0]                                     try_key;
-  logic                                                                   try_granted;
-  logic                                                                   release_valid;
-  logic           [    SlotWidth-1:0]                                     release_slot;
-  logic           [   EntryWidth-1:0]                                     release_entry;
-  logic                                                                   handoff_valid;
-  logic           [    SlotWidth-1:0]                                     handoff_slot;
-  logic           [        Slots-1:0][    Entries-1:0]                    held;
+  logic                                                                      try_valid;
+  logic              [    SlotWidth-1:0]                                     try_slot;
+  logic              [   EntryWidth-1:0]                                     try_entry;
+  logic              [LatchKeyWidth-1:0]                                     try_key;
+  logic                                                                      try_granted;
+  logic                                                                      release_valid;
+  logic              [    SlotWidth-1:0]                                     release_slot;
+  logic              [   EntryWidth-1:0]                                     release_entry;
+  logic                                                                      handoff_valid;
+  logic              [    SlotWidth-1:0]                                     handoff_slot;
+  logic              [        Slots-1:0][    Entries-1:0]                    held;
 
-  logic                                                                   visit_valid_s1;
-  logic           [    SlotWidth-1:0]                                     visit_slot_s1;
-  fx_node_rsp_e                                                           visit_outcome_s1;
-  logic                                                                   visit_ok_s1;
-  logic           [    FillWidth-1:0]                                     visit_fill_s1;
-  logic           [EntryIdxWidth-1:0]                                     visit_index_s1;
-  logic           [  NodeIdWidth-1:0]                                     visit_child_s1;
-  logic           [  NodeIdWidth-1:0]                                     visit_left_s1;
-  logic           [  NodeIdWidth-1:0]                                     visit_right_s1;
-  logic                                                                   visit_has_left_s1;
-  logic           [        Slots-1:0][ LevelWidth-1:0]                    visit_level;
+  logic                                                                      visit_valid_s1;
+  logic              [    SlotWidth-1:0]                                     visit_slot_s1;
+  fx_node_rsp_e                                                              visit_outcome_s1;
+  logic                                                                      visit_ok_s1;
+  logic              [    FillWidth-1:0]                                     visit_fill_s1;
+  logic              [EntryIdxWidth-1:0]                                     visit_index_s1;
+  logic              [  NodeIdWidth-1:0]                                     visit_child_s1;
+  logic              [  NodeIdWidth-1:0]                                     visit_left_s1;
+  logic              [  NodeIdWidth-1:0]                                     visit_right_s1;
+  logic                                                                      visit_has_left_s1;
+  logic              [        Slots-1:0][ LevelWidth-1:0]                    visit_level;
 
-  logic                                                                   mod_busy;
-  logic                                                                   mod_done_valid;
-  logic                                                                   mod_done_cascade;
-  logic           [      Entries-1:0]                                     mod_done_plain;
-  logic           [      Entries-1:0]                                     mod_done_count;
-  logic                                                                   mod_alloc_fire;
-  logic                                                                   mod_free_fire;
-  logic                                                                   mod_req_valid;
-  logic           [  NodeIdWidth-1:0]                                     mod_req_id;
-  logic                                                                   mod_req_taken;
-  logic                                                                   mod_read_error;
+  logic                                                                      mod_busy;
+  logic                                                                      mod_done_valid;
+  logic                                                                      mod_done_cascade;
+  logic              [      Entries-1:0]                                     mod_done_plain;
+  logic              [      Entries-1:0]                                     mod_done_count;
+  logic                                                                      mod_alloc_fire;
+  logic                                                                      mod_free_fire;
+  logic                                                                      mod_req_valid;
+  logic              [  NodeIdWidth-1:0]                                     mod_req_id;
+  logic                                                                      mod_req_taken;
+  logic                                                                      mod_read_error;
+  logic                                                                      mod_cmd_valid;
+  fx_update_cmd_t                                                            mod_cmd;
+  logic                                                                      mod_cmd_ready;
+  logic                                                                      mod_result_valid;
+  fx_update_result_t                                                         mod_result;
+  logic                                                                      mod_result_ready;
+  logic                                                                      mod_write_valid;
+  fx_node_write_t                                                            mod_write;
+  logic                                                                      mod_write_ready;
+  logic                                                                      edit_accepted;
+  logic                                                                      edit_done_valid;
+  logic              [    SlotWidth-1:0]                                     edit_done_slot;
 
-  logic                                                                   req_load;
-  logic                                                                   count_accept;
-  logic                                                                   count_load;
-  logic                                                                   tree_data_valid;
-  logic           [    SlotWidth-1:0]                                     tree_data_slot;
-  logic           [        Slots-1:0]                                     wake_error;
-  logic           [  NumContexts-1:0]                                     pass_mask;
+  logic                                                                      req_load;
+  logic                                                                      count_accept;
+  logic                                                                      count_load;
+  logic                                                                      tree_data_valid;
+  logic              [    SlotWidth-1:0]                                     tree_data_slot;
+  logic              [        Slots-1:0]                                     wake_error;
+  logic              [  NumContexts-1:0]                                     pass_mask;
 
   // Oldest requester first
   function automatic logic [Slots-1:0] fx_oldest(input logic [Slots-1:0] want,
@@ -290,6 +317,25 @@ module fx_update
       underflow_leaf[s] = (kind_q[s] == KindDelete) && (height_q[s] > HeightWidth'(1)) &&
           (path_fill_q[s][0] == FillWidth'(MinFill));
 
+      // Edits that stay inside a non-root leaf, or a root leaf that keeps a key
+      unique case (kind_q[s])
+        KindOverwrite: leaf_only[s] = height_q[s] != '0;
+        KindInsert:
+        leaf_only[s] = (height_q[s] != '0) && (path_fill_q[s][0] < FillWidth'(NodeEntries));
+        default:
+        leaf_only[s] = (height_q[s] > HeightWidth'(1)) && (path_fill_q[s][0] > FillWidth'(MinFill));
+      endcase
+      edit_wait[s] = (state_q[s] == SlotEditWait) ||
+          ((state_q[s] == SlotReadWait) && (level_q[s] == '0));
+      unique case (kind_q[s])
+        KindOverwrite: visit_leaf_only[s] = 1'b1;
+        KindInsert: visit_leaf_only[s] = visit_fill_s1 < FillWidth'(NodeEntries);
+        default:
+        visit_leaf_only[s] = (height_q[s] > HeightWidth'(1)) && (visit_fill_s1 > FillWidth'(MinFill));
+      endcase
+      edit_remove[s] = (kind_q[s] == KindDelete);
+      edit_leaf[s]   = next_id_q[s];
+
       unique case (kind_q[s])
         KindOverwrite: safe_visit[s] = 1'b1;
         KindInsert: safe_visit[s] = visit_fill_s1 < FillWidth'(NodeEntries);
@@ -307,7 +353,8 @@ module fx_update
       want_try[s] = (state_q[s] == SlotAnchorTry) || (state_q[s] == SlotNodeTry) ||
           (state_q[s] == SlotSiblingTry);
       want_tree[s] = (state_q[s] == SlotTreeRead);
-      want_read[s] = (state_q[s] == SlotRead);
+      // Leaf reads hold back while the structural engine waits for the datapath
+      want_read[s] = (state_q[s] == SlotRead) || ((state_q[s] == SlotEditRead) && !mod_cmd_valid);
       want_reserve[s] = ((state_q[s] == SlotReserve) || (state_q[s] == SlotLeaf)) &&
           (goal[s] > node_held_q[s]);
       want_unreserve[s] = (((state_q[s] == SlotReserve) || (state_q[s] == SlotLeaf)) &&
@@ -434,9 +481,15 @@ module fx_update
       .cache_upd_rsp              (cache_upd_rsp),
       .cache_wake_valid           (cache_wake_valid),
       .cache_wake                 (cache_wake),
-      .upd_cache_write_valid      (upd_cache_write_valid),
-      .upd_cache_write            (upd_cache_write),
-      .cache_upd_write_ready      (cache_upd_write_ready),
+      .mod_edit_cmd_valid         (mod_cmd_valid),
+      .mod_edit_cmd               (mod_cmd),
+      .edit_mod_cmd_ready         (mod_cmd_ready),
+      .edit_mod_result_valid      (mod_result_valid),
+      .edit_mod_result            (mod_result),
+      .mod_edit_result_ready      (mod_result_ready),
+      .mod_edit_write_valid       (mod_write_valid),
+      .mod_edit_write             (mod_write),
+      .edit_mod_write_ready       (mod_write_ready),
       .upd_cache_tree_update_valid(upd_cache_tree_update_valid),
       .upd_cache_tree_update      (upd_cache_tree_update),
       .upd_mem_alloc_valid        (upd_mem_alloc_valid),
@@ -446,6 +499,39 @@ module fx_update
       .upd_mem_free_id            (upd_mem_free_id),
       .mem_upd_free_ready         (mem_upd_free_ready),
       .mod_read_error             (mod_read_error)
+  );
+
+  // A leaf visit goes straight to its edit unless the structural engine waits for the datapath
+  assign edit_go = (state_q[visit_slot_s1] == SlotEditWait) || (!mod_cmd_valid && visit_ok_s1 &&
+      (visit_outcome_s1 == RspHit) && visit_leaf_only[visit_slot_s1]);
+
+  fx_update_edit u_edit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cache_upd_rsp_valid  (cache_upd_rsp_valid),
+      .cache_upd_rsp        (cache_upd_rsp),
+      .slot_edit_wait       (edit_wait),
+      .slot_edit_go         (edit_go),
+      .slot_edit_remove     (edit_remove),
+      .slot_edit_tree       (tree_q),
+      .slot_edit_key        (key_q),
+      .slot_edit_value      (value_q),
+      .slot_edit_leaf       (edit_leaf),
+      .edit_slot_accepted   (edit_accepted),
+      .edit_slot_done_valid (edit_done_valid),
+      .edit_slot_done_slot  (edit_done_slot),
+      .mod_edit_cmd_valid   (mod_cmd_valid),
+      .mod_edit_cmd         (mod_cmd),
+      .edit_mod_cmd_ready   (mod_cmd_ready),
+      .edit_mod_result_valid(mod_result_valid),
+      .edit_mod_result      (mod_result),
+      .mod_edit_result_ready(mod_result_ready),
+      .mod_edit_write_valid (mod_write_valid),
+      .mod_edit_write       (mod_write),
+      .edit_mod_write_ready (mod_write_ready),
+      .upd_cache_write_valid(upd_cache_write_valid),
+      .upd_cache_write      (upd_cache_write),
+      .cache_upd_write_ready(cache_upd_write_ready)
   );
 
   // Start
@@ -605,7 +691,8 @@ module fx_update
   // Wakes of slots parked on a cache miss
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      wake_error[s] = cache_wake_valid && cache_wake.error && (state_q[s] == SlotMissWait) &&
+      wake_error[s] = cache_wake_valid && cache_wake.error &&
+          ((state_q[s] == SlotMissWait) || (state_q[s] == SlotEditMiss)) &&
           cache_wake.mask[RequesterUpdateBase+s];
     end
   end
@@ -712,6 +799,16 @@ module fx_update
                     count_q[s] <= '0;
                     after_q[s] <= SlotAnchorTry;
                     state_q[s] <= SlotRelease;
+                  end else if (level_q[s] == '0 && edit_accepted) begin
+                    // The leaf is safe, so the ancestors go while its edit is in the datapath
+                    plain_q[s] <= held[s] & ~LeafEntry;
+                    count_q[s] <= '0;
+                    if (kind_q[s] != KindOverwrite) begin
+                      plain_q[s] <= held[s] & LeafWritten & ~LeafEntry;
+                      count_q[s] <= held[s] & ~LeafWritten;
+                    end
+                    after_q[s] <= SlotEditRun;
+                    state_q[s] <= SlotRelease;
                   end else begin
                     next_id_q[s] <= visit_child_s1;
                     target_q[s]  <= (kind_q[s] == KindInsert) ? HeightWidth'(level_q[s]) : '0;
@@ -764,7 +861,10 @@ module fx_update
                 (grant_reserve[s] && mem_upd_reserve_ok)) begin
               node_held_q[s] <= goal[s];
               work_level_q[s] <= '0;
-              state_q[s] <= underflow_leaf[s] ? SlotSiblingTry : SlotModifyWait;
+              next_id_q[s] <= path_id_q[s][0];
+              if (underflow_leaf[s]) state_q[s] <= SlotSiblingTry;
+              else if (leaf_only[s]) state_q[s] <= SlotEditRead;
+              else state_q[s] <= SlotModifyWait;
             end else if (grant_reserve[s]) begin
               // NO_SPACE only with the pool quiet, otherwise wait for it without latches
               no_space_q[s] <= mem_upd_pool_quiet;
@@ -812,6 +912,41 @@ module fx_update
             if (mod_read_error && token_slot_q == SlotWidth'(s)) state_q[s] <= SlotHalt;
           end
 
+          SlotEditRead: begin
+            if (grant_read[s]) state_q[s] <= SlotEditWait;
+          end
+
+          SlotEditWait: begin
+            if (visit_valid_s1 && visit_slot_s1 == SlotWidth'(s)) begin
+              unique case (visit_outcome_s1)
+                RspHit:    state_q[s] <= edit_accepted ? SlotEditRun : SlotEditRead;
+                RspParked: state_q[s] <= SlotEditMiss;
+                default:   state_q[s] <= SlotEditRead;
+              endcase
+            end
+          end
+
+          SlotEditMiss: begin
+            if (wake_error[s]) begin
+              state_q[s] <= SlotHalt;
+            end else if (cache_wake_valid && cache_wake.mask[RequesterUpdateBase+s]) begin
+              state_q[s] <= SlotEditRead;
+            end
+          end
+
+          SlotEditRun: begin
+            if (edit_finished_q[s] || (edit_done_valid && edit_done_slot == SlotWidth'(s))) begin
+              plain_q[s] <= held[s];
+              count_q[s] <= '0;
+              if (kind_q[s] != KindOverwrite) begin
+                plain_q[s] <= held[s] & LeafWritten;
+                count_q[s] <= held[s] & ~LeafWritten;
+              end
+              after_q[s] <= SlotUnreserve;
+              state_q[s] <= SlotRelease;
+            end
+          end
+
           SlotRelease: begin
             if (grant_count[s]) count_q[s][count_pick[s]] <= 1'b0;
             if (grant_plain[s]) plain_q[s][plain_pick[s]] <= 1'b0;
@@ -843,6 +978,21 @@ module fx_update
             !count_busy[s] && (after_q[s] == SlotQuiet || after_q[s] == SlotLimbo ||
             after_q[s] == SlotUnreserve)) begin
           pass_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Edits that finish while their slot still releases the ancestors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edit_finished_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (state_q[s] == SlotEditRun) begin
+          edit_finished_q[s] <= 1'b0;
+        end else if (edit_done_valid && edit_done_slot == SlotWidth'(s)) begin
+          edit_finished_q[s] <= 1'b1;
         end
       end
     end

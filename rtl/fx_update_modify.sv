@@ -1,4 +1,4 @@
-// Modification of one update slot at a time. It works level by level up the
+// Structural modification of one update slot at a time. It works level by level up the
 // slot's latched chain: it rereads the latched images it needs, runs one
 // datapath command and writes the returned images, with the tree table
 // change and the frees placed in the order that latch-free readers rely on.
@@ -47,9 +47,17 @@ module fx_update_modify
     input  logic                           cache_wake_valid,
     input  fx_wake_t                       cache_wake,
 
-    output logic            upd_cache_write_valid,
-    output fx_node_write_t  upd_cache_write,
-    input  logic            cache_upd_write_ready,
+    // Datapath and node writes through the edit unit
+    output logic              mod_edit_cmd_valid,
+    output fx_update_cmd_t    mod_edit_cmd,
+    input  logic              edit_mod_cmd_ready,
+    input  logic              edit_mod_result_valid,
+    input  fx_update_result_t edit_mod_result,
+    output logic              mod_edit_result_ready,
+    output logic              mod_edit_write_valid,
+    output fx_node_write_t    mod_edit_write,
+    input  logic              edit_mod_write_ready,
+
     output logic            upd_cache_tree_update_valid,
     output fx_tree_update_t upd_cache_tree_update,
 
@@ -327,16 +335,12 @@ module fx_update_modify
 
   assign dp_cmd_valid = (state_q == ModCommand);
 
-  fx_update_datapath u_datapath (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctrl_dp_cmd_valid   (dp_cmd_valid),
-      .ctrl_dp_cmd         (dp_cmd),
-      .dp_ctrl_cmd_ready   (dp_cmd_ready),
-      .dp_ctrl_result_valid(dp_result_valid),
-      .dp_ctrl_result      (dp_result),
-      .ctrl_dp_result_ready(dp_result_ready)
-  );
+  assign mod_edit_cmd_valid = dp_cmd_valid;
+  assign mod_edit_cmd = dp_cmd;
+  assign dp_cmd_ready = edit_mod_cmd_ready;
+  assign dp_result_valid = edit_mod_result_valid;
+  assign dp_result = edit_mod_result;
+  assign mod_edit_result_ready = dp_result_ready;
 
   // Reads
   always_comb begin
@@ -380,11 +384,11 @@ module fx_update_modify
 
   assign image_wanted = write_is_image && plan_write_mask_q[write_position] &&
       dp_result.images[write_position].write;
-  assign upd_cache_write_valid = image_wanted;
-  assign upd_cache_write.id = dp_result.images[write_position].id;
-  assign upd_cache_write.node = dp_result.images[write_position].node;
+  assign mod_edit_write_valid = image_wanted;
+  assign mod_edit_write.id = dp_result.images[write_position].id;
+  assign mod_edit_write.node = dp_result.images[write_position].node;
   assign write_advance = (state_q == ModWrite) && (write_step_q != 3'd7) &&
-      (!image_wanted || cache_upd_write_ready);
+      (!image_wanted || edit_mod_write_ready);
   assign dp_result_ready = (state_q == ModWrite) && (write_step_q == 3'd7);
 
   // Tree table changes

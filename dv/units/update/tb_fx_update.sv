@@ -123,6 +123,8 @@ module tb_fx_update;
   // Coverage
   int unsigned          cov_step      [8];
   int unsigned          cov_split_level = 0;
+  int unsigned          cov_edit_visit = 0;
+  int unsigned          cov_edit_reread = 0;
   int unsigned          cov_quiet_wait = 0;
   int unsigned          cov_root_split = 0;
   int unsigned          cov_collapse = 0;
@@ -377,7 +379,7 @@ module tb_fx_update;
     end
   end
 
-  // Coverage of datapath steps
+  // Coverage of datapath steps and leaf edits
   always @(posedge clk) begin
     if (rst_n && dut.u_modify.dp_cmd_valid && dut.u_modify.dp_cmd_ready) begin
       cov_step[dut.u_modify.dp_cmd.op.step]++;
@@ -385,6 +387,12 @@ module tb_fx_update;
           int'(dut.u_modify.level_q) + 1 > cov_split_level) begin
         cov_split_level = int'(dut.u_modify.level_q) + 1;
       end
+    end
+
+    // Leaf edits straight from the visit and after a second read of the leaf
+    if (rst_n && dut.edit_accepted) begin
+      if (dut.state_q[dut.visit_slot_s1] == dut.SlotEditWait) cov_edit_reread++;
+      else cov_edit_visit++;
     end
   end
 
@@ -851,7 +859,13 @@ module tb_fx_update;
     $display("deepest split level %0d, root splits %0d, collapses %0d, emptied %0d, quiet waits %0d, parks %0d, no space %0d",
              cov_split_level, cov_root_split, cov_collapse, cov_empty, cov_quiet_wait, cov_parks,
              no_space_count);
+    $display("leaf edits from the visit %0d, after a second read %0d", cov_edit_visit,
+             cov_edit_reread);
     $display("max latency %0d cycles, %0d ops", max_latency, ops_done);
+    if (cov_edit_visit == 0 || cov_edit_reread == 0) begin
+      $error("a leaf edit path was not reached");
+      errors++;
+    end
     if (cov_step[1] == 0 || cov_step[2] == 0 || cov_step[3] == 0 || cov_step[4] == 0 ||
         cov_step[5] == 0 || cov_step[6] == 0 || cov_root_split == 0 || cov_collapse == 0 ||
         cov_empty == 0) begin
