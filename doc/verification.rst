@@ -112,11 +112,34 @@ modelled as well.
 
 Which commands exist in the build is decided in one place,
 ``fx_ref_model::engine_present``, and every other opcode is expected to
-complete INVALID. All twelve commands are in the build. The model predicts the
-results of the lookups, INSERT and DELETE (``fx_ref_model::modelled``). SCAN
-and the set operations are not modelled yet, so tests send them only in forms
-that must complete INVALID (a bad tree id, a bad composition field, or an
-output tree equal to an input).
+complete INVALID. All twelve commands are in the build and the model predicts
+all of them.
+
+SCAN returns up to ``max_count`` pairs of ``key`` to ``upper_key`` in key
+order, with the last key and the pair count as its result. Every scan writes
+into a buffer of its own that the environment fills with an address-dependent
+guard pattern before posting, including 32 bytes below it. Once the engine is
+idle, every byte of the pairs must equal the model's, and every guard byte
+past them and below the buffer must be unchanged. The memory model also checks
+at each write (ID 49) that the strobed bytes fall inside a registered buffer.
+A scan whose pairs reach an address range set to fail must complete
+MEM_ERROR, and then its pair bytes may hold either the pair or the guard.
+
+UNION, INTERSECT and DIFFERENCE build the output map in the model, taking the
+value of ``tree_a`` on a tie. A non-empty output gives OUTPUT_NOT_EMPTY. An
+empty result leaves the output unchanged and its CSN where it was. Output
+trees are added to the trees the tree checker walks.
+
+NO_SPACE is predicted from what the test knows of the pool. By default the
+pool is large and NO_SPACE is a mismatch. A test can give the model the exact
+number of free nodes and the builder's image of a tree, and then an INSERT of
+a new key needs one node per full node from the leaf up, plus one for a new
+root when the root is full. A set operation fails when the free nodes are
+fewer than the smallest tree of its result, and succeeds when they cover the
+largest well-formed tree of its input bound. Between the two, and everywhere
+in a test that sets ``tight`` (pool near exhaustion with commands in flight),
+both outcomes are accepted and the completion decides which one the model
+applies. The run prints how many completions were settled this way.
 
 The scoreboard takes completions from each ring in ring order and checks right
 away:
@@ -135,11 +158,15 @@ Key composition is worked out from the ring's four result registers. The
 scoreboard fills them from the completions of the same ring in ring order,
 each of which is itself checked, and clears them when the ring is enabled.
 
-Results are checked by replay. Completions are collected per tree, sorted by
-CSN with successful writers ahead of readers of the same CSN, and run against
-the model at every drain point. A reader must report the CSN that the model
-has reached, and a writer must raise it by exactly one. A DELETE that finds
-nothing counts as a reader.
+Results are checked by replay at every drain point. Each completion is placed
+on the queue of every tree it names, sorted by the CSN it reported there with
+the writer of a CSN ahead of its readers. A command runs against the model
+once it heads the queue of each of its trees, where readers of one CSN may go
+in any order. A reader must report the CSN that the model has reached, and a
+writer must raise it by exactly one. A DELETE that finds nothing counts as a
+reader, and so does a set operation on an output it left unchanged. When no
+command can run, the CSNs of two trees disagree on the order, which is
+reported as a mismatch before the oldest command is forced through.
 
 Tree checker
 ~~~~~~~~~~~~
@@ -153,6 +180,18 @@ the children's high fences follow, all leaves are at level 0 and the root at
 child counts are exact, right links chain each level, each node is reached
 once and lies below ``BUMP``, and the tree id and reserved header bytes are
 right. The keys and values found must equal the model's map.
+
+With ``balance`` set, the checker also accounts for the pool after the flush.
+It walks every one of the 64 roots in the tree table and reads the whole free
+stack, which the flush has spilled, from the free-list region as 32-bit ids
+from ``FREE_LIST_BASE``. The reachable nodes plus ``LIMBO_COUNT``, plus
+``STACK_DEPTH``, plus ``POOL_SIZE - BUMP`` must equal ``POOL_SIZE``. No node
+may be reached twice, and every id on the stack must lie below ``BUMP``,
+appear once and not be reachable. Tests that use the balance build their
+trees on ids counted up from 0, so every id below ``BUMP`` belongs to a tree.
+The interface specification does not give the layout of the free-list
+region, and the one used here is taken from the section Free stack of the
+memory unit document (Memory unit).
 
 Tests
 -----
@@ -273,6 +312,68 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
      - 3,000 random SEARCHes on a height-4 tree of more than 4,096 nodes,
        eight times the node cache, with 60-cycle read latency. Read beats per
        cycle over the middle of the run.
+   * - ``scan_set_random``
+     - Eight input trees (empty, one leaf, heights 2 and 3 with dense and
+       sparse keys, a tree nested in another and one drawn from two others).
+       Each set operation on identical inputs, empty inputs, disjoint and
+       nested ranges, results of one leaf and of three levels, then five
+       phases of 800 commands mixing scans of every size, set operations
+       into fresh and used outputs, updates and lookups on inputs and outputs.
+       From the second phase some scans write into failing ranges. Fails
+       unless OUTPUT_NOT_EMPTY, a scan MEM_ERROR and checked pairs were seen.
+   * - ``reclaim_long``
+     - Two trees on a pool only as large as the largest well-formed trees of
+       their key sets, eight phases of 1,500 commands that alternate 75%
+       DELETE and 75% INSERT, with the tree checker and the pool balance
+       every 500. Fails unless the free-list region was both written and read.
+   * - ``root_split_race``
+     - Sixteen trees with a full root leaf or a full root over full leaves.
+       One INSERT splits the root while the other seven rings run lookups
+       posted just before and after it, in two rounds.
+   * - ``collapse_probe``
+     - Six trees deleted to empty from four rings, with SEARCH, PRED, SUCC,
+       MIN, MAX, COUNT and SCAN posted during the last deletes and after.
+       Height 0 and root none in the tree table, then one key back.
+   * - ``no_space``
+     - A height-2 tree with a full root over leaves that alternate full and
+       partial, and two free nodes. An INSERT that needs three nodes fails
+       NO_SPACE with the tree unchanged, while INSERTs into partial leaves
+       succeed. A UNION that needs more than two nodes fails NO_SPACE and
+       leaves its output empty. With a larger pool both succeed and the tree
+       grows by one level.
+   * - ``shrink_grow``
+     - A minimum-fill height-3 tree deleted to empty and filled with 1,000
+       new keys, twice, with checks and the pool balance on the way. Fails
+       unless heights 0 to 3 were seen.
+   * - ``sibling_race``
+     - Four batches of sixteen fresh minimum-fill trees. In each, deletes
+       that make a leaf borrow or merge are posted together with INSERTs
+       into both siblings, DELETEs in them and COUNTs across them.
+   * - ``last_key_race``
+     - Five batches of sixteen one-key trees. The last key is deleted while
+       the other rings insert, then SEARCH, COUNT and MIN follow.
+   * - ``merge_storm``
+     - 32 DELETEs posted before a doorbell, one per leaf of a minimum-fill
+       tree, on two trees, then 3,000 delete-heavy commands with the pool
+       balance.
+   * - ``reuse_after_merge``
+     - Deletes that merge leaves while lookups on a tree of about 4,000 nodes
+       keep the node cache busy, then UNION and INTERSECT on a pool with 12
+       never-used nodes, then the outputs are deleted again. Fails unless an
+       output holds more nodes than ``BUMP`` moved, so it took freed ids.
+   * - ``stack_thresholds``
+     - A pool 40 nodes above the tree. Two rounds of INSERTs until NO_SPACE,
+       DELETEs of four fifths of the keys, then INSERTs that fit however the
+       tree is shaped and must all succeed. Fails unless the pool ran out in
+       each round and the free stack was refilled.
+   * - ``flush_restore``
+     - 2,000 mixed commands, then the restore procedure of the interface
+       specification: stop, flush, save the tree table, ``BUMP`` and
+       ``STACK_DEPTH``, reset and write them back. CSNs read 0, the trees and
+       the pool balance hold, and 2,000 more commands run.
+   * - ``protocol_cases``
+     - The two directed cases of the protocol model. ``+CASE=1`` or
+       ``+CASE=2`` runs one of them.
 
 Targets
 ~~~~~~~
@@ -309,8 +410,36 @@ The scoreboard samples a covergroup on every completion: opcode (each lookup,
 INSERT and DELETE, SCAN and the set operations, unknown), status (OK,
 NOT_FOUND, NO_SPACE, INVALID, MEM_ERROR), ring, use of composition and of a
 result write, and the cross of opcode and status. The memory model counts
-injected errors per kind and node reads. Line and branch coverage of the design come from the other simulator
-run of the same testbench.
+injected errors per kind and node reads. The cover bins include OUTPUT_NOT_EMPTY.
+The scoreboard also counts checked scan pairs and buffer bytes, keys written
+by set operations and completions where the pool allowed either outcome, and
+the memory model counts free-list reads and writes. Line and branch coverage
+of the design come from the other simulator run of the same testbench.
+
+Protocol cases
+~~~~~~~~~~~~~~
+
+The protocol model's counterexamples need a fixed order of node reads and
+limbo releases inside the engine, which the ports cannot force. In
+``overwrite_into_reused_leaf`` the tree, the commands and the checks are as
+in the case, but the order line (ring 1's node reads held after its first
+pass until ring 0 has retired, and limbo drained before ring 1 takes its
+update slot) is replaced by 48 trials on fresh trees with the INSERT posted
+0 to 30 cycles after the DELETEs and random read jitter. In
+``no_space_with_limbo_outstanding`` the pool and tree are as in the case, and
+the SEARCH held in its descent is replaced by a stream of SEARCHes on the
+merged tree under 200-cycle read latency. The DELETE that frees the node
+completes before the INSERT is posted, so the model can count the freed node
+as free. The run prints ``LIMBO_COUNT`` at that point to show whether the
+node was really in limbo.
+
+Random start state
+~~~~~~~~~~~~~~~~~~
+
+The environment drives ``rst_n`` high and then low at time zero, so the
+asynchronous reset sees a falling edge even when every design flop starts
+from a random two-state value. ``tb_fx_top`` reports an error when the
+design's ``rst_n`` port does not fall at time zero.
 
 Self-test
 ~~~~~~~~~
@@ -326,8 +455,12 @@ checks key composition and the INVALID rules on worked examples.
 Limits
 ------
 
-SCAN and the set operations are not modelled, so their results, the scan
-output buffer and set-operation trees are not checked. NO_SPACE is never
-provoked (the pool is large) and node write errors, node read errors in an
-update's second pass and the free-list region are not tested. MEM_ERROR is
-predicted only for SEARCH, whose node path is known exactly.
+NO_SPACE is predicted exactly only in ``no_space`` and in the first part of
+``protocol_cases``. Near pool exhaustion with commands in flight the
+testbench accepts either outcome and checks only that a failed command left
+no trace, through the replay, the tree checker and the pool balance. Node
+write errors, node read errors in an update's second pass and free-list
+errors are not tested. MEM_ERROR is predicted for SEARCH, whose node path is
+known exactly, and for scans whose pairs reach a failing output range. The
+scan buffer is checked once the engine is idle, not when the completion
+arrives.

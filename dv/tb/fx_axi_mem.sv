@@ -76,6 +76,13 @@ class fx_axi_mem;
   longint unsigned node_reads;
   longint unsigned fetch_reads;
   longint unsigned err_responses[kind_e];
+  longint unsigned free_list_reads;
+  longint unsigned free_list_writes;
+  longint unsigned scan_beats;
+
+  // Scan output buffers in increasing address order, each [lo, hi)
+  bit [47:0] scan_lo[$];
+  bit [47:0] scan_hi[$];
 
   local longint unsigned window_cycle;
   local longint unsigned window_beats;
@@ -158,6 +165,23 @@ class fx_axi_mem;
     rule.hi = hi;
     rule.kind = kind;
     err_rules.push_back(rule);
+  endfunction
+
+  function void add_scan_buffer(bit [47:0] lo, bit [47:0] hi);
+    scan_lo.push_back(lo);
+    scan_hi.push_back(hi);
+  endfunction
+
+  // Whether bytes lo..hi inclusive lie in one registered scan buffer
+  local function bit in_scan_buffer(bit [47:0] lo, bit [47:0] hi);
+    int first = 0, last = scan_lo.size() - 1;
+    while (first <= last) begin
+      int mid = (first + last) / 2;
+      if (scan_lo[mid] > lo) last = mid - 1;
+      else if (scan_hi[mid] <= lo) first = mid + 1;
+      else return hi < scan_hi[mid];
+    end
+    return 0;
   endfunction
 
   function void clear_errors();
@@ -276,6 +300,17 @@ class fx_axi_mem;
                                  txn.beats, last));
     if (kind == KindCplWrite && strb != '1)
       fx_report::error($sformatf("W id %0d: completion write strobe 0x%08h", txn.id, strb));
+    if (kind == KindScanOut) begin
+      int lo = -1, hi = -1;
+      scan_beats++;
+      for (int b = 0; b < 32; b++) if (strb[b]) begin
+        if (lo < 0) lo = b;
+        hi = b;
+      end
+      if (lo >= 0 && !in_scan_buffer(addr + lo, addr + hi))
+        fx_report::error($sformatf("scan output write at 0x%012h strobe 0x%08h outside every scan buffer",
+                                   addr, strb));
+    end
 
     if (!txn.err) begin
       bit [255:0] line = read_beat(addr);
@@ -389,6 +424,7 @@ class fx_axi_mem;
       if (txn.err) err_responses[kind]++;
       if (kind == KindNodeRead) node_reads++;
       if (kind == KindFetch) fetch_reads++;
+      if (kind == KindFreeList) free_list_reads++;
       rd_q[arid].push_back(txn);
     end
 
@@ -420,6 +456,7 @@ class fx_axi_mem;
       txn.got = 0;
       txn.err = hits_error(kind, awaddr, txn.beats * 32);
       if (txn.err) err_responses[kind]++;
+      if (kind == KindFreeList) free_list_writes++;
       aw_q.push_back(txn);
     end
     if (w_fire) begin

@@ -18,6 +18,12 @@ class fx_env;
   bit [31:0] int_enable = '0;
   string test_name;
 
+  // Pool size software programs, and whether tree checks also balance the pool
+  longint unsigned pool_size = fx_layout::PoolNodes;
+  bit balance;
+  longint unsigned balance_checks;
+  bit [47:0] scan_next = fx_layout::ScanBase;
+
   function new(virtual fx_axi_if axi, virtual fx_axil_if lite);
     this.axi = axi;
     this.lite = lite;
@@ -25,6 +31,7 @@ class fx_env;
     drv = new(lite);
     model = new();
     sb = new(model);
+    sb.mem = mem;
     builder = new(mem, model, fx_layout::PoolBase);
     tree_check = new(mem, model);
     mem.pool_base = fx_layout::PoolBase;
@@ -46,8 +53,11 @@ class fx_env;
     cycles(4);
   endtask
 
+  // rst_n is driven high and then low at time zero, so the asynchronous reset
+  // sees a falling edge even where the design starts from random two-state flops.
   task start();
     drv.init();
+    axi.rst_n = 1;
     axi.rst_n <= 0;
     fork
       mem.run();
@@ -62,11 +72,42 @@ class fx_env;
   task configure();
     drv.write(fx_regs::PoolBaseLo, fx_layout::PoolBase[31:0]);
     drv.write(fx_regs::PoolBaseHi, fx_layout::PoolBase[47:32]);
-    drv.write(fx_regs::PoolSize, fx_layout::PoolNodes);
+    drv.write(fx_regs::PoolSize, pool_size);
     drv.write(fx_regs::FreeListBaseLo, fx_layout::FreeListBase[31:0]);
     drv.write(fx_regs::FreeListBaseHi, fx_layout::FreeListBase[47:32]);
     drv.write(fx_regs::IntEnable, int_enable);
   endtask
+
+  task set_pool_size(longint unsigned nodes);
+    pool_size = nodes;
+    mem.pool_nodes = nodes;
+    tree_check.pool_nodes = nodes;
+    drv.write(fx_regs::PoolSize, nodes);
+  endtask
+
+  function void use_tree(int unsigned tree);
+    if (!tree_used[tree]) trees_in_use.push_back(tree);
+    tree_used[tree] = 1;
+  endfunction
+
+  // Lookup keys follow the model after updates
+  function void refresh_keys();
+    foreach (trees_in_use[i]) begin
+      int unsigned t = trees_in_use[i];
+      key_list[t].delete();
+      foreach (model.trees[t].kv[k]) key_list[t].push_back(k);
+    end
+  endfunction
+
+  // A fresh scan output buffer for up to span bytes, filled with the guard
+  // pattern and fenced by 32 guard bytes on each side
+  function bit [47:0] scan_buffer(longint unsigned span);
+    bit [47:0] base = scan_next + 32 + 16 * $urandom_range(255);
+    for (longint unsigned i = 0; i < span + 64; i++) mem.write_byte(base - 32 + i, fx_guard_byte(base - 32 + i));
+    mem.add_scan_buffer(base, base + span);
+    scan_next = (base + span + 64 + 4095) & ~48'hfff;
+    return base;
+  endfunction
 
   task read_reg(bit [11:0] addr, output bit [31:0] data);
     drv.read(addr, data);
@@ -237,6 +278,73 @@ class fx_env;
       foreach (tree_check.problems[j]) fx_report::error($sformatf("tree check: %s", tree_check.problems[j]));
     end
     tree_checks++;
+    if (balance) pool_balance();
+  endtask
+
+  // After a flush: every id below POOL_SIZE is reachable from exactly one
+  // root, in limbo, on the free stack or never used, and no free id is reachable
+  task pool_balance();
+    bit [31:0] size, bump, depth, limbo, root, info;
+    bit reached[bit [31:0]];
+    longint unsigned total;
+    int unsigned problems = 0;
+    drv.read(fx_regs::PoolSize, size);
+    drv.read(fx_regs::Bump, bump);
+    drv.read(fx_regs::StackDepth, depth);
+    drv.read(fx_regs::LimboCount, limbo);
+    for (int t = 0; t < NumTrees; t++) begin
+      bit [31:0] level_ids[$];
+      drv.write(fx_regs::TreeSel, t);
+      drv.read(fx_regs::TreeRoot, root);
+      drv.read(fx_regs::TreeInfo, info);
+      if (info[3:0] == 0) continue;
+      level_ids.push_back(root);
+      for (int level = info[3:0] - 1; level >= 0 && level_ids.size() != 0; level--) begin
+        bit [31:0] below[$];
+        foreach (level_ids[i]) begin
+          bit [31:0] id = level_ids[i];
+          fx_node_t n;
+          if (id >= size) begin
+            if (problems++ < 10) fx_report::error($sformatf("pool balance: tree %0d reaches node %0d, POOL_SIZE %0d", t, id, size));
+            continue;
+          end
+          if (reached.exists(id)) begin
+            if (problems++ < 10) fx_report::error($sformatf("pool balance: node %0d reached twice (tree %0d)", id, t));
+            continue;
+          end
+          reached[id] = 1;
+          n = mem.read_block(fx_layout::PoolBase + 512 * id, 16);
+          if (level > 0)
+            for (int e = 0; e < n.header.fill && e < NodeEntries; e++) begin
+              fx_child_t child = n.entries[e].value;
+              below.push_back(child.id);
+            end
+        end
+        level_ids = below;
+      end
+    end
+
+    // The whole stack sits in the free-list region after a flush, 4 bytes an id
+    begin
+      bit on_stack[bit [31:0]];
+      for (longint unsigned i = 0; i < depth; i++) begin
+        bit [31:0] id;
+        for (int b = 0; b < 4; b++) id[8*b +: 8] = mem.read_byte(fx_layout::FreeListBase + 4 * i + b);
+        if (id >= bump || reached.exists(id) || on_stack.exists(id)) begin
+          if (problems++ < 10)
+            fx_report::error($sformatf("pool balance: free-list entry %0d holds node %0d (BUMP %0d, %s)", i, id, bump,
+                                       reached.exists(id) ? "reachable" : on_stack.exists(id) ? "listed twice" : "not below BUMP"));
+        end
+        on_stack[id] = 1;
+      end
+    end
+
+    total = reached.num() + limbo + depth + (size - bump);
+    $display("pool balance: %0d reachable + %0d limbo + %0d free stack + %0d never used = %0d, POOL_SIZE %0d",
+             reached.num(), limbo, depth, size - bump, total, size);
+    if (bump > size) fx_report::error($sformatf("pool balance: BUMP %0d above POOL_SIZE %0d", bump, size));
+    if (total != size) fx_report::error($sformatf("pool balance: %0d nodes accounted, POOL_SIZE %0d", total, size));
+    balance_checks++;
   endtask
 
   function longint unsigned completed();
@@ -251,6 +359,9 @@ class fx_env;
     sb.print_stats();
     $display("memory: %0d read beats, %0d node reads, %0d descriptor fetches, %0d tree checks",
              mem.r_beats, mem.node_reads, mem.fetch_reads, tree_checks);
+    if (balance_checks != 0 || mem.free_list_reads != 0 || mem.free_list_writes != 0)
+      $display("pool: %0d balance checks, %0d free-list reads, %0d free-list writes", balance_checks,
+               mem.free_list_reads, mem.free_list_writes);
     if (sb.checked < min_commands)
       fx_report::error($sformatf("only %0d commands checked, test needs %0d", sb.checked, min_commands));
     foreach (sb.pending[t])

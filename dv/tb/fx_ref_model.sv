@@ -1,9 +1,14 @@
 // Transaction-level model of the trees and the command table
 
+typedef class fx_node;
+typedef class fx_tree_image;
+
 typedef struct {
   fx_status_e status;
   bit replaced;
   bit changed;
+  bit out_changed;
+  bit either;
   key_t key;
   key_t value;
 } fx_result_s;
@@ -80,6 +85,19 @@ class fx_tree_map;
     return lower_bound(hi, 1) - lower_bound(lo, 0);
   endfunction
 
+  // Up to max keys of lo..hi in increasing order
+  function void range(key_t lo, key_t hi, longint unsigned max, ref key_t found[$]);
+    longint unsigned at;
+    found.delete();
+    if (lo > hi) return;
+    refresh();
+    at = lower_bound(lo, 0);
+    while (at < sorted.size() && sorted[at] <= hi && found.size() < max) begin
+      found.push_back(sorted[at]);
+      at++;
+    end
+  endfunction
+
   local function void refresh();
     if (sorted_valid) return;
     sorted.delete();
@@ -103,6 +121,14 @@ class fx_ref_model;
   fx_tree_map trees[NumTrees];
   bit [31:0] csn[NumTrees];
 
+  // Pool knowledge for NO_SPACE. A negative free_nodes means the pool holds
+  // anything the tests ask for. With tight set, an INSERT of a new key and a
+  // set operation may complete either way, and the completion decides.
+  longint free_nodes = -1;
+  bit tight;
+  fx_tree_image shapes[NumTrees];
+  longint unsigned either_seen;
+
   function new();
     foreach (trees[i]) trees[i] = new();
     reset();
@@ -112,7 +138,10 @@ class fx_ref_model;
     foreach (trees[i]) begin
       trees[i].clear();
       csn[i] = 0;
+      shapes[i] = null;
     end
+    free_nodes = -1;
+    tight = 0;
   endfunction
 
   // Commands whose engines are in the build. The others complete INVALID.
@@ -126,7 +155,8 @@ class fx_ref_model;
 
   // Commands whose results execute() can predict; tests generate no others
   static function bit modelled(bit [7:0] opcode);
-    return opcode inside {OpSearch, OpPred, OpSucc, OpMin, OpMax, OpCount, OpInsert, OpDelete};
+    return opcode inside {OpSearch, OpPred, OpSucc, OpMin, OpMax, OpCount, OpInsert, OpDelete,
+                          OpScan, OpUnion, OpIntersect, OpDifference};
   endfunction
 
   static function bit is_writer(bit [7:0] opcode);
@@ -159,17 +189,77 @@ class fx_ref_model;
     return bad;
   endfunction
 
-  // Result of a valid command against the current state, applying writes
+  // Fewest nodes a tree of n keys can have
+  static function longint unsigned min_nodes(longint unsigned n);
+    longint unsigned level_nodes = (n + NodeEntries - 1) / NodeEntries;
+    longint unsigned total = level_nodes;
+    while (level_nodes > 1) begin
+      level_nodes = (level_nodes + NodeEntries - 1) / NodeEntries;
+      total += level_nodes;
+    end
+    return total;
+  endfunction
+
+  // More nodes than a well-formed tree of n keys can have. Non-root nodes
+  // hold at least MinFill entries, and each level may round up once.
+  static function longint unsigned max_nodes(longint unsigned n);
+    longint unsigned level_nodes, total;
+    if (n == 0) return 0;
+    level_nodes = (n / MinFill) ? n / MinFill : 1;
+    total = level_nodes;
+    while (level_nodes > 1) begin
+      level_nodes = (level_nodes + MinFill - 1) / MinFill;
+      total += level_nodes + 1;
+    end
+    return total;
+  endfunction
+
+  // Nodes an INSERT of a new key takes when the tree's shape is known, else -1.
+  // Full nodes from the leaf up split, and a full root adds a new root.
+  function int insert_need(int unsigned tree, key_t key);
+    fx_node path[$];
+    int need = 0;
+    if (shapes[tree] == null) return -1;
+    if (shapes[tree].height == 0) return 1;
+    shapes[tree].path_nodes(key, path);
+    for (int i = path.size() - 1; i >= 0; i--) begin
+      if (path[i].keys.size() < NodeEntries) return need;
+      need++;
+    end
+    return need + 1;
+  endfunction
+
+  // Point commands, with the pool ample
   function fx_result_s execute(bit [7:0] opcode, int unsigned tree, key_t key, key_t upper,
                                key_t value);
+    fx_desc_t desc = '0;
+    key_t pairs[$];
+    desc.opcode = opcode;
+    desc.tree_a = tree;
+    desc.upper_key = upper;
+    desc.value = value;
+    return execute_cmd(desc, key, 0, pairs);
+  endfunction
+
+  // Result of a valid command against the current state, applying writes.
+  // SCAN returns its pairs as key, value, key, value. saw_no_space settles a
+  // case the pool knowledge leaves open.
+  function fx_result_s execute_cmd(fx_desc_t desc, key_t key, bit saw_no_space, ref key_t pairs[$]);
     fx_result_s r;
+    bit [7:0] opcode = desc.opcode;
+    int unsigned tree = desc.tree_a;
+    key_t upper = desc.upper_key;
+    key_t value = desc.value;
     fx_tree_map t = trees[tree];
     key_t found;
     r.status = StatusOk;
     r.replaced = 0;
     r.changed = 0;
+    r.out_changed = 0;
+    r.either = 0;
     r.key = 0;
     r.value = 0;
+    pairs.delete();
     case (opcode)
       OpSearch: begin
         if (t.kv.exists(key)) begin
@@ -200,11 +290,42 @@ class fx_ref_model;
         end
       end
       OpCount: r.value = t.count(key, upper);
+      OpScan: begin
+        key_t keys[$];
+        t.range(key, upper, desc.max_count, keys);
+        foreach (keys[i]) begin
+          pairs.push_back(keys[i]);
+          pairs.push_back(t.kv[keys[i]]);
+        end
+        r.value = keys.size();
+        if (keys.size() != 0) r.key = keys[keys.size() - 1];
+      end
       OpInsert: begin
         r.key = key;
         if (t.kv.exists(key)) begin
           r.value = t.kv[key];
           r.replaced = 1;
+        end else begin
+          int need = insert_need(tree, key);
+          bit fail = 0;
+          if (free_nodes >= 0 && need >= 0) fail = need > free_nodes;
+          else if (tight || free_nodes >= 0) begin
+            r.either = 1;
+            fail = saw_no_space;
+          end
+          if (fail) begin
+            r.status = StatusNoSpace;
+            r.key = 0;
+            return r;
+          end
+          if (need > 0 || need < 0) shapes[tree] = null;
+          else if (shapes[tree] != null) begin
+            fx_node path[$];
+            shapes[tree].path_nodes(key, path);
+            path[path.size() - 1].keys.push_back(key);
+          end
+          if (free_nodes >= 0 && need >= 0) free_nodes -= need;
+          else if (free_nodes >= 0) free_nodes = -1;
         end
         t.put(key, value);
         r.changed = 1;
@@ -215,13 +336,55 @@ class fx_ref_model;
           r.value = t.kv[key];
           t.remove(key);
           r.changed = 1;
+          shapes[tree] = null;
         end else begin
           r.status = StatusNotFound;
+        end
+      end
+      OpUnion, OpIntersect, OpDifference: begin
+        fx_tree_map b = trees[desc.tree_b];
+        fx_tree_map out = trees[desc.tree_out];
+        key_t result[key_t];
+        longint unsigned bound;
+        if (opcode == OpUnion) foreach (b.kv[k]) result[k] = b.kv[k];
+        foreach (t.kv[k])
+          if (opcode == OpUnion || (opcode == OpIntersect) == b.kv.exists(k)) result[k] = t.kv[k];
+        case (opcode)
+          OpUnion: bound = t.size() + b.size();
+          OpIntersect: bound = (t.size() < b.size()) ? t.size() : b.size();
+          default: bound = t.size();
+        endcase
+        if (out.size() != 0) begin
+          r.status = StatusOutputNotEmpty;
+          return r;
+        end
+        if (result.num() != 0 && (free_nodes >= 0 || tight)) begin
+          bit fail;
+          if (free_nodes >= 0 && free_nodes < min_nodes(result.num())) fail = 1;
+          else if (free_nodes >= 0 && !tight && free_nodes >= max_nodes(bound)) fail = 0;
+          else begin
+            r.either = 1;
+            fail = saw_no_space;
+          end
+          if (fail) begin
+            r.status = StatusNoSpace;
+            return r;
+          end
+          free_nodes = -1;
+          tight = 1;
+        end
+        r.value = result.num();
+        if (result.num() != 0) begin
+          foreach (result[k]) out.put(k, result[k]);
+          shapes[desc.tree_out] = null;
+          r.out_changed = 1;
         end
       end
       default: $fatal(1, "reference model has no command 0x%02h", opcode);
     endcase
     if (r.changed) csn[tree]++;
+    if (r.out_changed) csn[desc.tree_out]++;
+    if (r.either) either_seen++;
     return r;
   endfunction
 endclass

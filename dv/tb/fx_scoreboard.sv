@@ -11,6 +11,10 @@ class fx_scoreboard;
   // Node ids whose reads answer with an error, and the nodes a SEARCH of them passes
   bit bad_nodes[bit [31:0]];
 
+  // Scan output ranges whose writes answer with an error, low to high address
+  bit [47:0] bad_scan_lo[$];
+  bit [47:0] bad_scan_hi[$];
+
   fx_cmd pending[NumTrees][$];
   longint unsigned checked;
   longint unsigned completions;
@@ -18,6 +22,10 @@ class fx_scoreboard;
   longint unsigned op_count[bit [7:0]];
   longint unsigned composed;
   longint unsigned mem_errors_expected;
+  longint unsigned scan_pairs_checked;
+  longint unsigned scan_bytes_checked;
+  longint unsigned set_keys_written;
+  longint unsigned no_order;
 
   // Coverage of what the checks saw
   bit [7:0] cov_opcode;
@@ -44,6 +52,7 @@ class fx_scoreboard;
       bins invalid = {StatusInvalid};
       bins no_space = {StatusNoSpace};
       bins mem_error = {StatusMemError};
+      bins output_not_empty = {StatusOutputNotEmpty};
     }
     cp_ring: coverpoint cov_ring { bins ring[] = {[0:7]}; }
     cp_compose: coverpoint cov_compose;
@@ -61,6 +70,8 @@ class fx_scoreboard;
     foreach (regs[r]) reset_ring(r);
     foreach (pending[t]) pending[t].delete();
     bad_nodes.delete();
+    bad_scan_lo.delete();
+    bad_scan_hi.delete();
   endfunction
 
   // Result registers clear on a ring's enable
@@ -105,13 +116,31 @@ class fx_scoreboard;
     end else if (!fx_ref_model::modelled(c.desc.opcode)) begin
       mismatch(c, "valid command the model cannot predict", "a modelled opcode or an INVALID form");
     end else begin
+      int unsigned named[$];
+      bit [31:0] reported[$];
       int unsigned t = c.desc.tree_a;
-      if (!fx_is_set_op(c.desc.opcode) && (cpl.csn_b != 0 || cpl.csn_out != 0))
+      named.push_back(t);
+      reported.push_back(cpl.csn_a);
+      if (fx_is_set_op(c.desc.opcode)) begin
+        if (c.desc.tree_b != t) begin
+          named.push_back(c.desc.tree_b);
+          reported.push_back(cpl.csn_b);
+        end else if (cpl.csn_b != cpl.csn_a) begin
+          mismatch(c, "csn_b differs from csn_a on the same tree", $sformatf("csn_b %0d", cpl.csn_a));
+        end
+        named.push_back(c.desc.tree_out);
+        reported.push_back(cpl.csn_out);
+      end else if (cpl.csn_b != 0 || cpl.csn_out != 0) begin
         mismatch(c, "csn_b or csn_out nonzero", "zero");
-      if (seen_tree[c.ring][t] && cpl.csn_a < last_csn[c.ring][t])
-        mismatch(c, "CSN fell in ring order", $sformatf("csn_a >= %0d", last_csn[c.ring][t]));
-      seen_tree[c.ring][t] = 1;
-      last_csn[c.ring][t] = cpl.csn_a;
+      end
+      foreach (named[i]) begin
+        int unsigned nt = named[i];
+        if (seen_tree[c.ring][nt] && reported[i] < last_csn[c.ring][nt])
+          mismatch(c, $sformatf("CSN of tree %0d fell in ring order", nt),
+                   $sformatf("at least %0d", last_csn[c.ring][nt]));
+        seen_tree[c.ring][nt] = 1;
+        last_csn[c.ring][nt] = reported[i];
+      end
       pending[t].push_back(c);
     end
 
@@ -137,45 +166,210 @@ class fx_scoreboard;
     return 0;
   endfunction
 
-  // Replays everything that arrived, tree by tree in CSN order, writers ahead of readers
-  function void replay();
-    for (int t = 0; t < NumTrees; t++) begin
-      if (pending[t].size() == 0) continue;
-      pending[t].sort() with (2 * longint'(item.cpl.csn_a) +
-                              ((fx_ref_model::is_writer(item.desc.opcode) && item.cpl.status == StatusOk) ? 0 : 1));
-      for (int i = 0; i < pending[t].size(); i++) begin
-        fx_cmd c = pending[t][i];
-        fx_result_s r;
-        bit writer = fx_ref_model::is_writer(c.desc.opcode);
-        bit [31:0] expect_csn;
+  // A scan whose pairs reach a failing output range
+  local function bit scan_hits_error(fx_cmd c, longint unsigned pairs);
+    bit [47:0] lo = c.desc.out_addr;
+    bit [47:0] hi = lo + 16 * pairs;
+    if (pairs == 0) return 0;
+    foreach (bad_scan_lo[i]) if (lo < bad_scan_hi[i] && hi > bad_scan_lo[i]) return 1;
+    return 0;
+  endfunction
 
-        if (expect_mem_error(c)) begin
-          mem_errors_expected++;
-          if (c.cpl.status != StatusMemError || c.cpl.key != 0 || c.cpl.value != 0 ||
-              c.cpl.csn_a != model.csn[t])
-            mismatch(c, "node read error not reported", $sformatf("status 5 key 0 value 0 csn_a %0d", model.csn[t]));
-          checked++;
-          continue;
-        end
-
-        r = model.execute(c.desc.opcode, t, c.eff_key, c.desc.upper_key, c.desc.value);
-        expect_csn = model.csn[t];
-        if (c.cpl.status != r.status || c.cpl.key != r.key || c.cpl.value != r.value ||
-            c.cpl.replaced != r.replaced || c.cpl.csn_a != expect_csn)
-          mismatch(c, $sformatf("result on tree %0d (composed key 0x%016h)", t, c.eff_key),
-                   $sformatf("status %0d replaced %0b key 0x%016h value 0x%016h csn_a %0d", r.status,
-                             r.replaced, r.key, r.value, expect_csn));
-        if (writer && r.changed && c.cpl.csn_a != expect_csn)
-          mismatch(c, "write CSN out of sequence", $sformatf("csn_a %0d", expect_csn));
-        checked++;
+  // Output buffer of a scan after the engine went idle. With a write error the
+  // pair bytes may hold either the pair or the guard pattern.
+  local function void check_scan_buffer(fx_cmd c, key_t pairs[$], bit failed);
+    bit [47:0] base = c.desc.out_addr;
+    longint unsigned written = 8 * pairs.size();
+    int unsigned bad = 0;
+    string first;
+    if (c.scan_span == 0) return;
+    for (longint unsigned i = 0; i < written; i++) begin
+      bit [7:0] expect_byte = pairs[i / 8][8 * (i % 8) +: 8];
+      bit [7:0] got = env_byte(base + i);
+      scan_bytes_checked++;
+      if (got != expect_byte && !(failed && got == fx_guard_byte(base + i))) begin
+        if (bad++ == 0) first = $sformatf("byte %0d (pair %0d) is 0x%02h, expected 0x%02h", i, i / 16, got, expect_byte);
       end
+    end
+    for (longint unsigned i = written; i < c.scan_span; i++) begin
+      bit [7:0] got = env_byte(base + i);
+      if (got != fx_guard_byte(base + i)) begin
+        if (bad++ == 0) first = $sformatf("byte %0d past the %0d pairs changed to 0x%02h", i, pairs.size() / 2, got);
+      end
+    end
+    for (int i = 1; i <= 32; i++)
+      if (env_byte(base - i) != fx_guard_byte(base - i)) begin
+        if (bad++ == 0) first = $sformatf("byte %0d below the buffer changed", i);
+      end
+    if (!failed) scan_pairs_checked += pairs.size() / 2;
+    if (bad != 0)
+      mismatch(c, $sformatf("scan output buffer, %0d bad bytes, first: %s", bad, first),
+               $sformatf("%0d pairs from the model, guard pattern elsewhere", pairs.size() / 2));
+  endfunction
+
+  fx_axi_mem mem;
+
+  local function bit [7:0] env_byte(bit [47:0] addr);
+    return mem.read_byte(addr);
+  endfunction
+
+  // Whether a completion raised the CSN of tree t
+  static function bit writes_tree(fx_cmd c, int unsigned t);
+    if (c.cpl.status != StatusOk) return 0;
+    if (t == c.desc.tree_a && fx_ref_model::is_writer(c.desc.opcode)) return 1;
+    if (fx_is_set_op(c.desc.opcode) && t == c.desc.tree_out && c.cpl.value != 0) return 1;
+    return 0;
+  endfunction
+
+  static function bit [31:0] reported_csn(fx_cmd c, int unsigned t);
+    if (t == c.desc.tree_a) return c.cpl.csn_a;
+    if (t == c.desc.tree_b) return c.cpl.csn_b;
+    return c.cpl.csn_out;
+  endfunction
+
+  // Every tree a command names, without repeats
+  static function void trees_of(fx_cmd c, ref int unsigned named[$]);
+    named.delete();
+    named.push_back(c.desc.tree_a);
+    if (fx_is_set_op(c.desc.opcode)) begin
+      if (c.desc.tree_b != c.desc.tree_a) named.push_back(c.desc.tree_b);
+      named.push_back(c.desc.tree_out);
+    end
+  endfunction
+
+  local function void run_one(fx_cmd c);
+    fx_result_s r;
+    key_t pairs[$];
+    int unsigned named[$];
+    int unsigned t = c.desc.tree_a;
+    string csn_text = "";
+    bit csn_bad = 0;
+
+    if (expect_mem_error(c)) begin
+      mem_errors_expected++;
+      if (c.cpl.status != StatusMemError || c.cpl.key != 0 || c.cpl.value != 0 ||
+          c.cpl.csn_a != model.csn[t])
+        mismatch(c, "node read error not reported", $sformatf("status 5 key 0 value 0 csn_a %0d", model.csn[t]));
+      checked++;
+      return;
+    end
+
+    r = model.execute_cmd(c.desc, c.eff_key, c.cpl.status == StatusNoSpace, pairs);
+    if (c.desc.opcode == OpScan && scan_hits_error(c, r.value)) begin
+      mem_errors_expected++;
+      r.status = StatusMemError;
+      r.key = 0;
+      r.value = 0;
+    end
+    if (c.desc.opcode == OpScan) check_scan_buffer(c, pairs, r.status == StatusMemError);
+    if (r.out_changed) set_keys_written += r.value;
+
+    trees_of(c, named);
+    foreach (named[i]) begin
+      csn_text = {csn_text, $sformatf(" tree %0d csn %0d", named[i], model.csn[named[i]])};
+      if (reported_csn(c, named[i]) != model.csn[named[i]]) csn_bad = 1;
+    end
+    if (c.cpl.status != r.status || c.cpl.key != r.key || c.cpl.value != r.value ||
+        c.cpl.replaced != r.replaced || csn_bad)
+      mismatch(c, $sformatf("result on tree %0d (composed key 0x%016h)", t, c.eff_key),
+               $sformatf("status %0d replaced %0b key 0x%016h value 0x%016h%s", r.status, r.replaced,
+                         r.key, r.value, csn_text));
+    checked++;
+  endfunction
+
+  // Replays everything that arrived in an order that agrees with the CSNs of
+  // every tree. On each tree a writer goes after everything of lower CSN, and
+  // readers of one CSN go in any order after the writer that made it.
+  function void replay();
+    typedef struct {
+      int unsigned cmd;
+      bit writer;
+      bit [31:0] csn;
+    } entry_t;
+    fx_cmd all[$];
+    entry_t queues[NumTrees][$];
+    int unsigned heads[NumTrees];
+    bit done[];
+    int unsigned left;
+
+    for (int t = 0; t < NumTrees; t++) begin
+      for (int i = 0; i < pending[t].size(); i++) all.push_back(pending[t][i]);
       pending[t].delete();
+    end
+    if (all.size() == 0) return;
+    all.sort() with (2 * longint'(item.cpl.csn_a) +
+                     ((fx_ref_model::is_writer(item.desc.opcode) && item.cpl.status == StatusOk) ? 0 : 1));
+    foreach (all[i]) begin
+      int unsigned named[$];
+      trees_of(all[i], named);
+      foreach (named[j]) begin
+        entry_t e;
+        e.cmd = i;
+        e.writer = writes_tree(all[i], named[j]);
+        e.csn = reported_csn(all[i], named[j]);
+        queues[named[j]].push_back(e);
+      end
+    end
+    foreach (queues[t]) begin
+      queues[t].sort() with (2 * longint'(item.csn) + (item.writer ? 0 : 1));
+      heads[t] = 0;
+    end
+    done = new[all.size()];
+    left = all.size();
+
+    while (left != 0) begin
+      bit progress = 0;
+      foreach (all[i]) begin
+        int unsigned named[$];
+        bit ready = 1;
+        if (done[i]) continue;
+        trees_of(all[i], named);
+        foreach (named[j]) begin
+          int unsigned t = named[j];
+          entry_t head = queues[t][heads[t]];
+          bit writer = writes_tree(all[i], t);
+          if (head.cmd != i && (writer || head.writer || head.csn != reported_csn(all[i], t))) ready = 0;
+        end
+        if (!ready) continue;
+        run_one(all[i]);
+        done[i] = 1;
+        left--;
+        progress = 1;
+        foreach (named[j]) begin
+          int unsigned t = named[j];
+          while (heads[t] < queues[t].size() && done[queues[t][heads[t]].cmd]) heads[t]++;
+        end
+      end
+
+      // Nothing fits the CSNs: say so, then force the oldest to go on
+      if (!progress) begin
+        foreach (all[i]) if (!done[i]) begin
+          int unsigned named[$];
+          no_order++;
+          mismatch(all[i], "no serial order agrees with the CSNs of every tree it names",
+                   "CSNs of the trees in one common order");
+          run_one(all[i]);
+          done[i] = 1;
+          left--;
+          trees_of(all[i], named);
+          foreach (named[j]) begin
+            int unsigned t = named[j];
+            while (heads[t] < queues[t].size() && done[queues[t][heads[t]].cmd]) heads[t]++;
+          end
+          break;
+        end
+      end
     end
   endfunction
 
   function void print_stats();
-    $display("scoreboard: %0d completions, %0d checked, %0d with composed keys, %0d node read errors expected",
+    $display("scoreboard: %0d completions, %0d checked, %0d with composed keys, %0d memory errors expected",
              completions, checked, composed, mem_errors_expected);
+    if (scan_pairs_checked != 0 || set_keys_written != 0)
+      $display("  %0d scan pairs and %0d buffer bytes checked, %0d keys written by set operations",
+               scan_pairs_checked, scan_bytes_checked, set_keys_written);
+    if (model.either_seen != 0)
+      $display("  %0d commands completed where the pool allowed either OK or NO_SPACE", model.either_seen);
     foreach (op_count[op]) $display("  opcode 0x%02h: %0d", op, op_count[op]);
     foreach (status_count[s]) $display("  status %0d: %0d", s, status_count[s]);
     $display("  completion coverage %0.1f%%", cg_cpl.get_coverage());

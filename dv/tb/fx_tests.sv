@@ -44,6 +44,56 @@ class fx_test;
       end
   endfunction
 
+  // One command of any kind with the given fields, junk elsewhere
+  function fx_cmd cmd(bit [7:0] opcode, int unsigned tree, key_t key, key_t upper = '1);
+    fx_cmd c = env.lookup(tree, opcode);
+    c.desc.key = key;
+    c.desc.upper_key = upper;
+    return c;
+  endfunction
+
+  // SCAN into a fresh guarded buffer. The buffer holds at most 600 pairs, so
+  // a larger max_count goes with a range that cannot hold more.
+  function fx_cmd scan_cmd(int unsigned tree, key_t lo, key_t hi, bit [31:0] max_count);
+    fx_cmd c = cmd(OpScan, tree, lo, hi);
+    c.scan_span = 16 * ((max_count < 600) ? max_count : 600);
+    c.desc.max_count = max_count;
+    c.desc.out_addr = env.scan_buffer(c.scan_span);
+    return c;
+  endfunction
+
+  function fx_cmd set_cmd(bit [7:0] opcode, int unsigned tree_a, int unsigned tree_b,
+                          int unsigned tree_out);
+    fx_cmd c = cmd(opcode, tree_a, {$urandom, $urandom});
+    c.desc.tree_b = tree_b;
+    c.desc.tree_out = tree_out;
+    env.use_tree(tree_out);
+    return c;
+  endfunction
+
+  // A scan of a random range and size, bounded as scan_cmd needs
+  function fx_cmd random_scan(int unsigned tree);
+    key_t lo = env.pick_key(tree);
+    key_t hi;
+    bit [31:0] max_count;
+    case ($urandom_range(5))
+      0: max_count = 0;
+      1: max_count = 1;
+      2: max_count = $urandom_range(32, 2);
+      3: max_count = $urandom_range(600, 33);
+      default: max_count = $urandom_range(1) ? 32'hffff_ffff : 600;
+    endcase
+    case ($urandom_range(4))
+      0: hi = '1;
+      1: hi = env.pick_key(tree);
+      2: hi = lo;
+      default: hi = lo + $urandom_range(400);
+    endcase
+    if ($urandom_range(9) == 0) lo = 0;
+    if (max_count > 600 && (hi < lo || hi - lo > 400)) hi = lo + $urandom_range(400);
+    return scan_cmd(tree, lo, hi, max_count);
+  endfunction
+
   task run();
     body();
     env.finish(min_commands);
@@ -1278,40 +1328,5 @@ class fx_test_latency_mix extends fx_test;
              insert_pct, worst, worst_search, worst_insert, real'(sum) / count, over, count);
     if (worst > 600) fx_report::error($sformatf("a command took %0d cycles, target 600", worst));
     env.check_trees();
-  endtask
-endclass
-
-class fx_tests;
-  static task run(fx_env env, string name);
-    fx_test test;
-    env.test_name = name;
-    case (name)
-      "smoke": begin fx_test_smoke t = new(env); test = t; end
-      "lookup_random": begin fx_test_lookup_random t = new(env); test = t; end
-      "lookup_miss": begin fx_test_lookup_miss t = new(env); test = t; end
-      "edges": begin fx_test_edges t = new(env); test = t; end
-      "empty_single": begin fx_test_empty_single t = new(env); test = t; end
-      "chained": begin fx_test_chained t = new(env); test = t; end
-      "invalid": begin fx_test_invalid t = new(env); test = t; end
-      "cq_full": begin fx_test_cq_full t = new(env); test = t; end
-      "two_blocked": begin fx_test_two_blocked t = new(env); test = t; end
-      "fetch_error": begin fx_test_fetch_error t = new(env); test = t; end
-      "node_error": begin fx_test_node_error t = new(env); test = t; end
-      "reset": begin fx_test_reset t = new(env); test = t; end
-      "interrupts": begin fx_test_interrupts t = new(env); test = t; end
-      "registers": begin fx_test_registers t = new(env); test = t; end
-      "latency": begin fx_test_latency t = new(env); test = t; end
-      "throughput_one_ring": begin fx_test_throughput t = new(env, 8'h01); test = t; end
-      "throughput_eight_rings": begin fx_test_throughput t = new(env, 8'hff); test = t; end
-      "bandwidth": begin fx_test_bandwidth t = new(env); test = t; end
-      "same_key": begin fx_test_same_key t = new(env); test = t; end
-      "fatal": begin fx_test_fatal t = new(env); test = t; end
-      "tree_swap": begin fx_test_tree_swap t = new(env); test = t; end
-      "update_random": begin fx_test_update_random t = new(env); test = t; end
-      "latency_mix": begin fx_test_latency_mix t = new(env); test = t; end
-      default: $fatal(1, "unknown test '%s'", name);
-    endcase
-    env.start();
-    test.run();
   endtask
 endclass

@@ -35,10 +35,19 @@ class fx_tree_image;
         if ((n.low_inf || key >= n.low) && (n.high_inf || key < n.high)) ids.push_back(n.id);
       end
   endfunction
+
+  // The same as nodes
+  function void path_nodes(key_t key, ref fx_node nodes[$]);
+    for (int level = height - 1; level >= 0; level--)
+      for (int i = 0; i < levels[level].size(); i++) begin
+        fx_node n = levels[level][i];
+        if ((n.low_inf || key >= n.low) && (n.high_inf || key < n.high)) nodes.push_back(n);
+      end
+  endfunction
 endclass
 
 class fx_tree_builder;
-  typedef enum int {FillMin, FillMax, FillRandom} fill_e;
+  typedef enum int {FillMin, FillMax, FillRandom, FillAlternate} fill_e;
   typedef enum int {KeysSparse, KeysDense, KeysEdges} keys_e;
 
   fx_axi_mem mem;
@@ -49,12 +58,17 @@ class fx_tree_builder;
   bit [31:0] bump;
   local bit used[bit [31:0]];
 
+  // Ids handed out from 0 upwards, so every id below BUMP belongs to a tree
+  bit dense_ids;
+  local int unsigned fill_turn;
+
   // Knobs of the next build
   fill_e fill = FillRandom;
   keys_e keys = KeysSparse;
   int unsigned root_children_min = 2;
   int unsigned root_children_max = 4;
   int unsigned root_leaf_fill = 0;
+  int unsigned leaf_fills[$];
 
   function new(fx_axi_mem mem, fx_ref_model model, bit [47:0] pool_base);
     this.mem = mem;
@@ -70,6 +84,13 @@ class fx_tree_builder;
 
   function bit [31:0] new_id();
     bit [31:0] id;
+    if (dense_ids) begin
+      id = bump;
+      while (used.exists(id)) id++;
+      used[id] = 1;
+      bump = id + 1;
+      return id;
+    end
     do id = $urandom_range(id_span - 1); while (used.exists(id));
     used[id] = 1;
     if (id >= bump) bump = id + 1;
@@ -80,6 +101,8 @@ class fx_tree_builder;
     case (fill)
       FillMin: return MinFill;
       FillMax: return NodeEntries;
+      // The first node of each parent is full, the others are not
+      FillAlternate: return (fill_turn++ % 2) ? $urandom_range(NodeEntries - 1, MinFill) : NodeEntries;
       default: return $urandom_range(NodeEntries, MinFill);
     endcase
   endfunction
@@ -91,7 +114,8 @@ class fx_tree_builder;
     int unsigned fanout;
     n.id = new_id();
     per_level[level].push_back(n);
-    if (is_root && level == 0) fanout = root_leaf_fill ? root_leaf_fill : $urandom_range(NodeEntries, 1);
+    if (level == 0 && !is_root && leaf_fills.size() != 0) fanout = leaf_fills.pop_front();
+    else if (is_root && level == 0) fanout = root_leaf_fill ? root_leaf_fill : $urandom_range(NodeEntries, 1);
     else if (is_root) fanout = $urandom_range(root_children_max, root_children_min);
     else fanout = pick_fill();
     if (level == 0) begin

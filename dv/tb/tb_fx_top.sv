@@ -68,6 +68,19 @@ module tb_fx_top;
     .irq            (axi.irq)
   );
 
+  // The design must see rst_n fall at time zero
+  initial begin
+    static bit fell = 0;
+    fork
+      begin
+        @(negedge dut.rst_n);
+        fell = ($time == 0);
+      end
+    join_none
+    #1;
+    if (!fell) $error("rst_n of the design had no falling edge at time zero");
+  end
+
   // Watchdog
   initial begin
     longint unsigned limit;

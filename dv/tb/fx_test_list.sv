@@ -1,0 +1,48 @@
+// Test names for +TEST
+class fx_tests;
+  static task run(fx_env env, string name);
+    fx_test test;
+    env.test_name = name;
+    case (name)
+      "smoke": begin fx_test_smoke t = new(env); test = t; end
+      "lookup_random": begin fx_test_lookup_random t = new(env); test = t; end
+      "lookup_miss": begin fx_test_lookup_miss t = new(env); test = t; end
+      "edges": begin fx_test_edges t = new(env); test = t; end
+      "empty_single": begin fx_test_empty_single t = new(env); test = t; end
+      "chained": begin fx_test_chained t = new(env); test = t; end
+      "invalid": begin fx_test_invalid t = new(env); test = t; end
+      "cq_full": begin fx_test_cq_full t = new(env); test = t; end
+      "two_blocked": begin fx_test_two_blocked t = new(env); test = t; end
+      "fetch_error": begin fx_test_fetch_error t = new(env); test = t; end
+      "node_error": begin fx_test_node_error t = new(env); test = t; end
+      "reset": begin fx_test_reset t = new(env); test = t; end
+      "interrupts": begin fx_test_interrupts t = new(env); test = t; end
+      "registers": begin fx_test_registers t = new(env); test = t; end
+      "latency": begin fx_test_latency t = new(env); test = t; end
+      "throughput_one_ring": begin fx_test_throughput t = new(env, 8'h01); test = t; end
+      "throughput_eight_rings": begin fx_test_throughput t = new(env, 8'hff); test = t; end
+      "bandwidth": begin fx_test_bandwidth t = new(env); test = t; end
+      "same_key": begin fx_test_same_key t = new(env); test = t; end
+      "fatal": begin fx_test_fatal t = new(env); test = t; end
+      "tree_swap": begin fx_test_tree_swap t = new(env); test = t; end
+      "update_random": begin fx_test_update_random t = new(env); test = t; end
+      "latency_mix": begin fx_test_latency_mix t = new(env); test = t; end
+      "scan_set_random": begin fx_test_scan_set_random t = new(env); test = t; end
+      "reclaim_long": begin fx_test_reclaim_long t = new(env); test = t; end
+      "root_split_race": begin fx_test_root_split_race t = new(env); test = t; end
+      "collapse_probe": begin fx_test_collapse_probe t = new(env); test = t; end
+      "no_space": begin fx_test_no_space t = new(env); test = t; end
+      "shrink_grow": begin fx_test_shrink_grow t = new(env); test = t; end
+      "sibling_race": begin fx_test_sibling_race t = new(env); test = t; end
+      "last_key_race": begin fx_test_last_key_race t = new(env); test = t; end
+      "merge_storm": begin fx_test_merge_storm t = new(env); test = t; end
+      "reuse_after_merge": begin fx_test_reuse_after_merge t = new(env); test = t; end
+      "stack_thresholds": begin fx_test_stack_thresholds t = new(env); test = t; end
+      "flush_restore": begin fx_test_flush_restore t = new(env); test = t; end
+      "protocol_cases": begin fx_test_protocol_cases t = new(env); test = t; end
+      default: $fatal(1, "unknown test '%s'", name);
+    endcase
+    env.start();
+    test.run();
+  endtask
+endclass
