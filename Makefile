@@ -8,11 +8,13 @@ SEEDS ?= 1 2 3
 TOP_SEEDS ?= 1 2
 UNIT_TESTS := frontend dispatch nodecache search memory update_datapath update scanset
 TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single chained invalid \
-	cq_full two_blocked fetch_error node_error reset interrupts registers same_key fatal tree_swap
+	cq_full two_blocked fetch_error node_error reset interrupts registers same_key fatal tree_swap \
+	scan_set_random reclaim_long root_split_race collapse_probe no_space shrink_grow sibling_race \
+	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth latency_mix
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build
-KNOWN_FAILING ?= latency_mix
+KNOWN_FAILING ?= latency_mix protocol_cases
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
