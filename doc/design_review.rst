@@ -8,9 +8,7 @@ state, full queues, errors and resets in mid-operation, and recomputed
 budgets. A second reading of the plan later added five more cases. Every
 finding below was checked against the plan, and the plan was changed where it
 failed. The last column names the test or run that covers the finding in this
-repository. Where the unit concerned is not part of this build, the column
-says so, and the rule is already in the specification so that the unit is
-built to it.
+repository.
 
 Findings of the first review
 ----------------------------
@@ -32,8 +30,8 @@ Findings of the first review
        still held. The update slot parks on a held sibling, and the node
        datapath never waits on a latch. A level's latches are released once
        its nodes are written, so a slot never holds more than ten.
-     - Update engine not in this build. The protocol model checks sibling
-       latching (``make model``).
+     - Top-level ``sibling_race`` and ``update_random`` with the tree checker,
+       the update engine's own test, and the protocol model (``make model``).
    * - The last key of a root leaf is deleted. The root leaf counted as always
        safe, so the anchor latch was released, and the root was then set to
        none while an INSERT that held the anchor wrote into the dead leaf.
@@ -42,7 +40,8 @@ Findings of the first review
        roots are marked dead. The second pass checks tree id, level, dead flag
        and fences under every latch and restarts from the anchor on a
        mismatch.
-     - Update engine not in this build. Modelled in the protocol model.
+     - Top-level ``last_key_race`` and ``collapse_probe``, and the protocol
+       model.
    * - A merged node's dead image sits in the write-back buffer while its id
        leaves limbo and a set operation writes the reused id straight to
        memory. The older dead image lands last.
@@ -50,9 +49,9 @@ Findings of the first review
      - Every node write goes through the write-back buffer, in order. An id
        leaves limbo only once its line is invalid and no write-back of it is
        pending.
-     - Node reclaim and the set engine are not in this build. The memory
-       unit's own test checks that a miss after a write-back of the same id
-       is served from the buffer.
+     - Top-level ``reuse_after_merge``, and the memory unit's own test, which
+       checks forwarding from the buffer and that an id leaves limbo only
+       with no write-back pending.
    * - The hazard compare and the dependency row write are a cycle apart. A
        release that falls between them is lost, so the waiter hangs, or two
        conflicting commands run together. Parking on a node latch has the
@@ -73,29 +72,33 @@ Findings of the first review
        command. A released latch goes to the oldest parked slot. Safety is
        decided at the data register stage, and the root latch clears when its
        count-add issues.
-     - Update engine not in this build. The 600-cycle target run joins with
-       it.
+     - Top-level ``latency_mix``, which reports the worst and mean latency.
+       The target is not met yet (see the known issues in the README).
    * - Contexts that wait for an update slot after their first pass keep
        their limbo mask bits. Deletes fill limbo, every entry names a waiting
        context, and every delete hangs.
      - hang
      - Mask bits belong to a traversal pass and clear at the pass's last node
        access. A delete reserves its limbo entries when it takes its slot.
-     - Node reclaim not in this build. Modelled in the protocol model.
+     - Top-level ``merge_storm``, the memory unit's own test and the
+       protocol model.
    * - A node read error halfway up a split cascade completes MEM_ERROR and
        dispatch goes on, with counts too high and nodes leaked.
      - corruption
      - A read error in a second pass or a modification halts dispatch like a
        write error. Read errors elsewhere complete the command MEM_ERROR.
-     - Lookups: the top-level node read error test. Second pass: update
-       engine not in this build.
+     - Lookups: top-level ``node_error``. Second pass: the update engine's
+       own test, which injects a read error in the second pass and checks
+       the fatal cause. A top-level test of the halt is not written yet.
    * - The free stack kept 64 ids on chip but moved 128-id bursts, so a spill
        followed by a refill lost ids or read lines back before the write had
        landed.
      - corruption
      - 128 ids on chip, 32-id bursts, refill below 32, spill above 96, and a
        refill waits for the response of any spill to the same lines.
-     - Free stack not in this build.
+     - Top-level ``stack_thresholds`` and ``reclaim_long`` with the pool
+       balance, and the memory unit's own test, which holds a spill response
+       back and checks that the refill waits.
    * - A four-entry descriptor buffer per ring gave one ring about one command
        per 16 cycles against 66 cycles of fetch latency, so single-ring
        traffic missed the six-cycle target.
@@ -133,8 +136,8 @@ Cases of the second reading
        fresh latch-free descent, and its limbo bit stays set until the leaf
        is written. Pass one hands no node id to the overwrite. The protocol
        model fails without this rule and passes with it.
-     - Update engine not in this build. Protocol model (``make model``) and
-       a directed case in the test inputs.
+     - Protocol model (``make model``) and top-level ``protocol_cases``,
+       which fails at present (see the known issues in the README).
    * - Two rings whose completion rings are full each fetch 16 descriptors
        and take all 32 shared entries. A third ring, whose result the first
        two rings' software waits for, can no longer fetch, so the hang is
@@ -157,7 +160,8 @@ Cases of the second reading
      - corruption
      - Flush will also spill the on-chip stack, and the stack depth becomes
        writable with the bump pointer.
-     - Free stack not in this build.
+     - Top-level ``flush_restore`` with the pool balance, and the memory
+       unit's own test of a STACK_DEPTH write followed by a refill.
    * - One free node. INSERT A reserves it as its worst case while INSERT B,
        whose leaf is full, fails its reservation and completes NO_SPACE. A
        then gives the node back unused. Both inserts would succeed in either
@@ -168,5 +172,5 @@ Cases of the second reading
        Otherwise the insert releases its latches and reservation, waits and
        starts its second pass again. The protocol model fails without this
        rule and passes with it.
-     - Update engine not in this build. Protocol model (``make model``) and
-       a directed case in the test inputs.
+     - Top-level ``no_space``, the update engine's own test of the wait for
+       a quiet pool, and the protocol model.
