@@ -158,8 +158,8 @@ Cases of the second reading
        stack depth cannot be written back and the on-chip part of the stack
        was never saved. The pool no longer balances.
      - corruption
-     - Flush will also spill the on-chip stack, and the stack depth becomes
-       writable with the bump pointer.
+     - A flush also spills the on-chip stack, and ``STACK_DEPTH`` is
+       writable while idle, like ``BUMP``.
      - Top-level ``flush_restore`` with the pool balance, and the memory
        unit's own test of a STACK_DEPTH write followed by a refill.
    * - One free node. INSERT A reserves it as its worst case while INSERT B,
