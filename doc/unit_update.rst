@@ -18,8 +18,13 @@ followed as they stand there.
    * - File
      - Contents
    * - ``fx_update.sv``
-     - Slot state machines, slot age, arbitration of the shared ports, the
-       node request, count-add and result registers
+     - Slot instances, the latch try and release ports, the pass mask
+   * - ``fx_update_slot.sv``
+     - State machine, path record and decisions of one slot
+   * - ``fx_update_ports.sv``
+     - Slot age, arbitration of the shared ports, the tree read pipe, the
+       node request, count-add and result registers, reservations and the
+       structural engine token
    * - ``fx_update_latch.sv``
      - Latch table of ten entries per slot, parking and hand-off
    * - ``fx_update_visit.sv``
@@ -30,8 +35,9 @@ followed as they stand there.
      - Leaf edits, the datapath instance and the node write port
 
 The file order for a build is ``fx_update_latch.sv``, ``fx_update_visit.sv``,
-``fx_update_modify.sv``, ``fx_update_edit.sv`` and ``fx_update.sv``, after
-``fx_pkg.sv``, ``fx_update_pkg.sv`` and the datapath files.
+``fx_update_modify.sv``, ``fx_update_edit.sv``, ``fx_update_ports.sv``,
+``fx_update_slot.sv`` and ``fx_update.sv``, after ``fx_pkg.sv``,
+``fx_update_pkg.sv`` and the datapath files.
 
 Slots
 -----
@@ -264,11 +270,35 @@ values with the reference.
        succeeds
    * - Two trees on a short pool, then an insert with every free node in limbo
      - The wait for a quiet pool, and success once limbo drains
+   * - Sixteen trees of two leaves (15 and 16 keys), each with a delete in
+       both leaves and, 0 to 30 cycles later, an overwrite of the right
+       leaf's smallest key
+     - Borrow or leaf edit followed by a merge with root collapse while the
+       overwrite descends, and height 1 afterwards
+   * - A merge that frees two nodes, a root split of another tree, then the
+       same race on a third tree
+     - The race on nodes that the pool has handed out again
    * - A wake with ``error`` for a read in pass two
      - One ``modify_read_error`` pulse
 
 The test fails unless each structure step, a root split, a collapse, an
 emptied tree, a split at level 2 and leaf edits both from the visit and
-after a second read were reached. The bound checker asserts
-stable handshakes, latch exclusivity, releases only of held latches, the
-count-add deltas and the NO_SPACE payload.
+after a second read were reached, and unless every merge race collapsed its
+root. The bound checker asserts stable handshakes, latch exclusivity,
+releases only of held latches, the count-add deltas and the NO_SPACE
+payload. It also asserts these rules of the structural engine and the
+slots:
+
+- When the structural engine takes its result from the datapath, every
+  image that the step writes and the datapath marks for writing has been
+  written, and so has the ``set_root`` of a root collapse or an emptied
+  root.
+- No latch of the slot that owns the structural engine is released while
+  the engine is busy.
+- A slot parked on a latch waits on a key that a busy slot holds.
+- A free slot, a slot that reports its result and a slot that waits for
+  limbo entries hold no latch.
+
+Each of the first and last rules was checked to fail on a copy of the RTL
+with the fault put in (the parent write of a collapse left out, and the
+sibling latch kept after a structural step).

@@ -45,6 +45,8 @@ rtl/fx_update_latch.sv
 rtl/fx_update_visit.sv
 rtl/fx_update_modify.sv
 rtl/fx_update_edit.sv
+rtl/fx_update_ports.sv
+rtl/fx_update_slot.sv
 rtl/fx_update.sv
 rtl/fx_scanset_pkg.sv
 rtl/fx_scanset_fetch.sv

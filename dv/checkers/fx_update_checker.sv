@@ -1,6 +1,7 @@
 // Assertions of the update engine, attached with bind
 module fx_update_checker
   import fx_pkg::*;
+  import fx_update_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -41,8 +42,30 @@ module fx_update_checker
     input logic [2:0]                    try_slot,
     input logic [3:0]                    try_entry,
     input logic                          count_accept,
-    input logic [2:0]                    count_slot_q
+    input logic [2:0]                    count_slot_q,
+
+    input logic [NumUpdateSlots-1:0]     free_slot,
+    input logic [NumUpdateSlots-1:0]     want_limbo,
+    input logic [NumUpdateSlots-1:0]     want_result,
+    input logic                          handoff_valid,
+    input logic [2:0]                    handoff_slot,
+    input logic [NodeIdWidth:0]          try_key,
+
+    input logic                          mod_busy,
+    input logic [2:0]                    token_slot,
+    input logic                          mod_write_valid,
+    input fx_node_write_t                mod_write,
+    input logic                          mod_write_ready,
+    input logic                          mod_result_valid,
+    input fx_update_result_t             mod_result,
+    input logic                          mod_result_ready,
+    input logic [2:0]                    mod_write_mask,
+    input logic [2:0]                    mod_root_plan
 );
+
+  // Root plans of the structural engine that depend on the datapath result
+  localparam logic [2:0] PlanRootCollapse = 3'd2;
+  localparam logic [2:0] PlanRootEmpty = 3'd3;
 
   logic exclusive;
 
@@ -125,6 +148,103 @@ module fx_update_checker
       upd_disp_result_valid && upd_disp_result.status == StatusNoSpace |->
       upd_disp_result.key == '0 && upd_disp_result.value == '0 && !upd_disp_result.changed);
 
+  // Structural writes of the result at the datapath output
+  logic [UpdateImages-1:0] image_due;
+  logic [UpdateImages-1:0] image_written_q;
+  logic [UpdateImages-1:0] image_written;
+  logic                    root_due;
+  logic                    root_written_q;
+  logic                    root_written;
+  logic                    result_taken;
+
+  always_comb begin
+    image_written = image_written_q;
+    for (int p = 0; p < UpdateImages; p++) begin
+      image_due[p] = mod_write_mask[p] && mod_result.images[p].write;
+      if (mod_result_valid && mod_write_valid && mod_write_ready &&
+          mod_write.id == mod_result.images[p].id) begin
+        image_written[p] = 1'b1;
+      end
+    end
+    root_due = (mod_root_plan == PlanRootCollapse && mod_result.root_collapse) ||
+        (mod_root_plan == PlanRootEmpty && mod_result.root_empty);
+    root_written = root_written_q || (mod_result_valid && upd_cache_tree_update_valid &&
+        upd_cache_tree_update.set_root);
+  end
+
+  assign result_taken = mod_result_valid && mod_result_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_written_q <= '0;
+      root_written_q  <= 1'b0;
+    end else if (result_taken) begin
+      image_written_q <= '0;
+      root_written_q  <= 1'b0;
+    end else begin
+      image_written_q <= image_written;
+      root_written_q  <= root_written;
+    end
+  end
+
+  a_structure_images_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_taken |-> (image_due & ~image_written) == '0);
+  a_structure_root_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_taken && root_due |-> root_written);
+  a_structure_latches_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mod_busy |-> !(release_valid && release_slot == token_slot));
+
+  // Slots that wait on a latch wait on a live holder
+  logic [NumUpdateSlots-1:0]                 parked_q;
+  logic [NumUpdateSlots-1:0][NodeIdWidth:0]  parked_key_q;
+  logic [NumUpdateSlots-1:0]                 holder_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_q <= '0;
+      parked_key_q <= '0;
+    end else begin
+      if (handoff_valid) parked_q[handoff_slot] <= 1'b0;
+      if (try_valid && !try_granted) begin
+        parked_q[try_slot] <= 1'b1;
+        parked_key_q[try_slot] <= try_key;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NumUpdateSlots; w++) begin
+      holder_live[w] = 1'b0;
+      for (int s = 0; s < NumUpdateSlots; s++) begin
+        for (int e = 0; e < 10; e++) begin
+          if (held[s][e] && !free_slot[s] && latch_key[s][e] == parked_key_q[w]) begin
+            holder_live[w] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_park_live_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (parked_q & ~holder_live) == '0);
+
+  // Every latch is released before the slot reports, waits for limbo or is freed
+  logic latch_left;
+
+  always_comb begin
+    latch_left = 1'b0;
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      if ((free_slot[s] || want_limbo[s] || want_result[s]) && held[s] != '0) latch_left = 1'b1;
+    end
+  end
+
+  a_latches_released :
+  assert property (@(posedge clk) disable iff (!rst_n) !latch_left);
+
   logic unused_inputs;
   assign unused_inputs = ^{disp_upd_start_valid, upd_disp_start_ready, try_granted};
 
@@ -168,5 +288,21 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .try_slot                   (try_slot),
     .try_entry                  (try_entry),
     .count_accept               (count_accept),
-    .count_slot_q               (count_slot_q)
+    .count_slot_q               (count_slot),
+    .free_slot                  (free_slot),
+    .want_limbo                 (want_limbo),
+    .want_result                (want_result),
+    .handoff_valid              (handoff_valid),
+    .handoff_slot               (handoff_slot),
+    .try_key                    (try_key),
+    .mod_busy                   (mod_busy),
+    .token_slot                 (token_slot),
+    .mod_write_valid            (mod_write_valid),
+    .mod_write                  (mod_write),
+    .mod_write_ready            (mod_write_ready),
+    .mod_result_valid           (mod_result_valid),
+    .mod_result                 (mod_result),
+    .mod_result_ready           (mod_result_ready),
+    .mod_write_mask             (u_modify.plan_write_mask_q),
+    .mod_root_plan              (u_modify.plan_root_q)
 );

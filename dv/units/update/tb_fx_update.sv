@@ -391,7 +391,7 @@ module tb_fx_update;
 
     // Leaf edits straight from the visit and after a second read of the leaf
     if (rst_n && dut.edit_accepted) begin
-      if (dut.state_q[dut.visit_slot_s1] == dut.SlotEditWait) cov_edit_reread++;
+      if (dut.edit_reread[dut.visit_slot_s1]) cov_edit_reread++;
       else cov_edit_visit++;
     end
   end
@@ -720,6 +720,58 @@ module tb_fx_update;
     batch_check("overwrite");
   endtask
 
+  // Two leaves of 15 and 16 keys. The smallest key of the right leaf is
+  // overwritten while one delete in each leaf leads to a borrow and then a
+  // merge with root collapse, or to a leaf edit and then the merge.
+  task automatic build_two_leaves(int tree, int unsigned base);
+    for (int i = 1; i <= 31; i++) push(tree, 64'(base + i * 10), OpInsert, 64'(i));
+    drain();
+    push(tree, 64'(base + 10), OpDelete);
+    push(tree, 64'(base + 315), OpInsert, 64'h20);
+    drain();
+  endtask
+
+  task automatic overwrite_race_trial(int tree);
+    int unsigned base;
+    logic [63:0] k1, k2, k3;
+    base = 1000 * tree;
+    build_two_leaves(tree, base);
+    k1 = 64'(base + 10 * $urandom_range(16, 2));
+    k2 = 64'(base + 170);
+    k3 = 64'(base + 10 * $urandom_range(31, 18));
+    push(tree, k1, OpDelete);
+    push(tree, k3, OpDelete);
+    repeat ($urandom_range(30)) @(posedge clk);
+    push(tree, k2, OpInsert, 64'h1);
+    batch_check($sformatf("overwrite race on tree %0d", tree));
+    if (height_of(tree) != 1 || !ref_map[tree].exists(k2) || ref_map[tree][k2] != 64'h1) begin
+      $error("tree %0d: height %0d after the merge race", tree, height_of(tree));
+      errors++;
+    end
+  endtask
+
+  task automatic test_overwrite_race(int unsigned trials);
+    int unsigned collapses;
+    collapses = cov_collapse;
+    for (int unsigned i = 0; i < trials; i++) overwrite_race_trial(20 + i);
+    if (cov_collapse < collapses + trials) begin
+      $error("%0d root collapses in %0d merge races", cov_collapse - collapses, trials);
+      errors++;
+    end
+  endtask
+
+  // A merge frees two nodes, a root split of another tree takes nodes from
+  // the pool, and the race runs on a tree built after both
+  task automatic test_race_after_reuse();
+    build_two_leaves(40, 40000);
+    push(40, 64'(40000 + 20), OpDelete);
+    push(40, 64'(40000 + 200), OpDelete);
+    batch_check("merge before reuse");
+    for (int i = 1; i <= 31; i++) push(41, 64'(41000 + i * 10), OpInsert, 64'(i));
+    batch_check("root split after the merge");
+    overwrite_race_trial(42);
+  endtask
+
   task automatic test_random(int unsigned count, int unsigned key_range, int insert_pct);
     max_latency = 0;
     for (int unsigned i = 0; i < count; i++) begin
@@ -851,6 +903,8 @@ module tb_fx_update;
     test_delete_all(1);
     test_random(1500, 600, 35);
     test_no_space();
+    test_overwrite_race(16);
+    test_race_after_reuse();
     test_read_error();
 
     $display("steps: none %0d split %0d borrow left %0d right %0d merge left %0d right %0d new leaf %0d",

@@ -1,0 +1,324 @@
+// Shared ports of the update slots. Each port goes to the oldest slot that
+// wants it, by an age matrix written when a slot starts. The ports with a
+// ready (node requests, count-adds, results) go through registers, so a
+// request never changes while it waits.
+module fx_update_ports
+  import fx_pkg::*;
+#(
+    localparam int unsigned Slots = NumUpdateSlots,
+    localparam int unsigned SlotWidth = $clog2(NumUpdateSlots),
+    localparam int unsigned EntryWidth = 4,
+    localparam int unsigned KindWidth = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Slot start and age
+    input  logic                            slot_ports_start_fire,
+    input  logic [SlotWidth-1:0]            slot_ports_start_slot,
+    input  logic [    Slots-1:0]            slot_ports_busy,
+    output logic [    Slots-1:0][Slots-1:0] ports_slot_older,
+
+    // Wants and grants
+    input  logic [Slots-1:0] slot_ports_want_try,
+    input  logic [Slots-1:0] slot_ports_want_tree,
+    input  logic [Slots-1:0] slot_ports_want_read,
+    input  logic [Slots-1:0] slot_ports_want_reserve,
+    input  logic [Slots-1:0] slot_ports_want_unreserve,
+    input  logic [Slots-1:0] slot_ports_want_limbo,
+    input  logic [Slots-1:0] slot_ports_want_limbo_return,
+    input  logic [Slots-1:0] slot_ports_want_count,
+    input  logic [Slots-1:0] slot_ports_want_plain,
+    input  logic [Slots-1:0] slot_ports_want_token,
+    input  logic [Slots-1:0] slot_ports_want_result,
+    output logic [Slots-1:0] ports_slot_grant_try,
+    output logic [Slots-1:0] ports_slot_grant_tree,
+    output logic [Slots-1:0] ports_slot_grant_read,
+    output logic [Slots-1:0] ports_slot_grant_reserve,
+    output logic [Slots-1:0] ports_slot_grant_unreserve,
+    output logic [Slots-1:0] ports_slot_grant_limbo,
+    output logic [Slots-1:0] ports_slot_grant_limbo_return,
+    output logic [Slots-1:0] ports_slot_grant_count,
+    output logic [Slots-1:0] ports_slot_grant_plain,
+    output logic [Slots-1:0] ports_slot_grant_token,
+    output logic [Slots-1:0] ports_slot_grant_result,
+
+    // Slot fields the ports carry
+    input logic [Slots-1:0][ CtxIdWidth-1:0]                    slot_ports_ctx,
+    input logic [Slots-1:0][  KindWidth-1:0]                    slot_ports_kind,
+    input logic [Slots-1:0][TreeIdWidth-1:0]                    slot_ports_tree,
+    input logic [Slots-1:0][   KeyWidth-1:0]                    slot_ports_key,
+    input logic [Slots-1:0][ ValueWidth-1:0]                    slot_ports_old_value,
+    input logic [Slots-1:0]                                     slot_ports_no_space,
+    input logic [Slots-1:0][NodeIdWidth-1:0]                    slot_ports_next_id,
+    input logic [Slots-1:0][  MaxHeight-1:0][  NodeIdWidth-1:0] slot_ports_path_id,
+    input logic [Slots-1:0][  MaxHeight-1:0][EntryIdxWidth-1:0] slot_ports_path_index,
+    input logic [Slots-1:0][ EntryWidth-1:0]                    slot_ports_count_pick,
+    input logic [Slots-1:0][HeightWidth-1:0]                    slot_ports_goal,
+    input logic [Slots-1:0][HeightWidth-1:0]                    slot_ports_node_held,
+    input logic [Slots-1:0]                                     slot_ports_unreserve_part,
+    input logic [Slots-1:0][HeightWidth-1:0]                    slot_ports_target,
+    input logic [Slots-1:0][HeightWidth-1:0]                    slot_ports_limbo_held,
+
+    // Structural engine reads
+    input  logic                   mod_ports_req_valid,
+    input  logic [NodeIdWidth-1:0] mod_ports_req_id,
+    output logic                   ports_mod_req_taken,
+    input  logic                   mod_ports_busy,
+    output logic                   ports_mod_token_start,
+    output logic [  SlotWidth-1:0] ports_mod_token_slot,
+
+    // Tree table reads
+    output logic                   upd_cache_tree_read_valid,
+    output logic [TreeIdWidth-1:0] upd_cache_tree_read_tree,
+    output logic                   ports_slot_tree_data_valid,
+    output logic [  SlotWidth-1:0] ports_slot_tree_data_slot,
+
+    // Node requests
+    output logic         upd_cache_req_valid,
+    output fx_node_req_t upd_cache_req,
+    input  logic         cache_upd_req_ready,
+
+    // Count-adds
+    output logic                           upd_cache_count_add_valid,
+    output fx_count_add_t                  upd_cache_count_add,
+    input  logic                           cache_upd_count_add_ready,
+    output logic                           ports_slot_count_accept,
+    output logic          [ SlotWidth-1:0] ports_slot_count_slot,
+    output logic          [EntryWidth-1:0] ports_slot_count_entry,
+    output logic          [     Slots-1:0] ports_slot_count_busy,
+
+    // Reservations
+    output logic                   upd_mem_reserve_valid,
+    output logic [NodeIdWidth-1:0] upd_mem_reserve_count,
+    output logic                   upd_mem_unreserve_valid,
+    output logic [NodeIdWidth-1:0] upd_mem_unreserve_count,
+    output logic                   upd_mem_limbo_reserve_valid,
+    output logic [            6:0] upd_mem_limbo_reserve_count,
+    output logic                   upd_mem_limbo_unreserve_valid,
+    output logic [            6:0] upd_mem_limbo_unreserve_count,
+
+    // Results
+    output logic       upd_disp_result_valid,
+    output fx_result_t upd_disp_result,
+    input  logic       disp_upd_result_ready
+);
+
+  localparam logic [KindWidth-1:0] KindOverwrite = 2'd0;
+  localparam logic [KindWidth-1:0] KindInsert = 2'd1;
+  localparam logic [KindWidth-1:0] KindDelete = 2'd2;
+
+  logic          [     Slots-1:0][    Slots-1:0] older_q;
+  logic                                          req_valid_q;
+  fx_node_req_t                                  req_q;
+  logic                                          count_valid_q;
+  logic          [ SlotWidth-1:0]                count_slot_q;
+  logic          [EntryWidth-1:0]                count_entry_q;
+  fx_count_add_t                                 count_add_q;
+  logic                                          result_valid_q;
+  fx_result_t                                    result_q;
+  logic          [           1:0]                tree_pipe_valid_q;
+  logic          [           1:0][SlotWidth-1:0] tree_pipe_slot_q;
+  logic                                          token_start_q;
+  logic          [ SlotWidth-1:0]                token_slot_q;
+
+  logic                                          req_load;
+  logic                                          count_accept;
+  logic                                          count_load;
+  logic                                          result_load;
+  logic          [ SlotWidth-1:0]                tree_slot;
+  logic          [ SlotWidth-1:0]                read_slot;
+  logic          [ SlotWidth-1:0]                count_slot;
+  logic          [EntryWidth-1:0]                count_level;
+  logic          [ SlotWidth-1:0]                reserve_slot;
+  logic          [ SlotWidth-1:0]                unreserve_slot;
+  logic          [ SlotWidth-1:0]                limbo_slot;
+  logic          [ SlotWidth-1:0]                limbo_return_slot;
+  logic          [ SlotWidth-1:0]                result_slot;
+
+  // Oldest requester first
+  function automatic logic [Slots-1:0] fx_oldest(input logic [Slots-1:0] want,
+                                                 input logic [Slots-1:0][Slots-1:0] older);
+    logic [Slots-1:0] grant;
+    for (int s = 0; s < Slots; s++) begin
+      grant[s] = want[s];
+      for (int t = 0; t < Slots; t++) begin
+        if (want[t] && older[t][s]) grant[s] = 1'b0;
+      end
+    end
+    return grant;
+  endfunction
+
+  function automatic logic [SlotWidth-1:0] fx_slot_of(input logic [Slots-1:0] onehot);
+    logic [SlotWidth-1:0] index;
+    index = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (onehot[s]) index = SlotWidth'(s);
+    end
+    return index;
+  endfunction
+
+  // Slot age
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else if (slot_ports_start_fire) begin
+      for (int s = 0; s < Slots; s++) begin
+        older_q[slot_ports_start_slot][s] <= 1'b0;
+        older_q[s][slot_ports_start_slot] <= slot_ports_busy[s];
+      end
+    end
+  end
+
+  assign ports_slot_older = older_q;
+
+  // Arbitration
+  assign count_accept = count_valid_q && cache_upd_count_add_ready;
+  assign count_load = !count_valid_q || count_accept;
+  assign req_load = !req_valid_q || cache_upd_req_ready;
+  assign result_load = !result_valid_q || disp_upd_result_ready;
+  assign ports_mod_req_taken = req_load && mod_ports_req_valid;
+
+  assign ports_slot_grant_try = fx_oldest(slot_ports_want_try, older_q);
+  assign ports_slot_grant_tree = fx_oldest(slot_ports_want_tree, older_q);
+  assign ports_slot_grant_read = (req_load && !mod_ports_req_valid) ? fx_oldest(
+      slot_ports_want_read, older_q
+  ) : '0;
+  assign ports_slot_grant_reserve = fx_oldest(slot_ports_want_reserve, older_q);
+  assign ports_slot_grant_unreserve = fx_oldest(slot_ports_want_unreserve, older_q);
+  assign ports_slot_grant_limbo = fx_oldest(slot_ports_want_limbo, older_q);
+  assign ports_slot_grant_limbo_return = fx_oldest(slot_ports_want_limbo_return, older_q);
+  assign ports_slot_grant_count = count_load ? fx_oldest(slot_ports_want_count, older_q) : '0;
+  assign ports_slot_grant_plain = !count_accept ? fx_oldest(slot_ports_want_plain, older_q) : '0;
+  assign ports_slot_grant_token = (!mod_ports_busy && !token_start_q) ? fx_oldest(
+      slot_ports_want_token, older_q
+  ) : '0;
+  assign ports_slot_grant_result = result_load ? fx_oldest(slot_ports_want_result, older_q) : '0;
+
+  assign tree_slot = fx_slot_of(ports_slot_grant_tree);
+  assign read_slot = fx_slot_of(ports_slot_grant_read);
+  assign count_slot = fx_slot_of(ports_slot_grant_count);
+  assign count_level = slot_ports_count_pick[count_slot] - EntryWidth'(1);
+  assign reserve_slot = fx_slot_of(ports_slot_grant_reserve);
+  assign unreserve_slot = fx_slot_of(ports_slot_grant_unreserve);
+  assign limbo_slot = fx_slot_of(ports_slot_grant_limbo);
+  assign limbo_return_slot = fx_slot_of(ports_slot_grant_limbo_return);
+  assign result_slot = fx_slot_of(ports_slot_grant_result);
+
+  // Tree table reads
+  assign upd_cache_tree_read_valid = slot_ports_want_tree != '0;
+  assign upd_cache_tree_read_tree = slot_ports_tree[tree_slot];
+  assign ports_slot_tree_data_valid = tree_pipe_valid_q[1];
+  assign ports_slot_tree_data_slot = tree_pipe_slot_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_pipe_valid_q <= '0;
+      tree_pipe_slot_q  <= '0;
+    end else begin
+      tree_pipe_valid_q <= {tree_pipe_valid_q[0], upd_cache_tree_read_valid};
+      tree_pipe_slot_q  <= {tree_pipe_slot_q[0], tree_slot};
+    end
+  end
+
+  // Node request register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_q <= '0;
+    end else if (req_load) begin
+      req_valid_q <= mod_ports_req_valid || (ports_slot_grant_read != '0);
+      req_q.kind  <= AccessLatchedRead;
+      if (mod_ports_req_valid) begin
+        req_q.requester <= RequesterWidth'(RequesterUpdateBase) + RequesterWidth'(token_slot_q);
+        req_q.id <= mod_ports_req_id;
+      end else begin
+        req_q.requester <= RequesterWidth'(RequesterUpdateBase) + RequesterWidth'(read_slot);
+        req_q.id <= slot_ports_next_id[read_slot];
+      end
+    end
+  end
+
+  assign upd_cache_req_valid = req_valid_q;
+  assign upd_cache_req = req_q;
+
+  // Count-add register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_valid_q <= 1'b0;
+      count_slot_q  <= '0;
+      count_entry_q <= '0;
+      count_add_q   <= '0;
+    end else if (count_load) begin
+      count_valid_q <= ports_slot_grant_count != '0;
+      count_slot_q <= count_slot;
+      count_entry_q <= slot_ports_count_pick[count_slot];
+      count_add_q.id <= slot_ports_path_id[count_slot][count_level];
+      count_add_q.entry <= slot_ports_path_index[count_slot][count_level];
+      count_add_q.delta <= (slot_ports_kind[count_slot] == KindDelete) ? '1 : CountWidth'(1);
+    end
+  end
+
+  assign upd_cache_count_add_valid = count_valid_q;
+  assign upd_cache_count_add = count_add_q;
+  assign ports_slot_count_accept = count_accept;
+  assign ports_slot_count_slot = count_slot_q;
+  assign ports_slot_count_entry = count_entry_q;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      ports_slot_count_busy[s] = count_valid_q && (count_slot_q == SlotWidth'(s)) && !count_accept;
+    end
+  end
+
+  // Node reservations
+  assign upd_mem_reserve_valid = ports_slot_grant_reserve != '0;
+  assign upd_mem_reserve_count = NodeIdWidth'(slot_ports_goal[reserve_slot] -
+      slot_ports_node_held[reserve_slot]);
+  assign upd_mem_unreserve_valid = ports_slot_grant_unreserve != '0;
+  assign upd_mem_unreserve_count = slot_ports_unreserve_part[unreserve_slot] ?
+      NodeIdWidth'(slot_ports_node_held[unreserve_slot] - slot_ports_goal[unreserve_slot]) :
+      NodeIdWidth'(slot_ports_node_held[unreserve_slot]);
+
+  // Limbo reservations
+  assign upd_mem_limbo_reserve_valid = ports_slot_grant_limbo != '0;
+  assign upd_mem_limbo_reserve_count = 7'(slot_ports_target[limbo_slot] -
+      slot_ports_limbo_held[limbo_slot]);
+  assign upd_mem_limbo_unreserve_valid = ports_slot_grant_limbo_return != '0;
+  assign upd_mem_limbo_unreserve_count = 7'(slot_ports_limbo_held[limbo_return_slot]);
+
+  // Results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+      result_q <= '0;
+    end else if (result_load) begin
+      result_valid_q <= ports_slot_grant_result != '0;
+      result_q.ctx <= slot_ports_ctx[result_slot];
+      result_q.status <= slot_ports_no_space[result_slot] ? StatusNoSpace : StatusOk;
+      result_q.changed <= !slot_ports_no_space[result_slot];
+      result_q.replaced <= slot_ports_kind[result_slot] == KindOverwrite;
+      result_q.key <= slot_ports_no_space[result_slot] ? '0 : slot_ports_key[result_slot];
+      result_q.value <= (slot_ports_kind[result_slot] == KindInsert) ? '0 :
+          slot_ports_old_value[result_slot];
+    end
+  end
+
+  assign upd_disp_result_valid = result_valid_q;
+  assign upd_disp_result = result_q;
+
+  // Structural engine token
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_start_q <= 1'b0;
+      token_slot_q  <= '0;
+    end else begin
+      token_start_q <= ports_slot_grant_token != '0;
+      if (ports_slot_grant_token != '0) token_slot_q <= fx_slot_of(ports_slot_grant_token);
+    end
+  end
+
+  assign ports_mod_token_start = token_start_q;
+  assign ports_mod_token_slot  = token_slot_q;
+
+endmodule

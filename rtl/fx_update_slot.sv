@@ -1,0 +1,662 @@
+// One update slot. It holds an op from its start to its result and makes the
+// latched descent, the reservations and the releases of that op, asking the
+// shared ports for each step. Edits inside one leaf and structural changes
+// run outside the slot, which waits for their done signal.
+module fx_update_slot
+  import fx_pkg::*;
+#(
+    localparam int unsigned Entries       = 10,
+    localparam int unsigned EntryWidth    = 4,
+    localparam int unsigned LatchKeyWidth = NodeIdWidth + 1,
+    localparam int unsigned KindWidth     = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Start
+    input logic          disp_slot_start,
+    input fx_upd_start_t disp_upd_start,
+
+    // Port grants
+    input logic ports_slot_grant_try,
+    input logic ports_slot_grant_tree,
+    input logic ports_slot_grant_read,
+    input logic ports_slot_grant_reserve,
+    input logic ports_slot_grant_unreserve,
+    input logic ports_slot_grant_limbo,
+    input logic ports_slot_grant_limbo_return,
+    input logic ports_slot_grant_count,
+    input logic ports_slot_grant_plain,
+    input logic ports_slot_grant_token,
+    input logic ports_slot_grant_result,
+    input logic ports_slot_count_busy,
+    input logic ports_slot_tree_data,
+
+    // Port wants
+    output logic slot_ports_want_try,
+    output logic slot_ports_want_tree,
+    output logic slot_ports_want_read,
+    output logic slot_ports_want_reserve,
+    output logic slot_ports_want_unreserve,
+    output logic slot_ports_want_limbo,
+    output logic slot_ports_want_limbo_return,
+    output logic slot_ports_want_count,
+    output logic slot_ports_want_plain,
+    output logic slot_ports_want_token,
+    output logic slot_ports_want_result,
+
+    // Latches
+    input  logic                     latch_slot_try_granted,
+    input  logic                     latch_slot_handoff,
+    input  logic [      Entries-1:0] latch_slot_held,
+    output logic [   EntryWidth-1:0] slot_latch_try_entry,
+    output logic [LatchKeyWidth-1:0] slot_latch_try_key,
+    output logic [   EntryWidth-1:0] slot_ports_count_pick,
+    output logic [   EntryWidth-1:0] slot_latch_plain_pick,
+
+    // Tree table, node visits and wakes
+    input logic         [  HeightWidth-1:0] cache_slot_tree_height,
+    input logic         [  NodeIdWidth-1:0] cache_slot_tree_root,
+    input logic                             visit_slot_valid_s1,
+    input fx_node_rsp_e                     visit_slot_outcome_s1,
+    input logic                             visit_slot_ok_s1,
+    input logic         [    FillWidth-1:0] visit_slot_fill_s1,
+    input logic         [EntryIdxWidth-1:0] visit_slot_index_s1,
+    input logic         [  NodeIdWidth-1:0] visit_slot_child_s1,
+    input logic         [  NodeIdWidth-1:0] visit_slot_left_s1,
+    input logic         [  NodeIdWidth-1:0] visit_slot_right_s1,
+    input logic                             visit_slot_has_left_s1,
+    input logic                             cache_slot_wake,
+    input logic                             cache_slot_wake_error,
+
+    // Leaf edits and the structural engine
+    input  logic               edit_slot_accepted,
+    input  logic               edit_slot_done,
+    input  logic               mod_slot_cmd_valid,
+    input  logic               mod_slot_done,
+    input  logic               mod_slot_done_cascade,
+    input  logic [Entries-1:0] mod_slot_done_plain,
+    input  logic [Entries-1:0] mod_slot_done_count,
+    input  logic               mod_slot_alloc,
+    input  logic               mod_slot_free,
+    input  logic               mod_slot_read_error,
+    output logic               slot_edit_wait,
+    output logic               slot_edit_reread,
+    output logic               slot_edit_remove,
+    output logic               slot_edit_leaf_only,
+
+    // Reservations
+    input logic mem_upd_reserve_ok,
+    input logic mem_upd_pool_quiet,
+    input logic mem_upd_limbo_reserve_ok,
+
+    // Slot fields
+    output logic                                      slot_top_free,
+    output logic                                      slot_top_pass,
+    output logic                                      slot_top_wake_error,
+    output logic [ CtxIdWidth-1:0]                    slot_ctx,
+    output logic [  KindWidth-1:0]                    slot_kind,
+    output logic [TreeIdWidth-1:0]                    slot_tree,
+    output logic [   KeyWidth-1:0]                    slot_key,
+    output logic [ ValueWidth-1:0]                    slot_value,
+    output logic [ ValueWidth-1:0]                    slot_old_value,
+    output logic                                      slot_no_space,
+    output logic [HeightWidth-1:0]                    slot_height,
+    output logic [ LevelWidth-1:0]                    slot_level,
+    output logic [ LevelWidth-1:0]                    slot_work_level,
+    output logic [NodeIdWidth-1:0]                    slot_next_id,
+    output logic [HeightWidth-1:0]                    slot_goal,
+    output logic [HeightWidth-1:0]                    slot_target,
+    output logic [HeightWidth-1:0]                    slot_node_held,
+    output logic [HeightWidth-1:0]                    slot_limbo_held,
+    output logic                                      slot_unreserve_part,
+    output logic [  MaxHeight-1:0][  NodeIdWidth-1:0] slot_path_id,
+    output logic [  MaxHeight-1:0][EntryIdxWidth-1:0] slot_path_index,
+    output logic [  MaxHeight-1:0][    FillWidth-1:0] slot_path_fill,
+    output logic [NodeIdWidth-1:0]                    slot_sibling_id,
+    output logic                                      slot_sibling_left
+);
+
+  localparam int unsigned EntryAnchor = 0;
+  localparam int unsigned EntrySibling = 9;
+  localparam logic [Entries-1:0] LeafEntry = Entries'(1) << 1;
+  localparam logic [Entries-1:0] LeafWritten = Entries'(1) << EntryAnchor | Entries'(1) << 1 |
+      Entries'(1) << EntrySibling;
+
+  localparam logic [KindWidth-1:0] KindOverwrite = 2'd0;
+  localparam logic [KindWidth-1:0] KindInsert = 2'd1;
+  localparam logic [KindWidth-1:0] KindDelete = 2'd2;
+
+  typedef enum logic [4:0] {
+    SlotFree,
+    SlotAnchorTry,
+    SlotLatchWait,
+    SlotTreeRead,
+    SlotTreeWait,
+    SlotNodeTry,
+    SlotRead,
+    SlotReadWait,
+    SlotMissWait,
+    SlotReserve,
+    SlotRelease,
+    SlotNext,
+    SlotLeaf,
+    SlotQuiet,
+    SlotLimbo,
+    SlotSiblingTry,
+    SlotModifyWait,
+    SlotModify,
+    SlotEditRead,
+    SlotEditWait,
+    SlotEditMiss,
+    SlotEditRun,
+    SlotUnreserve,
+    SlotResult,
+    SlotHalt
+  } fx_slot_state_e;
+
+  // Slot registers
+  fx_slot_state_e                                      state_q;
+  fx_slot_state_e                                      after_q;
+  logic           [ CtxIdWidth-1:0]                    ctx_q;
+  logic           [  KindWidth-1:0]                    kind_q;
+  logic           [TreeIdWidth-1:0]                    tree_q;
+  logic           [   KeyWidth-1:0]                    key_q;
+  logic           [ ValueWidth-1:0]                    value_q;
+  logic           [ ValueWidth-1:0]                    old_value_q;
+  logic           [HeightWidth-1:0]                    height_q;
+  logic           [ LevelWidth-1:0]                    level_q;
+  logic           [ LevelWidth-1:0]                    work_level_q;
+  logic           [NodeIdWidth-1:0]                    next_id_q;
+  logic           [HeightWidth-1:0]                    target_q;
+  logic           [HeightWidth-1:0]                    node_held_q;
+  logic           [HeightWidth-1:0]                    limbo_held_q;
+  logic                                                no_space_q;
+  logic           [    Entries-1:0]                    plain_q;
+  logic           [    Entries-1:0]                    count_q;
+  logic                                                pass_q;
+  logic                                                edit_finished_q;
+
+  // Latched path
+  logic           [  MaxHeight-1:0][  NodeIdWidth-1:0] path_id_q;
+  logic           [  MaxHeight-1:0][EntryIdxWidth-1:0] path_index_q;
+  logic           [  MaxHeight-1:0][    FillWidth-1:0] path_fill_q;
+  logic           [  MaxHeight-1:0][  NodeIdWidth-1:0] path_left_q;
+  logic           [  MaxHeight-1:0][  NodeIdWidth-1:0] path_right_q;
+  logic           [  MaxHeight-1:0]                    path_has_left_q;
+
+  // Decisions
+  logic           [HeightWidth-1:0]                    need;
+  logic           [HeightWidth-1:0]                    goal;
+  logic           [    Entries-1:0]                    above;
+  logic           [NodeIdWidth-1:0]                    sibling_id;
+  logic                                                sibling_left;
+  logic           [ EntryWidth-1:0]                    count_pick;
+  logic           [ EntryWidth-1:0]                    plain_pick;
+  logic                                                safe_visit;
+  logic                                                underflow_leaf;
+  logic                                                leaf_only;
+  logic                                                visit_leaf_only;
+  logic                                                edit_wait;
+  logic                                                edit_remove;
+  logic                                                wake_error;
+
+  function automatic logic [EntryWidth-1:0] fx_lowest(input logic [Entries-1:0] mask);
+    logic [EntryWidth-1:0] index;
+    index = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (mask[e]) index = EntryWidth'(e);
+    end
+    return index;
+  endfunction
+
+  // Need, safety and wants
+  always_comb begin
+    // Exact node need at the leaf: one per full level from the leaf up, one more at the root
+    need = '0;
+    if (kind_q == KindInsert) begin
+      if (height_q == '0) begin
+        need = HeightWidth'(1);
+      end else begin
+        for (int l = MaxHeight - 1; l >= 0; l--) begin
+          if (HeightWidth'(l) < height_q) begin
+            if (path_fill_q[l] == FillWidth'(NodeEntries)) need = need + HeightWidth'(1);
+            else need = '0;
+          end
+        end
+        if (need == height_q) need = need + HeightWidth'(1);
+      end
+    end
+    goal = (state_q == SlotLeaf) ? need : target_q;
+
+    for (int e = 0; e < Entries; e++) above[e] = 1'b0;
+    for (int l = 0; l < MaxHeight; l++) above[1+l] = LevelWidth'(l) > level_q;
+
+    sibling_left = path_has_left_q[work_level_q+LevelWidth'(1)];
+    sibling_id = sibling_left ? path_left_q[work_level_q+LevelWidth'(1)] :
+        path_right_q[work_level_q+LevelWidth'(1)];
+    underflow_leaf = (kind_q == KindDelete) && (height_q > HeightWidth'(1)) &&
+        (path_fill_q[0] == FillWidth'(MinFill));
+
+    // Edits that stay inside a non-root leaf, or a root leaf that keeps a key
+    unique case (kind_q)
+      KindOverwrite: leaf_only = height_q != '0;
+      KindInsert: leaf_only = (height_q != '0) && (path_fill_q[0] < FillWidth'(NodeEntries));
+      default: leaf_only = (height_q > HeightWidth'(1)) && (path_fill_q[0] > FillWidth'(MinFill));
+    endcase
+    edit_wait = (state_q == SlotEditWait) || ((state_q == SlotReadWait) && (level_q == '0));
+    unique case (kind_q)
+      KindOverwrite: visit_leaf_only = 1'b1;
+      KindInsert: visit_leaf_only = visit_slot_fill_s1 < FillWidth'(NodeEntries);
+      default:
+      visit_leaf_only = (height_q > HeightWidth'(1)) && (visit_slot_fill_s1 > FillWidth'(MinFill));
+    endcase
+    edit_remove = (kind_q == KindDelete);
+
+    unique case (kind_q)
+      KindOverwrite: safe_visit = 1'b1;
+      KindInsert: safe_visit = visit_slot_fill_s1 < FillWidth'(NodeEntries);
+      default: begin
+        if (HeightWidth'(level_q) + HeightWidth'(1) != height_q) begin
+          safe_visit = visit_slot_fill_s1 > FillWidth'(MinFill);
+        end else if (level_q == '0) begin
+          safe_visit = visit_slot_fill_s1 >= FillWidth'(2);
+        end else begin
+          safe_visit = visit_slot_fill_s1 > FillWidth'(2);
+        end
+      end
+    endcase
+
+    slot_ports_want_try = (state_q == SlotAnchorTry) || (state_q == SlotNodeTry) ||
+        (state_q == SlotSiblingTry);
+    slot_ports_want_tree = (state_q == SlotTreeRead);
+    // Leaf reads hold back while the structural engine waits for the datapath
+    slot_ports_want_read = (state_q == SlotRead) ||
+        ((state_q == SlotEditRead) && !mod_slot_cmd_valid);
+    slot_ports_want_reserve = ((state_q == SlotReserve) || (state_q == SlotLeaf)) &&
+        (goal > node_held_q);
+    slot_ports_want_unreserve = (((state_q == SlotReserve) || (state_q == SlotLeaf)) &&
+        (goal < node_held_q)) || (((state_q == SlotUnreserve) ||
+        (state_q == SlotQuiet)) && (node_held_q != '0));
+    slot_ports_want_limbo = (state_q == SlotLimbo);
+    slot_ports_want_limbo_return = (state_q == SlotUnreserve) && (limbo_held_q != '0);
+    slot_ports_want_count = (state_q == SlotRelease) && (count_q != '0);
+    slot_ports_want_plain = (state_q == SlotRelease) && (plain_q != '0);
+    slot_ports_want_token = (state_q == SlotModifyWait);
+    slot_ports_want_result = (state_q == SlotResult);
+    count_pick = fx_lowest(count_q);
+    plain_pick = fx_lowest(plain_q);
+  end
+
+
+  // Wakes of slots parked on a cache miss
+  always_comb begin
+    wake_error = cache_slot_wake && cache_slot_wake_error &&
+        ((state_q == SlotMissWait) || (state_q == SlotEditMiss));
+  end
+
+  // Slot control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SlotFree;
+      after_q <= SlotFree;
+      ctx_q <= '0;
+      kind_q <= '0;
+      tree_q <= '0;
+      key_q <= '0;
+      value_q <= '0;
+      old_value_q <= '0;
+      height_q <= '0;
+      level_q <= '0;
+      work_level_q <= '0;
+      next_id_q <= '0;
+      target_q <= '0;
+      node_held_q <= '0;
+      limbo_held_q <= '0;
+      no_space_q <= '0;
+      plain_q <= '0;
+      count_q <= '0;
+      pass_q <= '0;
+    end else begin
+      unique case (state_q)
+        SlotFree: begin
+          if (disp_slot_start) begin
+            ctx_q <= disp_upd_start.op.ctx;
+            tree_q <= disp_upd_start.op.tree_a;
+            key_q <= disp_upd_start.op.key;
+            value_q <= disp_upd_start.op.value;
+            old_value_q <= disp_upd_start.old_value;
+            if (disp_upd_start.op.opcode == OpDelete) kind_q <= KindDelete;
+            else if (disp_upd_start.found) kind_q <= KindOverwrite;
+            else kind_q <= KindInsert;
+            node_held_q <= '0;
+            limbo_held_q <= '0;
+            no_space_q <= 1'b0;
+            state_q <= SlotAnchorTry;
+          end
+        end
+
+        SlotAnchorTry, SlotNodeTry, SlotSiblingTry: begin
+          if (ports_slot_grant_try) begin
+            if (state_q == SlotAnchorTry) after_q <= SlotTreeRead;
+            else if (state_q == SlotNodeTry) after_q <= SlotRead;
+            else after_q <= SlotModifyWait;
+            if (latch_slot_try_granted) begin
+              if (state_q == SlotAnchorTry) state_q <= SlotTreeRead;
+              else if (state_q == SlotNodeTry) state_q <= SlotRead;
+              else state_q <= SlotModifyWait;
+            end else begin
+              state_q <= SlotLatchWait;
+            end
+          end
+        end
+
+        SlotLatchWait: begin
+          if (latch_slot_handoff) state_q <= after_q;
+        end
+
+        SlotTreeRead: begin
+          if (ports_slot_grant_tree) begin
+            pass_q  <= 1'b1;
+            state_q <= SlotTreeWait;
+          end
+        end
+
+        SlotTreeWait: begin
+          if (ports_slot_tree_data) begin
+            height_q  <= cache_slot_tree_height;
+            level_q   <= LevelWidth'(cache_slot_tree_height - HeightWidth'(1));
+            next_id_q <= cache_slot_tree_root;
+            if (kind_q == KindDelete && cache_slot_tree_height > limbo_held_q) begin
+              // The tree grew since the limbo reservation, so we drop the anchor and reserve more
+              target_q <= cache_slot_tree_height;
+              plain_q  <= latch_slot_held;
+              count_q  <= '0;
+              after_q  <= SlotLimbo;
+              state_q  <= SlotRelease;
+            end else if (cache_slot_tree_height == '0) begin
+              level_q <= '0;
+              state_q <= SlotLeaf;
+            end else begin
+              state_q <= SlotNodeTry;
+            end
+          end
+        end
+
+        SlotRead: begin
+          if (ports_slot_grant_read) state_q <= SlotReadWait;
+        end
+
+        SlotReadWait: begin
+          if (visit_slot_valid_s1) begin
+            unique case (visit_slot_outcome_s1)
+              RspHit: begin
+                if (!visit_slot_ok_s1) begin
+                  plain_q <= latch_slot_held;
+                  count_q <= '0;
+                  after_q <= SlotAnchorTry;
+                  state_q <= SlotRelease;
+                end else if (level_q == '0 && edit_slot_accepted) begin
+                  // The leaf is safe, so the ancestors go while its edit is in the datapath
+                  plain_q <= latch_slot_held & ~LeafEntry;
+                  count_q <= '0;
+                  if (kind_q != KindOverwrite) begin
+                    plain_q <= latch_slot_held & LeafWritten & ~LeafEntry;
+                    count_q <= latch_slot_held & ~LeafWritten;
+                  end
+                  after_q <= SlotEditRun;
+                  state_q <= SlotRelease;
+                end else begin
+                  next_id_q <= visit_slot_child_s1;
+                  target_q  <= (kind_q == KindInsert) ? HeightWidth'(level_q) : '0;
+                  state_q   <= safe_visit ? SlotReserve : SlotNext;
+                end
+              end
+              RspParked: state_q <= SlotMissWait;
+              default:   state_q <= SlotRead;
+            endcase
+          end
+        end
+
+        SlotMissWait: begin
+          if (wake_error) begin
+            state_q <= SlotHalt;
+          end else if (cache_slot_wake) begin
+            state_q <= SlotRead;
+          end
+        end
+
+        SlotReserve: begin
+          // A failed reservation keeps the ancestors latched and the earlier reservation
+          if (goal == node_held_q || ports_slot_grant_unreserve ||
+              (ports_slot_grant_reserve && mem_upd_reserve_ok)) begin
+            node_held_q <= goal;
+            plain_q <= latch_slot_held & (above | (Entries'(1) << EntryAnchor));
+            count_q <= '0;
+            if (kind_q != KindOverwrite) begin
+              plain_q <= latch_slot_held & (Entries'(1) << EntryAnchor);
+              count_q <= latch_slot_held & above;
+            end
+            after_q <= SlotNext;
+            state_q <= SlotRelease;
+          end else if (ports_slot_grant_reserve) begin
+            state_q <= SlotNext;
+          end
+        end
+
+        SlotNext: begin
+          if (level_q == '0) begin
+            state_q <= SlotLeaf;
+          end else begin
+            level_q <= level_q - LevelWidth'(1);
+            state_q <= SlotNodeTry;
+          end
+        end
+
+        SlotLeaf: begin
+          if (goal == node_held_q || ports_slot_grant_unreserve ||
+              (ports_slot_grant_reserve && mem_upd_reserve_ok)) begin
+            node_held_q <= goal;
+            work_level_q <= '0;
+            next_id_q <= path_id_q[0];
+            if (underflow_leaf) state_q <= SlotSiblingTry;
+            else if (leaf_only) state_q <= SlotEditRead;
+            else state_q <= SlotModifyWait;
+          end else if (ports_slot_grant_reserve) begin
+            // NO_SPACE only with the pool quiet, otherwise wait for it without latches
+            no_space_q <= mem_upd_pool_quiet;
+            plain_q <= latch_slot_held;
+            count_q <= '0;
+            after_q <= mem_upd_pool_quiet ? SlotUnreserve : SlotQuiet;
+            state_q <= SlotRelease;
+          end
+        end
+
+        SlotQuiet: begin
+          if (ports_slot_grant_unreserve) node_held_q <= '0;
+          if (node_held_q == '0 && mem_upd_pool_quiet) state_q <= SlotAnchorTry;
+        end
+
+        SlotLimbo: begin
+          if (ports_slot_grant_limbo && mem_upd_limbo_reserve_ok) begin
+            limbo_held_q <= target_q;
+            state_q <= SlotAnchorTry;
+          end
+        end
+
+        SlotModifyWait: begin
+          if (ports_slot_grant_token) state_q <= SlotModify;
+        end
+
+        SlotModify: begin
+          if (mod_slot_done) begin
+            plain_q <= mod_slot_done_plain;
+            count_q <= mod_slot_done_count;
+            if (mod_slot_done_cascade) begin
+              work_level_q <= work_level_q + LevelWidth'(1);
+              after_q <= SlotSiblingTry;
+            end else begin
+              after_q <= SlotUnreserve;
+            end
+            state_q <= SlotRelease;
+          end
+          if (mod_slot_alloc) begin
+            node_held_q <= node_held_q - HeightWidth'(1);
+          end
+          if (mod_slot_free) begin
+            limbo_held_q <= limbo_held_q - HeightWidth'(1);
+          end
+          if (mod_slot_read_error) state_q <= SlotHalt;
+        end
+
+        SlotEditRead: begin
+          if (ports_slot_grant_read) state_q <= SlotEditWait;
+        end
+
+        SlotEditWait: begin
+          if (visit_slot_valid_s1) begin
+            unique case (visit_slot_outcome_s1)
+              RspHit:    state_q <= edit_slot_accepted ? SlotEditRun : SlotEditRead;
+              RspParked: state_q <= SlotEditMiss;
+              default:   state_q <= SlotEditRead;
+            endcase
+          end
+        end
+
+        SlotEditMiss: begin
+          if (wake_error) begin
+            state_q <= SlotHalt;
+          end else if (cache_slot_wake) begin
+            state_q <= SlotEditRead;
+          end
+        end
+
+        SlotEditRun: begin
+          if (edit_finished_q || (edit_slot_done)) begin
+            plain_q <= latch_slot_held;
+            count_q <= '0;
+            if (kind_q != KindOverwrite) begin
+              plain_q <= latch_slot_held & LeafWritten;
+              count_q <= latch_slot_held & ~LeafWritten;
+            end
+            after_q <= SlotUnreserve;
+            state_q <= SlotRelease;
+          end
+        end
+
+        SlotRelease: begin
+          if (ports_slot_grant_count) count_q[count_pick] <= 1'b0;
+          if (ports_slot_grant_plain) plain_q[plain_pick] <= 1'b0;
+          if (plain_q == '0 && count_q == '0 && !ports_slot_count_busy) begin
+            state_q <= after_q;
+          end
+        end
+
+        SlotUnreserve: begin
+          if (ports_slot_grant_unreserve) node_held_q <= '0;
+          if (ports_slot_grant_limbo_return) limbo_held_q <= '0;
+          if ((node_held_q == '0 || ports_slot_grant_unreserve) &&
+              (limbo_held_q == '0 || ports_slot_grant_limbo_return)) begin
+            state_q <= SlotResult;
+          end
+        end
+
+        SlotResult: begin
+          if (ports_slot_grant_result) state_q <= SlotFree;
+        end
+
+        default: begin
+          state_q <= SlotHalt;
+        end
+      endcase
+
+      // A slot is in its pass from the tree table read until its last latch is released
+      if (state_q == SlotRelease && plain_q == '0 && count_q == '0 &&
+          !ports_slot_count_busy && (after_q == SlotQuiet || after_q == SlotLimbo ||
+          after_q == SlotUnreserve)) begin
+        pass_q <= 1'b0;
+      end
+    end
+  end
+
+  // Edits that finish while their slot still releases the ancestors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edit_finished_q <= '0;
+    end else begin
+      if (state_q == SlotEditRun) begin
+        edit_finished_q <= 1'b0;
+      end else if (edit_slot_done) begin
+        edit_finished_q <= 1'b1;
+      end
+    end
+  end
+
+  // Path records, reset so that the datapath never sees unknown ids of unused levels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_id_q <= '0;
+      path_index_q <= '0;
+      path_fill_q <= '0;
+      path_left_q <= '0;
+      path_right_q <= '0;
+      path_has_left_q <= '0;
+    end else begin
+      if (state_q == SlotReadWait && visit_slot_valid_s1 &&
+        visit_slot_outcome_s1 == RspHit && visit_slot_ok_s1) begin
+        path_id_q[level_q] <= next_id_q;
+        path_index_q[level_q] <= visit_slot_index_s1;
+        path_fill_q[level_q] <= visit_slot_fill_s1;
+        path_left_q[level_q] <= visit_slot_left_s1;
+        path_right_q[level_q] <= visit_slot_right_s1;
+        path_has_left_q[level_q] <= visit_slot_has_left_s1;
+      end
+    end
+  end
+
+  // Latch try of this slot
+  always_comb begin
+    slot_latch_try_entry = EntryWidth'(EntrySibling);
+    slot_latch_try_key   = {1'b0, sibling_id};
+    if (state_q == SlotAnchorTry) begin
+      slot_latch_try_entry = EntryWidth'(EntryAnchor);
+      slot_latch_try_key   = {1'b1, (NodeIdWidth - TreeIdWidth)'(0), tree_q};
+    end else if (state_q == SlotNodeTry) begin
+      slot_latch_try_entry = EntryWidth'(1) + EntryWidth'(level_q);
+      slot_latch_try_key   = {1'b0, next_id_q};
+    end
+  end
+
+  // Slot fields
+  assign slot_top_free = (state_q == SlotFree);
+  assign slot_top_pass = pass_q;
+  assign slot_top_wake_error = wake_error;
+  assign slot_ctx = ctx_q;
+  assign slot_kind = kind_q;
+  assign slot_tree = tree_q;
+  assign slot_key = key_q;
+  assign slot_value = value_q;
+  assign slot_old_value = old_value_q;
+  assign slot_no_space = no_space_q;
+  assign slot_height = height_q;
+  assign slot_level = level_q;
+  assign slot_work_level = work_level_q;
+  assign slot_next_id = next_id_q;
+  assign slot_goal = goal;
+  assign slot_target = target_q;
+  assign slot_node_held = node_held_q;
+  assign slot_limbo_held = limbo_held_q;
+  assign slot_unreserve_part = (state_q == SlotReserve) || (state_q == SlotLeaf);
+  assign slot_path_id = path_id_q;
+  assign slot_path_index = path_index_q;
+  assign slot_path_fill = path_fill_q;
+  assign slot_sibling_id = sibling_id;
+  assign slot_sibling_left = sibling_left;
+  assign slot_ports_count_pick = count_pick;
+  assign slot_latch_plain_pick = plain_pick;
+  assign slot_edit_wait = edit_wait;
+  assign slot_edit_reread = (state_q == SlotEditWait);
+  assign slot_edit_remove = edit_remove;
+  assign slot_edit_leaf_only = visit_leaf_only;
+
+endmodule
