@@ -168,6 +168,26 @@ reader, and so does a set operation on an output it left unchanged. When no
 command can run, the CSNs of two trees disagree on the order, which is
 reported as a mismatch before the oldest command is forced through.
 
+Tree builder and hand-in
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The builder writes a tree straight into the pool and into the model, and the
+environment hands it in while the engine is idle. It writes ``BUMP`` past the
+builder's highest id (never lower than the value it reads) and then the
+tree's root and height through ``TREE_CMD``. Only the trees built since the
+last hand-in go in, because any other tree may have been changed by the
+engine and its build-time image is stale.
+
+Node ids come either in order or at random from the first 65,536 (16,384 in
+the bandwidth test). Once the rings have run, the engine may have taken ids
+from ``BUMP``, so every build first waits for ``STATUS.IDLE``, reads
+``BUMP`` and keeps off every id from the builder's own highest id up to it.
+Ids in order then continue from ``BUMP``, and random ids skip that range.
+An id the builder has used once is never taken again, so ids that the engine
+has freed or still holds in a tree are safe as well.
+For example, after a merge and a root split the engine may hold ids 1 and 4
+while ``BUMP`` reads 5, and the next tree built in order starts at id 5.
+
 Tree checker
 ~~~~~~~~~~~~
 
@@ -188,7 +208,7 @@ from ``FREE_LIST_BASE``. The reachable nodes plus ``LIMBO_COUNT``, plus
 ``STACK_DEPTH``, plus ``POOL_SIZE - BUMP`` must equal ``POOL_SIZE``. No node
 may be reached twice, and every id on the stack must lie below ``BUMP``,
 appear once and not be reachable. Tests that use the balance build their
-trees on ids counted up from 0, so every id below ``BUMP`` belongs to a tree.
+trees on ids in order, so every id below ``BUMP`` belongs to a tree.
 The interface specification does not give the layout of the free-list
 region, and the one used here is taken from the section Free stack of the
 memory unit document (Memory unit).

@@ -14,6 +14,9 @@ class fx_env;
   key_t key_list[NumTrees][$];
   bit tree_used[NumTrees];
   int unsigned trees_in_use[$];
+  int unsigned trees_built[$];
+  bit tree_built[NumTrees];
+  bit rings_started;
   longint unsigned tree_checks;
   bit [31:0] int_enable = '0;
   string test_name;
@@ -130,25 +133,41 @@ class fx_env;
     end while (!status[0]);
   endtask
 
-  // Build trees in memory, set BUMP past them, hand them in while idle
-  function void build(int unsigned tree, int unsigned height);
+  // Build trees in memory, set BUMP past them, hand them in while idle.
+  // Once the rings have run, the engine may have taken ids from BUMP, so a
+  // build waits for IDLE and keeps the builder off every id below it.
+  task build(int unsigned tree, int unsigned height);
+    if (rings_started) begin
+      bit [31:0] bump;
+      wait_idle();
+      drv.read(fx_regs::Bump, bump);
+      builder.engine_bump(bump);
+    end
     void'(builder.build(tree, height));
     sb.images[tree] = builder.images[tree];
     key_list[tree].delete();
     foreach (model.trees[tree].kv[k]) key_list[tree].push_back(k);
     if (!tree_used[tree]) trees_in_use.push_back(tree);
     tree_used[tree] = 1;
-  endfunction
+    if (!tree_built[tree]) trees_built.push_back(tree);
+    tree_built[tree] = 1;
+  endtask
 
-  // BUMP only moves up, past the builder's ids and whatever the engine allocated
-  task hand_in_all();
+  // Only trees built since the last hand-in go in. Any other tree may have
+  // been changed by the engine, and its build-time image is stale.
+  task hand_in_built();
     bit [31:0] bump;
     wait_idle();
     drv.read(fx_regs::Bump, bump);
     if (builder.bump > bump) bump = builder.bump;
     drv.write(fx_regs::Bump, bump);
-    foreach (trees_in_use[i]) hand_in(trees_in_use[i]);
-    tree_check.bump = builder.bump;
+    expect_reg(fx_regs::Bump, bump, '1, "BUMP past the built trees");
+    foreach (trees_built[i]) begin
+      hand_in(trees_built[i]);
+      tree_built[trees_built[i]] = 0;
+    end
+    trees_built.delete();
+    tree_check.bump = bump;
   endtask
 
   task hand_in(int unsigned tree);
@@ -163,6 +182,7 @@ class fx_env;
 
   task enable_rings(int unsigned mask = 8'hff);
     bit [31:0] ctrl;
+    rings_started = 1;
     for (int r = 0; r < NumRings; r++) if (mask[r]) agents[r].setup();
     drv.read(fx_regs::Ctrl, ctrl);
     drv.write(fx_regs::Ctrl, ctrl | 1);

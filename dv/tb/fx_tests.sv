@@ -110,7 +110,7 @@ class fx_test_smoke extends fx_test;
   task body();
     env.builder.root_children_max = 3;
     env.build(5, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'h01);
     for (int i = 0; i < 24; i++) begin
       fx_cmd c = env.lookup(5, OpSearch);
@@ -156,7 +156,7 @@ class fx_test_lookup_random extends fx_test;
     trees.push_back(62);
     $display("tree 62: height 5, %0d nodes, %0d keys", env.builder.images[62].node_count,
              env.model.trees[62].size());
-    env.hand_in_all();
+    env.hand_in_built();
     foreach (env.agents[r]) begin
       env.agents[r].sq_log = (r == 7) ? 12 : $urandom_range(8, 1);
       env.agents[r].cq_log = (r == 6) ? 12 : $urandom_range(8, 1);
@@ -210,7 +210,7 @@ class fx_test_edges extends fx_test;
     env.build(3, 3);
     env.builder.keys = fx_tree_builder::KeysSparse;
     env.build(4, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'h0f);
 
     foreach (trees[i]) begin
@@ -261,7 +261,7 @@ class fx_test_empty_single extends fx_test;
     env.builder.root_leaf_fill = 0;
     env.builder.keys = fx_tree_builder::KeysSparse;
     env.build(63, 1);
-    env.hand_in_all();
+    env.hand_in_built();
 
     // Tree 40 was never handed in and reads empty
     env.tree_used[40] = 1;
@@ -304,7 +304,7 @@ class fx_test_chained extends fx_test;
     env.build(12, 3);
     env.builder.keys = fx_tree_builder::KeysSparse;
     env.build(13, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'hff);
 
     for (int r = 0; r < 4; r++) walk(r, trees[r % 3], 60, r);
@@ -329,7 +329,7 @@ class fx_test_invalid extends fx_test;
     env.builder.root_children_max = 3;
     env.build(21, 2);
     env.build(22, 1);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'hff);
 
     repeat (900) begin
@@ -394,7 +394,7 @@ class fx_test_cq_full extends fx_test;
     bit [31:0] data;
     env.builder.root_children_max = 4;
     env.build(30, 3);
-    env.hand_in_all();
+    env.hand_in_built();
     env.agents[0].cq_log = 3;
     env.agents[0].sq_log = 6;
     env.agents[0].hold_cq = 1;
@@ -434,7 +434,7 @@ class fx_test_two_blocked extends fx_test;
     longint unsigned start;
     env.builder.root_children_max = 4;
     env.build(31, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     for (int r = 0; r < 2; r++) begin
       env.agents[r].cq_log = 2;
       env.agents[r].sq_log = 5;
@@ -480,7 +480,7 @@ class fx_test_fetch_error extends fx_test;
     bit [31:0] head, status, ints;
     fx_ring_agent a3 = env.agents[3];
     env.build(33, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.int_enable = 32'h0000_ff00;
     env.drv.write(fx_regs::IntEnable, env.int_enable);
     env.enable_rings(8'hff);
@@ -536,7 +536,7 @@ class fx_test_node_error extends fx_test;
     fx_node leaf, inner;
     env.builder.root_children_max = 3;
     env.build(34, 3);
-    env.hand_in_all();
+    env.hand_in_built();
     img = env.builder.images[34];
     leaf = img.levels[0][img.levels[0].size() / 2];
     for (int i = 0; i < img.levels[1].size(); i++) begin
@@ -593,7 +593,7 @@ class fx_test_reset extends fx_test;
     bit [31:0] data;
     env.build(35, 3);
     env.build(36, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'hff);
     traffic(3000, 8'hff, trees);
     env.cycles($urandom_range(3000, 800));
@@ -665,7 +665,7 @@ class fx_test_reset extends fx_test;
     env.builder.reset_ids();
     env.build(35, 3);
     env.build(36, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     traffic(400, 8'hff, trees);
     env.drain();
     env.check_trees();
@@ -693,7 +693,7 @@ class fx_test_interrupts extends fx_test;
     int unsigned trees[$] = '{37};
     bit [31:0] status;
     env.build(37, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'hff);
     env.cycles(5);
     if (env.axi.irq !== 1'b0) fx_report::error("irq high before any command");
@@ -795,7 +795,7 @@ class fx_test_registers extends fx_test;
     // Tree table: staging, version, pin
     env.configure();
     env.build(38, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.drv.write(fx_regs::TreeSel, 38);
     env.read_reg(fx_regs::TreeInfo, data);
     begin
@@ -892,7 +892,7 @@ class fx_test_latency extends fx_test;
     env.builder.fill = fx_tree_builder::FillMin;
     env.builder.root_children_max = 2;
     env.build(39, 4);
-    env.hand_in_all();
+    env.hand_in_built();
     env.mem.read_jitter = 0;
     env.enable_rings(8'h01);
 
@@ -945,7 +945,7 @@ class fx_test_throughput extends fx_test;
     env.builder.fill = fx_tree_builder::FillRandom;
     env.builder.root_children_max = 6;
     env.build(42, 3);
-    env.hand_in_all();
+    env.hand_in_built();
     env.mem.read_jitter = 0;
     foreach (env.agents[r]) begin
       env.agents[r].sq_log = 7;
@@ -1000,7 +1000,7 @@ class fx_test_bandwidth extends fx_test;
     env.build(44, 4);
     $display("tree 44: %0d nodes, %0d keys", env.builder.images[44].node_count, env.model.trees[44].size());
     if (env.builder.images[44].node_count < 4096) fx_report::error("bandwidth tree below 4096 nodes");
-    env.hand_in_all();
+    env.hand_in_built();
     env.mem.read_latency = 60;
     env.mem.read_jitter = 0;
     foreach (env.agents[r]) begin
@@ -1038,7 +1038,7 @@ class fx_test_same_key extends fx_test;
     env.builder.root_children_max = 3;
     env.build(45, 2);
     env.build(46, 3);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'hff);
     for (int round = 0; round < 100; round++) begin
       int unsigned tree = trees[round % 2];
@@ -1078,7 +1078,7 @@ class fx_test_fatal extends fx_test;
     longint unsigned done_at_fatal;
     fx_ring_agent a4 = env.agents[4];
     env.build(47, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.int_enable = 32'h0001_0000;
     env.drv.write(fx_regs::IntEnable, env.int_enable);
     env.enable_rings(8'hff);
@@ -1132,7 +1132,7 @@ class fx_test_lookup_miss extends fx_test;
     env.build(51, 4);
     $display("tree 50: %0d nodes, tree 51: %0d nodes", env.builder.images[50].node_count,
              env.builder.images[51].node_count);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'hff);
     for (int phase = 0; phase < 8; phase++) begin
       env.mem.set_backpressure(phase == 0 ? 100 : $urandom_range(90, 40));
@@ -1160,7 +1160,7 @@ class fx_test_tree_swap extends fx_test;
     env.build(52, 3);
     env.build(53, 2);
     env.build(54, 1);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings(8'hff);
     for (int round = 0; round < 8; round++) begin
       traffic(250, 8'hff, trees, 10);
@@ -1172,7 +1172,7 @@ class fx_test_tree_swap extends fx_test;
         env.builder.keys = fx_tree_builder::keys_e'($urandom_range(2));
         env.build(trees[i], $urandom_range(4));
       end
-      env.hand_in_all();
+      env.hand_in_built();
       $display("round %0d: trees of heights %0d %0d %0d", round, env.builder.images[52].height,
                env.builder.images[53].height, env.builder.images[54].height);
     end
@@ -1236,7 +1236,7 @@ class fx_test_update_random extends fx_test;
     env.build(57, 2);
     env.builder.keys = fx_tree_builder::KeysDense;
     env.build(58, 3);
-    env.hand_in_all();
+    env.hand_in_built();
     foreach (env.agents[r]) begin
       env.agents[r].sq_log = $urandom_range(7, 2);
       env.agents[r].cq_log = $urandom_range(7, 1);
@@ -1286,7 +1286,7 @@ class fx_test_latency_mix extends fx_test;
     env.builder.root_children_max = 4;
     env.build(59, 2);
     env.build(60, 3);
-    env.hand_in_all();
+    env.hand_in_built();
     foreach (env.agents[r]) begin
       env.agents[r].sq_log = 7;
       env.agents[r].cq_log = 7;

@@ -74,7 +74,7 @@ class fx_test_scan_set_random extends fx_update_test;
     env.build(6, 1);
     env.build(7, 0);
     env.build(8, 0);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings();
 
     // Tree 7 nests inside tree 3, tree 8 takes keys of trees 2 and 4
@@ -177,7 +177,7 @@ class fx_test_reclaim_long extends fx_update_test;
       repeat (universe[i].size() / 5) universe[i].push_back({$urandom, $urandom});
       need += fx_ref_model::max_nodes(universe[i].size());
     end
-    env.hand_in_all();
+    env.hand_in_built();
     env.set_pool_size(need);
     env.balance = 1;
     $display("pool of %0d nodes, %0d used by the trees, key universes %0d and %0d", need, env.builder.bump,
@@ -228,7 +228,7 @@ class fx_test_root_split_race extends fx_update_test;
       env.builder.keys = (t % 4 == 0) ? fx_tree_builder::KeysDense : fx_tree_builder::KeysSparse;
       env.build(t, (t % 2) ? 2 : 1);
     end
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings();
     for (int round = 0; round < 2; round++) begin
       env.mem.read_jitter = round ? 30 : 3;
@@ -290,7 +290,7 @@ class fx_test_collapse_probe extends fx_update_test;
     env.builder.fill = fx_tree_builder::FillRandom;
     env.builder.root_children_max = 5;
     env.build(5, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.enable_rings();
 
     foreach (trees[i]) begin
@@ -344,7 +344,7 @@ class fx_test_no_space extends fx_update_test;
     env.builder.root_children_min = 2;
     env.builder.root_children_max = 4;
     env.build(3, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     img = env.builder.images[0];
     env.model.shapes[0] = img;
 
@@ -413,7 +413,7 @@ class fx_test_shrink_grow extends fx_update_test;
     env.builder.fill = fx_tree_builder::FillMin;
     env.builder.root_children_max = 2;
     env.build(0, 3);
-    env.hand_in_all();
+    env.hand_in_built();
     env.balance = 1;
     env.enable_rings();
     for (int cycle = 0; cycle < 2; cycle++) begin
@@ -466,7 +466,7 @@ class fx_test_sibling_race extends fx_update_test;
         env.builder.root_children_max = 6;
         env.build(t, (t % 5 == 4) ? 3 : 2);
       end
-      env.hand_in_all();
+      env.hand_in_built();
       for (int t = 0; t < 16; t++) begin
         fx_tree_image img = env.builder.images[t];
         int unsigned n = img.levels[0].size();
@@ -508,7 +508,7 @@ class fx_test_last_key_race extends fx_update_test;
     for (int batch = 0; batch < 5; batch++) begin
       env.builder.root_leaf_fill = 1;
       for (int t = 0; t < 16; t++) env.build(t, 1);
-      env.hand_in_all();
+      env.hand_in_built();
       env.mem.read_jitter = batch * 8;
       for (int t = 0; t < 16; t++) begin
         key_t last = env.key_list[t][0];
@@ -551,7 +551,7 @@ class fx_test_merge_storm extends fx_update_test;
     env.builder.root_children_min = 30;
     env.builder.root_children_max = 30;
     env.build(1, 2);
-    env.hand_in_all();
+    env.hand_in_built();
     env.balance = 1;
     foreach (env.agents[r]) env.agents[r].max_batch = 16;
     env.enable_rings();
@@ -604,7 +604,7 @@ class fx_test_reuse_after_merge extends fx_update_test;
     env.builder.root_children_max = 6;
     env.build(2, 4);
     $display("tree 2: %0d nodes for cache pressure", env.builder.images[2].node_count);
-    env.hand_in_all();
+    env.hand_in_built();
     env.set_pool_size(env.builder.bump + 12);
     env.model.tight = 1;
     env.balance = 1;
@@ -679,7 +679,7 @@ class fx_test_stack_thresholds extends fx_update_test;
     env.builder.root_children_min = 4;
     env.builder.root_children_max = 4;
     env.build(0, 3);
-    env.hand_in_all();
+    env.hand_in_built();
     env.set_pool_size(env.builder.bump + 40);
     env.balance = 1;
     env.enable_rings();
@@ -728,7 +728,7 @@ class fx_test_flush_restore extends fx_update_test;
     env.build(0, 3);
     env.build(1, 2);
     env.build(2, 0);
-    env.hand_in_all();
+    env.hand_in_built();
     env.set_pool_size(env.builder.bump + 300);
     env.balance = 1;
     env.enable_rings();
@@ -804,7 +804,7 @@ class fx_test_protocol_cases extends fx_update_test;
     env.builder.fill = fx_tree_builder::FillMin;
     env.build(1, 2);
     env.builder.fill = fx_tree_builder::FillRandom;
-    env.hand_in_all();
+    env.hand_in_built();
     env.set_pool_size(env.builder.bump + 1);
     env.model.shapes[0] = env.builder.images[0];
     env.balance = 1;
@@ -845,7 +845,7 @@ class fx_test_protocol_cases extends fx_update_test;
       env.builder.root_children_max = 2;
       env.builder.leaf_fills = '{15, 16};
       env.build(t, 2);
-      env.hand_in_all();
+      env.hand_in_built();
       img = env.builder.images[t];
       k1 = img.levels[0][0].keys[$urandom_range(14)];
       k2 = img.levels[0][1].keys[0];

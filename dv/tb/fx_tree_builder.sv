@@ -58,7 +58,11 @@ class fx_tree_builder;
   bit [31:0] bump;
   local bit used[bit [31:0]];
 
-  // Ids handed out from 0 upwards, so every id below BUMP belongs to a tree
+  // Id ranges [lo, hi) the engine took from BUMP after a hand-in
+  local bit [31:0] engine_lo[$];
+  local bit [31:0] engine_hi[$];
+
+  // Ids handed out in order from BUMP, so every id below BUMP belongs to a tree
   bit dense_ids;
   local int unsigned fill_turn;
 
@@ -79,19 +83,36 @@ class fx_tree_builder;
 
   function void reset_ids();
     used.delete();
+    engine_lo.delete();
+    engine_hi.delete();
     bump = 0;
+  endfunction
+
+  // BUMP as read back once the engine has run. Every id from our own bump up
+  // to it may sit in a tree, in limbo or on the free stack, so none is built on.
+  function void engine_bump(bit [31:0] value);
+    if (value <= bump) return;
+    engine_lo.push_back(bump);
+    engine_hi.push_back(value);
+    bump = value;
+  endfunction
+
+  local function bit taken(bit [31:0] id);
+    if (used.exists(id)) return 1;
+    foreach (engine_lo[i]) if (id >= engine_lo[i] && id < engine_hi[i]) return 1;
+    return 0;
   endfunction
 
   function bit [31:0] new_id();
     bit [31:0] id;
     if (dense_ids) begin
       id = bump;
-      while (used.exists(id)) id++;
+      while (taken(id)) id++;
       used[id] = 1;
       bump = id + 1;
       return id;
     end
-    do id = $urandom_range(id_span - 1); while (used.exists(id));
+    do id = $urandom_range(id_span - 1); while (taken(id));
     used[id] = 1;
     if (id >= bump) bump = id + 1;
     return id;
