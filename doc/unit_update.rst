@@ -98,12 +98,20 @@ anchor, eight path levels and the sibling. An anchor key is the tree id with
 bit 32 set, so it never matches a node id. A try compares its key with all 80
 entries. A free key is granted at once. A held key parks the slot on that key.
 
+Tries and releases reach the table from registers, which keeps the slot
+arbitration out of the table's compare and handoff logic. A try is picked in
+one cycle and presented in the next, and that cycle is the slot's grant. A
+slot asks for the try of the level below in the cycle in which it steps down,
+so a descent loses no cycle and only anchor and sibling tries take one more.
+
 Releases go through one port, one per cycle. A release gives the latch
 straight to the oldest slot parked on the key, so a parked slot never has to
 retry. A try that arrives in the cycle of the matching release takes part in
 that choice, which closes the window between a park and the release it waits
-for. Count-adds are released in the cycle in which the cache accepts them,
-and plain releases take the port in other cycles.
+for. A count-add is released in the cycle after the cache accepts it, and
+plain releases take the port in other cycles. A slot counts as releasing
+until its count-add has left the register, so it never moves on while the
+table still shows one of its latches.
 
 Node reads
 ----------
@@ -201,6 +209,13 @@ Reservations
 
 A delete reserves limbo entries equal to the height, checked under the
 anchor. A free spends one entry, and the rest is returned at the end.
+
+The reserve and unreserve requests are driven from registers. A reserve is
+picked in one cycle and answered by the allocator in the next, which is the
+slot's grant. Its count cannot change in between, because a slot in the
+reserve or leaf state changes its goal and held count only on that answer.
+An unreserve is granted when it is picked and reaches the allocator a cycle
+later, so the pool looks busy for one more cycle.
 
 At a safe node the node reservation is set to the worst case below, and a
 reservation that fails leaves the ancestors latched. So a reservation is

@@ -55,6 +55,8 @@ module fx_scanset_pack
   logic                                  done_q;
   logic           [    AxiDataWidth-1:0] beat_data;
   logic           [    AxiStrbWidth-1:0] beat_strb;
+  logic           [OutstandingWidth-1:0] outstanding_up;
+  logic           [OutstandingWidth-1:0] outstanding_down;
 
   assign out_free   = !out_valid_q || mem_scan_out_ready;
   assign out_fire   = out_valid_q && mem_scan_out_ready;
@@ -63,6 +65,10 @@ module fx_scanset_pack
   assign beat_full  = pair_fire && fill_upper_q;
   assign beat_flush = flush && !pair_valid && fill_valid_q && out_free;
   assign beat_move  = beat_full || beat_flush;
+
+  // Both counter steps come from the register alone, so the response only selects one
+  assign outstanding_up   = outstanding_q + OutstandingWidth'(1);
+  assign outstanding_down = outstanding_q - OutstandingWidth'(1);
 
   // Beat with the upper half placed
   always_comb begin
@@ -109,8 +115,8 @@ module fx_scanset_pack
       unique case ({
         sent_q, done_q
       })
-        2'b10:   outstanding_q <= outstanding_q + OutstandingWidth'(1);
-        2'b01:   outstanding_q <= outstanding_q - OutstandingWidth'(1);
+        2'b10:   outstanding_q <= outstanding_up;
+        2'b01:   outstanding_q <= outstanding_down;
         default: outstanding_q <= outstanding_q;
       endcase
       if (mem_scan_out_done_valid && mem_scan_out_done_error) begin

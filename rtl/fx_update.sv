@@ -140,14 +140,20 @@ module fx_update
   // Start, latches and releases
   logic                                                                        start_fire;
   logic              [    SlotWidth-1:0]                                       start_slot;
-  logic                                                                        try_valid;
-  logic              [    SlotWidth-1:0]                                       try_slot;
-  logic              [   EntryWidth-1:0]                                       try_entry;
-  logic              [LatchKeyWidth-1:0]                                       try_key;
+  logic              [        Slots-1:0]                                       try_open;
+  logic              [        Slots-1:0]                                       try_pick;
+  logic              [    SlotWidth-1:0]                                       try_pick_slot;
+  logic                                                                        try_valid_q;
+  logic              [    SlotWidth-1:0]                                       try_slot_q;
+  logic              [   EntryWidth-1:0]                                       try_entry_q;
+  logic              [LatchKeyWidth-1:0]                                       try_key_q;
   logic                                                                        try_granted;
-  logic                                                                        release_valid;
-  logic              [    SlotWidth-1:0]                                       release_slot;
-  logic              [   EntryWidth-1:0]                                       release_entry;
+  logic                                                                        release_pick_valid;
+  logic              [    SlotWidth-1:0]                                       release_pick_slot;
+  logic              [   EntryWidth-1:0]                                       release_pick_entry;
+  logic                                                                        release_valid_q;
+  logic              [    SlotWidth-1:0]                                       release_slot_q;
+  logic              [   EntryWidth-1:0]                                       release_entry_q;
   logic                                                                        handoff_valid;
   logic              [    SlotWidth-1:0]                                       handoff_slot;
   logic              [        Slots-1:0][      Entries-1:0]                    held;
@@ -315,7 +321,7 @@ module fx_update
       .slot_ports_start_slot        (start_slot),
       .slot_ports_busy              (busy_slot),
       .ports_slot_older             (older),
-      .slot_ports_want_try          (want_try),
+      .slot_ports_want_try          (try_open),
       .slot_ports_want_tree         (want_tree),
       .slot_ports_want_read         (want_read),
       .slot_ports_want_reserve      (want_reserve),
@@ -326,7 +332,7 @@ module fx_update
       .slot_ports_want_plain        (want_plain),
       .slot_ports_want_token        (want_token),
       .slot_ports_want_result       (want_result),
-      .ports_slot_grant_try         (grant_try),
+      .ports_slot_grant_try         (try_pick),
       .ports_slot_grant_tree        (grant_tree),
       .ports_slot_grant_read        (grant_read),
       .ports_slot_grant_reserve     (grant_reserve),
@@ -386,27 +392,64 @@ module fx_update
   );
 
   // Latch try
-  assign try_valid = want_try != '0;
-  assign try_slot = fx_slot_of(grant_try);
-  assign try_entry = slot_try_entry[try_slot];
-  assign try_key = slot_try_key[try_slot];
+  // Latch try register
+  //
+  // The oldest slot that wants a try is loaded here and tries in the next cycle, when the
+  // register is its grant. A slot in SlotNext already asks for the try of the level below,
+  // so a traversal loses no cycle. The slot in the register is not picked again.
+  assign grant_try = try_valid_q ? (Slots'(1) << try_slot_q) : '0;
+  assign try_open = want_try & ~grant_try;
+  assign try_pick_slot = fx_slot_of(try_pick);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      try_valid_q <= 1'b0;
+      try_slot_q  <= '0;
+      try_entry_q <= '0;
+      try_key_q   <= '0;
+    end else begin
+      try_valid_q <= try_pick != '0;
+      if (try_pick != '0) begin
+        try_slot_q  <= try_pick_slot;
+        try_entry_q <= slot_try_entry[try_pick_slot];
+        try_key_q   <= slot_try_key[try_pick_slot];
+      end
+    end
+  end
 
   // Release port
-  assign release_valid = count_accept || (grant_plain != '0);
-  assign release_slot = count_accept ? count_slot : fx_slot_of(grant_plain);
-  assign release_entry = count_accept ? count_entry : plain_pick[fx_slot_of(grant_plain)];
+  assign release_pick_valid = count_accept || (grant_plain != '0);
+  assign release_pick_slot = count_accept ? count_slot : fx_slot_of(grant_plain);
+  assign release_pick_entry = count_accept ? count_entry : plain_pick[fx_slot_of(grant_plain)];
+
+  // The release reaches the latch table a cycle after its grant, which keeps the slot
+  // arbitration out of the table's handoff path. A slot leaves its release state only
+  // after its last release has left this register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_slot_q  <= '0;
+      release_entry_q <= '0;
+    end else begin
+      release_valid_q <= release_pick_valid;
+      if (release_pick_valid) begin
+        release_slot_q  <= release_pick_slot;
+        release_entry_q <= release_pick_entry;
+      end
+    end
+  end
 
   fx_update_latch u_latch (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .slot_latch_try_valid    (try_valid),
-      .slot_latch_try_slot     (try_slot),
-      .slot_latch_try_entry    (try_entry),
-      .slot_latch_try_key      (try_key),
+      .slot_latch_try_valid    (try_valid_q),
+      .slot_latch_try_slot     (try_slot_q),
+      .slot_latch_try_entry    (try_entry_q),
+      .slot_latch_try_key      (try_key_q),
       .latch_slot_try_granted  (try_granted),
-      .slot_latch_release_valid(release_valid),
-      .slot_latch_release_slot (release_slot),
-      .slot_latch_release_entry(release_entry),
+      .slot_latch_release_valid(release_valid_q),
+      .slot_latch_release_slot (release_slot_q),
+      .slot_latch_release_entry(release_entry_q),
       .slot_latch_older        (older),
       .latch_slot_handoff_valid(handoff_valid),
       .latch_slot_handoff_slot (handoff_slot),

@@ -121,6 +121,11 @@ module fx_update_ports
   logic          [           1:0][SlotWidth-1:0] tree_pipe_slot_q;
   logic                                          token_start_q;
   logic          [ SlotWidth-1:0]                token_slot_q;
+  logic                                          reserve_valid_q;
+  logic          [ SlotWidth-1:0]                reserve_slot_q;
+  logic          [NodeIdWidth-1:0]               reserve_count_q;
+  logic                                          unreserve_valid_q;
+  logic          [NodeIdWidth-1:0]               unreserve_count_q;
 
   logic                                          req_load;
   logic                                          count_accept;
@@ -130,6 +135,8 @@ module fx_update_ports
   logic          [ SlotWidth-1:0]                read_slot;
   logic          [ SlotWidth-1:0]                count_slot;
   logic          [EntryWidth-1:0]                count_level;
+  logic          [     Slots-1:0]                reserve_asked;
+  logic          [     Slots-1:0]                reserve_pick;
   logic          [ SlotWidth-1:0]                reserve_slot;
   logic          [ SlotWidth-1:0]                unreserve_slot;
   logic          [ SlotWidth-1:0]                limbo_slot;
@@ -184,7 +191,9 @@ module fx_update_ports
   assign ports_slot_grant_read = (req_load && !mod_ports_req_valid) ? fx_oldest(
       slot_ports_want_read, older_q
   ) : '0;
-  assign ports_slot_grant_reserve = fx_oldest(slot_ports_want_reserve, older_q);
+  assign reserve_asked = reserve_valid_q ? (Slots'(1) << reserve_slot_q) : '0;
+  assign reserve_pick = fx_oldest(slot_ports_want_reserve & ~reserve_asked, older_q);
+  assign ports_slot_grant_reserve = reserve_asked;
   assign ports_slot_grant_unreserve = fx_oldest(slot_ports_want_unreserve, older_q);
   assign ports_slot_grant_limbo = fx_oldest(slot_ports_want_limbo, older_q);
   assign ports_slot_grant_limbo_return = fx_oldest(slot_ports_want_limbo_return, older_q);
@@ -199,7 +208,7 @@ module fx_update_ports
   assign read_slot = fx_slot_of(ports_slot_grant_read);
   assign count_slot = fx_slot_of(ports_slot_grant_count);
   assign count_level = slot_ports_count_pick[count_slot] - EntryWidth'(1);
-  assign reserve_slot = fx_slot_of(ports_slot_grant_reserve);
+  assign reserve_slot = fx_slot_of(reserve_pick);
   assign unreserve_slot = fx_slot_of(ports_slot_grant_unreserve);
   assign limbo_slot = fx_slot_of(ports_slot_grant_limbo);
   assign limbo_return_slot = fx_slot_of(ports_slot_grant_limbo_return);
@@ -267,18 +276,49 @@ module fx_update_ports
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      ports_slot_count_busy[s] = count_valid_q && (count_slot_q == SlotWidth'(s)) && !count_accept;
+      ports_slot_count_busy[s] = count_valid_q && (count_slot_q == SlotWidth'(s));
     end
   end
 
-  // Node reservations
-  assign upd_mem_reserve_valid = ports_slot_grant_reserve != '0;
-  assign upd_mem_reserve_count = NodeIdWidth'(slot_ports_goal[reserve_slot] -
-      slot_ports_node_held[reserve_slot]);
-  assign upd_mem_unreserve_valid = ports_slot_grant_unreserve != '0;
-  assign upd_mem_unreserve_count = slot_ports_unreserve_part[unreserve_slot] ?
-      NodeIdWidth'(slot_ports_node_held[unreserve_slot] - slot_ports_goal[unreserve_slot]) :
-      NodeIdWidth'(slot_ports_node_held[unreserve_slot]);
+  // Node reservations from registers
+  //
+  // A reserve is granted, and answered by the allocator, in the cycle after its slot is
+  // picked. The slot's goal and held count cannot change while it waits, and the slot in
+  // the register is not picked again. An unreserve is granted at once and reaches the
+  // allocator a cycle later, so the pool looks busy for that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_valid_q <= 1'b0;
+      reserve_slot_q  <= '0;
+      reserve_count_q <= '0;
+    end else begin
+      reserve_valid_q <= reserve_pick != '0;
+      if (reserve_pick != '0) begin
+        reserve_slot_q  <= reserve_slot;
+        reserve_count_q <= NodeIdWidth'(slot_ports_goal[reserve_slot] -
+            slot_ports_node_held[reserve_slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unreserve_valid_q <= 1'b0;
+      unreserve_count_q <= '0;
+    end else begin
+      unreserve_valid_q <= ports_slot_grant_unreserve != '0;
+      if (ports_slot_grant_unreserve != '0) begin
+        unreserve_count_q <= slot_ports_unreserve_part[unreserve_slot] ?
+            NodeIdWidth'(slot_ports_node_held[unreserve_slot] - slot_ports_goal[unreserve_slot]) :
+            NodeIdWidth'(slot_ports_node_held[unreserve_slot]);
+      end
+    end
+  end
+
+  assign upd_mem_reserve_valid = reserve_valid_q;
+  assign upd_mem_reserve_count = reserve_count_q;
+  assign upd_mem_unreserve_valid = unreserve_valid_q;
+  assign upd_mem_unreserve_count = unreserve_count_q;
 
   // Limbo reservations
   assign upd_mem_limbo_reserve_valid = ports_slot_grant_limbo != '0;

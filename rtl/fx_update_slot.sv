@@ -268,7 +268,7 @@ module fx_update_slot
     endcase
 
     slot_ports_want_try = (state_q == SlotAnchorTry) || (state_q == SlotNodeTry) ||
-        (state_q == SlotSiblingTry);
+        (state_q == SlotSiblingTry) || ((state_q == SlotNext) && (level_q != '0));
     slot_ports_want_tree = (state_q == SlotTreeRead);
     // Leaf reads hold back while the structural engine waits for the datapath
     slot_ports_want_read = (state_q == SlotRead) ||
@@ -623,6 +623,10 @@ module fx_update_slot
       slot_latch_try_key   = {1'b1, (NodeIdWidth - TreeIdWidth)'(0), tree_q};
     end else if (state_q == SlotNodeTry) begin
       slot_latch_try_entry = EntryWidth'(1) + EntryWidth'(level_q);
+      slot_latch_try_key   = {1'b0, next_id_q};
+    end else if (state_q == SlotNext) begin
+      // The try of the level below, asked for one cycle early
+      slot_latch_try_entry = EntryWidth'(level_q);
       slot_latch_try_key   = {1'b0, next_id_q};
     end
   end

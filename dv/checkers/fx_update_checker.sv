@@ -140,7 +140,7 @@ module fx_update_checker
       try_valid |-> !held[try_slot][try_entry]);
   a_count_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_accept |-> release_valid && release_slot == count_slot_q);
+      count_accept |=> release_valid && release_slot == $past(count_slot_q));
 
   // Results
   a_no_space_payload :
@@ -281,12 +281,12 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .try_granted                (try_granted),
     .held                       (held),
     .latch_key                  (u_latch.key_q),
-    .release_valid              (release_valid),
-    .release_slot               (release_slot),
-    .release_entry              (release_entry),
-    .try_valid                  (try_valid),
-    .try_slot                   (try_slot),
-    .try_entry                  (try_entry),
+    .release_valid              (release_valid_q),
+    .release_slot               (release_slot_q),
+    .release_entry              (release_entry_q),
+    .try_valid                  (try_valid_q),
+    .try_slot                   (try_slot_q),
+    .try_entry                  (try_entry_q),
     .count_accept               (count_accept),
     .count_slot_q               (count_slot),
     .free_slot                  (free_slot),
@@ -294,7 +294,7 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .want_result                (want_result),
     .handoff_valid              (handoff_valid),
     .handoff_slot               (handoff_slot),
-    .try_key                    (try_key),
+    .try_key                    (try_key_q),
     .mod_busy                   (mod_busy),
     .token_slot                 (token_slot),
     .mod_write_valid            (mod_write_valid),
