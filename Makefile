@@ -14,7 +14,7 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth latency_mix
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build
-KNOWN_FAILING ?= latency_mix protocol_cases
+KNOWN_FAILING ?= latency_mix
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -55,7 +55,7 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	  $(call check_run,$(call sim_run,-f dv/units/$*/tb.f,tb_fx_$*,$$seed,,$$log),$$log,unit $* seed $$seed); \
 	done
 
-TOP_FILES := -f $(RTL_LIST) -f $(MACRO_LIST) -f $(TB_LIST)
+TOP_FILES := -f $(RTL_LIST) -f $(MACRO_LIST) -f dv/checkers/checkers.f -f $(TB_LIST)
 
 top: $(addprefix top-,$(TOP_TESTS))
 targets: $(addprefix top-,$(TARGET_TESTS))
@@ -108,7 +108,7 @@ model:
 mutants:
 	@SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' bash dv/mutants/run.sh $(MUTANT_UNITS)
 
-SYNTH_UNITS := frontend dispatch search nodecache memory
+SYNTH_UNITS := frontend dispatch search nodecache memory update scanset
 SYNTH_SDC := syn/fx_top.sdc
 
 .PHONY: synth synth-units $(addprefix synth-,$(SYNTH_UNITS))

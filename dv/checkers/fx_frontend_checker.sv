@@ -52,10 +52,18 @@ module fx_frontend_checker
 
   localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
 
+  // The first edge is skipped because a run from a random start state sees no
+  // reset edge when the reset was already low at time zero.
+  logic clocked_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    clocked_q <= 1'b1;
+  end
+
   // Register port quiet in reset
   a_lite_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
-                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge clk) clocked_q === 1'b1 && !rst_n |-> !s_axil_awready &&
+                   !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 
   // Register port stability
   a_lite_b_stable :

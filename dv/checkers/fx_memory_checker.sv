@@ -124,9 +124,17 @@ module fx_memory_checker
   assign r_take = m_axi_rvalid && m_axi_rready;
   assign fill_take = mem_cache_fill_valid && cache_mem_fill_ready;
 
+  // The first edge is skipped because a run from a random start state sees no
+  // reset edge when the reset was already low at time zero.
+  logic clocked_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    clocked_q <= 1'b1;
+  end
+
   // Reset values of the manager valids
   assert_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) clocked_q === 1'b1 && !rst_n |->
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready && !m_axi_bready);
 
   // Channel stability
