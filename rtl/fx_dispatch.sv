@@ -10,7 +10,12 @@
 module fx_dispatch
   import fx_pkg::*;
   import fx_dispatch_pkg::*;
-(
+#(
+    parameter  int unsigned Contexts  = NumContexts,
+    parameter  int unsigned Rings     = NumRings,
+    localparam int unsigned CtxWidth  = (Contexts > 1) ? $clog2(Contexts) : 1,
+    localparam int unsigned RingWidth = (Rings > 1) ? $clog2(Rings) : 1
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            fe_disp_op_valid,
@@ -43,17 +48,17 @@ module fx_dispatch
     output logic                            disp_scan_result_ready
 );
 
-  localparam int unsigned RingCountWidth = CtxIdWidth + 1;
+  localparam int unsigned RingCountWidth = CtxWidth + 1;
 
-  typedef logic [NumContexts-1:0] ctx_mask_t;
-  typedef logic [CtxIdWidth-1:0] ctx_id_t;
+  typedef logic [Contexts-1:0] ctx_mask_t;
+  typedef logic [CtxWidth-1:0] ctx_id_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic fx_start_t start_of(input fx_op_info_t info, input fx_hazard_t hazard,
                                          input logic [KeyWidth-1:0] key, input fx_op_data_t data,
                                          input ctx_id_t ctx);
     fx_start_t start;
-    start.ctx = ctx;
+    start.ctx = CtxIdWidth'(ctx);
     start.opcode = info.opcode;
     start.tree_a = hazard.tree_a;
     start.tree_b = hazard.tree_b;
@@ -84,6 +89,17 @@ module fx_dispatch
     ;
   endfunction
 
+  function automatic ctx_id_t lowest_set(input ctx_mask_t mask);
+    ctx_id_t index;
+    index = '0;
+    for (int i = Contexts - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = CtxWidth'(i);
+      end
+    end
+    return index;
+  endfunction
+
   function automatic fx_result_entry_t entry_of(input fx_result_t result);
     return
     '{
@@ -107,11 +123,11 @@ module fx_dispatch
   ctx_mask_t ctx_scan_q;
   ctx_mask_t ctx_writer_q;
   ctx_mask_t ctx_delete_q;
-  ctx_mask_t older_q[NumContexts];
-  ctx_mask_t row_q[NumContexts];
-  fx_op_info_t info_table_q[NumContexts];
-  logic [KeyWidth-1:0] key_table_q[NumContexts];
-  fx_hazard_t hazard_table_q[NumContexts];
+  ctx_mask_t older_q[Contexts];
+  ctx_mask_t row_q[Contexts];
+  fx_op_info_t info_table_q[Contexts];
+  logic [KeyWidth-1:0] key_table_q[Contexts];
+  fx_hazard_t hazard_table_q[Contexts];
 
   // Dispatch pipeline
   logic s1_valid_q;
@@ -134,7 +150,7 @@ module fx_dispatch
 
   assign disp_fe_op_ready = !fe_disp_halt && !(&ctx_valid_q);
   assign accept_s0 = fe_disp_op_valid && disp_fe_op_ready;
-  assign alloc_ctx_s0 = fx_lowest_set(~ctx_valid_q);
+  assign alloc_ctx_s0 = lowest_set(~ctx_valid_q);
   assign alloc_onehot_s0 = accept_s0 ? (ctx_mask_t'(1) << alloc_ctx_s0) : '0;
   assign hazard_accept_s0 = fx_hazard_of(
       fe_disp_op.invalid,
@@ -189,6 +205,15 @@ module fx_dispatch
     end
   end
 
+  // Contexts named by the engines' results
+  ctx_id_t search_result_ctx;
+  ctx_id_t upd_result_ctx;
+  ctx_id_t scan_result_ctx;
+
+  assign search_result_ctx = CtxWidth'(search_disp_result.ctx);
+  assign upd_result_ctx = CtxWidth'(upd_disp_result.ctx);
+  assign scan_result_ctx = CtxWidth'(scan_disp_result.ctx);
+
   // Release at the retire handshake
   logic release_s3;
   ctx_id_t release_ctx_s3;
@@ -204,7 +229,7 @@ module fx_dispatch
   assign compare_scope_s1 = ctx_hold_q | (s2_valid_q ? (ctx_mask_t'(1) << s2_ctx_q) : '0);
 
   always_comb begin
-    for (int i = 0; i < NumContexts; i++) begin
+    for (int i = 0; i < Contexts; i++) begin
       conflict_s1[i] = compare_scope_s1[i] &&
           fx_hazard_conflict(s1_hazard_q, hazard_table_q[i], s1_key_q == key_table_q[i]);
     end
@@ -262,7 +287,7 @@ module fx_dispatch
   assign started_next = ctx_started_q | search_start_onehot | scan_start_onehot | invalid_done_s2;
 
   always_comb begin
-    for (int i = 0; i < NumContexts; i++) begin
+    for (int i = 0; i < Contexts; i++) begin
       if (row_write_onehot_s2[i]) begin
         row_empty_next[i] = !(|row_write_s2);
       end else begin
@@ -302,7 +327,9 @@ module fx_dispatch
 
   assign data_accept_s0 = data_of(fe_disp_op);
 
-  fx_dispatch_start u_search_start (
+  fx_dispatch_start #(
+      .Contexts(Contexts)
+  ) u_search_start (
       .clk              (clk),
       .rst_n            (rst_n),
       .candidate_next   (search_candidate_next),
@@ -321,7 +348,9 @@ module fx_dispatch
       .start_onehot     (search_start_onehot)
   );
 
-  fx_dispatch_start u_scan_start (
+  fx_dispatch_start #(
+      .Contexts(Contexts)
+  ) u_scan_start (
       .clk              (clk),
       .rst_n            (rst_n),
       .candidate_next   (scan_candidate_next),
@@ -341,7 +370,9 @@ module fx_dispatch
   );
 
   // The second pass of an INSERT or DELETE waits for its lookup result only
-  fx_dispatch_start u_upd_start (
+  fx_dispatch_start #(
+      .Contexts(Contexts)
+  ) u_upd_start (
       .clk              (clk),
       .rst_n            (rst_n),
       .candidate_next   (upd_candidate_next),
@@ -375,7 +406,7 @@ module fx_dispatch
       };
 
   fx_ram_1r1w #(
-      .Depth(NumContexts),
+      .Depth(Contexts),
       .Width($bits(fx_lookup_t))
   ) u_lookup (
       .clk  (clk),
@@ -383,7 +414,7 @@ module fx_dispatch
       .raddr(upd_offer_ctx_next),
       .rdata(lookup_rdata),
       .we   (search_disp_result_valid),
-      .waddr(search_disp_result.ctx),
+      .waddr(search_result_ctx),
       .wdata(lookup_write)
   );
 
@@ -392,7 +423,7 @@ module fx_dispatch
       lookup_forward_valid_q <= 1'b0;
     end else if (upd_offer_read) begin
       lookup_forward_valid_q <= search_disp_result_valid &&
-          (search_disp_result.ctx == upd_offer_ctx_next);
+          (search_result_ctx == upd_offer_ctx_next);
     end
   end
 
@@ -446,14 +477,13 @@ module fx_dispatch
   assign disp_scan_result_ready = 1'b1;
 
   assign search_result_onehot = search_disp_result_valid ?
-      (ctx_mask_t'(1) << search_disp_result.ctx) : '0;
-  assign upd_result_onehot = upd_disp_result_valid ? (ctx_mask_t'(1) << upd_disp_result.ctx) : '0;
-  assign scan_result_onehot = scan_disp_result_valid ?
-      (ctx_mask_t'(1) << scan_disp_result.ctx) : '0;
+      (ctx_mask_t'(1) << search_result_ctx) : '0;
+  assign upd_result_onehot = upd_disp_result_valid ? (ctx_mask_t'(1) << upd_result_ctx) : '0;
+  assign scan_result_onehot = scan_disp_result_valid ? (ctx_mask_t'(1) << scan_result_ctx) : '0;
 
-  assign pass_one_update = ctx_writer_q[search_disp_result.ctx] &&
+  assign pass_one_update = ctx_writer_q[search_result_ctx] &&
       ((search_disp_result.status == StatusOk) ||
-       ((search_disp_result.status == StatusNotFound) && !ctx_delete_q[search_disp_result.ctx]));
+       ((search_disp_result.status == StatusNotFound) && !ctx_delete_q[search_result_ctx]));
   assign upd_wait_set = pass_one_update ? search_result_onehot : '0;
   assign search_done = pass_one_update ? '0 : search_result_onehot;
 
@@ -470,7 +500,7 @@ module fx_dispatch
   fx_result_entry_t retire_result;
 
   fx_ram_1r1w #(
-      .Depth(NumContexts),
+      .Depth(Contexts),
       .Width($bits(fx_result_entry_t))
   ) u_search_result (
       .clk  (clk),
@@ -478,12 +508,12 @@ module fx_dispatch
       .raddr(result_read_ctx),
       .rdata(search_result_rdata),
       .we   (search_disp_result_valid),
-      .waddr(search_disp_result.ctx),
+      .waddr(search_result_ctx),
       .wdata(entry_of(search_disp_result))
   );
 
   fx_ram_1r1w #(
-      .Depth(NumContexts),
+      .Depth(Contexts),
       .Width($bits(fx_result_entry_t))
   ) u_upd_result (
       .clk  (clk),
@@ -491,12 +521,12 @@ module fx_dispatch
       .raddr(result_read_ctx),
       .rdata(upd_result_rdata),
       .we   (upd_disp_result_valid),
-      .waddr(upd_disp_result.ctx),
+      .waddr(upd_result_ctx),
       .wdata(entry_of(upd_disp_result))
   );
 
   fx_ram_1r1w #(
-      .Depth(NumContexts),
+      .Depth(Contexts),
       .Width($bits(fx_result_entry_t))
   ) u_scan_result (
       .clk  (clk),
@@ -504,7 +534,7 @@ module fx_dispatch
       .raddr(result_read_ctx),
       .rdata(scan_result_rdata),
       .we   (scan_disp_result_valid),
-      .waddr(scan_disp_result.ctx),
+      .waddr(scan_result_ctx),
       .wdata(entry_of(scan_disp_result))
   );
 
@@ -552,11 +582,11 @@ module fx_dispatch
   // Age matrix, a new op is younger than every context in use
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < NumContexts; i++) begin
+      for (int i = 0; i < Contexts; i++) begin
         older_q[i] <= '0;
       end
     end else begin
-      for (int i = 0; i < NumContexts; i++) begin
+      for (int i = 0; i < Contexts; i++) begin
         if (alloc_onehot_s0[i]) begin
           older_q[i] <= ctx_valid_q;
         end else if (accept_s0) begin
@@ -569,11 +599,11 @@ module fx_dispatch
   // Dependency matrix, the row write wins over the column clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < NumContexts; i++) begin
+      for (int i = 0; i < Contexts; i++) begin
         row_q[i] <= '0;
       end
     end else begin
-      for (int i = 0; i < NumContexts; i++) begin
+      for (int i = 0; i < Contexts; i++) begin
         if (row_write_onehot_s2[i]) begin
           row_q[i] <= row_write_s2;
         end else if (release_s3) begin
@@ -586,15 +616,18 @@ module fx_dispatch
   // Retirement, with the list state that the checker reads
   /* verilator lint_off UNUSEDSIGNAL */
   logic retire_sel_valid;
-  logic [RingCountWidth-1:0] retire_ring_count[NumRings];
+  logic [RingCountWidth-1:0] retire_ring_count[Rings];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  fx_dispatch_retire u_retire (
+  fx_dispatch_retire #(
+      .Contexts(Contexts),
+      .Rings   (Rings)
+  ) u_retire (
       .clk                 (clk),
       .rst_n               (rst_n),
       .accept_s0           (accept_s0),
       .accept_ctx_s0       (alloc_ctx_s0),
-      .accept_ring_s0      (fe_disp_op.ring),
+      .accept_ring_s0      (RingWidth'(fe_disp_op.ring)),
       .ctx_done            (ctx_done_q),
       .hazard_table        (hazard_table_q),
       .info_table          (info_table_q),

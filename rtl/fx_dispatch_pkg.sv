@@ -107,15 +107,4 @@ package fx_dispatch_pkg;
     return conflict;
   endfunction
 
-  function automatic logic [CtxIdWidth-1:0] fx_lowest_set(input logic [NumContexts-1:0] mask);
-    logic [CtxIdWidth-1:0] index;
-    index = '0;
-    for (int i = NumContexts - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = CtxIdWidth'(i);
-      end
-    end
-    return index;
-  endfunction
-
 endpackage

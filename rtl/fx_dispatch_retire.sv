@@ -8,18 +8,22 @@ module fx_dispatch_retire
   import fx_pkg::*;
   import fx_dispatch_pkg::*;
 #(
-    localparam int unsigned RingCountWidth = CtxIdWidth + 1
+    parameter  int unsigned Contexts       = NumContexts,
+    parameter  int unsigned Rings          = NumRings,
+    localparam int unsigned CtxWidth       = (Contexts > 1) ? $clog2(Contexts) : 1,
+    localparam int unsigned RingWidth      = (Rings > 1) ? $clog2(Rings) : 1,
+    localparam int unsigned RingCountWidth = CtxWidth + 1
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  accept_s0,
-    input  logic             [    CtxIdWidth-1:0] accept_ctx_s0,
-    input  logic             [   RingIdWidth-1:0] accept_ring_s0,
-    input  logic             [   NumContexts-1:0] ctx_done,
-    input  fx_hazard_t                            hazard_table        [NumContexts],
-    input  fx_op_info_t                           info_table          [NumContexts],
+    input  logic             [      CtxWidth-1:0] accept_ctx_s0,
+    input  logic             [     RingWidth-1:0] accept_ring_s0,
+    input  logic             [      Contexts-1:0] ctx_done,
+    input  fx_hazard_t                            hazard_table        [Contexts],
+    input  fx_op_info_t                           info_table          [Contexts],
     output logic                                  result_read,
-    output logic             [    CtxIdWidth-1:0] result_read_ctx,
+    output logic             [      CtxWidth-1:0] result_read_ctx,
     input  fx_result_entry_t                      sel_result,
     output logic                                  disp_fe_retire_valid,
     output fx_retire_t                            disp_fe_retire,
@@ -27,12 +31,12 @@ module fx_dispatch_retire
     input  logic             [   TreeIdWidth-1:0] fe_disp_csn_tree,
     output logic             [      CsnWidth-1:0] disp_fe_csn,
     output logic                                  release_s3,
-    output logic             [    CtxIdWidth-1:0] release_ctx_s3,
+    output logic             [      CtxWidth-1:0] release_ctx_s3,
     output logic                                  retire_sel_valid,
-    output logic             [RingCountWidth-1:0] retire_ring_count   [   NumRings]
+    output logic             [RingCountWidth-1:0] retire_ring_count   [   Rings]
 );
 
-  typedef logic [CtxIdWidth-1:0] ctx_id_t;
+  typedef logic [CtxWidth-1:0] ctx_id_t;
   typedef logic [TreeIdWidth-1:0] tree_id_t;
   typedef logic [CsnWidth-1:0] csn_t;
 
@@ -46,11 +50,11 @@ module fx_dispatch_retire
     tree_id_t tree_out;
   } retire_info_t;
 
-  ctx_id_t ring_head_q[NumRings];
-  ctx_id_t ring_tail_q[NumRings];
-  logic [RingCountWidth-1:0] ring_count_q[NumRings];
-  ctx_id_t ring_next_q[NumContexts];
-  logic [RingIdWidth-1:0] retire_pointer_q;
+  ctx_id_t ring_head_q[Rings];
+  ctx_id_t ring_tail_q[Rings];
+  logic [RingCountWidth-1:0] ring_count_q[Rings];
+  ctx_id_t ring_next_q[Contexts];
+  logic [RingWidth-1:0] retire_pointer_q;
   logic sel_valid_q;
   ctx_id_t sel_ctx_q;
   retire_info_t sel_info_q;
@@ -64,25 +68,26 @@ module fx_dispatch_retire
   csn_t disp_fe_csn_q;
 
   // Ring order lists
-  logic [NumRings-1:0] ring_head_done;
+  logic [Rings-1:0] ring_head_done;
   logic retire_any;
-  logic [RingIdWidth-1:0] retire_ring;
+  logic [RingWidth-1:0] retire_ring;
   logic out_free;
   logic sel_load;
 
   always_comb begin
-    for (int r = 0; r < NumRings; r++) begin
+    for (int r = 0; r < Rings; r++) begin
       ring_head_done[r] = (ring_count_q[r] != '0) && ctx_done[ring_head_q[r]];
     end
   end
 
-  // Round robin over rings whose oldest op has finished
+  // Round robin over rings whose oldest op has finished. The pointer wraps
+  // at a power of two, so Rings must be one.
   always_comb begin
     retire_any  = 1'b0;
     retire_ring = '0;
-    for (int offset = NumRings - 1; offset >= 0; offset--) begin
-      logic [RingIdWidth-1:0] ring;
-      ring = retire_pointer_q + RingIdWidth'(offset);
+    for (int offset = Rings - 1; offset >= 0; offset--) begin
+      logic [RingWidth-1:0] ring;
+      ring = retire_pointer_q + RingWidth'(offset);
       if (ring_head_done[ring]) begin
         retire_any  = 1'b1;
         retire_ring = ring;
@@ -95,21 +100,21 @@ module fx_dispatch_retire
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int r = 0; r < NumRings; r++) begin
+      for (int r = 0; r < Rings; r++) begin
         ring_head_q[r]  <= '0;
         ring_tail_q[r]  <= '0;
         ring_count_q[r] <= '0;
       end
-      for (int i = 0; i < NumContexts; i++) begin
+      for (int i = 0; i < Contexts; i++) begin
         ring_next_q[i] <= '0;
       end
       retire_pointer_q <= '0;
     end else begin
-      for (int r = 0; r < NumRings; r++) begin
+      for (int r = 0; r < Rings; r++) begin
         logic push;
         logic pop;
-        push = accept_s0 && (accept_ring_s0 == RingIdWidth'(r));
-        pop  = sel_load && (retire_ring == RingIdWidth'(r));
+        push = accept_s0 && (accept_ring_s0 == RingWidth'(r));
+        pop  = sel_load && (retire_ring == RingWidth'(r));
         if (push && ((ring_count_q[r] == '0) || (pop && (ring_count_q[r] == RingCountWidth'(1)))))
         begin
           ring_head_q[r] <= accept_ctx_s0;

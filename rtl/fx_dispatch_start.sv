@@ -6,35 +6,49 @@
 module fx_dispatch_start
   import fx_pkg::*;
   import fx_dispatch_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic        [NumContexts-1:0] candidate_next,
-    input  logic        [NumContexts-1:0] older            [NumContexts],
-    input  logic                          bypass_valid_next,
-    input  logic        [ CtxIdWidth-1:0] bypass_ctx_next,
-    input  logic                          data_write,
-    input  logic        [ CtxIdWidth-1:0] data_write_ctx,
-    input  fx_op_data_t                   data_write_value,
-    output logic                          offer_read,
-    output logic        [ CtxIdWidth-1:0] offer_ctx_next,
-    output logic                          start_valid,
-    output logic        [ CtxIdWidth-1:0] start_ctx,
-    output fx_op_data_t                   start_data,
-    input  logic                          start_ready,
-    output logic        [NumContexts-1:0] start_onehot
+#(
+    parameter  int unsigned Contexts = NumContexts,
+    localparam int unsigned CtxWidth = (Contexts > 1) ? $clog2(Contexts) : 1
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic        [Contexts-1:0] candidate_next,
+    input  logic        [Contexts-1:0] older            [Contexts],
+    input  logic                       bypass_valid_next,
+    input  logic        [CtxWidth-1:0] bypass_ctx_next,
+    input  logic                       data_write,
+    input  logic        [CtxWidth-1:0] data_write_ctx,
+    input  fx_op_data_t                data_write_value,
+    output logic                       offer_read,
+    output logic        [CtxWidth-1:0] offer_ctx_next,
+    output logic                       start_valid,
+    output logic        [CtxWidth-1:0] start_ctx,
+    output fx_op_data_t                start_data,
+    input  logic                       start_ready,
+    output logic        [Contexts-1:0] start_onehot
 );
 
-  logic                   offer_valid_q;
-  logic [ CtxIdWidth-1:0] offer_ctx_q;
-  logic [NumContexts-1:0] oldest_next;
-  logic                   any_next;
-  logic                   offer_hold;
-  logic                   offer_valid_next;
+  function automatic logic [CtxWidth-1:0] lowest_set(input logic [Contexts-1:0] mask);
+    logic [CtxWidth-1:0] index;
+    index = '0;
+    for (int i = Contexts - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = CtxWidth'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  logic                offer_valid_q;
+  logic [CtxWidth-1:0] offer_ctx_q;
+  logic [Contexts-1:0] oldest_next;
+  logic                any_next;
+  logic                offer_hold;
+  logic                offer_valid_next;
 
   // Oldest candidate of the next cycle
   always_comb begin
-    for (int i = 0; i < NumContexts; i++) begin
+    for (int i = 0; i < Contexts; i++) begin
       oldest_next[i] = candidate_next[i] && !(|(candidate_next & older[i]));
     end
   end
@@ -48,7 +62,7 @@ module fx_dispatch_start
     if (offer_hold) begin
       offer_ctx_next = offer_ctx_q;
     end else if (any_next) begin
-      offer_ctx_next = fx_lowest_set(oldest_next);
+      offer_ctx_next = lowest_set(oldest_next);
     end else begin
       offer_ctx_next = bypass_ctx_next;
     end
@@ -71,7 +85,7 @@ module fx_dispatch_start
 
   // Op data, read with the offer
   fx_ram_1r1w #(
-      .Depth(NumContexts),
+      .Depth(Contexts),
       .Width($bits(fx_op_data_t))
   ) u_data (
       .clk  (clk),
@@ -85,6 +99,6 @@ module fx_dispatch_start
 
   assign start_valid  = offer_valid_q;
   assign start_ctx    = offer_ctx_q;
-  assign start_onehot = (offer_valid_q && start_ready) ? (NumContexts'(1) << offer_ctx_q) : '0;
+  assign start_onehot = (offer_valid_q && start_ready) ? (Contexts'(1) << offer_ctx_q) : '0;
 
 endmodule

@@ -5,11 +5,11 @@
 module fx_update_latch
   import fx_pkg::*;
 #(
-    localparam int unsigned Slots = NumUpdateSlots,
-    localparam int unsigned SlotWidth = $clog2(NumUpdateSlots),
-    localparam int unsigned Entries = 10,
-    localparam int unsigned EntryWidth = 4,
-    localparam int unsigned LatchKeyWidth = NodeIdWidth + 1
+    parameter  int unsigned Slots         = NumUpdateSlots,
+    parameter  int unsigned Entries       = 10,
+    parameter  int unsigned LatchKeyWidth = NodeIdWidth + 1,
+    localparam int unsigned SlotWidth     = (Slots > 1) ? $clog2(Slots) : 1,
+    localparam int unsigned EntryWidth    = (Entries > 1) ? $clog2(Entries) : 1
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,49 +1,55 @@
 // Bound assertions of the dispatcher
 module fx_dispatch_checker
   import fx_pkg::*;
-(
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            fe_disp_op_valid,
-    input fx_op_t                          fe_disp_op,
-    input logic                            disp_fe_op_ready,
-    input logic                            disp_fe_retire_valid,
-    input fx_retire_t                      disp_fe_retire,
-    input logic                            fe_disp_retire_ready,
-    input logic                            fe_disp_halt,
-    input logic                            disp_fe_idle,
-    input logic                            disp_search_start_valid,
-    input fx_start_t                       disp_search_start,
-    input logic                            search_disp_start_ready,
-    input logic                            search_disp_result_valid,
-    input fx_result_t                      search_disp_result,
-    input logic                            disp_search_result_ready,
-    input logic                            disp_upd_start_valid,
-    input fx_upd_start_t                   disp_upd_start,
-    input logic                            upd_disp_start_ready,
-    input logic                            upd_disp_result_valid,
-    input fx_result_t                      upd_disp_result,
-    input logic                            disp_upd_result_ready,
-    input logic                            disp_scan_start_valid,
-    input fx_start_t                       disp_scan_start,
-    input logic                            scan_disp_start_ready,
-    input logic                            scan_disp_result_valid,
-    input fx_result_t                      scan_disp_result,
-    input logic                            disp_scan_result_ready,
-    input logic          [NumContexts-1:0] ctx_valid_q,
-    input logic          [NumContexts-1:0] ctx_hold_q,
-    input logic          [NumContexts-1:0] ctx_started_q,
-    input logic          [NumContexts-1:0] ctx_upd_wait_q,
-    input logic          [NumContexts-1:0] ctx_upd_run_q,
-    input logic          [NumContexts-1:0] ctx_done_q,
-    input logic          [NumContexts-1:0] ctx_scan_q,
-    input logic          [NumContexts-1:0] ctx_writer_q,
-    input logic          [NumContexts-1:0] ctx_delete_q,
-    input logic          [NumContexts-1:0] row_q                   [NumContexts],
-    input logic          [ CtxIdWidth-1:0] alloc_ctx_s0,
-    input logic          [ CtxIdWidth-1:0] release_ctx_s3,
-    input logic                            retire_sel_valid,
-    input logic          [   CtxIdWidth:0] retire_ring_count       [   NumRings]
+  import fx_order_pkg::*;
+#(
+    parameter  int unsigned Contexts = NumContexts,
+    parameter  int unsigned Rings    = NumRings,
+    localparam int unsigned CtxWidth = (Contexts > 1) ? $clog2(Contexts) : 1
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         fe_disp_op_valid,
+    input fx_op_t                       fe_disp_op,
+    input logic                         disp_fe_op_ready,
+    input logic                         disp_fe_retire_valid,
+    input fx_retire_t                   disp_fe_retire,
+    input logic                         fe_disp_retire_ready,
+    input logic                         fe_disp_halt,
+    input logic                         disp_fe_idle,
+    input logic                         disp_search_start_valid,
+    input fx_start_t                    disp_search_start,
+    input logic                         search_disp_start_ready,
+    input logic                         search_disp_result_valid,
+    input fx_result_t                   search_disp_result,
+    input logic                         disp_search_result_ready,
+    input logic                         disp_upd_start_valid,
+    input fx_upd_start_t                disp_upd_start,
+    input logic                         upd_disp_start_ready,
+    input logic                         upd_disp_result_valid,
+    input fx_result_t                   upd_disp_result,
+    input logic                         disp_upd_result_ready,
+    input logic                         disp_scan_start_valid,
+    input fx_start_t                    disp_scan_start,
+    input logic                         scan_disp_start_ready,
+    input logic                         scan_disp_result_valid,
+    input fx_result_t                   scan_disp_result,
+    input logic                         disp_scan_result_ready,
+    input logic          [Contexts-1:0] ctx_valid_q,
+    input logic          [Contexts-1:0] ctx_hold_q,
+    input logic          [Contexts-1:0] ctx_started_q,
+    input logic          [Contexts-1:0] ctx_upd_wait_q,
+    input logic          [Contexts-1:0] ctx_upd_run_q,
+    input logic          [Contexts-1:0] ctx_done_q,
+    input logic          [Contexts-1:0] ctx_scan_q,
+    input logic          [Contexts-1:0] ctx_writer_q,
+    input logic          [Contexts-1:0] ctx_delete_q,
+    input logic          [Contexts-1:0] row_q                   [Contexts],
+    input logic          [Contexts-1:0] older_q                 [Contexts],
+    input logic          [CtxWidth-1:0] alloc_ctx_s0,
+    input logic          [CtxWidth-1:0] release_ctx_s3,
+    input logic                         retire_sel_valid,
+    input logic          [  CtxWidth:0] retire_ring_count       [   Rings]
 );
 
   logic op_fire;
@@ -69,7 +75,7 @@ module fx_dispatch_checker
 
   always_comb begin
     listed = 32'(retire_sel_valid) + 32'(disp_fe_retire_valid);
-    for (int r = 0; r < NumRings; r++) begin
+    for (int r = 0; r < Rings; r++) begin
       listed += 32'(retire_ring_count[r]);
     end
   end
@@ -181,14 +187,117 @@ module fx_dispatch_checker
       search_result_ctx
   )]);
 
-  // No row bit names a context without hazards, so every wait can be woken
-  for (genvar i = 0; i < NumContexts; i++) begin : g_row
+  // Contexts in use, kept from the handshakes, and the conflicting older ops
+  // that each one waits for by the conflict rule of the interface
+  // specification. The dispatcher's own compare is not used here.
+  logic [Contexts-1:0] in_use_q;
+  logic [Contexts-1:0] alloc_onehot;
+  logic [Contexts-1:0] release_onehot;
+  logic [Contexts-1:0] waits_on_q[Contexts];
+  logic [Contexts-1:0] waits_on_accept;
+  access_t access_q[Contexts];
+  logic [TagWidth-1:0] tag_q[Contexts];
+  logic [RingIdWidth-1:0] ring_q[Contexts];
+  int unsigned ring_seq_q[Contexts];
+  int unsigned ring_accepted_q[Rings];
+  int unsigned ring_retired_q[Rings];
+
+  assign alloc_onehot   = op_fire ? (Contexts'(1) << alloc_ctx_s0) : '0;
+  assign release_onehot = retire_fire ? (Contexts'(1) << release_ctx_s3) : '0;
+
+  always_comb begin
+    for (int j = 0; j < Contexts; j++) begin
+      waits_on_accept[j] = in_use_q[j] && !release_onehot[j] &&
+          accesses_conflict(access_q[j], access_of(fe_disp_op));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use_q <= '0;
+      for (int i = 0; i < Contexts; i++) begin
+        waits_on_q[i] <= '0;
+      end
+    end else begin
+      in_use_q <= (in_use_q | alloc_onehot) & ~release_onehot;
+      for (int i = 0; i < Contexts; i++) begin
+        if (alloc_onehot[i]) begin
+          waits_on_q[i] <= waits_on_accept;
+        end else begin
+          waits_on_q[i] <= waits_on_q[i] & ~release_onehot;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_fire) begin
+      access_q[alloc_ctx_s0] <= access_of(fe_disp_op);
+      tag_q[alloc_ctx_s0] <= fe_disp_op.tag;
+    end
+  end
+
+  // Ring order, as a sequence number per ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < Rings; r++) begin
+        ring_accepted_q[r] <= 0;
+        ring_retired_q[r]  <= 0;
+      end
+    end else begin
+      if (op_fire) begin
+        ring_accepted_q[fe_disp_op.ring] <= ring_accepted_q[fe_disp_op.ring] + 1;
+      end
+      if (retire_fire) begin
+        ring_retired_q[disp_fe_retire.ring] <= ring_retired_q[disp_fe_retire.ring] + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_fire) begin
+      ring_q[alloc_ctx_s0] <= fe_disp_op.ring;
+      ring_seq_q[alloc_ctx_s0] <= ring_accepted_q[fe_disp_op.ring];
+    end
+  end
+
+  // A conflicting op never starts before every older conflicting op retired
+  a_order_search :
+  assert property (search_start_fire |-> waits_on_q[CtxWidth'(disp_search_start.ctx)] == '0);
+  a_order_scan :
+  assert property (scan_start_fire |-> waits_on_q[CtxWidth'(disp_scan_start.ctx)] == '0);
+  a_order_upd :
+  assert property (upd_start_fire |-> waits_on_q[CtxWidth'(disp_upd_start.op.ctx)] == '0);
+
+  // Each context is allocated only while free and freed once per allocation
+  a_alloc_not_in_use :
+  assert property (op_fire |-> !in_use_q[alloc_ctx_s0]);
+  a_free_in_use :
+  assert property (retire_fire |-> in_use_q[release_ctx_s3]);
+  a_flags_in_use :
+  assert property (ctx_valid_q == in_use_q);
+
+  // Retirement in ring order, with the record of the op that retires
+  a_retire_ring_order :
+  assert property (retire_fire |-> disp_fe_retire.ring == ring_q[release_ctx_s3] &&
+                   ring_seq_q[release_ctx_s3] == ring_retired_q[disp_fe_retire.ring]);
+  a_retire_tag :
+  assert property (retire_fire |-> disp_fe_retire.tag == tag_q[release_ctx_s3]);
+
+  // No row bit names a context without hazards, so every wait can be woken,
+  // and a row names only older contexts, so the oldest holder never waits
+  for (genvar i = 0; i < Contexts; i++) begin : g_row
     a_row_names_holder :
     assert property ((row_q[i] & ~ctx_hold_q) == '0);
+    a_row_older :
+    assert property ((row_q[i] & ~older_q[i]) == '0);
     a_row_in_use :
     assert property ((row_q[i] != '0) |-> ctx_valid_q[i] && !ctx_started_q[i]);
   end
 
 endmodule
 
-bind fx_dispatch fx_dispatch_checker u_fx_dispatch_checker (.*);
+bind fx_dispatch fx_dispatch_checker #(
+    .Contexts(Contexts),
+    .Rings   (Rings)
+) u_fx_dispatch_checker (.*);

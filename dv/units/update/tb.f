@@ -13,4 +13,5 @@ rtl/fx_update_slot.sv
 rtl/fx_update.sv
 dv/checkers/fx_update_datapath_checker.sv
 dv/checkers/fx_update_checker.sv
+dv/checkers/fx_update_latch_checker.sv
 dv/units/update/tb_fx_update.sv
