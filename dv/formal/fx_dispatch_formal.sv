@@ -1,0 +1,606 @@
+// Formal harness of the dispatcher at a reduced size
+module fx_dispatch_formal
+  import fx_pkg::*;
+  import fx_order_pkg::*;
+#(
+    parameter  int unsigned Contexts   = 4,
+    parameter  int unsigned Rings      = 2,
+    parameter  int unsigned KeyValues  = 4,
+    localparam int unsigned CtxWidth   = (Contexts > 1) ? $clog2(Contexts) : 1,
+    localparam int unsigned RingWidth  = (Rings > 1) ? $clog2(Rings) : 1,
+    localparam int unsigned CountWidth = CtxWidth + 1
+) (
+    input logic                         clk,
+    input logic                         fe_disp_op_valid,
+    input fx_op_t                       fe_disp_op,
+    input logic                         fe_disp_retire_ready,
+    input logic                         fe_disp_halt,
+    input logic       [TreeIdWidth-1:0] fe_disp_csn_tree,
+    input logic                         search_disp_start_ready,
+    input logic                         search_disp_result_valid,
+    input fx_result_t                   search_disp_result,
+    input logic                         upd_disp_start_ready,
+    input logic                         upd_disp_result_valid,
+    input fx_result_t                   upd_disp_result,
+    input logic                         scan_disp_start_ready,
+    input logic                         scan_disp_result_valid,
+    input fx_result_t                   scan_disp_result,
+    input logic                         pick_older,
+    input logic                         pick_younger
+);
+
+  typedef logic [Contexts-1:0] ctx_mask_t;
+  typedef logic [CtxWidth-1:0] ctx_id_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  logic disp_fe_op_ready;
+  logic disp_fe_retire_valid;
+  fx_retire_t disp_fe_retire;
+  logic disp_fe_idle;
+  logic [CsnWidth-1:0] disp_fe_csn;
+  logic disp_search_start_valid;
+  fx_start_t disp_search_start;
+  logic disp_search_result_ready;
+  logic disp_upd_start_valid;
+  fx_upd_start_t disp_upd_start;
+  logic disp_upd_result_ready;
+  logic disp_scan_start_valid;
+  fx_start_t disp_scan_start;
+  logic disp_scan_result_ready;
+
+  fx_dispatch #(
+      .Contexts(Contexts),
+      .Rings   (Rings)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .fe_disp_op_valid        (fe_disp_op_valid),
+      .fe_disp_op              (fe_disp_op),
+      .disp_fe_op_ready        (disp_fe_op_ready),
+      .disp_fe_retire_valid    (disp_fe_retire_valid),
+      .disp_fe_retire          (disp_fe_retire),
+      .fe_disp_retire_ready    (fe_disp_retire_ready),
+      .fe_disp_halt            (fe_disp_halt),
+      .disp_fe_idle            (disp_fe_idle),
+      .fe_disp_csn_tree        (fe_disp_csn_tree),
+      .disp_fe_csn             (disp_fe_csn),
+      .disp_search_start_valid (disp_search_start_valid),
+      .disp_search_start       (disp_search_start),
+      .search_disp_start_ready (search_disp_start_ready),
+      .search_disp_result_valid(search_disp_result_valid),
+      .search_disp_result      (search_disp_result),
+      .disp_search_result_ready(disp_search_result_ready),
+      .disp_upd_start_valid    (disp_upd_start_valid),
+      .disp_upd_start          (disp_upd_start),
+      .upd_disp_start_ready    (upd_disp_start_ready),
+      .upd_disp_result_valid   (upd_disp_result_valid),
+      .upd_disp_result         (upd_disp_result),
+      .disp_upd_result_ready   (disp_upd_result_ready),
+      .disp_scan_start_valid   (disp_scan_start_valid),
+      .disp_scan_start         (disp_scan_start),
+      .scan_disp_start_ready   (scan_disp_start_ready),
+      .scan_disp_result_valid  (scan_disp_result_valid),
+      .scan_disp_result        (scan_disp_result),
+      .disp_scan_result_ready  (disp_scan_result_ready)
+  );
+
+  // Handshakes
+  logic accept;
+  logic search_start_fire;
+  logic upd_start_fire;
+  logic scan_start_fire;
+  logic retire_fire;
+  ctx_id_t alloc_ctx;
+  ctx_id_t release_ctx;
+  ctx_mask_t alloc_onehot;
+  ctx_mask_t release_onehot;
+  ctx_mask_t search_start_onehot;
+  ctx_mask_t upd_start_onehot;
+  ctx_mask_t scan_start_onehot;
+  ctx_mask_t search_result_onehot;
+  ctx_mask_t upd_result_onehot;
+  ctx_mask_t scan_result_onehot;
+
+  assign accept = fe_disp_op_valid && disp_fe_op_ready;
+  assign search_start_fire = disp_search_start_valid && search_disp_start_ready;
+  assign upd_start_fire = disp_upd_start_valid && upd_disp_start_ready;
+  assign scan_start_fire = disp_scan_start_valid && scan_disp_start_ready;
+  assign retire_fire = disp_fe_retire_valid && fe_disp_retire_ready;
+
+  // The context that an accepted op takes and the one that a retirement frees
+  assign alloc_ctx = u_dut.alloc_ctx_s0;
+  assign release_ctx = u_dut.release_ctx_s3;
+
+  assign alloc_onehot = accept ? (ctx_mask_t'(1) << alloc_ctx) : '0;
+  assign release_onehot = retire_fire ? (ctx_mask_t'(1) << release_ctx) : '0;
+  assign search_start_onehot = search_start_fire ? (ctx_mask_t'(1) << disp_search_start.ctx) : '0;
+  assign upd_start_onehot = upd_start_fire ? (ctx_mask_t'(1) << disp_upd_start.op.ctx) : '0;
+  assign scan_start_onehot = scan_start_fire ? (ctx_mask_t'(1) << disp_scan_start.ctx) : '0;
+  assign search_result_onehot = search_disp_result_valid ?
+      (ctx_mask_t'(1) << search_disp_result.ctx) : '0;
+  assign upd_result_onehot = upd_disp_result_valid ? (ctx_mask_t'(1) << upd_disp_result.ctx) : '0;
+  assign scan_result_onehot = scan_disp_result_valid ?
+      (ctx_mask_t'(1) << scan_disp_result.ctx) : '0;
+
+  // Results owed by each engine, from the start handshakes
+  ctx_mask_t search_owed_q;
+  ctx_mask_t upd_owed_q;
+  ctx_mask_t scan_owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      search_owed_q <= '0;
+      upd_owed_q <= '0;
+      scan_owed_q <= '0;
+    end else begin
+      search_owed_q <= (search_owed_q | search_start_onehot) & ~search_result_onehot;
+      upd_owed_q <= (upd_owed_q | upd_start_onehot) & ~upd_result_onehot;
+      scan_owed_q <= (scan_owed_q | scan_start_onehot) & ~scan_result_onehot;
+    end
+  end
+
+  // Port rules of the environment. Keys and tags are narrowed to a few
+  // values, which loses no behaviour because they are only compared and copied.
+  always_comb begin
+    if (rst_n) begin
+      assume (fe_disp_op.ring < RingIdWidth'(Rings));
+      assume (fe_disp_op.key < KeyWidth'(KeyValues));
+      assume (fe_disp_op.tag < TagWidth'(2));
+      if (search_disp_result_valid) begin
+        assume (search_disp_result.ctx < CtxIdWidth'(Contexts));
+        assume (search_owed_q[CtxWidth'(search_disp_result.ctx)]);
+      end
+      if (upd_disp_result_valid) begin
+        assume (upd_disp_result.ctx < CtxIdWidth'(Contexts));
+        assume (upd_owed_q[CtxWidth'(upd_disp_result.ctx)]);
+      end
+      if (scan_disp_result_valid) begin
+        assume (scan_disp_result.ctx < CtxIdWidth'(Contexts));
+        assume (scan_owed_q[CtxWidth'(scan_disp_result.ctx)]);
+      end
+    end
+  end
+
+  // Contexts in use, from the accept and retire handshakes
+  ctx_mask_t in_use_q;
+  count_t ring_in_flight_q[Rings];
+  count_t retire_ring_in_flight;
+  logic [RingIdWidth-1:0] retire_ring;
+
+  assign retire_ring = disp_fe_retire.ring;
+  assign retire_ring_in_flight = ring_in_flight_q[retire_ring[RingWidth-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_use_q <= '0;
+      for (int r = 0; r < Rings; r++) begin
+        ring_in_flight_q[r] <= '0;
+      end
+    end else begin
+      in_use_q <= (in_use_q | alloc_onehot) & ~release_onehot;
+      for (int r = 0; r < Rings; r++) begin
+        if ((accept && (fe_disp_op.ring == RingIdWidth'(r))) !=
+            (retire_fire && (retire_ring == RingIdWidth'(r)))) begin
+          ring_in_flight_q[r] <= (accept && (fe_disp_op.ring == RingIdWidth'(r))) ?
+              (ring_in_flight_q[r] + 1'b1) : (ring_in_flight_q[r] - 1'b1);
+        end
+      end
+    end
+  end
+
+  // Two tracked ops, an older and a younger one chosen freely at their accepts
+  logic older_valid_q;
+  ctx_id_t older_ctx_q;
+  access_t older_access_q;
+  logic [RingIdWidth-1:0] older_ring_q;
+  logic [TagWidth-1:0] older_tag_q;
+  count_t older_ahead_q;
+  logic younger_valid_q;
+  ctx_id_t younger_ctx_q;
+  logic younger_conflict_q;
+  access_t younger_access_q;
+  logic older_retires;
+  logic younger_retires;
+  logic ring_retires_ahead;
+
+  assign older_retires = older_valid_q && retire_fire && (release_ctx == older_ctx_q);
+  assign younger_retires = younger_valid_q && retire_fire && (release_ctx == younger_ctx_q);
+  assign ring_retires_ahead = older_valid_q && retire_fire && (retire_ring == older_ring_q) &&
+      !older_retires;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older_valid_q <= 1'b0;
+      older_ctx_q <= '0;
+      older_ahead_q <= '0;
+      younger_valid_q <= 1'b0;
+      younger_ctx_q <= '0;
+      younger_conflict_q <= 1'b0;
+    end else begin
+      if (accept && pick_older && !older_valid_q && !younger_valid_q) begin
+        older_valid_q <= 1'b1;
+        older_ctx_q <= alloc_ctx;
+        older_access_q <= access_of(fe_disp_op);
+        older_ring_q <= fe_disp_op.ring;
+        older_tag_q <= fe_disp_op.tag;
+        older_ahead_q <= ring_in_flight_q[fe_disp_op.ring[RingWidth-1:0]] -
+            ((retire_fire && (retire_ring == fe_disp_op.ring)) ? count_t'(1) : count_t'(0));
+      end else if (older_retires) begin
+        older_valid_q <= 1'b0;
+      end else if (ring_retires_ahead) begin
+        older_ahead_q <= older_ahead_q - 1'b1;
+      end
+      if (accept && pick_younger && older_valid_q && !older_retires && !younger_valid_q) begin
+        younger_valid_q <= 1'b1;
+        younger_ctx_q <= alloc_ctx;
+        younger_conflict_q <= accesses_conflict(older_access_q, access_of(fe_disp_op));
+        younger_access_q <= access_of(fe_disp_op);
+      end else if (younger_retires) begin
+        younger_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Properties
+  logic younger_starts;
+
+  assign younger_starts = younger_valid_q &&
+      (search_start_onehot[younger_ctx_q] || scan_start_onehot[younger_ctx_q] ||
+       upd_start_onehot[younger_ctx_q]);
+
+  always_comb begin
+    if (rst_n) begin
+      // A conflicting younger op waits for the older one to retire
+      if (younger_valid_q && younger_conflict_q && older_valid_q) begin
+        order : assert (!younger_starts);
+      end
+
+      // Each context is freed exactly once per allocation
+      if (accept) begin
+        alloc_free : assert (!in_use_q[alloc_ctx]);
+      end
+      if (retire_fire) begin
+        free_in_use : assert (in_use_q[release_ctx]);
+      end
+      flags_in_use : assert (u_dut.ctx_valid_q == in_use_q);
+      if (in_use_q == '1) begin
+        full_blocks : assert (!disp_fe_op_ready);
+      end
+
+      // Starts only of contexts in use
+      if (disp_search_start_valid) begin
+        search_start_range : assert (disp_search_start.ctx < CtxIdWidth'(Contexts));
+      end
+      if (disp_scan_start_valid) begin
+        scan_start_range : assert (disp_scan_start.ctx < CtxIdWidth'(Contexts));
+      end
+      if (disp_upd_start_valid) begin
+        upd_start_range : assert (disp_upd_start.op.ctx < CtxIdWidth'(Contexts));
+      end
+      if (search_start_fire || scan_start_fire || upd_start_fire) begin
+        start_in_use :
+        assert (((search_start_onehot | scan_start_onehot | upd_start_onehot) & ~in_use_q) == '0);
+      end
+
+      // Retirement in ring order, with the record of the op that retires
+      if (retire_fire) begin
+        retire_counted : assert (retire_ring < RingIdWidth'(Rings) && retire_ring_in_flight != '0);
+      end
+      if (ring_retires_ahead) begin
+        retire_behind : assert (older_ahead_q != '0);
+      end
+      if (older_retires) begin
+        retire_order : assert (older_ahead_q == '0);
+        retire_record :
+        assert ((retire_ring == older_ring_q) && (disp_fe_retire.tag == older_tag_q));
+      end
+    end
+  end
+
+  // Reachability of the ordering cases
+  always_comb begin
+    if (rst_n) begin
+      conflict_tracked : cover (younger_valid_q && younger_conflict_q && older_retires);
+      conflict_started :
+      cover (younger_valid_q && younger_conflict_q && !older_valid_q && younger_starts);
+      all_in_use : cover (in_use_q == '1 && retire_fire);
+    end
+  end
+
+  // Helper invariants for the induction. They tie the harness's records to
+  // the dispatcher's state and are proved like every other assertion.
+  function automatic fx_class_e class_of(input use_e access_use);
+    case (access_use)
+      UsePointRead: return ClassPointRead;
+      UsePointWrite: return ClassPointWrite;
+      UseTreeRead: return ClassTreeRead;
+      UseTreeWrite: return ClassTreeWrite;
+      default: return ClassNone;
+    endcase
+  endfunction
+
+  function automatic logic entry_matches(input access_t access, input ctx_id_t ctx);
+    fx_dispatch_pkg::fx_hazard_t hazard;
+    hazard = u_dut.hazard_table_q[ctx];
+    return (u_dut.key_table_q[ctx] == access.key) && (hazard.tree_a == access.tree_a) &&
+        (hazard.tree_b == access.tree_b) && (hazard.tree_out == access.tree_out) &&
+        (hazard.class_a == class_of(
+        access.use_a
+    )) && (hazard.class_b == class_of(
+        access.use_b
+    )) && (hazard.class_out == class_of(
+        access.use_out
+    ));
+  endfunction
+
+  ctx_mask_t s1_onehot;
+  ctx_mask_t s2_onehot;
+  ctx_mask_t valid_flags;
+  ctx_mask_t hold_flags;
+  ctx_mask_t started_flags;
+  ctx_mask_t done_flags;
+  ctx_mask_t scan_flags;
+  ctx_mask_t upd_wait_flags;
+  ctx_mask_t upd_run_flags;
+  logic younger_waiting;
+
+  assign valid_flags = u_dut.ctx_valid_q;
+  assign hold_flags = u_dut.ctx_hold_q;
+  assign started_flags = u_dut.ctx_started_q;
+  assign done_flags = u_dut.ctx_done_q;
+  assign scan_flags = u_dut.ctx_scan_q;
+  assign upd_wait_flags = u_dut.ctx_upd_wait_q;
+  assign upd_run_flags = u_dut.ctx_upd_run_q;
+  assign s1_onehot = u_dut.s1_valid_q ? (ctx_mask_t'(1) << u_dut.s1_ctx_q) : '0;
+  assign s2_onehot = u_dut.s2_valid_q ? (ctx_mask_t'(1) << u_dut.s2_ctx_q) : '0;
+
+  // The op that an offer names is ready, or enters the row write stage ready
+  function automatic logic offer_ready(input ctx_id_t ctx);
+    return (hold_flags[ctx] && (u_dut.row_q[ctx] == '0)) ||
+        (s2_onehot[ctx] && !u_dut.s2_invalid_q && ((u_dut.s2_conflict_q & hold_flags) == '0));
+  endfunction
+
+  assign younger_waiting = younger_valid_q && younger_conflict_q && older_valid_q;
+
+  // The age matrix is a strict total order of the contexts in use
+  logic age_order;
+
+  always_comb begin
+    age_order = 1'b1;
+    for (int i = 0; i < Contexts; i++) begin
+      if (u_dut.older_q[i][i]) begin
+        age_order = 1'b0;
+      end
+      for (int j = 0; j < Contexts; j++) begin
+        if ((i != j) && valid_flags[i] && valid_flags[j] &&
+            (u_dut.older_q[i][j] == u_dut.older_q[j][i])) begin
+          age_order = 1'b0;
+        end
+        for (int k = 0; k < Contexts; k++) begin
+          if (valid_flags[i] && valid_flags[j] && valid_flags[k] && u_dut.older_q[i][j] &&
+              u_dut.older_q[j][k] && !u_dut.older_q[i][k]) begin
+            age_order = 1'b0;
+          end
+        end
+      end
+      if (s1_onehot[i] && ((valid_flags & ~s1_onehot & ~u_dut.older_q[i]) != '0)) begin
+        age_order = 1'b0;
+      end
+      if (s2_onehot[i] && ((valid_flags & ~s1_onehot & ~s2_onehot & ~u_dut.older_q[i]) != '0)) begin
+        age_order = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      owed_search :
+      assert (search_owed_q ==
+                            (started_flags & ~done_flags & ~scan_flags & ~upd_wait_flags &
+                             ~upd_run_flags));
+      owed_scan : assert (scan_owed_q == (started_flags & scan_flags & ~done_flags));
+      owed_upd : assert (upd_owed_q == (upd_run_flags & ~done_flags));
+      flags_valid :
+      assert (((hold_flags | started_flags | done_flags | upd_wait_flags |
+                              upd_run_flags | s1_onehot | s2_onehot) & ~valid_flags) == '0);
+      pipeline_fresh :
+      assert (((s1_onehot | s2_onehot) & (hold_flags | started_flags | done_flags)) == '0);
+      pipeline_distinct : assert ((s1_onehot & s2_onehot) == '0);
+      idle_is_invalid :
+      assert (((valid_flags & ~hold_flags & ~s1_onehot & ~s2_onehot) &
+                                 ~(started_flags & done_flags)) == '0);
+      started_holds : assert ((started_flags & ~hold_flags & ~done_flags) == '0);
+      age_matrix : assert (age_order);
+      route_flags :
+      assert (((u_dut.ctx_scan_q & u_dut.ctx_writer_q) == '0) &&
+                            (((upd_wait_flags | upd_run_flags) & ~u_dut.ctx_writer_q) == '0));
+      done_started : assert ((done_flags & ~started_flags) == '0);
+      if (u_dut.u_retire.sel_valid_q) begin
+        sel_done : assert (done_flags[u_dut.u_retire.sel_ctx_q]);
+      end
+      if (u_dut.u_retire.out_valid_q) begin
+        out_done :
+        assert (done_flags[u_dut.u_retire.out_ctx_q] &&
+                           !(u_dut.u_retire.sel_valid_q &&
+                             (u_dut.u_retire.sel_ctx_q == u_dut.u_retire.out_ctx_q)));
+      end
+      upd_flags :
+      assert (((upd_wait_flags & (upd_run_flags | done_flags)) == '0) &&
+                          ((upd_wait_flags | upd_run_flags) & ~(started_flags & hold_flags)) == '0);
+      if (u_dut.s1_valid_q) begin
+        s1_copy :
+        assert (u_dut.s1_hazard_q == u_dut.hazard_table_q[u_dut.s1_ctx_q] &&
+                          u_dut.s1_key_q == u_dut.key_table_q[u_dut.s1_ctx_q] &&
+                          u_dut.s1_scan_q == scan_flags[u_dut.s1_ctx_q]);
+      end
+      if (u_dut.s2_valid_q) begin
+        s2_invalid :
+        assert (u_dut.s2_invalid_q == (u_dut.hazard_table_q[u_dut.s2_ctx_q].class_a == ClassNone));
+      end
+      if (u_dut.u_search_start.offer_valid_q) begin
+        search_offer :
+        assert (valid_flags[u_dut.u_search_start.offer_ctx_q] &&
+                               !started_flags[u_dut.u_search_start.offer_ctx_q] &&
+                               !scan_flags[u_dut.u_search_start.offer_ctx_q] &&
+                               offer_ready(
+            u_dut.u_search_start.offer_ctx_q
+        ));
+      end
+      if (u_dut.u_scan_start.offer_valid_q) begin
+        scan_offer :
+        assert (valid_flags[u_dut.u_scan_start.offer_ctx_q] &&
+                             !started_flags[u_dut.u_scan_start.offer_ctx_q] &&
+                             scan_flags[u_dut.u_scan_start.offer_ctx_q] &&
+                             offer_ready(
+            u_dut.u_scan_start.offer_ctx_q
+        ));
+      end
+      if (u_dut.u_upd_start.offer_valid_q) begin
+        upd_offer : assert (upd_wait_flags[u_dut.u_upd_start.offer_ctx_q]);
+      end
+
+      // Tracked ops
+      if (older_valid_q) begin
+        older_entry : assert (in_use_q[older_ctx_q] && entry_matches(older_access_q, older_ctx_q));
+      end
+      if (younger_valid_q) begin
+        younger_entry :
+        assert (in_use_q[younger_ctx_q] && entry_matches(younger_access_q, younger_ctx_q));
+      end
+      if (younger_valid_q && older_valid_q) begin
+        tracked_distinct :
+        assert (younger_ctx_q != older_ctx_q && younger_conflict_q == accesses_conflict(
+            older_access_q, younger_access_q
+        ));
+      end
+      if (younger_waiting) begin
+        younger_blocked :
+        assert (!started_flags[younger_ctx_q] &&
+            ((s1_onehot[younger_ctx_q] && (hold_flags[older_ctx_q] || s2_onehot[older_ctx_q])) ||
+             (s2_onehot[younger_ctx_q] && u_dut.s2_conflict_q[older_ctx_q] &&
+              hold_flags[older_ctx_q]) ||
+             (hold_flags[younger_ctx_q] && u_dut.row_q[younger_ctx_q][older_ctx_q])));
+      end
+    end
+  end
+
+  // Ring lists, walked from each head
+  ctx_id_t list_entry[Rings][Contexts];
+  ctx_mask_t listed;
+  int unsigned listed_count;
+  logic lists_ok;
+  count_t older_position;
+  logic older_listed;
+  logic sel_valid;
+  logic out_valid;
+  ctx_id_t sel_ctx;
+  ctx_id_t out_ctx;
+  logic [RingIdWidth-1:0] sel_ring;
+  logic [RingIdWidth-1:0] out_ring;
+
+  assign sel_valid = u_dut.u_retire.sel_valid_q;
+  assign out_valid = u_dut.u_retire.out_valid_q;
+  assign sel_ctx   = u_dut.u_retire.sel_ctx_q;
+  assign out_ctx   = u_dut.u_retire.out_ctx_q;
+  assign sel_ring  = u_dut.info_table_q[sel_ctx].ring;
+  assign out_ring  = u_dut.info_table_q[out_ctx].ring;
+
+  always_comb begin
+    listed = '0;
+    listed_count = 32'(sel_valid) + 32'(out_valid);
+    lists_ok = 1'b1;
+    older_listed = 1'b0;
+    older_position = '0;
+    if (sel_valid) begin
+      listed[sel_ctx] = 1'b1;
+    end
+    if (out_valid) begin
+      listed[out_ctx] = 1'b1;
+    end
+    for (int r = 0; r < Rings; r++) begin
+      list_entry[r][0] = u_dut.u_retire.ring_head_q[r];
+      for (int k = 1; k < Contexts; k++) begin
+        list_entry[r][k] = u_dut.u_retire.ring_next_q[list_entry[r][k-1]];
+      end
+      listed_count += 32'(u_dut.u_retire.ring_count_q[r]);
+      if (32'(u_dut.u_retire.ring_count_q[r]) > Contexts) begin
+        lists_ok = 1'b0;
+      end
+      if (ring_in_flight_q[r] != u_dut.u_retire.ring_count_q[r] +
+          count_t'(sel_valid && (sel_ring == RingIdWidth'(r))) +
+          count_t'(out_valid && (out_ring == RingIdWidth'(r)))) begin
+        lists_ok = 1'b0;
+      end
+      for (int k = 0; k < Contexts; k++) begin
+        if (k < 32'(u_dut.u_retire.ring_count_q[r])) begin
+          listed[list_entry[r][k]] = 1'b1;
+          if (u_dut.info_table_q[list_entry[r][k]].ring != RingIdWidth'(r)) begin
+            lists_ok = 1'b0;
+          end
+          if (older_valid_q && (list_entry[r][k] == older_ctx_q)) begin
+            older_listed = 1'b1;
+            older_position = count_t'(k) +
+                count_t'(sel_valid && (sel_ring == RingIdWidth'(r))) +
+                count_t'(out_valid && (out_ring == RingIdWidth'(r)));
+          end
+          if ((k + 1 == 32'(u_dut.u_retire.ring_count_q[r])) &&
+              (list_entry[r][k] != u_dut.u_retire.ring_tail_q[r])) begin
+            lists_ok = 1'b0;
+          end
+        end
+      end
+    end
+    for (int i = 0; i < Contexts; i++) begin
+      if (valid_flags[i] && (u_dut.info_table_q[i].ring >= RingIdWidth'(Rings))) begin
+        lists_ok = 1'b0;
+      end
+    end
+    if (older_valid_q && sel_valid && (sel_ctx == older_ctx_q)) begin
+      older_listed   = 1'b1;
+      older_position = count_t'(out_valid && (out_ring == older_ring_q));
+    end
+    if (older_valid_q && out_valid && (out_ctx == older_ctx_q)) begin
+      older_listed   = 1'b1;
+      older_position = '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      ring_lists :
+      assert (lists_ok && (listed == valid_flags) && (listed_count == 32'($countones(
+          valid_flags
+      ))));
+      if (out_valid) begin
+        out_record :
+        assert (disp_fe_retire.ring == out_ring &&
+                             disp_fe_retire.tag == u_dut.info_table_q[out_ctx].tag);
+      end
+      if (older_valid_q) begin
+        older_info :
+        assert (u_dut.info_table_q[older_ctx_q].ring == older_ring_q &&
+                             u_dut.info_table_q[older_ctx_q].tag == older_tag_q &&
+                             older_listed && (older_position == older_ahead_q));
+      end
+    end
+  end
+
+  // Dependency rows name only older contexts that hold hazards
+  for (genvar i = 0; i < Contexts; i++) begin : g_row
+    always_comb begin
+      if (rst_n) begin
+        row_in_use : assert ((u_dut.row_q[i] & ~in_use_q) == '0);
+        row_holder : assert ((u_dut.row_q[i] & ~u_dut.ctx_hold_q) == '0);
+        row_older : assert ((u_dut.row_q[i] & ~u_dut.older_q[i]) == '0);
+      end
+    end
+  end
+
+endmodule
