@@ -280,12 +280,13 @@ class fx_scoreboard;
   // Replays everything that arrived in an order that agrees with the CSNs of
   // every tree. On each tree a writer goes after everything of lower CSN, and
   // readers of one CSN go in any order after the writer that made it.
+  typedef struct {
+    int unsigned cmd;
+    bit writer;
+    bit [31:0] csn;
+  } entry_t;
+
   function void replay();
-    typedef struct {
-      int unsigned cmd;
-      bit writer;
-      bit [31:0] csn;
-    } entry_t;
     fx_cmd all[$];
     entry_t queues[NumTrees][$];
     int unsigned heads[NumTrees];

@@ -123,7 +123,10 @@ class fx_tree_builder;
       FillMin: return MinFill;
       FillMax: return NodeEntries;
       // The first node of each parent is full, the others are not
-      FillAlternate: return (fill_turn++ % 2) ? $urandom_range(NodeEntries - 1, MinFill) : NodeEntries;
+      FillAlternate: begin
+        fill_turn++;
+        return ((fill_turn - 1) % 2) ? $urandom_range(NodeEntries - 1, MinFill) : NodeEntries;
+      end
       default: return $urandom_range(NodeEntries, MinFill);
     endcase
   endfunction

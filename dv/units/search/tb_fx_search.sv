@@ -303,18 +303,24 @@ module tb_fx_search;
           value = ref_map[t][k];
         end
       end
+      // Neighbours from the sorted key list, since next and prev of an absent
+      // key differ between simulators
       OpSucc: begin
-        if (ref_map[t].next(k)) begin
+        int unsigned above;
+        above = rank_le(t, k);
+        if (above < ref_keys[t].size()) begin
           status = StatusOk;
-          key = k;
-          value = ref_map[t][k];
+          key = ref_keys[t][above];
+          value = ref_map[t][key];
         end
       end
       OpPred: begin
-        if (ref_map[t].prev(k)) begin
+        int unsigned below;
+        below = (k == '0) ? 0 : rank_le(t, k - 64'd1);
+        if (below > 0) begin
           status = StatusOk;
-          key = k;
-          value = ref_map[t][k];
+          key = ref_keys[t][below-1];
+          value = ref_map[t][key];
         end
       end
       default: begin
