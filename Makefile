@@ -27,7 +27,7 @@ MUTANT_UNITS ?= $(UNIT_TESTS)
 
 all: lint test elab
 
-ci: lint elab test mutants
+ci: lint elab test formal coverage mutants
 
 # Lint of the shipped file list
 lint:
@@ -123,3 +123,35 @@ synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@$(call synth_run,fx_$*,$(RTL_LIST),$(SYNTH_SDC),$(BUILD)/synth/fx_$*)
 	@$(call synth_timing_check,$(BUILD)/synth/fx_$*)
+
+FORMAL_SPECS := $(wildcard formal/*.sby)
+
+.PHONY: formal
+
+# Every task of every proof must end in PASS, so an undecided one fails
+formal:
+	@mkdir -p $(BUILD)/formal
+	@for spec in $(FORMAL_SPECS); do \
+	  name=$$(basename $$spec .sby); \
+	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p;}' $$spec); do \
+	    log=$(BUILD)/formal/$${name}_$$task.log; \
+	    if sby -f --prefix $(BUILD)/formal/$$name $$spec $$task > $$log 2>&1 && \
+	      grep -q 'DONE (PASS' $$log; then \
+	      echo "formal $$name $$task passed"; \
+	    else \
+	      echo "formal $$name $$task FAILED, see $$log"; tail -20 $$log; exit 1; \
+	    fi; \
+	  done; \
+	done
+
+# Runs that fail for a reason listed under Known issues: the 70/30 target, and
+# three unit testbenches that pass in the simulator but fail under Verilator
+COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit:dispatch unit:nodecache \
+	unit:update_datapath
+
+.PHONY: coverage
+
+# Line and branch coverage of rtl/ with Verilator
+coverage:
+	@UNIT_TESTS='$(UNIT_TESTS)' TOP_TESTS='$(TOP_TESTS) $(TARGET_TESTS)' TOP_FILES='$(TOP_FILES)' \
+	  KNOWN_FAILING='$(COVERAGE_KNOWN_FAILING)' bash dv/coverage/run.sh
