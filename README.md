@@ -78,7 +78,7 @@ Other checks and their figures:
 | check | result | make target |
 | --- | --- | --- |
 | line and branch coverage of `rtl/`, target 90% | 99.3% of lines, 99.0% of branches | `make coverage` |
-| planted faults (30 rows, two waived with reasons) | every other fault caught | `make mutants` |
+| planted faults (32 one-line faults across the eight units, 18 in control logic) | 30 caught, 2 waived with their reasons | `make mutants` |
 | formal proofs of dispatch ordering, contexts freed once, latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models | no error | `make model` |
 | synthesis at the slow corner, 400 MHz | worst setup slack -57.7 ps (missed), 1,025,290 cells, 263,474 um2 | `make synth` |
