@@ -484,3 +484,20 @@ errors are not tested. MEM_ERROR is predicted for SEARCH, whose node path is
 known exactly, and for scans whose pairs reach a failing output range. The
 scan buffer is checked once the engine is idle, not when the completion
 arrives.
+
+Planted faults
+--------------
+
+The planted faults are deliberate test bugs. Each is a one-line change to a
+copy of the RTL, run against the unit test named in its row of
+``dv/mutants/mutants.tsv``, and it counts as caught when that test fails.
+A compile error or a wall-clock time-out never counts as caught, while the
+testbench's own cycle watchdog does. ``dv/mutants/draw.sh`` drew the lines
+with ``shuf`` (seed 20261220) from the statements of each unit that hold an
+operator of ``dv/mutants/operators.tsv``, half of them from control lines,
+and took the first operator of that list that applies to each line. A unit's
+rows were drawn and committed in the landing where its own tests first
+passed, before any run. One row of the node cache left the table because its
+line was gone after a rewrite, and a row drawn with the next seed took its
+place. Two rows are waived, each with its reason in the table.
+``make mutants`` runs them all.

@@ -55,10 +55,12 @@ every result matches a serial execution in commit-sequence order.
 
 ## Running
 
-The test command is `make ci`. It runs lint, the elaboration check, every
-unit test and top-level test, the testbench self-test, a run from a random
-start state, and the planted faults. `make model` runs the protocol models and
-`make synth` the synthesis, both outside CI.
+The test command is `make ci` (CI calls it through `.ci/run`, which installs
+what it needs first). It runs lint, the elaboration check, every unit test
+and top-level test, the testbench self-test, a run from a random start state,
+the formal proofs, line and branch coverage, and the planted faults. `make
+model` runs the protocol models and `make synth` the synthesis, both outside
+CI.
 
 ## Measured results
 
