@@ -118,6 +118,9 @@ Each item is a line and its reason.
   start offers were registered.
 - The halt after a node read error in an update's second pass is checked in
   the update engine's own test only, not at the top level.
+- A reset in the middle of update traffic is not tested at the top level.
+  The reset test resets during lookups and checks the first-cycle access
+  after it.
 - Two planted faults are waived, each with its reason in
   `dv/mutants/mutants.tsv`.
 - `fx_nodecache.sv`, `fx_update_slot.sv` and `fx_update_modify.sv` run a
