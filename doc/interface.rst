@@ -114,7 +114,9 @@ Global registers
        flight, no memory transaction outstanding and no flush running. Bit 1
        ``FATAL``. Bit 2 ``FLUSH_BUSY``. Bit 3 ``REG_REJECT``: sticky, set when
        a write that needs ``IDLE`` arrived while not idle, cleared by writing 1
-       to it (the only writable bit of this register).
+       to it. Bit 4 ``TREE_FAULT``: sticky, set when a command gave up its
+       descent after 64 failed node checks in one pass, cleared by writing 1
+       to it. Bits 3 and 4 are the only writable bits of this register.
    * - 0x00C
      - ``FATAL_CAUSE``
      - RO
@@ -624,6 +626,11 @@ Errors
        already in flight may complete. Only reset clears it.
    * - Error response on a scan output write
      - That scan completes MEM_ERROR.
+   * - A descent that fails its node checks (tree id, level, dead flag,
+       fences) 64 times in one pass, which only a tree that breaks the
+       hand-in rules can cause
+     - That command completes MEM_ERROR without writing any node, and
+       ``STATUS.TREE_FAULT`` is set. Commands on other trees go on.
 
 Reset
 -----

@@ -37,6 +37,7 @@
 #define FX_STATUS_FATAL      (1u << 1)
 #define FX_STATUS_FLUSH_BUSY (1u << 2)
 #define FX_STATUS_REG_REJECT (1u << 3)
+#define FX_STATUS_TREE_FAULT (1u << 4)
 
 /* FATAL_CAUSE */
 #define FX_FATAL_NODE_WRITE   (1u << 0)

@@ -22,6 +22,8 @@ package fx_pkg;
   localparam int unsigned LevelWidth = 3;
   localparam int unsigned NumUpdateSlots = 8;
   localparam int unsigned BusyWidth = 4;
+  // Failed node checks in one descent pass before the command gives up
+  localparam int unsigned RestartLimit = 64;
 
   // Node format
   localparam int unsigned NodeEntries = 30;
