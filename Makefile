@@ -145,8 +145,8 @@ formal:
 	done
 
 # Runs that fail for a reason listed under Known issues: the 70/30 target, and
-# three unit testbenches that pass in the simulator but fail under Verilator
-COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit_dispatch:dispatch unit_nodecache:nodecache \
+# two unit testbenches that pass in the simulator but fail under Verilator
+COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit_nodecache:nodecache \
 	unit_update_datapath:update_datapath
 
 .PHONY: coverage

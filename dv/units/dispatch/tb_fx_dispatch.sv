@@ -176,13 +176,21 @@ module tb_fx_dispatch;
     return result;
   endfunction
 
+  // Cycle count. It moves like a flop, so that every process woken by an
+  // edge reads the same number whatever order the simulator runs them in.
+  always @(posedge clk) begin
+    if (rst_n) cycle <= cycle + 1;
+  end
+
   // Events at each clock edge, sampled before the design updates
   logic [CsnWidth-1:0] csn_expected;
   bit csn_check;
+  logic retire_valid_before;
 
   always @(posedge clk) begin
+    retire_valid_before <= disp_fe_retire_valid;
     if (rst_n) begin
-      cycle++;
+      if (disp_fe_retire_valid && !retire_valid_before) last_retire_valid_rise = cycle;
       if (csn_check && disp_fe_csn != csn_expected) begin
         scoreboard.fail($sformatf("CSN read %0d, expected %0d", disp_fe_csn, csn_expected));
       end
@@ -236,15 +244,6 @@ module tb_fx_dispatch;
                scoreboard.in_flight());
       end
     end
-  end
-
-  logic retire_valid_before;
-
-  always @(posedge clk) begin
-    if (rst_n && disp_fe_retire_valid && !retire_valid_before) begin
-      last_retire_valid_rise = cycle;
-    end
-    retire_valid_before = disp_fe_retire_valid;
   end
 
   // Front end model
@@ -676,7 +675,6 @@ module tb_fx_dispatch;
     upd_engine = new();
     scan_engine = new();
     quiet_knobs();
-    cycle = 0;
     csn_check = 0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
