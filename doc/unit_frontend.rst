@@ -207,6 +207,19 @@ left open there and are fixed as follows:
    * - ``BUMP``
      - A partial write merges the strobed bytes into the current allocator
        value.
+   * - ``STATUS``
+     - A write clears ``REG_REJECT`` or ``TREE_FAULT`` only when byte 0 is
+       strobed.
+
+``STATUS.TREE_FAULT`` is set by a one-cycle pulse on ``search_fe_tree_fault``
+from the search pipeline, which gives one pulse per command that gives up its
+descent. When a pulse arrives in the very cycle that a write of 1 to bit 4 is
+taken, the pulse wins and the bit stays set, because otherwise software would
+clear a fault it has never seen. A pulse one cycle after the clear sets the bit
+again, and one cycle before it is cleared with the rest.
+The top level ties ``search_fe_tree_fault`` low until the search pipeline's
+output is connected, so for now the bit is only ever set in the unit
+testbench.
 
 ``STATUS.IDLE`` is the front end holding no descriptor, reservation,
 outstanding fetch, command in flight or pending completion write, with
@@ -216,7 +229,8 @@ Assertions
 ----------
 
 A checker bound into ``fx_frontend`` asserts the following. The AXI4-Lite
-ready signals and responses stay low in reset. Every valid with a ready, on
+ready signals and responses stay low in reset. ``STATUS.TREE_FAULT`` follows
+the rule above, with the clear decoded from the register port. Every valid with a ready, on
 either side, stays high with a stable payload until it is taken. Fetch
 bursts have an even beat count of at most 32, are 64-byte aligned and stay
 inside one 4 KiB page. A retirement that writes a result register finds that
@@ -240,13 +254,17 @@ later keys from them. Each seed runs these parts in order:
   after release
 - the register map, byte strobes, unmapped offsets, tree registers, bump,
   flush and ``REG_REJECT``
+- ``TREE_FAULT`` set, sticky, cleared by a write of 1, left alone by a clear
+  of ``REG_REJECT`` and the reverse, and a pulse one cycle before, in and one
+  cycle after the cycle of its clear
 - idle latency of decode and of completion issue
 - two rings with full two-entry completion rings and 24 posted descriptors
   each, while a third ring must complete 10 commands
 - at least 3,000 random commands over all eight rings with random ring
   sizes, bases near page boundaries, random composition and INVALID cases,
   among them set operations whose ``tree_b`` or ``tree_out`` is out of range
-  or equal to an input
+  or equal to an input, with a tree fault pulse in about one cycle in 500
+  and ``TREE_FAULT`` checked afterwards
 - a fetch error on one ring while another keeps running, then re-enable
 - interrupt status against the responses sent, and the ``irq`` level
 - a fatal cause, after which no fetch or command may appear

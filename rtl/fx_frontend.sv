@@ -69,7 +69,10 @@ module fx_frontend
     output logic                               fe_mem_stack_write_valid,
     output logic             [NodeIdWidth-1:0] fe_mem_stack_write,
     input  fx_fatal_t                          mem_fe_fatal,
-    input  logic                               mem_fe_idle
+    input  logic                               mem_fe_idle,
+
+    // Search pipeline
+    input logic search_fe_tree_fault
 );
 
   localparam int unsigned RingIdxWidth = RingSizeLog2Max;
@@ -178,6 +181,7 @@ module fx_frontend
       .cpl_done_set             (cpl_done_set),
       .disp_fe_idle             (disp_fe_idle),
       .mem_fe_idle              (mem_fe_idle),
+      .search_fe_tree_fault     (search_fe_tree_fault),
       .mem_fe_fatal             (mem_fe_fatal),
       .fe_disp_csn_tree         (fe_disp_csn_tree),
       .disp_fe_csn              (disp_fe_csn),

@@ -66,6 +66,7 @@ module fx_frontend_csr
     // Other units
     input  logic                        disp_fe_idle,
     input  logic                        mem_fe_idle,
+    input  logic                        search_fe_tree_fault,
     input  fx_fatal_t                   mem_fe_fatal,
     output logic      [TreeIdWidth-1:0] fe_disp_csn_tree,
     input  logic      [   CsnWidth-1:0] disp_fe_csn,
@@ -128,6 +129,7 @@ module fx_frontend_csr
   // Global registers
   logic                      ctrl_enable_q;
   logic                      reg_reject_q;
+  logic                      tree_fault_q;
   logic [               2:0] fatal_cause_q;
   logic [      IntWidth-1:0] int_status_q;
   logic [      IntWidth-1:0] int_enable_q;
@@ -291,6 +293,20 @@ module fx_frontend_csr
       reg_reject_q <= 1'b0;
     end else if (reject_set || reject_clear) begin
       reg_reject_q <= reject_set;
+    end
+  end
+
+  // A fault in the cycle of its clear is kept, so that none is lost.
+  logic tree_fault_clear;
+
+  assign tree_fault_clear = write_global && (s_axil_awaddr == AddrStatus) && s_axil_wstrb[0] &&
+      s_axil_wdata[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_fault_q <= 1'b0;
+    end else if (search_fe_tree_fault || tree_fault_clear) begin
+      tree_fault_q <= search_fe_tree_fault;
     end
   end
 
@@ -577,7 +593,9 @@ module fx_frontend_csr
       unique case (s_axil_araddr)
         AddrId: read_data = IdValue;
         AddrCtrl: read_data = {30'd0, flush_busy, ctrl_enable_q};
-        AddrStatus: read_data = {28'd0, reg_reject_q, flush_busy, csr_fatal, engine_idle};
+        AddrStatus: begin
+          read_data = {27'd0, tree_fault_q, reg_reject_q, flush_busy, csr_fatal, engine_idle};
+        end
         AddrFatalCause: read_data = {29'd0, fatal_cause_q};
         AddrIntStatus: read_data = LiteDataWidth'(int_status_q);
         AddrIntEnable: read_data = LiteDataWidth'(int_enable_q);

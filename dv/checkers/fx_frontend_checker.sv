@@ -25,6 +25,7 @@ module fx_frontend_checker
   input logic                     s_axil_rvalid,
   input logic                     s_axil_rready,
   input logic [LiteDataWidth-1:0] s_axil_rdata,
+  input logic                     search_fe_tree_fault,
 
   // Unit handshakes
   input logic          fe_disp_op_valid,
@@ -47,7 +48,8 @@ module fx_frontend_checker
   input logic [      SlotWidth-1:0] cq_used    [NumRings],
   input logic [      SlotWidth-1:0] cq_written [NumRings],
   input logic [                3:0] cq_log2    [NumRings],
-  input logic [       NumRings-1:0] cq_size_ok
+  input logic [       NumRings-1:0] cq_size_ok,
+  input logic                       tree_fault
 );
 
   localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
@@ -84,6 +86,24 @@ module fx_frontend_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid &&
                    $stable(s_axil_araddr));
+
+  // STATUS.TREE_FAULT, set by a pulse, cleared by a write of 1 to bit 4
+  logic tree_fault_clear;
+
+  assign tree_fault_clear = s_axil_awready && (s_axil_awaddr == 12'h008) && s_axil_wstrb[0] &&
+      s_axil_wdata[4];
+
+  a_tree_fault_set :
+  assert property (@(posedge clk) disable iff (!rst_n) search_fe_tree_fault |=> tree_fault);
+  a_tree_fault_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tree_fault && !tree_fault_clear |=> tree_fault);
+  a_tree_fault_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !search_fe_tree_fault && tree_fault_clear |=> !tree_fault);
+  a_tree_fault_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !tree_fault && !search_fe_tree_fault |=> !tree_fault);
 
   // Unit handshakes hold until taken
   a_op_stable :
@@ -176,6 +196,7 @@ bind fx_frontend fx_frontend_checker u_checker (
   .s_axil_rvalid       (s_axil_rvalid),
   .s_axil_rready       (s_axil_rready),
   .s_axil_rdata        (s_axil_rdata),
+  .search_fe_tree_fault(search_fe_tree_fault),
   .fe_disp_op_valid    (fe_disp_op_valid),
   .fe_disp_op          (fe_disp_op),
   .disp_fe_op_ready    (disp_fe_op_ready),
@@ -194,5 +215,6 @@ bind fx_frontend fx_frontend_checker u_checker (
   .cq_used             (u_cpl.used_q),
   .cq_written          (u_cpl.written_q),
   .cq_log2             (csr_cq_log2),
-  .cq_size_ok          (csr_cq_size_ok)
+  .cq_size_ok          (csr_cq_size_ok),
+  .tree_fault          (u_csr.tree_fault_q)
 );

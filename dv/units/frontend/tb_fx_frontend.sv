@@ -81,7 +81,8 @@ module tb_fx_frontend;
       .fe_mem_bump_write_valid  (vif.fe_mem_bump_write_valid),
       .fe_mem_bump_write        (vif.fe_mem_bump_write),
       .mem_fe_fatal             (vif.mem_fe_fatal),
-      .mem_fe_idle              (vif.mem_fe_idle)
+      .mem_fe_idle              (vif.mem_fe_idle),
+      .search_fe_tree_fault     (vif.search_fe_tree_fault)
   );
 
   // Tree table, CSNs, flush and allocator of the other units
@@ -178,6 +179,7 @@ module tb_fx_frontend;
     vif.s_axil_wdata = '0;
     vif.s_axil_wstrb = '0;
     vif.mem_fe_fatal = '0;
+    vif.search_fe_tree_fault = 1'b0;
     vif.mem_fe_alloc_status.bump = 32'd100;
     vif.mem_fe_alloc_status.available = 32'd12345;
     vif.mem_fe_alloc_status.stack_depth = 32'd678;
@@ -335,6 +337,132 @@ module tb_fx_frontend;
     lite.expect_read(RegStatus, 32'h1, "REG_REJECT cleared");
   endtask
 
+  // STATUS.TREE_FAULT model: a pulse sets it, a write of 1 to bit 4 with
+  // byte 0 strobed clears it, and a pulse in the cycle of a clear wins
+  bit tree_fault_model;
+  bit tree_fault_random;
+  int unsigned tree_fault_pulses;
+
+  function automatic void tree_fault_step(bit pulse, bit write, bit [31:0] data, bit [3:0] strb);
+    if (pulse) tree_fault_model = 1'b1;
+    else if (write && strb[0] && data[4]) tree_fault_model = 1'b0;
+  endfunction
+
+  // Random pulses while traffic runs
+  always @(negedge clk) begin
+    if (tree_fault_random) begin
+      vif.search_fe_tree_fault = ($urandom_range(499) == 0);
+      if (vif.search_fe_tree_fault) tree_fault_pulses++;
+    end
+  end
+
+  task automatic tree_fault_pulse();
+    @(negedge clk);
+    vif.search_fe_tree_fault = 1'b1;
+    @(negedge clk);
+    vif.search_fe_tree_fault = 1'b0;
+    tree_fault_step(1'b1, 1'b0, '0, '0);
+  endtask
+
+  task automatic status_write(bit [31:0] data, bit [3:0] strb = 4'hf);
+    lite.write(RegStatus, data, strb);
+    tree_fault_step(1'b0, 1'b1, data, strb);
+  endtask
+
+  // A STATUS write with a fault pulse one cycle before it, in its cycle or
+  // one cycle after it
+  task automatic status_write_with_fault(bit [31:0] data, int offset);
+    if (offset < 0) begin
+      @(negedge clk);
+      vif.search_fe_tree_fault = 1'b1;
+      tree_fault_step(1'b1, 1'b0, '0, '0);
+    end
+    @(negedge clk);
+    vif.search_fe_tree_fault = (offset == 0);
+    vif.s_axil_awvalid = 1'b1;
+    vif.s_axil_awaddr = RegStatus;
+    vif.s_axil_wvalid = 1'b1;
+    vif.s_axil_wdata = data;
+    vif.s_axil_wstrb = 4'hf;
+    vif.s_axil_bready = 1'b1;
+    @(posedge clk);
+    if (!vif.s_axil_awready) fail("STATUS write not taken in its first cycle");
+    tree_fault_step(offset == 0, 1'b1, data, 4'hf);
+    @(negedge clk);
+    vif.search_fe_tree_fault = (offset > 0);
+    vif.s_axil_awvalid = 1'b0;
+    vif.s_axil_wvalid = 1'b0;
+    @(posedge clk);
+    if (!vif.s_axil_bvalid) fail("STATUS write not answered");
+    tree_fault_step(offset > 0, 1'b0, '0, '0);
+    @(negedge clk);
+    vif.search_fe_tree_fault = 1'b0;
+    vif.s_axil_bready = 1'b0;
+  endtask
+
+  task automatic expect_tree_fault(string what);
+    lite.expect_read(RegStatus, {27'd0, tree_fault_model, 4'd0}, what, 32'h10);
+  endtask
+
+  task automatic set_reg_reject();
+    dispatcher.force_busy = 1;
+    idle_cycles(2);
+    lite.write(RegTreeCmd, 32'h1);
+    dispatcher.force_busy = 0;
+    idle_cycles(2);
+  endtask
+
+  // STATUS.TREE_FAULT against REG_REJECT and the STATUS write
+  task automatic tree_fault_test();
+    int unsigned tree_writes_before = tree_writes;
+    tree_fault_model = 1'b0;
+    lite.expect_read(RegStatus, 32'h01, "TREE_FAULT clear after reset");
+    tree_fault_pulse();
+    lite.expect_read(RegStatus, 32'h11, "TREE_FAULT set");
+    idle_cycles(50);
+    lite.expect_read(RegStatus, 32'h11, "TREE_FAULT sticky");
+    status_write(32'h0);
+    lite.expect_read(RegStatus, 32'h11, "TREE_FAULT write 0");
+    status_write(32'hffff_ffe7);
+    lite.expect_read(RegStatus, 32'h11, "STATUS read-only bits");
+    status_write(32'h10, 4'b1110);
+    lite.expect_read(RegStatus, 32'h11, "TREE_FAULT write without byte 0");
+    tree_fault_pulse();
+    lite.expect_read(RegStatus, 32'h11, "TREE_FAULT second pulse");
+
+    // Each sticky bit is cleared only by its own bit
+    set_reg_reject();
+    lite.expect_read(RegStatus, 32'h19, "REG_REJECT and TREE_FAULT");
+    status_write(32'h08);
+    lite.expect_read(RegStatus, 32'h11, "REG_REJECT clear leaves TREE_FAULT");
+    set_reg_reject();
+    lite.expect_read(RegStatus, 32'h19, "REG_REJECT set again");
+    status_write(32'h10);
+    lite.expect_read(RegStatus, 32'h09, "TREE_FAULT clear leaves REG_REJECT");
+    tree_fault_pulse();
+    status_write(32'h18);
+    lite.expect_read(RegStatus, 32'h01, "both cleared");
+    status_write(32'h10);
+    lite.expect_read(RegStatus, 32'h01, "clear of a clear bit");
+    if (tree_writes != tree_writes_before) fail("rejected TREE_CMD was taken");
+
+    // A pulse before, in and after the cycle of a clear
+    for (int offset = -1; offset <= 1; offset++) begin
+      tree_fault_pulse();
+      status_write_with_fault(32'h10, offset);
+      idle_cycles(2);
+      expect_tree_fault($sformatf("TREE_FAULT with a pulse %0d cycles from its clear", offset));
+      if (tree_fault_model != (offset >= 0)) fail("tree fault model");
+    end
+    status_write(32'h10);
+    status_write_with_fault(32'h10, 0);
+    expect_tree_fault("TREE_FAULT set and cleared in one cycle from clear");
+    status_write_with_fault(32'h0, 0);
+    expect_tree_fault("TREE_FAULT pulse with a write of 0");
+    status_write(32'h10);
+    lite.expect_read(RegStatus, 32'h01, "TREE_FAULT cleared at the end");
+  endtask
+
   // Wait until every posted descriptor that can complete has completed
   task automatic drain(int unsigned limit = 200000);
     int unsigned start = vif.cycle;
@@ -487,6 +615,8 @@ module tb_fx_frontend;
       ));
       software.configure(ring, $urandom_range(8, 1), $urandom_range(6, 1), sq_base, cq_base);
     end
+    tree_fault_pulses = 0;
+    tree_fault_random = 1'b1;
     while (model.total_cpl - start_ops < target) begin
       int ring = $urandom_range(NumRings - 1, 0);
       if ($urandom_range(9, 0) == 0) begin
@@ -504,6 +634,14 @@ module tb_fx_frontend;
       idle_cycles($urandom_range(20, 0));
     end
     drain();
+    tree_fault_random = 1'b0;
+    @(negedge clk);
+    vif.search_fe_tree_fault = 1'b0;
+    if (tree_fault_pulses != 0) tree_fault_model = 1'b1;
+    expect_tree_fault($sformatf("TREE_FAULT after %0d pulses in traffic", tree_fault_pulses));
+    status_write(32'h10);
+    expect_tree_fault("TREE_FAULT cleared after traffic");
+    $display("tree fault: %0d pulses in traffic", tree_fault_pulses);
     check_rings();
   endtask
 
@@ -573,6 +711,7 @@ module tb_fx_frontend;
 
     reset_test();
     register_test();
+    tree_fault_test();
     latency_test();
     blocked_rings_test();
     traffic_test(min_ops);

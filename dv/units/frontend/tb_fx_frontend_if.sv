@@ -65,4 +65,5 @@ interface tb_fx_frontend_if
   logic [NodeIdWidth-1:0] fe_mem_bump_write;
   fx_fatal_t              mem_fe_fatal;
   logic                   mem_fe_idle;
+  logic                   search_fe_tree_fault;
 endinterface
