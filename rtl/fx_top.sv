@@ -302,7 +302,8 @@ module fx_top
     .fe_mem_stack_write_valid(fe_mem_stack_write_valid),
     .fe_mem_stack_write     (fe_mem_stack_write),
     .mem_fe_fatal           (mem_fe_fatal),
-    .mem_fe_idle            (mem_fe_idle)
+    .mem_fe_idle            (mem_fe_idle),
+    .search_fe_tree_fault   (1'b0)
   );
 
   fx_dispatch u_dispatch (
