@@ -54,7 +54,6 @@ module fx_frontend_decode
 );
 
   localparam int unsigned QueueDepth = 3;
-  localparam int unsigned QueueIdxWidth = 2;
   localparam int unsigned QueueCountWidth = 2;
   localparam int unsigned ComposeFields = 4;
   localparam int unsigned ShiftWidth = 6;
@@ -267,33 +266,36 @@ module fx_frontend_decode
     compose_op.result_index = desc.flags.result_index;
   end
 
-  // Queue to the dispatcher
-  fx_op_t                     queue_q       [QueueDepth];
-  logic   [QueueIdxWidth-1:0] queue_write_q;
-  logic   [QueueIdxWidth-1:0] queue_read_q;
-  logic                       queue_push;
-  logic                       queue_pop;
+  // Queue to the dispatcher. Its pointers are one-hot, so that an index
+  // can never reach past the three entries.
+  fx_op_t                  queue_q          [QueueDepth];
+  logic   [QueueDepth-1:0] queue_write_q;
+  logic   [QueueDepth-1:0] queue_read_q;
+  logic                    queue_push;
+  logic                    queue_pop;
+  logic   [QueueDepth-1:0] queue_write_slot;
 
-  function automatic logic [QueueIdxWidth-1:0] queue_next(input logic [QueueIdxWidth-1:0] index);
-    queue_next = (index == QueueIdxWidth'(QueueDepth - 1)) ? '0 : index + QueueIdxWidth'(1);
+  function automatic logic [QueueDepth-1:0] queue_next(input logic [QueueDepth-1:0] pointer);
+    queue_next = {pointer[QueueDepth-2:0], pointer[QueueDepth-1]};
   endfunction
 
   assign queue_push = compose_valid_q;
-  assign queue_pop  = fe_disp_op_valid && disp_fe_op_ready;
+  assign queue_pop = fe_disp_op_valid && disp_fe_op_ready;
+  assign queue_write_slot = queue_push ? queue_write_q : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < QueueDepth; slot++) begin
+  for (genvar slot = 0; slot < QueueDepth; slot++) begin : g_queue
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         queue_q[slot] <= '0;
+      end else if (queue_write_slot[slot]) begin
+        queue_q[slot] <= compose_op;
       end
-    end else if (queue_push) begin
-      queue_q[queue_write_q] <= compose_op;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_write_q <= '0;
+      queue_write_q <= QueueDepth'(1);
     end else if (queue_push) begin
       queue_write_q <= queue_next(queue_write_q);
     end
@@ -301,7 +303,7 @@ module fx_frontend_decode
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_read_q <= '0;
+      queue_read_q <= QueueDepth'(1);
     end else if (queue_pop) begin
       queue_read_q <= queue_next(queue_read_q);
     end
@@ -316,8 +318,18 @@ module fx_frontend_decode
     end
   end
 
+  // Head of the queue
+  logic [$bits(fx_op_t)-1:0] queue_head;
+
+  always_comb begin
+    queue_head = '0;
+    for (int slot = 0; slot < QueueDepth; slot++) begin
+      queue_head = queue_head | ({$bits(fx_op_t) {queue_read_q[slot]}} & queue_q[slot]);
+    end
+  end
+
   assign fe_disp_op_valid = queue_count_q != '0;
-  assign fe_disp_op = queue_q[queue_read_q];
+  assign fe_disp_op = fx_op_t'(queue_head);
   assign decode_busy = compose_valid_q || (queue_count_q != '0);
 
   logic unused_desc;

@@ -49,7 +49,9 @@ module fx_frontend_checker
   input logic [      SlotWidth-1:0] cq_written [NumRings],
   input logic [                3:0] cq_log2    [NumRings],
   input logic [       NumRings-1:0] cq_size_ok,
-  input logic                       tree_fault
+  input logic                       tree_fault,
+  input logic [                2:0] decode_queue_write,
+  input logic [                2:0] decode_queue_read
 );
 
   localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
@@ -137,6 +139,11 @@ module fx_frontend_checker
                    disp_fe_retire_valid && fe_disp_retire_ready && disp_fe_retire.result_write |->
                    owed_count[disp_fe_retire.ring][disp_fe_retire.result_index] != '0);
 
+  // Decode queue pointers
+  a_decode_queue_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot(decode_queue_write) && $onehot(decode_queue_read));
+
   // Pool occupancy
   logic [$clog2(DescPoolEntries + 1)-1:0] pool_total;
   logic [$clog2(DescPoolEntries + 1)-1:0] pool_shared;
@@ -216,5 +223,7 @@ bind fx_frontend fx_frontend_checker u_checker (
   .cq_written          (u_cpl.written_q),
   .cq_log2             (csr_cq_log2),
   .cq_size_ok          (csr_cq_size_ok),
-  .tree_fault          (u_csr.tree_fault_q)
+  .tree_fault          (u_csr.tree_fault_q),
+  .decode_queue_write  (u_decode.queue_write_q),
+  .decode_queue_read   (u_decode.queue_read_q)
 );
