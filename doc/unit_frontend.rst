@@ -58,9 +58,11 @@ a fetch beat writes the pool.
 At the retire handshake the completion block writes the result register when
 ``result_write`` is set, builds the completion entry with the ring's phase and
 puts it in the output register with the address of the ring's ``CQ_TAIL``
-slot. The slot address is kept per ring and advanced on each completion, so
-the handshake needs no add. The write response from the memory unit sets the
-ring's completion interrupt bit and ends the command.
+slot. The slot address is the ring's ``CQ_BASE`` plus ``CQ_TAIL`` times 32,
+added at the handshake. The add takes the place of a 43-bit address register
+per ring, which saves 344 flops and fits in the cycle. The write
+response from the memory unit sets the ring's completion interrupt bit and
+ends the command.
 
 Latency
 -------

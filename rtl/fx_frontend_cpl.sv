@@ -1,8 +1,8 @@
 // Retirement and completion rings. A retired command writes its result
 // register and becomes one completion entry in a single output register,
-// addressed from a per-ring pointer that is kept ready ahead of time. Slots
-// are reserved when decode selects a command and return when software moves
-// CQ_HEAD past written entries.
+// addressed by the ring's base plus its tail. Slots are reserved when decode
+// selects a command and return when software moves CQ_HEAD past written
+// entries.
 module fx_frontend_cpl
   import fx_pkg::*;
 #(
@@ -50,7 +50,6 @@ module fx_frontend_cpl
 
   logic          [RingIdxWidth-1:0] tail_q      [NumRings];
   logic          [    NumRings-1:0] phase_q;
-  logic          [ CqBaseWidth-1:0] slot_addr_q [NumRings];
   logic          [   SlotWidth-1:0] used_q      [NumRings];
   logic          [   SlotWidth-1:0] written_q   [NumRings];
   logic          [   SlotWidth-1:0] inflight_q  [NumRings];
@@ -93,7 +92,7 @@ module fx_frontend_cpl
       out_q <= '0;
     end else if (retire_fire) begin
       out_q.ring <= retire_ring;
-      out_q.addr <= {slot_addr_q[retire_ring], 5'd0};
+      out_q.addr <= {csr_cq_base[retire_ring] + CqBaseWidth'(tail_q[retire_ring]), 5'd0};
       out_q.data <= entry;
     end
   end
@@ -133,16 +132,6 @@ module fx_frontend_cpl
       end else if (advance) begin
         tail_q[ring]  <= wrap ? '0 : (tail_q[ring] + RingIdxWidth'(1));
         phase_q[ring] <= phase_q[ring] ^ wrap;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_addr_q[ring] <= '0;
-      end else if (csr_ring_restart[ring] || (advance && wrap)) begin
-        slot_addr_q[ring] <= csr_cq_base[ring];
-      end else if (advance) begin
-        slot_addr_q[ring] <= slot_addr_q[ring] + CqBaseWidth'(1);
       end
     end
 
