@@ -33,34 +33,36 @@ Runs
      - abc bmc3
      - bounded, 20 cycles after reset
      - pass
-     - 120 s
+     - 96 s
    * - ``formal/dispatch_order.sby``, task ``cover``
      - the same
      - smtbmc yices
      - reachability, up to 16 cycles
      - every cover reached
-     - 9 s
+     - 4 s
    * - ``formal/update_latch.sby``, task ``prove``
      - ``fx_update_latch_formal``, 3 slots, 2 entries, 4-bit keys
      - smtbmc yices
      - k-induction, depth 4
      - full proof
-     - 53 s
+     - 58 s
    * - ``formal/update_latch.sby``, task ``bmc``
      - the same
      - abc bmc3
      - bounded, 10 cycles
      - pass
-     - 9 s
+     - 6 s
    * - ``formal/update_latch.sby``, task ``cover``
      - the same
      - smtbmc yices
      - reachability, up to 12 cycles
      - every cover reached
-     - 2 s
+     - under 1 s
 
-Times are wall-clock, one run at a time on a shared machine under load, and
-come to about four minutes for all five. The work directories go to
+Times are the processor time that SymbiYosys reports for one ``make
+formal``, 2 minutes 44 seconds for all five. That run took 14.6 minutes of
+wall-clock time, because the machine was shared at a load average of about
+80 on eight cores. The work directories go to
 ``build/formal``. A run passes only when SymbiYosys ends with ``DONE (PASS``,
 so an undecided induction counts as a failure.
 
@@ -115,9 +117,19 @@ are free, the proof covers every pair of ops.
 The harness also asserts the helper invariants that we wrote for an
 induction proof: the owed results against the context flags, the pipeline
 stages, the start offers, the age matrix as a strict order, the ring lists
-walked from their heads against the contexts in use, and the tracked ops'
-table entries and position in their ring. They are checked like the
-properties above.
+walked from their heads against the contexts in use, the tracked ops'
+table entries and position in their ring, and the shape of every hazard
+entry in use and of the tracked ops' accesses (``hazard_shape``,
+``older_shape``, ``younger_shape``). A shape is either one class on
+``tree_a`` or the two reads and the write of a set operation. They are
+checked like the properties above, and the checker asserts the hazard shape
+in simulation as ``a_hazard_shape``.
+
+The script maps every ROM to logic after ``prep`` (``memory_map
+-rom-only``). Yosys turns a ``case`` with constant results, such as the
+opcode-to-class function, into a ROM, and an induction step starts from a
+state in which the ROM's contents are as free as any register. The bounded
+run is not affected, because it starts from the ROM's initial contents.
 
 Keys are limited to four values and tags to two. The dispatcher only copies
 keys and compares them for equality, and at most four ops are in flight, so
@@ -175,7 +187,9 @@ Planted faults
 --------------
 
 Each fault was put into a copy of the RTL under ``build/formal/faults`` and
-run with the ``bmc`` task of its proof. Each one fails.
+run with the ``bmc`` task of its proof. Each one fails. The dispatcher's faults were
+run before the ROM mapping was added to its script and have not been run
+again since.
 
 .. list-table::
    :header-rows: 1
@@ -201,11 +215,19 @@ In simulation, the same compare-bypass and youngest-waiter faults trip
 What is not proved
 ------------------
 
-- The dispatcher has a bounded proof only. A k-induction of depth 4 with
-  the helper invariants passes its base case but stops on states that the
-  invariants do not yet exclude, and abc pdr did not close within ten
-  minutes. A bug that needs more than 20 cycles after reset at four
-  contexts is not covered.
+- The dispatcher has a bounded proof only, 20 cycles after reset at four
+  contexts and two rings. A bug that needs more than 20 cycles is not
+  covered. Two k-induction runs (smtbmc with yices, depths 4 and 8, each
+  passing its base case) did not close. The first stopped on a ROM whose
+  contents were free in the induction step, which the ROM mapping above
+  removes. The second stopped on ``younger_blocked`` from a state that no
+  run from reset reaches. There the older tracked op is in use, started and
+  finished with a point-write hazard entry, but has no hold bit, so a
+  conflicting younger op is compared against nothing. The invariants do not
+  yet say that a context past the row write stage holds hazards exactly
+  when its class on ``tree_a`` is not none. That invariant is the next one
+  to add, and others may follow. An earlier run of abc pdr did not close
+  within ten minutes.
 - Progress is not proved beyond what the invariants give. There is no
   liveness property that every op retires, because the engines and the retire
   port may stall forever in the harness. ``row_older`` shows that the oldest

@@ -15,6 +15,7 @@ cover: smtbmc yices
 [script]
 read_slang fx_pkg.sv fx_order_pkg.sv fx_ram_1r1w.sv fx_dispatch_pkg.sv fx_dispatch_start.sv fx_dispatch_retire.sv fx_dispatch.sv fx_dispatch_formal.sv --top fx_dispatch_formal
 prep -top fx_dispatch_formal
+memory_map -rom-only
 
 [files]
 rtl/fx_pkg.sv

@@ -46,6 +46,7 @@ module fx_dispatch_checker
     input logic          [Contexts-1:0] ctx_delete_q,
     input logic          [Contexts-1:0] row_q                   [Contexts],
     input logic          [Contexts-1:0] older_q                 [Contexts],
+    input fx_dispatch_pkg::fx_hazard_t  hazard_table_q          [Contexts],
     input logic          [CtxWidth-1:0] alloc_ctx_s0,
     input logic          [CtxWidth-1:0] release_ctx_s3,
     input logic                         retire_sel_valid,
@@ -283,6 +284,20 @@ module fx_dispatch_checker
                    ring_seq_q[release_ctx_s3] == ring_retired_q[disp_fe_retire.ring]);
   a_retire_tag :
   assert property (retire_fire |-> disp_fe_retire.tag == tag_q[release_ctx_s3]);
+
+  // Entries in use have the shape of an accepted op: one class on tree_a, or
+  // the reads and the write of a set operation
+  function automatic logic hazard_legal(input fx_dispatch_pkg::fx_hazard_t hazard);
+    return ((hazard.class_b == ClassNone) && (hazard.class_out == ClassNone) &&
+            (hazard.class_a inside {ClassNone, ClassPointRead, ClassPointWrite, ClassTreeRead})) ||
+        ((hazard.class_a == ClassTreeRead) && (hazard.class_b == ClassTreeRead) &&
+         (hazard.class_out == ClassTreeWrite));
+  endfunction
+
+  for (genvar i = 0; i < Contexts; i++) begin : g_shape
+    a_hazard_shape :
+    assert property (ctx_valid_q[i] |-> hazard_legal(hazard_table_q[i]));
+  end
 
   // No row bit names a context without hazards, so every wait can be woken,
   // and a row names only older contexts, so the oldest holder never waits

@@ -340,6 +340,33 @@ module fx_dispatch_formal
     ));
   endfunction
 
+  // Shapes that accepted ops can have: no class, one class on tree_a, or
+  // the set operation's reads of tree_a and tree_b and write of tree_out
+  function automatic logic access_legal(input access_t access);
+    return ((access.use_b == UseNone) && (access.use_out == UseNone) &&
+            (access.use_a inside {UseNone, UsePointRead, UsePointWrite, UseTreeRead})) ||
+        ((access.use_a == UseTreeRead) && (access.use_b == UseTreeRead) &&
+         (access.use_out == UseTreeWrite));
+  endfunction
+
+  function automatic logic hazard_legal(input fx_dispatch_pkg::fx_hazard_t hazard);
+    return ((hazard.class_b == ClassNone) && (hazard.class_out == ClassNone) &&
+            (hazard.class_a inside {ClassNone, ClassPointRead, ClassPointWrite, ClassTreeRead})) ||
+        ((hazard.class_a == ClassTreeRead) && (hazard.class_b == ClassTreeRead) &&
+         (hazard.class_out == ClassTreeWrite));
+  endfunction
+
+  logic hazards_legal;
+
+  always_comb begin
+    hazards_legal = 1'b1;
+    for (int i = 0; i < Contexts; i++) begin
+      if (u_dut.ctx_valid_q[i] && !hazard_legal(u_dut.hazard_table_q[i])) begin
+        hazards_legal = 1'b0;
+      end
+    end
+  end
+
   ctx_mask_t s1_onehot;
   ctx_mask_t s2_onehot;
   ctx_mask_t valid_flags;
@@ -466,7 +493,16 @@ module fx_dispatch_formal
         upd_offer : assert (upd_wait_flags[u_dut.u_upd_start.offer_ctx_q]);
       end
 
+      // Entries of the contexts in use have the shapes of accepted ops
+      hazard_shape : assert (hazards_legal);
+
       // Tracked ops
+      if (older_valid_q) begin
+        older_shape : assert (access_legal(older_access_q));
+      end
+      if (younger_valid_q) begin
+        younger_shape : assert (access_legal(younger_access_q));
+      end
       if (older_valid_q) begin
         older_entry : assert (in_use_q[older_ctx_q] && entry_matches(older_access_q, older_ctx_q));
       end
