@@ -15,6 +15,8 @@ rtl/fx_search_pkg.sv
 rtl/fx_search_arbiter.sv
 rtl/fx_search_compare.sv
 rtl/fx_search_select.sv
+rtl/fx_search_start.sv
+rtl/fx_search_publish.sv
 rtl/fx_search.sv
 rtl/fx_nodecache_fifo.sv
 rtl/fx_nodecache_data.sv

@@ -2,8 +2,9 @@
 // cycle: a start reads the tree table and path cache, arbitration issues the
 // oldest ready context's access to the node cache, and four cycles later the
 // node is compared and selected in three stages, which hands the next node id
-// straight back to arbitration. A level costs eight cycles and every context
-// keeps its own descent state, so accesses of different contexts interleave.
+// straight back to arbitration. A level costs eight cycles. The descent state
+// of every context is in registers, and its command and visited path are in
+// register files, read by context where the pipeline needs them.
 module fx_search
   import fx_pkg::*;
   import fx_search_pkg::*;
@@ -38,6 +39,7 @@ module fx_search
 );
 
   localparam int unsigned TreeReadDelay = 2;
+  localparam int unsigned CommandBits = $bits(fx_search_command_t);
 
   // Context registers
   fx_search_ctx_state_e                   ctx_state_q [NumContexts];
@@ -65,12 +67,14 @@ module fx_search
     end
   end
 
-  // Start and restart share the tree table port
-  logic                  start_ready_q;
-  logic                  start_fire;
-  logic [CtxIdWidth-1:0] start_ctx;
-  logic                  restart_fire;
-  logic [CtxIdWidth-1:0] restart_ctx;
+  // Path write-back, start and restart share the tree table port, in that order
+  logic                   publish_read_valid;
+  logic [TreeIdWidth-1:0] publish_read_tree;
+  logic                   start_ready_q;
+  logic                   start_fire;
+  logic [ CtxIdWidth-1:0] start_ctx;
+  logic                   restart_fire;
+  logic [ CtxIdWidth-1:0] restart_ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,7 +84,7 @@ module fx_search
     end
   end
 
-  assign search_disp_start_ready = start_ready_q && !(|ctx_restart);
+  assign search_disp_start_ready = start_ready_q && !(|ctx_restart) && !publish_read_valid;
   assign start_fire = disp_search_start_valid && search_disp_start_ready;
   assign start_ctx = disp_search_start.ctx;
 
@@ -93,10 +97,10 @@ module fx_search
     end
   end
 
-  assign restart_fire = start_ready_q && (|ctx_restart);
-  assign search_cache_tree_read_valid = start_fire || restart_fire;
-  assign search_cache_tree_read_tree = start_fire ? disp_search_start.tree_a :
-      ctx_data_q[restart_ctx].tree;
+  assign restart_fire = start_ready_q && (|ctx_restart) && !publish_read_valid;
+  assign search_cache_tree_read_valid = publish_read_valid || start_fire || restart_fire;
+  assign search_cache_tree_read_tree = publish_read_valid ? publish_read_tree :
+      start_fire ? disp_search_start.tree_a : ctx_data_q[restart_ctx].tree;
 
   // Tree table read in flight
   logic [TreeReadDelay-1:0]                 tree_valid_q;
@@ -106,13 +110,34 @@ module fx_search
     if (!rst_n) begin
       tree_valid_q <= '0;
     end else begin
-      tree_valid_q <= {tree_valid_q[TreeReadDelay-2:0], search_cache_tree_read_valid};
+      tree_valid_q <= {tree_valid_q[TreeReadDelay-2:0], start_fire || restart_fire};
     end
   end
 
   always_ff @(posedge clk) begin
     tree_ctx_q <= {tree_ctx_q[TreeReadDelay-2:0], start_fire ? start_ctx : restart_ctx};
   end
+
+  // Command register file, read for the first node of a pass
+  fx_search_command_t start_command;
+  fx_search_command_t tree_command;
+
+  assign start_command.opcode    = disp_search_start.opcode;
+  assign start_command.op_key    = disp_search_start.key;
+  assign start_command.upper_key = disp_search_start.upper_key;
+
+  fx_ram_1r1w #(
+      .Depth(NumContexts),
+      .Width(CommandBits)
+  ) u_tree_command_ram (
+      .clk  (clk),
+      .re   (tree_valid_q[0]),
+      .raddr(tree_ctx_q[0]),
+      .rdata(tree_command),
+      .we   (start_fire),
+      .waddr(start_ctx),
+      .wdata(start_command)
+  );
 
   // Descent start from the tree table and path cache
   logic                                  tree_valid;
@@ -123,82 +148,13 @@ module fx_search
   assign tree_valid = tree_valid_q[TreeReadDelay-1];
   assign tree_ctx   = tree_ctx_q[TreeReadDelay-1];
 
-  always_comb begin
-    // The pin bit matters to the cache only
-    /* verilator lint_off UNUSEDSIGNAL */
-    fx_tree_entry_t                entry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    fx_path_entry_t                path;
-    logic                          empty;
-    logic                          usable;
-    logic           [KeyWidth-1:0] key;
-
-    entry = cache_search_tree_read.tree;
-    path = cache_search_tree_read.path;
-    empty = entry.height == '0;
-    usable = (path.version == entry.version) && (entry.busy == '0);
-    tree_data = ctx_data_q[tree_ctx];
-    key = tree_data.op_key;
-
-    tree_data.root = entry.root;
-    tree_data.root_level = LevelWidth'(entry.height - HeightWidth'(1));
-    tree_data.id = entry.root;
-    tree_data.level = tree_data.root_level;
-    tree_data.key = key;
-    tree_data.mode = ModeKey;
-    tree_data.alt_valid = 1'b0;
-    tree_data.lower = 1'b0;
-    tree_data.lower_pending = key != '0;
-    tree_data.total = '0;
-    tree_data.start_version = entry.version;
-    tree_data.start_busy = entry.busy != '0;
-    tree_data.path = path.levels;
-    tree_data.status = StatusNotFound;
-    tree_data.result_key = key;
-    tree_data.result_value = '0;
-    tree_state = empty ? CtxDone : CtxReady;
-
-    unique case (tree_data.opcode)
-      OpSearch, OpInsert, OpDelete: begin
-        // Lowest cached level whose fences hold the key
-        for (int l = PathLevels - 1; l >= 0; l--) begin
-          if (usable && path.levels[l].valid && (HeightWidth'(l) < entry.height) &&
-              (path.levels[l].low_inf || (path.levels[l].low_fence <= key)) &&
-              (path.levels[l].high_inf || (key < path.levels[l].high_fence))) begin
-            tree_data.id = path.levels[l].id;
-            tree_data.level = LevelWidth'(l);
-          end
-        end
-      end
-      OpMin, OpMax: begin
-        tree_data.mode = (tree_data.opcode == OpMin) ? ModeFirst : ModeLast;
-        tree_data.result_key = '0;
-      end
-      OpSucc: begin
-      end
-      OpPred: begin
-        tree_data.key = key - KeyWidth'(1);
-        if (key == '0) begin
-          tree_state = CtxDone;
-        end
-      end
-      OpCount: begin
-        tree_data.key = tree_data.upper_key;
-        tree_data.status = StatusOk;
-        tree_data.result_key = '0;
-        if (key > tree_data.upper_key) begin
-          tree_state = CtxDone;
-        end else if ((key == '0) && (tree_data.upper_key == '1)) begin
-          tree_data.mode = ModeHeader;
-        end
-      end
-      default: begin
-        tree_state = CtxDone;
-        tree_data.status = StatusInvalid;
-        tree_data.result_key = '0;
-      end
-    endcase
-  end
+  fx_search_start u_start (
+      .command  (tree_command),
+      .tree_read(cache_search_tree_read),
+      .ctx_q    (ctx_data_q[tree_ctx]),
+      .ctx_d    (tree_data),
+      .state_d  (tree_state)
+  );
 
   // Arbitration
   logic [NumContexts-1:0] issue_grant;
@@ -216,24 +172,23 @@ module fx_search
   );
 
   // Request register
-  logic             req_valid_q;
-  fx_search_issue_t req_issue_q;
-  fx_search_issue_t issue_pick;
-  logic             issue_load;
-  logic             req_fire;
+  logic              req_valid_q;
+  fx_search_access_t req_access_q;
+  fx_search_access_t issue_pick;
+  logic              issue_load;
+  logic              req_fire;
 
   always_comb begin
     issue_pick = '0;
     for (int c = 0; c < NumContexts; c++) begin
       if (issue_grant[c]) begin
         issue_pick.ctx = CtxIdWidth'(c);
-        issue_pick.opcode = ctx_data_q[c].opcode;
         issue_pick.mode = ctx_data_q[c].mode;
         issue_pick.tree = ctx_data_q[c].tree;
         issue_pick.level = ctx_data_q[c].level;
         issue_pick.id = ctx_data_q[c].id;
-        issue_pick.key = ctx_data_q[c].key;
-        issue_pick.op_key = ctx_data_q[c].op_key;
+        issue_pick.lower = ctx_data_q[c].lower;
+        issue_pick.checks = ctx_data_q[c].checks;
         issue_pick.alt_valid = ctx_data_q[c].alt_valid;
         issue_pick.alt_id = ctx_data_q[c].alt_id;
         issue_pick.alt_level = ctx_data_q[c].alt_level;
@@ -254,19 +209,37 @@ module fx_search
 
   always_ff @(posedge clk) begin
     if (issue_load) begin
-      req_issue_q <= issue_pick;
+      req_access_q <= issue_pick;
     end
   end
 
   assign search_cache_req_valid     = req_valid_q;
-  assign search_cache_req.requester = RequesterWidth'(req_issue_q.ctx);
+  assign search_cache_req.requester = RequesterWidth'(req_access_q.ctx);
   assign search_cache_req.kind      = AccessRead;
-  assign search_cache_req.id        = req_issue_q.id;
+  assign search_cache_req.id        = req_access_q.id;
+
+  // Command of an accepted access, read while the cache looks up the node
+  fx_search_command_t issue_command;
+
+  fx_ram_1r1w #(
+      .Depth(NumContexts),
+      .Width(CommandBits)
+  ) u_issue_command_ram (
+      .clk  (clk),
+      .re   (req_fire),
+      .raddr(req_access_q.ctx),
+      .rdata(issue_command),
+      .we   (start_fire),
+      .waddr(start_ctx),
+      .wdata(start_command)
+  );
 
   // Access fields kept beside the cache pipeline
-  logic             [CachePipeDepth-1:0] shadow_valid_q;
-  fx_search_issue_t                      shadow_issue_q [CachePipeDepth];
-  fx_search_issue_t                      rsp_issue;
+  logic              [CachePipeDepth-1:0] shadow_valid_q;
+  fx_search_access_t                      shadow_access_q;
+  fx_search_issue_t                       shadow_issue_d;
+  fx_search_issue_t                       shadow_issue_q  [1:CachePipeDepth-1];
+  fx_search_issue_t                       rsp_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,11 +249,38 @@ module fx_search
     end
   end
 
+  // Descent key of the pass: PRED and the second COUNT descent look below
+  // their key, and the first COUNT descent looks for the upper key
+  always_comb begin
+    shadow_issue_d.ctx = shadow_access_q.ctx;
+    shadow_issue_d.opcode = issue_command.opcode;
+    shadow_issue_d.mode = shadow_access_q.mode;
+    shadow_issue_d.tree = shadow_access_q.tree;
+    shadow_issue_d.level = shadow_access_q.level;
+    shadow_issue_d.id = shadow_access_q.id;
+    shadow_issue_d.op_key = issue_command.op_key;
+    shadow_issue_d.checks = shadow_access_q.checks;
+    shadow_issue_d.alt_valid = shadow_access_q.alt_valid;
+    shadow_issue_d.alt_id = shadow_access_q.alt_id;
+    shadow_issue_d.alt_level = shadow_access_q.alt_level;
+    if ((issue_command.opcode == OpPred) ||
+        ((issue_command.opcode == OpCount) && shadow_access_q.lower)) begin
+      shadow_issue_d.key = issue_command.op_key - KeyWidth'(1);
+    end else if (issue_command.opcode == OpCount) begin
+      shadow_issue_d.key = issue_command.upper_key;
+    end else begin
+      shadow_issue_d.key = issue_command.op_key;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (req_fire) begin
-      shadow_issue_q[0] <= req_issue_q;
+      shadow_access_q <= req_access_q;
     end
-    for (int s = 1; s < CachePipeDepth; s++) begin
+    if (shadow_valid_q[0]) begin
+      shadow_issue_q[1] <= shadow_issue_d;
+    end
+    for (int s = 2; s < CachePipeDepth; s++) begin
       if (shadow_valid_q[s-1]) begin
         shadow_issue_q[s] <= shadow_issue_q[s-1];
       end
@@ -397,39 +397,40 @@ module fx_search
   assign search_disp_result_valid = result_valid_q;
   assign search_disp_result       = result_q;
 
-  // Path write-back one cycle after the leaf, once level 0 is stored
-  logic                            publish_valid_q;
-  logic           [CtxIdWidth-1:0] publish_ctx_q;
-  logic                            path_valid_q;
-  fx_path_write_t                  path_q;
-  logic                            publish_load;
+  // Path write-back
+  logic [PathLevels-1:0] publish_visited;
 
-  assign publish_load = update_valid && update.path_publish;
+  assign publish_visited = ctx_data_q[update.ctx].visited;
+
+  fx_search_publish u_publish (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .update_valid         (update_valid),
+      .update               (update),
+      .publish_tree         (ctx_data_q[update.ctx].tree),
+      .publish_start_version(ctx_data_q[update.ctx].start_version),
+      .publish_start_busy   (ctx_data_q[update.ctx].start_busy),
+      .publish_visited      (publish_visited),
+      .publish_read_valid   (publish_read_valid),
+      .publish_read_tree    (publish_read_tree),
+      .tree_read            (cache_search_tree_read),
+      .path_write_valid     (search_cache_path_write_valid),
+      .path_write           (search_cache_path_write)
+  );
+
+  // Pulse for each command that gives up its descent. It has no port until
+  // the front end takes it for STATUS.TREE_FAULT.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tree_fault_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      publish_valid_q <= 1'b0;
-      path_valid_q    <= 1'b0;
+      tree_fault_q <= 1'b0;
     end else begin
-      publish_valid_q <= publish_load;
-      path_valid_q    <= publish_valid_q;
+      tree_fault_q <= update_valid && update.fault;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (publish_load) begin
-      publish_ctx_q <= update.ctx;
-    end
-    if (publish_valid_q) begin
-      path_q.tree          <= ctx_data_q[publish_ctx_q].tree;
-      path_q.start_version <= ctx_data_q[publish_ctx_q].start_version;
-      path_q.start_busy    <= ctx_data_q[publish_ctx_q].start_busy;
-      path_q.levels        <= ctx_data_q[publish_ctx_q].path;
-    end
-  end
-
-  assign search_cache_path_write_valid = path_valid_q;
-  assign search_cache_path_write       = path_q;
 
   // Context updates, at most one event per context and cycle
   logic                  rsp_requeue;
@@ -449,12 +450,11 @@ module fx_search
 
     // New command
     if (start_fire) begin
-      ctx_state_d[start_ctx]          = CtxTreeRead;
-      ctx_data_d[start_ctx].opcode    = disp_search_start.opcode;
-      ctx_data_d[start_ctx].tree      = disp_search_start.tree_a;
-      ctx_data_d[start_ctx].op_key    = disp_search_start.key;
-      ctx_data_d[start_ctx].upper_key = disp_search_start.upper_key;
-      ctx_data_we[start_ctx]          = 1'b1;
+      ctx_state_d[start_ctx]       = CtxTreeRead;
+      ctx_data_d[start_ctx].tree   = disp_search_start.tree_a;
+      ctx_data_d[start_ctx].lower  = 1'b0;
+      ctx_data_d[start_ctx].checks = '0;
+      ctx_data_we[start_ctx]       = 1'b1;
     end
 
     if (restart_fire) begin
@@ -505,7 +505,7 @@ module fx_search
       ctx_data_d[update.ctx].level = update.level;
       ctx_data_d[update.ctx].mode = update.mode;
       if (update.path_write) begin
-        ctx_data_d[update.ctx].path[update.path_level] = update.seen;
+        ctx_data_d[update.ctx].visited[update.path_level] = 1'b1;
       end
       if (update.alt_write) begin
         ctx_data_d[update.ctx].alt_valid = 1'b1;
@@ -514,7 +514,12 @@ module fx_search
       end
       unique case (update.action)
         ActDescend, ActRight: ctx_state_d[update.ctx] = CtxReady;
-        ActRestart: ctx_state_d[update.ctx] = CtxRestart;
+        ActRestart: begin
+          // A restart runs the whole command again
+          ctx_state_d[update.ctx] = CtxRestart;
+          ctx_data_d[update.ctx].checks = update.checks_next;
+          ctx_data_d[update.ctx].lower = 1'b0;
+        end
         ActCount: ctx_state_d[update.ctx] = CtxAccumulate;
         default: begin
           ctx_state_d[update.ctx] = result_bypass ? CtxFree : CtxDone;
@@ -530,13 +535,10 @@ module fx_search
       ctx_data_we[tally_ctx_q] = 1'b1;
       ctx_data_d[tally_ctx_q].total = tally_sum;
       if (tally_finish_q) begin
+        // The second descent reads the root from the tree table again
         if (!ctx_data_q[tally_ctx_q].lower && ctx_data_q[tally_ctx_q].lower_pending) begin
-          ctx_state_d[tally_ctx_q] = CtxReady;
+          ctx_state_d[tally_ctx_q] = CtxRestart;
           ctx_data_d[tally_ctx_q].lower = 1'b1;
-          ctx_data_d[tally_ctx_q].key = ctx_data_q[tally_ctx_q].op_key - KeyWidth'(1);
-          ctx_data_d[tally_ctx_q].id = ctx_data_q[tally_ctx_q].root;
-          ctx_data_d[tally_ctx_q].level = ctx_data_q[tally_ctx_q].root_level;
-          ctx_data_d[tally_ctx_q].mode = ModeKey;
         end else begin
           ctx_state_d[tally_ctx_q] = CtxDone;
           ctx_data_d[tally_ctx_q].status = StatusOk;

@@ -35,7 +35,31 @@ package fx_search_pkg;
     ActCount   = 3'd4
   } fx_search_action_e;
 
-  // Context fields that travel with a node access
+  // Failed node checks of one pass, counted up to the restart limit
+  localparam int unsigned CheckWidth = $clog2(RestartLimit);
+
+  // Context fields of a node access that come from the context registers
+  typedef struct packed {
+    logic [CtxIdWidth-1:0] ctx;
+    fx_search_mode_e mode;
+    logic [TreeIdWidth-1:0] tree;
+    logic [LevelWidth-1:0] level;
+    logic [NodeIdWidth-1:0] id;
+    logic lower;
+    logic [CheckWidth-1:0] checks;
+    logic alt_valid;
+    logic [NodeIdWidth-1:0] alt_id;
+    logic [LevelWidth-1:0] alt_level;
+  } fx_search_access_t;
+
+  // Command fields, kept in register files and read by context
+  typedef struct packed {
+    logic [7:0] opcode;
+    logic [KeyWidth-1:0] op_key;
+    logic [KeyWidth-1:0] upper_key;
+  } fx_search_command_t;
+
+  // Context fields that travel with a node access past the cache
   typedef struct packed {
     logic [CtxIdWidth-1:0] ctx;
     logic [7:0] opcode;
@@ -45,6 +69,7 @@ package fx_search_pkg;
     logic [NodeIdWidth-1:0] id;
     logic [KeyWidth-1:0] key;
     logic [KeyWidth-1:0] op_key;
+    logic [CheckWidth-1:0] checks;
     logic alt_valid;
     logic [NodeIdWidth-1:0] alt_id;
     logic [LevelWidth-1:0] alt_level;
@@ -96,6 +121,8 @@ package fx_search_pkg;
     logic [1:0] path_level;
     fx_path_level_t seen;
     logic path_publish;
+    logic [CheckWidth-1:0] checks_next;
+    logic fault;
     logic tally;
     fx_status_e status;
     logic [KeyWidth-1:0] key;
@@ -105,25 +132,20 @@ package fx_search_pkg;
 
   // Per-context registers
   typedef struct packed {
-    logic [7:0] opcode;
     logic [TreeIdWidth-1:0] tree;
-    logic [KeyWidth-1:0] op_key;
-    logic [KeyWidth-1:0] upper_key;
-    logic [KeyWidth-1:0] key;
     fx_search_mode_e mode;
     logic [NodeIdWidth-1:0] id;
     logic [LevelWidth-1:0] level;
-    logic [NodeIdWidth-1:0] root;
-    logic [LevelWidth-1:0] root_level;
     logic alt_valid;
     logic [NodeIdWidth-1:0] alt_id;
     logic [LevelWidth-1:0] alt_level;
     logic lower_pending;
     logic lower;
     logic [CountWidth-1:0] total;
+    logic [CheckWidth-1:0] checks;
     logic [VersionWidth-1:0] start_version;
     logic start_busy;
-    fx_path_level_t [PathLevels-1:0] path;
+    logic [PathLevels-1:0] visited;
     fx_status_e status;
     logic [KeyWidth-1:0] result_key;
     logic [ValueWidth-1:0] result_value;

@@ -140,11 +140,17 @@ module fx_search_select
   /* verilator lint_on UNUSEDSIGNAL */
   logic             internal_q;
   logic             counting;
+  logic             failed_check;
+  logic             last_check;
 
   assign issue = select_q.issue;
   assign internal_q = issue.level != '0;
   assign counting = issue.opcode == OpCount;
   assign update_valid = select_valid_q;
+
+  // A key at or above the high fence with no right link fails its check as well
+  assign failed_check = !select_q.header_ok || (select_q.beyond && (select_q.right == NodeNone));
+  assign last_check = issue.checks == CheckWidth'(RestartLimit - 1);
 
   always_comb begin
     update.ctx = issue.ctx;
@@ -160,16 +166,21 @@ module fx_search_select
     update.path_level = issue.level[1:0];
     update.seen = select_q.seen;
     update.path_publish = 1'b0;
+    update.checks_next = issue.checks + CheckWidth'(1);
+    update.fault = 1'b0;
     update.tally = 1'b0;
     update.status = StatusOk;
     update.key = '0;
     update.value = '0;
     update.amount = rank;
 
-    if (!select_q.header_ok) begin
+    if (failed_check && last_check) begin
+      update.fault  = 1'b1;
+      update.status = StatusMemError;
+    end else if (failed_check) begin
       update.action = ActRestart;
     end else if (select_q.beyond) begin
-      update.action = (select_q.right == NodeNone) ? ActRestart : ActRight;
+      update.action = ActRight;
       update.id = select_q.right;
     end else if (issue.mode == ModeHeader) begin
       update.value = ValueWidth'(select_q.count);

@@ -28,8 +28,15 @@ module fx_search_checker
     input fx_search_update_t                      update,
     input logic                 [            7:0] update_opcode,
     input logic                                   update_beyond,
+    input logic                                   update_header_ok,
+    input logic                 [NodeIdWidth-1:0] update_right,
+    input logic                                   search_fe_tree_fault,
     input fx_search_ctx_state_e                   ctx_state_q                 [NumContexts]
 );
+
+  // A testbench that hands in a tree breaking the hand-in rules clears this,
+  // because tree readers then restart too
+  bit   hand_in_rules_kept = 1'b1;
 
   logic start_fire;
   logic result_fire;
@@ -39,7 +46,7 @@ module fx_search_checker
   assign start_fire = disp_search_start_valid && search_disp_start_ready;
   assign result_fire = search_disp_result_valid && disp_search_result_ready;
   assign req_fire = search_cache_req_valid && cache_search_req_ready;
-  assign reader_race = update_valid &&
+  assign reader_race = update_valid && hand_in_rules_kept &&
       !(update_opcode inside {OpSearch, OpInsert, OpDelete}) &&
       ((update.action == ActRestart) || update_beyond);
 
@@ -125,6 +132,55 @@ module fx_search_checker
   reader_race_a :
   assert property (@(posedge clk) disable iff (!rst_n) !reader_race);
 
+  // Failed node checks per context and pass, and the largest count seen
+  logic        [CheckWidth:0] checks_q     [NumContexts];
+  logic                       failed_check;
+  int unsigned                checks_most;
+
+  assign failed_check = update_valid &&
+      (!update_header_ok || (update_beyond && (update_right == NodeNone)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumContexts; c++) checks_q[c] <= '0;
+      checks_most <= 0;
+    end else begin
+      if (start_fire) checks_q[disp_search_start.ctx] <= '0;
+      if (failed_check) begin
+        checks_q[update.ctx] <= checks_q[update.ctx] + 1'b1;
+        if (checks_q[update.ctx] + 1 > checks_most) checks_most <= checks_q[update.ctx] + 1;
+      end
+    end
+  end
+
+  final
+    $display(
+        "SEARCH largest count of failed node checks in one pass: %0d (limit %0d)",
+        checks_most,
+        RestartLimit
+    );
+
+  restart_below_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      failed_check && (checks_q[update.ctx] < (CheckWidth + 1)'(RestartLimit - 1)) |->
+      (update.action == ActRestart) && !update.fault);
+
+  fault_at_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      failed_check && (checks_q[update.ctx] == (CheckWidth + 1)'(RestartLimit - 1)) |->
+      update.fault);
+
+  fault_result_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid && update.fault |-> failed_check && (update.action == ActResult) &&
+      (update.status == StatusMemError) && (update.key == '0) && (update.value == '0) &&
+      !update.path_publish && !update.path_write && !update.tally);
+
+  fault_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) search_fe_tree_fault == $past(
+      update_valid && update.fault
+  ));
+
   // Wakes only for parked contexts, or one parked in the same cycle
   for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
     wake_parked_a :
@@ -166,5 +222,8 @@ bind fx_search fx_search_checker u_fx_search_checker (
     .update                      (update),
     .update_opcode               (u_select.select_q.issue.opcode),
     .update_beyond               (u_select.select_q.beyond),
+    .update_header_ok            (u_select.select_q.header_ok),
+    .update_right                (u_select.select_q.right),
+    .search_fe_tree_fault        (tree_fault_q),
     .ctx_state_q                 (ctx_state_q)
 );

@@ -101,6 +101,15 @@ module tb_fx_search;
   int unsigned op_counts[8'h10];
   int unsigned req_fires;
 
+  // Node-check model, used while a tree breaks the hand-in rules
+  bit walk_checks;
+  bit expect_fault[NumContexts];
+  int unsigned expect_reads[NumContexts];
+  int unsigned faults_expected;
+  int unsigned fault_pulses;
+  int unsigned restarts_most;
+  int unsigned failed_checks[NumContexts];
+
   // B+tree builder
   function automatic int unsigned power(int unsigned base, int unsigned exponent);
     power = 1;
@@ -334,6 +343,121 @@ module tb_fx_search;
     endcase
   endtask
 
+  // Descent over the current tree image with the node checks of the
+  // specification: tree id, level and dead flag at every node, and the fences
+  // for a key-directed step. A key at or above the high fence follows the
+  // right link. Returns 1 when a check fails.
+  typedef enum {
+    WalkKey,
+    WalkFirst,
+    WalkLast,
+    WalkHeader
+  } walk_mode_e;
+
+  function automatic bit node_fails(int unsigned t, int unsigned id, int unsigned level);
+    fx_node_t n;
+    if (!node_mem.exists(id)) return 1'b1;
+    n = node_mem[id];
+    return n.header.tree != TreeIdWidth'(t) || n.header.level != LevelWidth'(level) ||
+        n.header.flags.dead;
+  endfunction
+
+  function automatic bit walk(int unsigned t, int unsigned start_id, int unsigned start_level,
+                              walk_mode_e mode, logic [63:0] key, output int unsigned leaf,
+                              output bit alt_valid, output int unsigned alt_id,
+                              output int unsigned alt_level);
+    int unsigned id;
+    int unsigned level;
+    id = start_id;
+    level = start_level;
+    alt_valid = 1'b0;
+    alt_id = 0;
+    alt_level = 0;
+    leaf = 0;
+    for (int step = 0; step < 1000; step++) begin
+      fx_node_t n;
+      int unsigned pick;
+      if (node_fails(t, id, level)) return 1'b1;
+      n = node_mem[id];
+      if (mode == WalkKey && !(n.header.flags.low_inf || n.header.low_fence <= key)) return 1'b1;
+      if (mode == WalkKey && !(n.header.flags.high_inf || key < n.header.high_fence)) begin
+        if (n.header.right == NodeNone) return 1'b1;
+        id = n.header.right;
+        continue;
+      end
+      if (mode == WalkHeader || level == 0) begin
+        leaf = id;
+        return 1'b0;
+      end
+      pick = 0;
+      if (mode == WalkLast) pick = n.header.fill - 1;
+      if (mode == WalkKey) begin
+        for (int e = 1; e < n.header.fill; e++) if (n.entries[e].key <= key) pick = e;
+        if (pick > 0) begin
+          alt_valid = 1'b1;
+          alt_id = n.entries[pick-1].value[31:0];
+          alt_level = level - 1;
+        end
+      end
+      id = n.entries[pick].value[31:0];
+      level--;
+    end
+    return 1'b1;
+  endfunction
+
+  // Whether a command gives up on the current image, and its tree reads per pass
+  function automatic bit command_faults(input fx_start_t start, output int unsigned reads);
+    int unsigned t;
+    int unsigned root;
+    int unsigned top;
+    int unsigned leaf;
+    int unsigned alt_id;
+    int unsigned alt_level;
+    bit alt_valid;
+    logic [63:0] k;
+    fx_node_t n;
+    t = start.tree_a;
+    k = start.key;
+    reads = 1;
+    if (tree_tab[t].height == 0) return 1'b0;
+    root = tree_tab[t].root;
+    top  = tree_tab[t].height - 1;
+    unique case (start.opcode)
+      OpSearch, OpInsert, OpDelete: begin
+        return walk(t, root, top, WalkKey, k, leaf, alt_valid, alt_id, alt_level);
+      end
+      OpMin:   return walk(t, root, top, WalkFirst, k, leaf, alt_valid, alt_id, alt_level);
+      OpMax:   return walk(t, root, top, WalkLast, k, leaf, alt_valid, alt_id, alt_level);
+      OpSucc: begin
+        int unsigned above;
+        if (walk(t, root, top, WalkKey, k, leaf, alt_valid, alt_id, alt_level)) return 1'b1;
+        n = node_mem[leaf];
+        above = 0;
+        for (int e = 0; e < n.header.fill; e++) if (n.entries[e].key <= k) above = e + 1;
+        if (above < n.header.fill || n.header.right == NodeNone) return 1'b0;
+        return node_fails(t, n.header.right, 0);
+      end
+      OpPred: begin
+        if (k == '0) return 1'b0;
+        if (walk(t, root, top, WalkKey, k - 1, leaf, alt_valid, alt_id, alt_level)) return 1'b1;
+        n = node_mem[leaf];
+        if (n.header.fill != 0 && n.entries[0].key <= k - 1) return 1'b0;
+        if (!alt_valid) return 1'b0;
+        return walk(t, alt_id, alt_level, WalkLast, k, leaf, alt_valid, alt_id, alt_level);
+      end
+      OpCount: begin
+        if (k > start.upper_key) return 1'b0;
+        if (k == '0 && start.upper_key == '1) return node_fails(t, root, top);
+        if (walk(t, root, top, WalkKey, start.upper_key, leaf, alt_valid, alt_id, alt_level))
+          return 1'b1;
+        if (k == '0) return 1'b0;
+        reads = 2;
+        return walk(t, root, top, WalkKey, k - 1, leaf, alt_valid, alt_id, alt_level);
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Tree table and path cache port
   fx_tree_read_t tree_read_stage;
   always @(posedge clk) begin
@@ -454,12 +578,13 @@ module tb_fx_search;
         first_req_id[c]   = search_cache_req.id;
       end
     end
-    if (rst_n && search_cache_tree_read_valid && !(disp_search_start_valid && search_disp_start_ready)) begin
-      // A restart of some context; counted against every one in flight of that tree
-      for (int c = 0; c < NumContexts; c++) begin
-        if (outstanding[c] && started[c].tree_a == search_cache_tree_read_tree) tree_reads[c]++;
-      end
-    end
+    // Tree reads of a pass, taken from inside the pipeline because the path
+    // write-back reads the tree table as well
+    if (rst_n && u_dut.restart_fire) tree_reads[u_dut.restart_ctx]++;
+    if (rst_n && u_dut.update_valid &&
+        (u_dut.update.action == fx_search_pkg::ActRestart || u_dut.update.fault))
+      failed_checks[u_dut.update.ctx]++;
+    if (rst_n && u_dut.tree_fault_q) fault_pulses++;
   end
 
   // Results
@@ -490,6 +615,12 @@ module tb_fx_search;
                  r.status.name(), r.key, r.value, s.name(), k, v);
           errors++;
         end
+        if (expect_fault[c] && !expect_error[c] && tree_reads[c] != expect_reads[c]) begin
+          $error("ctx %0d op %0h tree %0d gave up after %0d tree reads, expected %0d", c,
+                 started[c].opcode, started[c].tree_a, tree_reads[c], expect_reads[c]);
+          errors++;
+        end
+        if (!expect_fault[c] && failed_checks[c] > restarts_most) restarts_most = failed_checks[c];
         outstanding[c]  = 1'b0;
         last_latency[c] = cycle - start_cycle[c];
         completed++;
@@ -514,6 +645,7 @@ module tb_fx_search;
         c = disp_search_start.ctx;
         start_cycle[c] = cycle;
         tree_reads[c] = 1;
+        failed_checks[c] = 0;
         first_req_seen[c] = 1'b0;
         void'(start_queue.pop_front());
       end
@@ -547,7 +679,16 @@ module tb_fx_search;
     started[c] = s;
     expected(s, expect_status[c], expect_key[c], expect_value[c]);
     expect_error[c] = 1'b0;
-    outstanding[c]  = 1'b1;
+    expect_fault[c] = 1'b0;
+    if (walk_checks && command_faults(s, expect_reads[c])) begin
+      expect_fault[c] = 1'b1;
+      expect_status[c] = StatusMemError;
+      expect_key[c] = '0;
+      expect_value[c] = '0;
+      expect_reads[c] = expect_reads[c] * RestartLimit;
+      faults_expected++;
+    end
+    outstanding[c] = 1'b1;
     op_counts[opcode[3:0]]++;
     start_queue.push_back(s);
   endtask
@@ -636,6 +777,7 @@ module tb_fx_search;
     int unsigned sent;
     set_noisy(with_errors);
     resident.delete();
+    restarts_most = 0;
     sent = 0;
     while (sent < ops) begin
       int c;
@@ -647,6 +789,121 @@ module tb_fx_search;
       @(posedge clk);
     end
     wait_idle(200000);
+    $display("RESTARTS largest count of failed node checks in one pass: %0d (limit %0d)",
+             restarts_most, RestartLimit);
+  endtask
+
+  // Trees that break the hand-in rules: a root id of another tree, a leaf
+  // whose level does not match, and leaves with a lowered high fence or a
+  // raised low fence. A command whose descent meets one gives up with
+  // MEM_ERROR after the restart limit, and commands elsewhere go on.
+  task automatic fault_phase(input int unsigned ops);
+    localparam int unsigned ForeignTree = 7;
+    localparam int unsigned LevelTree = 2;
+    localparam int unsigned FenceTree = 3;
+    fx_tree_entry_t saved_entry;
+    int unsigned broken[$];
+    fx_node_t saved_nodes[int unsigned];
+    int unsigned leaf;
+    int unsigned pulses;
+    int unsigned expected;
+    logic [63:0] key;
+    fx_node_t n;
+    int unsigned sent;
+
+    set_quiet();
+    u_dut.u_fx_search_checker.hand_in_rules_kept = 1'b0;
+    walk_checks = 1'b1;
+    pulses = fault_pulses;
+    expected = faults_expected;
+
+    // Root id of another tree of the same height
+    saved_entry = tree_tab[ForeignTree];
+    tree_tab[ForeignTree].root = tree_tab[FenceTree].root;
+
+    // Leaf with a level that does not match
+    leaf = level_nodes[LevelTree][0][$urandom_range(level_nodes[LevelTree][0].size()-1)];
+    saved_nodes[leaf] = node_mem[leaf];
+    node_mem[leaf].header.level = 3'd1;
+    broken.push_back(leaf);
+
+    // Lowered high fence: the key goes right and fails the neighbour's low fence
+    leaf = level_nodes[FenceTree][0][$urandom_range(level_nodes[FenceTree][0].size()-2)];
+    saved_nodes[leaf] = node_mem[leaf];
+    n = node_mem[leaf];
+    node_mem[leaf].header.high_fence = n.entries[n.header.fill/2].key;
+    broken.push_back(leaf);
+
+    // Raised low fence
+    leaf = level_nodes[FenceTree][0][1+$urandom_range(level_nodes[FenceTree][0].size()-2)];
+    if (!saved_nodes.exists(leaf)) begin
+      saved_nodes[leaf] = node_mem[leaf];
+      n = node_mem[leaf];
+      node_mem[leaf].header.low_fence = n.entries[n.header.fill/2].key;
+      broken.push_back(leaf);
+    end
+
+    // A hand-in starts a new structure version with no cached path
+    foreach (tree_tab[t]) begin
+      if (t == ForeignTree || t == LevelTree || t == FenceTree) begin
+        tree_tab[t].version++;
+        path_tab[t] = '0;
+      end
+    end
+
+    // One command at a time: exactly 64 failed checks and one pulse each
+    send(3, OpSearch, ForeignTree, query_key(ForeignTree), '0);
+    wait_idle(20000);
+    n = node_mem[broken[0]];
+    send(3, OpSearch, LevelTree, n.entries[0].key, '0);
+    wait_idle(20000);
+    n = node_mem[broken[1]];
+    send(3, OpInsert, FenceTree, n.entries[n.header.fill-1].key, '0);
+    wait_idle(20000);
+    send(3, OpCount, ForeignTree, '0, '1);
+    wait_idle(20000);
+    if (fault_pulses - pulses != 4 || faults_expected - expected != 4) begin
+      $error("directed faults: %0d pulses, %0d expected by the model, 4 sent",
+             fault_pulses - pulses, faults_expected - expected);
+      errors++;
+    end
+
+    // Every command from 32 contexts, on broken and well-formed trees
+    set_noisy(1'b0);
+    resident.delete();
+    sent = 0;
+    while (sent < ops) begin
+      int c;
+      int unsigned t;
+      c = free_context();
+      if (c >= 0 && start_queue.size() < 2) begin
+        t = ($urandom_range(1) == 0) ? $urandom_range(TestTrees - 1) :
+            (($urandom_range(2) == 0) ? ForeignTree : ($urandom_range(1) ? LevelTree : FenceTree));
+        random_op(c, t);
+        sent++;
+      end
+      @(posedge clk);
+    end
+    wait_idle(400000);
+    $display("FAULT %0d commands gave up, %0d predicted by the node-check model, of %0d sent",
+             fault_pulses - pulses, faults_expected - expected, ops + 4);
+    if (fault_pulses - pulses != faults_expected - expected) begin
+      $error("%0d give-up pulses, %0d commands predicted to give up", fault_pulses - pulses,
+             faults_expected - expected);
+      errors++;
+    end
+
+    // Hand the well-formed trees back
+    tree_tab[ForeignTree] = saved_entry;
+    foreach (saved_nodes[id]) node_mem[id] = saved_nodes[id];
+    foreach (tree_tab[t]) begin
+      if (t == ForeignTree || t == LevelTree || t == FenceTree) begin
+        tree_tab[t].version++;
+        path_tab[t] = '0;
+      end
+    end
+    walk_checks = 1'b0;
+    u_dut.u_fx_search_checker.hand_in_rules_kept = 1'b1;
   endtask
 
   // Idle SEARCH of a resident depth-four tree from the root
@@ -863,6 +1120,9 @@ module tb_fx_search;
     req_fires = 0;
     next_node_id = 5 + $urandom_range(100);
     foreach (outstanding[c]) outstanding[c] = 1'b0;
+    walk_checks = 1'b0;
+    faults_expected = 0;
+    fault_pulses = 0;
     foreach (first_req_seen[c]) first_req_seen[c] = 1'b0;
     foreach (tree_tab[t]) begin
       tree_tab[t] = '0;
@@ -909,12 +1169,14 @@ module tb_fx_search;
     race_phase();
     random_phase(random_ops, 1'b0);
     random_phase(random_ops / 4, 1'b1);
+    fault_phase(random_ops / 4);
 
     $display(
         "completed %0d commands: SEARCH %0d MIN %0d MAX %0d SUCC %0d PRED %0d COUNT %0d INSERT %0d DELETE %0d",
         completed, op_counts[OpSearch], op_counts[OpMin], op_counts[OpMax], op_counts[OpSucc],
         op_counts[OpPred], op_counts[OpCount], op_counts[OpInsert], op_counts[OpDelete]);
-    if (errors == 0 && completed >= random_ops + random_ops / 4) $display("PASSED tb_fx_search");
+    if (errors == 0 && completed >= 2 * (random_ops / 4) + random_ops && fault_pulses > 4)
+      $display("PASSED tb_fx_search");
     else $error("FAILED with %0d errors, %0d commands completed", errors, completed);
     $finish;
   end
