@@ -3,7 +3,7 @@ Search pipeline
 
 ``fx_search`` walks B+trees for SEARCH, MIN, MAX, SUCC, PRED and COUNT, and
 for the first pass (lookup) of INSERT and DELETE. It
-keeps the descent state of all 32 contexts in its own registers and shares
+keeps the descent state of all 32 contexts and shares
 one node port to the cache between them, so a context that waits for its node
 costs nothing while the others issue. Each access goes round a loop of eight
 stages, and the loop takes a new access in every cycle from whichever context
@@ -19,14 +19,69 @@ The unit is split into these files:
    * - ``fx_search_pkg.sv``
      - Stage records, context record and the select modes
    * - ``fx_search.sv``
-     - Context registers, start, arbitration, request register, result and
-       path write-back
+     - Context registers, command register files, tree table port,
+       arbitration, request register and result
+   * - ``fx_search_start.sv``
+     - First node of a pass, from the tree table and path cache
+   * - ``fx_search_publish.sv``
+     - Path write-back, with a register file per cached level
    * - ``fx_search_arbiter.sv``
      - Age matrix with oldest-first grants for accesses and for results
    * - ``fx_search_compare.sv``
      - 30 key compares and the header checks
    * - ``fx_search_select.sv``
      - Two select stages, rank sum and the decision for the context
+
+Context state
+-------------
+
+Only the fields that arbitration, the result register or a decision on every
+context needs at once are kept in flops. Fields that are read for one context
+at a known time are kept in one-read one-write register files behind
+``fx_ram_1r1w``, 32 words deep, and the start's copy of the cached path is
+not kept at all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Kept in
+     - Read
+   * - state, tree, node id, level, select mode, PRED alternative, COUNT
+       flags and total, failed check count, structure version and busy bit
+       at the start, visited levels
+     - flops
+     - by arbitration, restart, tally and path write-back
+   * - status, result key and value of a finished context
+     - flops
+     - by the result register, oldest first
+   * - opcode, key, upper key
+     - two register files with the same contents, written at the start
+     - one in the cycle before the tree table entry arrives, the other in the
+       cycle the cache accepts an access
+   * - id and fences of the node visited at levels 0, 1 and 2
+     - one register file per level, written by the second select stage
+     - by the path write-back
+   * - descent key
+     - not kept
+     - made from the command in the cycle after the access is accepted
+
+The descent key is the key for SEARCH, SUCC and the lookups of INSERT and
+DELETE, the key minus one for PRED and for the second descent of COUNT, and
+the upper key for the first descent of COUNT. The root of the tree is not
+kept either. The second descent of COUNT reads it from the tree table again.
+
+The result fields stay in flops because four events write them (a leaf
+result, the end of a COUNT, a start that needs no node access and a failed
+fill), and two of them can fall in one cycle for different contexts. A
+register file has one write port. The PRED alternative (35 bits) stays in
+flops as well, because the RAM wrapper builds an array of 4,096 bits or less
+from flops anyway.
+
+``make synth-search`` gives the unit 17,945 registers and 18 register file
+macros (32x46), with a worst setup slack of +118 ps at 400 MHz. The worst
+path runs from the issue command register file through the key decrement
+into the first shadow register.
 
 Loop of one level
 -----------------
@@ -42,8 +97,10 @@ Take a request accepted by the cache in cycle ``t``:
      - Arbitration picks the oldest ready context and loads the request
        register.
    * - ``t`` to ``t+3``
-     - The cache pipeline. The context's fields (key, level, mode, opcode,
-       node id) move along a shift register beside it.
+     - The cache pipeline. The context's fields (level, mode, node id,
+       tree) move along a shift register beside it. The command register file
+       is read in cycle ``t``, and in ``t+1`` the descent key is formed and
+       joins them.
    * - ``t+4``
      - The response arrives. The compare stage tests every entry against the
        key and checks the header, and registers the result with the node's
@@ -88,11 +145,28 @@ tree's busy count is zero. The lookups of INSERT and DELETE use the path
 cache in the same way. Commands that need no node access (an empty tree,
 PRED of key 0, COUNT with ``key > upper_key``) finish in that cycle.
 
+The tree table port takes one read per cycle. A path write-back has the port
+first, then a restart (the lowest context number first), then a start, so
+``search_disp_start_ready`` is low in a cycle that a write-back or a restart
+uses.
+
 With no other traffic, the first request is accepted four cycles after the
 start handshake and a leaf result goes from the second select stage straight
 into the result register, so a depth-four lookup from the root takes 35
-cycles from the start handshake to ``search_disp_result_valid``. The
-testbench measures exactly 35. A lookup that starts at a cached leaf takes 11.
+cycles from the start handshake to ``search_disp_result_valid``, four levels
+of eight cycles and three for the tree read and the request register.
+``make unit-search`` measures exactly 35, and 11 for a lookup that starts at a
+cached leaf. The second descent of COUNT reads the tree table again, which
+adds three cycles to a COUNT with a lower bound above 0.
+
+A leaf result of SEARCH, INSERT or DELETE writes its path back to the path
+cache. The levels the pass visited come from the level register files, and
+the levels above its first node are read again from the path cache, which
+holds nodes of the same structure version whenever the write-back can be
+accepted. A cached level whose version differs from the tree's is written
+back as not valid. The write-back reads the tree table in the cycle after
+the leaf result and reaches ``search_cache_path_write_valid`` four cycles
+after it.
 
 Results leave through a single register. Contexts that finished while the
 register was full wait in the done state and are sent oldest first, ahead of
@@ -151,6 +225,22 @@ dispatcher keeps writers away from them.
 A restart re-runs the whole command, which keeps the PRED alternative and
 the COUNT total consistent.
 
+Only a tree that breaks the hand-in rules can fail the checks over and over,
+for example one whose root id belongs to another tree. Each context counts
+its failed checks from the start of its command (a right-link move is not
+one), and the 64th (``RestartLimit``) completes the command with MEM_ERROR,
+key 0 and value 0, from the second select stage and through the usual result
+path. The command publishes no path, and the pipeline writes no node in any
+case. A one-cycle pulse (``tree_fault_q``) is raised for each command that
+gives up, for the front end's ``STATUS.TREE_FAULT`` bit. For example, a
+SEARCH whose root id names another tree reads the tree table 64 times, and
+with no other traffic it completes 704 cycles after its start, 64 passes of
+11 cycles (``make unit-search``).
+The checker counts the failed checks per context on its own and asserts that
+every one below the limit restarts, that the 64th gives up, and that a
+give-up is a MEM_ERROR result with one pulse. It prints the largest count of
+the run.
+
 ``RspRetry`` puts the context back among the ready ones. ``RspParked`` parks
 it until its bit appears on ``cache_wake``, and it then issues the same
 access again. A wake with ``error`` completes every woken context with
@@ -171,4 +261,18 @@ port use with 32 contexts, start from a cached path and check that stale or
 busy entries are ignored, check that the lookups of INSERT and DELETE start
 from the cached leaf and write their path back, and make a node dead, raise a fence or change a
 level for one access to force a restart, as well as route a key one node to
-the left to force a right move.
+the left to force a right move. The random phases print the largest count of
+failed checks in one pass.
+
+The last phase hands in trees that break the rules: a root id of another tree
+of the same height, a leaf whose level does not match, a leaf with a lowered
+high fence (its upper keys move right and fail the neighbour's low fence) and
+a leaf with a raised low fence. A model of the node checks walks the tree
+image for every command as the specification describes the descent, and a
+command that fails a check there is expected to complete MEM_ERROR after 64
+tree reads per descent (128 for a COUNT whose second descent fails). The
+other commands, on these trees and on the well-formed ones, are expected to
+return the reference map's result, and the number of give-up pulses must
+equal the number of commands the model predicts. Tree readers restart in this
+phase, so the testbench clears the checker's ``hand_in_rules_kept`` bit for
+it, which turns off the assertion that they never do.

@@ -854,6 +854,7 @@ module tb_fx_search;
     // One command at a time: exactly 64 failed checks and one pulse each
     send(3, OpSearch, ForeignTree, query_key(ForeignTree), '0);
     wait_idle(20000);
+    $display("FAULT SEARCH with a foreign root gave up after %0d cycles", last_latency[3]);
     n = node_mem[broken[0]];
     send(3, OpSearch, LevelTree, n.entries[0].key, '0);
     wait_idle(20000);
