@@ -57,7 +57,9 @@ module fx_scanset
     output logic [NodeIdWidth-1:0] scan_mem_unreserve_count,
     output logic                   scan_mem_alloc_valid,
     input  logic                   mem_scan_alloc_ready,
-    input  logic [NodeIdWidth-1:0] mem_scan_alloc_id
+    input  logic [NodeIdWidth-1:0] mem_scan_alloc_id,
+
+    output fx_fatal_t scan_fe_fatal
 );
 
   localparam int unsigned TreeReadDelay = 2;
@@ -553,6 +555,8 @@ module fx_scanset
       end
     endcase
   end
+
+  assign scan_fe_fatal = '0;
 
   assign scan_mem_reserve_count   = plan_total_q;
   assign scan_mem_unreserve_count = plan_total_q - build_alloc_count_q;

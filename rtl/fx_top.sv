@@ -231,9 +231,10 @@ module fx_top
   logic [NumContexts-1:0] upd_mem_pass_active;
   logic [NumContexts-1:0] pass_active;
 
-  // Fatal causes of the memory unit and the update engine
+  // Fatal causes of the memory unit and both engines
   fx_fatal_t mem_fatal;
   fx_fatal_t upd_fe_fatal;
+  fx_fatal_t scan_fe_fatal;
 
   // Reset release
   fx_rst_sync u_rst_sync (
@@ -243,7 +244,7 @@ module fx_top
   );
 
   assign pass_active = search_mem_pass_active | upd_mem_pass_active;
-  assign mem_fe_fatal = mem_fatal | upd_fe_fatal;
+  assign mem_fe_fatal = mem_fatal | upd_fe_fatal | scan_fe_fatal;
 
   fx_frontend u_frontend (
     .clk                    (clk),
@@ -508,7 +509,8 @@ module fx_top
     .scan_mem_unreserve_count    (scan_mem_unreserve_count),
     .scan_mem_alloc_valid        (scan_mem_alloc_valid),
     .mem_scan_alloc_ready        (mem_scan_alloc_ready),
-    .mem_scan_alloc_id           (mem_scan_alloc_id)
+    .mem_scan_alloc_id           (mem_scan_alloc_id),
+    .scan_fe_fatal               (scan_fe_fatal)
   );
 
   fx_memory u_memory (

@@ -53,6 +53,7 @@ module tb_fx_scanset;
   logic                   scan_mem_alloc_valid;
   logic                   mem_scan_alloc_ready;
   logic [NodeIdWidth-1:0] mem_scan_alloc_id;
+  fx_fatal_t              scan_fe_fatal;
 
   fx_scanset u_dut (
       .clk                         (clk),
@@ -91,7 +92,8 @@ module tb_fx_scanset;
       .scan_mem_unreserve_count    (scan_mem_unreserve_count),
       .scan_mem_alloc_valid        (scan_mem_alloc_valid),
       .mem_scan_alloc_ready        (mem_scan_alloc_ready),
-      .mem_scan_alloc_id           (mem_scan_alloc_id)
+      .mem_scan_alloc_id           (mem_scan_alloc_id),
+      .scan_fe_fatal               (scan_fe_fatal)
   );
 
   initial clk = 1'b0;
