@@ -548,6 +548,50 @@ nodes that the output needs cannot be reserved it completes NO_SPACE. In all
 three cases no tree changes. ``tree_a`` may equal ``tree_b``. An empty result
 leaves the output tree empty and does not count as a change.
 
+A set operation merges its inputs twice. The first pass counts the result and
+reserves the ``N`` nodes of the output, and the second pass builds the output
+from the left, allocating each node as it opens it. A node read error in the
+first pass completes MEM_ERROR and changes nothing. In the second pass the
+outcome depends on how many result entries the pass had produced when it
+needed the failed node:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entries produced before the error
+     - Outcome
+   * - none
+     - MEM_ERROR. No node was allocated, the whole reservation is returned
+       and nothing changes.
+   * - one or more
+     - MEM_ERROR and a fatal halt with ``FATAL_CAUSE`` bit 2. The operation
+       keeps the ``n`` nodes it allocated (``1 <= n <= N``) and returns the
+       other ``N - n`` of its reservation.
+
+In both cases ``tree_out`` stays empty and its CSN does not change. After a
+halt, ``BUMP`` and ``STACK_DEPTH`` stand as after the ``n`` allocations, and
+``AVAILABLE`` is ``n`` lower than before the operation. The kept nodes are
+below ``BUMP``, on no tree and not free. Every kept node but at most one per
+level of the full output (the node that level had open) has been written
+with tree id ``tree_out``, and the others keep their old contents in memory.
+The engine cannot give the kept nodes back itself, because their ids are held
+only in the written nodes.
+
+A verifier therefore checks the pool balance after such a halt as
+
+``POOL_SIZE = reachable + STACK_DEPTH + LIMBO_COUNT + (POOL_SIZE - BUMP) + n``
+
+where ``reachable`` counts the nodes of every tree and ``n`` must lie in
+``1 .. N``. At most ``height`` of the kept nodes (the output's full height)
+may lack the ``tree_out`` header.
+
+To recover the kept nodes, software waits for ``STATUS.IDLE``, flushes, and
+reads the tree table, ``BUMP``, ``STACK_DEPTH`` and the free-list region. The
+kept ids are those below ``BUMP`` that no tree reaches and that are not among
+the first ``STACK_DEPTH`` ids of the region. Software then resets the block,
+writes the tree table and ``BUMP`` back, stores the kept ids in the region
+after the stack and writes ``STACK_DEPTH`` as the old depth plus ``n``.
+
 Commit sequence numbers
 -----------------------
 
@@ -620,7 +664,9 @@ Errors
      - That command completes MEM_ERROR. Other commands waiting for the same
        node also complete MEM_ERROR. The node is not cached.
    * - Error response on a node read in an update's second pass or
-       modification, on any node write or on any completion write
+       modification, or in a set operation's second pass after it produced
+       a result entry (see `Set operations`_), on any node write or on any
+       completion write
      - Fatal. The engine stops taking commands from every ring, sets
        ``STATUS.FATAL``, the cause bit and ``INT_STATUS`` bit 16. Commands
        already in flight may complete. Only reset clears it.

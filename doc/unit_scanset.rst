@@ -85,6 +85,10 @@ Ports
    * - ``scan_mem_alloc_valid``, ``mem_scan_alloc_ready``
      - ``mem_scan_alloc_id``
      - One reserved node id per handshake.
+   * - ``scan_fe_fatal``
+     - ``fx_fatal_t``
+     - ``modify_read_error`` for one cycle when a second pass that has
+       allocated nodes ends in a read error.
 
 Streams
 -------
@@ -262,9 +266,19 @@ Errors
 A node read error in the first pass completes MEM_ERROR once the streams are
 quiet. In the second pass the builder finishes the step it is in, the engine
 returns the reserved nodes that were not allocated, and completes MEM_ERROR
-without publishing. Nodes already allocated and written in that pass are not
-returned, because no port frees a node. They stay allocated until node
-reclaim exists.
+without publishing. If the builder had allocated any node by then, the engine
+also pulses ``scan_fe_fatal.modify_read_error`` with the result, which halts
+the engine like a read error in an update's second pass.
+
+We halt because the kept nodes cannot be found again on chip. The builder
+keeps only the open node of each level, and the ids of closed nodes live in
+their left neighbours' right links and their parents, which are in memory.
+Giving them back would take a walk of every level's chain through the cache,
+an invalidation of the lines it brought in, a free port into limbo, and a
+second way out for a read error during that walk. The first pass reads every
+node the second pass needs, so only a node that failed after reading cleanly
+once can cause the halt. The restore procedure is in the interface
+specification, under Set operations.
 
 Timing and size
 ---------------
@@ -287,7 +301,8 @@ alignment and strobes, that a stream never receives a leaf it has no room
 for, that merged keys strictly increase in both passes, that the second pass
 hands exactly the counted keys to the builder, that allocations stay within
 the reservation, and that the root is published only with the node port idle
-and every reserved node allocated.
+and every reserved node allocated. It also checks that the fatal pulse comes
+exactly with the MEM_ERROR result of a second pass that allocated nodes.
 
 The unit testbench builds its own trees (heights 0 to 4, fills of 15 to 30
 below the root, exact counts, fences anywhere between neighbouring keys) and
@@ -301,3 +316,12 @@ of every node but the last two of each level. Directed parts cover empty,
 single-leaf and identical inputs, disjoint and nested key ranges, outputs of
 one to three levels, INVALID, OUTPUT_NOT_EMPTY, NO_SPACE with one node too
 few and an exact fit, and read errors in either pass.
+
+Read errors armed at the reservation hit the root of ``tree_a`` or its leaf
+0, 1, 2, 7, 15 or last, in unions of a height-three tree with a small one and
+of two larger trees. After every MEM_ERROR of a set operation the testbench
+checks that the reservation equals the nodes allocated plus those returned,
+that the available count dropped by exactly the nodes kept, that no more
+nodes were kept than the output needs, that one fatal pulse came if and only
+if a node was kept, and that every written kept node carries ``tree_out`` and
+a level of the output. The run fails unless both outcomes occurred.

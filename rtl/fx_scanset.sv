@@ -361,6 +361,8 @@ module fx_scanset
   logic scan_nothing;
   logic count_zero;
   logic unreserve_needed;
+  logic fatal_d;
+  logic fatal_q;
 
   assign set_invalid = (disp_scan_start.tree_out == disp_scan_start.tree_a) ||
       (disp_scan_start.tree_out == disp_scan_start.tree_b);
@@ -386,6 +388,7 @@ module fx_scanset
     scan_mem_reserve_valid       = 1'b0;
     scan_mem_unreserve_valid     = 1'b0;
     scan_cache_tree_update_valid = 1'b0;
+    fatal_d                      = 1'b0;
 
     unique case (state_q)
       CtlIdle: begin
@@ -541,6 +544,7 @@ module fx_scanset
         if (fetch_quiet && merge_done && build_quiet && node_idle_q[NodeIdleDelay-1]) begin
           build_abort = 1'b1;
           scan_mem_unreserve_valid = unreserve_needed;
+          fatal_d = build_alloc_count_q != '0;
           result_load = 1'b1;
           result_d.status = StatusMemError;
           state_d = CtlResult;
@@ -556,7 +560,20 @@ module fx_scanset
     endcase
   end
 
-  assign scan_fe_fatal = '0;
+  // Nodes already allocated by the building pass cannot be given back, because
+  // only a walk of the written nodes would find their ids, so the engine halts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal_q <= 1'b0;
+    end else begin
+      fatal_q <= fatal_d;
+    end
+  end
+
+  always_comb begin
+    scan_fe_fatal = '0;
+    scan_fe_fatal.modify_read_error = fatal_q;
+  end
 
   assign scan_mem_reserve_count   = plan_total_q;
   assign scan_mem_unreserve_count = plan_total_q - build_alloc_count_q;

@@ -42,6 +42,7 @@ module fx_scanset_checker
     input logic            [NodeIdWidth-1:0] scan_mem_unreserve_count,
     input logic                              scan_mem_alloc_valid,
     input logic                              mem_scan_alloc_ready,
+    input logic                              fatal,
 
     input fx_scanset_ctl_e                     ctl_state_q,
     input logic                                set_op_q,
@@ -240,6 +241,18 @@ module fx_scanset_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_mem_reserve_valid && mem_scan_reserve_ok |=> ctl_state_q == CtlBuild);
 
+  // A building pass that ends in an error halts the engine if it took nodes
+  fatal_abort_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fatal |-> $past(
+      ctl_state_q == CtlAbort
+  ) && scan_disp_result_valid && (scan_disp_result.status == StatusMemError) &&
+      (build_alloc_count_q != '0));
+
+  abort_fatal_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctl_state_q == CtlResult) && $past(
+      ctl_state_q == CtlAbort
+  ) && (build_alloc_count_q != '0) |-> fatal);
+
   // Merged keys strictly increase within a pass
   logic                merge_prev_valid_q;
   logic [KeyWidth-1:0] merge_prev_key_q;
@@ -322,6 +335,7 @@ bind fx_scanset fx_scanset_checker u_fx_scanset_checker (
     .scan_mem_unreserve_count(scan_mem_unreserve_count),
     .scan_mem_alloc_valid(scan_mem_alloc_valid),
     .mem_scan_alloc_ready(mem_scan_alloc_ready),
+    .fatal(scan_fe_fatal.modify_read_error),
     .ctl_state_q(state_q),
     .set_op_q(set_op_q),
     .tree_out_q(op_q.tree_out),

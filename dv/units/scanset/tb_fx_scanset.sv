@@ -532,7 +532,16 @@ module tb_fx_scanset;
   int unsigned     op_allocated = 0;
   int unsigned     next_alloc_id = AllocBase;
 
+  int unsigned     fatal_pulses = 0;
+
   assign mem_scan_reserve_ok = scan_mem_reserve_count <= alloc_available;
+
+  always @(posedge clk) begin
+    if (rst_n && (scan_fe_fatal != '0)) begin
+      if (!scan_fe_fatal.modify_read_error) fail("fatal cause other than a node read error");
+      fatal_pulses++;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,6 +648,20 @@ module tb_fx_scanset;
       if (level == 0) break;
       for (int i = 1; i < n.header.fill; i++) if (n.entries[i].key <= lo) pick = i;
       id = n.entries[pick].value[NodeIdWidth-1:0];
+    end
+  endfunction
+
+  // Leaves in the order a stream reads them, from the leaf of lo
+  function automatic void leaf_chain(int unsigned tree, key_t lo, ref int unsigned ids[$]);
+    int unsigned path[$];
+    int unsigned id;
+    ids.delete();
+    scan_path(tree, lo, path);
+    if (path.size() == 0) return;
+    id = path[$];
+    while (id != NodeNone) begin
+      ids.push_back(id);
+      id = node_mem[id].header.right;
     end
   endfunction
 
@@ -777,9 +800,9 @@ module tb_fx_scanset;
     end
     r = scan_disp_result;
     disp_scan_result_ready <= 1'b0;
-    // Let the last responses of the models settle
+    // Let the last responses of the models and the fatal monitor settle
     while (out_due.size() != 0 || node_due.size() != 0) @(posedge clk);
-    clock($urandom_range(3));
+    clock(1 + $urandom_range(3));
     if (r.ctx != s.ctx) fail($sformatf("result ctx %0d for start ctx %0d", r.ctx, s.ctx));
     if (r.replaced) fail("replaced set");
     completed++;
@@ -795,6 +818,7 @@ module tb_fx_scanset;
     written_ids.delete();
     alloc_ids.delete();
     out_errors_sent = 0;
+    fatal_pulses = 0;
     out_beats = 0;
     host_bytes.delete();
     bad_hits = 0;
@@ -875,6 +899,7 @@ module tb_fx_scanset;
     bad_armed = 0;
 
     if (out_errors_sent != 0) must_fail = 1;
+    if (fatal_pulses != 0) fail("scan raised a fatal cause");
     if (must_fail || (may_fail && r.status == StatusMemError)) begin
       if (r.status != StatusMemError || r.key != 0 || r.value != 0)
         fail($sformatf("scan expected MEM_ERROR, got status %0d key %h value %0d", r.status, r.key, r.value));
@@ -903,10 +928,36 @@ module tb_fx_scanset;
   // ---------------------------------------------------------------------------
   // UNION, INTERSECT, DIFFERENCE
   // ---------------------------------------------------------------------------
+  int unsigned kept_ops = 0;
+  int unsigned clean_aborts = 0;
+
+  // After a read error: the reservation is balanced, and nodes taken in the
+  // building pass stay allocated with one fatal pulse
+  function automatic void check_kept(int unsigned out, int unsigned available,
+                                     int unsigned expect_nodes, int unsigned expect_height);
+    if (op_reserved != op_allocated + op_unreserved)
+      fail($sformatf("reserved %0d, allocated %0d, returned %0d", op_reserved, op_allocated, op_unreserved));
+    if (alloc_available != available - op_allocated)
+      fail($sformatf("available %0d after the error, expected %0d less %0d kept", alloc_available,
+                     available, op_allocated));
+    if (op_allocated > expect_nodes) fail($sformatf("%0d nodes kept of %0d", op_allocated, expect_nodes));
+    if (fatal_pulses != (op_allocated != 0))
+      fail($sformatf("%0d fatal pulses with %0d nodes kept", fatal_pulses, op_allocated));
+    foreach (written_ids[id]) begin
+      if (node_mem[id].header.tree != out || node_mem[id].header.level >= expect_height)
+        fail($sformatf("kept node %0d has tree %0d level %0d", id, node_mem[id].header.tree,
+                       node_mem[id].header.level));
+    end
+    if (op_allocated != 0) kept_ops++;
+    else clean_aborts++;
+  endfunction
+
   // bad_mode: 0 none, 1 leftmost path of A in pass one, 2 the same armed at the
-  // reservation, 3 any node of A or B, errors optional
+  // reservation, 3 any node of A or B, errors optional, 4 leaf bad_leaf of A
+  // (the root of A when negative) armed at the reservation
   task automatic run_set(int unsigned opcode, int unsigned a, int unsigned b, int unsigned out,
-                         int unsigned available = 1000000, int unsigned bad_mode = 0);
+                         int unsigned available = 1000000, int unsigned bad_mode = 0,
+                         int bad_leaf = -1);
     fx_start_t s = new_start(opcode);
     fx_result_t r;
     key_t keys[$];
@@ -938,7 +989,14 @@ module tb_fx_scanset;
     bad_armed = 0;
     bad_arm_on_reserve = 0;
     if (bad_mode != 0 && expect_status == StatusOk && tree_height[a] != 0) begin
-      if (bad_mode == 3) begin
+      if (bad_mode == 4) begin
+        int unsigned chain[$];
+        leaf_chain(a, 0, chain);
+        if (bad_leaf < 0) bad_node[tree_root[a]] = 1;
+        else bad_node[chain[(bad_leaf < chain.size()) ? bad_leaf : chain.size() - 1]] = 1;
+        must_fail = 1;
+        bad_arm_on_reserve = 1;
+      end else if (bad_mode == 3) begin
         int unsigned pick;
         int unsigned source = $urandom_range(1) ? a : b;
         if (tree_height[source] == 0) source = a;
@@ -965,13 +1023,13 @@ module tb_fx_scanset;
       if (r.status != StatusMemError || r.key != 0 || r.value != 0 || r.changed)
         fail($sformatf("set op expected MEM_ERROR, got status %0d value %0d", r.status, r.value));
       if (tree_updates != updates_before) fail("set op published after a read error");
-      if (op_reserved != op_allocated + op_unreserved)
-        fail($sformatf("reserved %0d, allocated %0d, returned %0d", op_reserved, op_allocated, op_unreserved));
+      check_kept(out, available, expect_nodes, expect_height);
       tree_root[out] = out_root;
       tree_height[out] = out_height;
       return;
     end
 
+    if (fatal_pulses != 0) fail("set op raised a fatal cause without a read error");
     if (r.status != expect_status)
       fail($sformatf("op %0d on %0d,%0d into %0d: status %0d, expected %0d", opcode, a, b, out,
                      r.status, expect_status));
@@ -1058,6 +1116,7 @@ module tb_fx_scanset;
     int unsigned seed;
     automatic int unsigned random_ops = 150;
     int unsigned input_trees[$];
+    automatic int build_error_points[$] = '{-1, 0, 1, 2, 7, 15, 1000};
 
     if (!$value$plusargs("ops=%d", random_ops)) random_ops = 150;
     rst_n = 1'b0;
@@ -1172,6 +1231,13 @@ module tb_fx_scanset;
     run_set(OpDifference, 5, 6, fresh_output(), 1000000, 3);
     run_set(OpUnion, 2, 3, fresh_output(), 1000000, 3);
 
+    // Read errors at several points of the building pass
+    foreach (build_error_points[i]) begin
+      set_traffic(i % 3);
+      run_set(OpUnion, 11, 8, fresh_output(), 1000000, 4, build_error_points[i]);
+      run_set(OpUnion, 3, 5, fresh_output(), 1000000, 4, build_error_points[i]);
+    end
+
     // Random mix
     for (int i = 0; i < random_ops; i++) begin
       automatic int unsigned kind = $urandom_range(99);
@@ -1212,10 +1278,12 @@ module tb_fx_scanset;
              ops_by_status[StatusMemError]);
     $display("output heights: one %0d two %0d three %0d", output_heights[1], output_heights[2],
              output_heights[3]);
+    $display("read errors after the reservation: %0d kept nodes and halted, %0d returned everything",
+             kept_ops, clean_aborts);
     if (errors == 0 && completed >= MinOps && ops_by_status[StatusNoSpace] != 0 &&
         output_heights[1] != 0 && output_heights[2] != 0 && output_heights[3] != 0 &&
         ops_by_status[StatusInvalid] != 0 && ops_by_status[StatusOutputNotEmpty] != 0 &&
-        ops_by_status[StatusMemError] != 0)
+        ops_by_status[StatusMemError] != 0 && kept_ops != 0 && clean_aborts != 0)
       $display("PASSED tb_fx_scanset");
     else
       $error("FAILED tb_fx_scanset: %0d errors, %0d operations", errors, completed);
