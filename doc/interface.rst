@@ -659,10 +659,13 @@ Errors
        complete. ``SQ_HEAD`` stays at the first descriptor of the failed
        fetch. Re-enabling the ring clears the error.
    * - Error response on a node read for a lookup, PRED, SUCC, MIN, MAX,
-       COUNT, the first pass of an INSERT or DELETE, a scan or a set
-       operation input
+       COUNT or the first pass of an INSERT or DELETE
      - That command completes MEM_ERROR. Other commands waiting for the same
        node also complete MEM_ERROR. The node is not cached.
+   * - Error response on a node read for a SCAN or a set operation input
+     - The command completes MEM_ERROR only if its result depends on the
+       node, as `Read errors in scans and set operations`_ defines. The node
+       is not cached.
    * - Error response on a node read in an update's second pass or
        modification, or in a set operation's second pass after it produced
        a result entry (see `Set operations`_), on any node write or on any
@@ -677,6 +680,46 @@ Errors
        hand-in rules can cause
      - That command completes MEM_ERROR without writing any node, and
        ``STATUS.TREE_FAULT`` is set. Commands on other trees go on.
+
+Read errors in scans and set operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+SCAN and the set operations read each input as a sequence of entries in key
+order. For a SCAN the input is the pairs of ``tree_a`` at or above ``key``,
+read from the root down to the leaf that holds ``key`` and then along the
+right links. For a set operation each input is all pairs of its tree, read
+from the root down the leftmost path and then along the right links. The
+engine may read one leaf of each input ahead of what it needs.
+
+A failed read of one of these nodes makes the input unavailable from the
+first entry in or after that node (position 0 for a node above the first
+leaf). An input that is unavailable at its current position has not ended
+there, even if no entry follows. The engine then steps through the inputs
+as a serial merge would, with a current position in each:
+
+- SCAN stops at once when ``key`` is above ``upper_key``, and once
+  ``max_count`` pairs are written. Otherwise it looks at
+  ``tree_a``, stops if it has ended or its entry is above ``upper_key``, and
+  else writes the entry and moves on.
+- UNION stops once both inputs have ended. Otherwise it looks at both, takes
+  the smaller entry (``tree_a``'s on equal keys) and moves past it in each
+  input that holds the key.
+- INTERSECT stops once either input has ended. Otherwise it looks at both,
+  takes ``tree_a``'s entry on equal keys and moves past the smaller key
+  (both on equal keys).
+- DIFFERENCE stops once ``tree_a`` has ended. Otherwise it looks at both,
+  takes ``tree_a``'s entry when it is below ``tree_b``'s or ``tree_b`` has
+  ended, and moves as INTERSECT does.
+
+The command completes MEM_ERROR exactly when a step looks at an input that
+is unavailable at its current position. A failed read of any other node,
+among them a leaf read ahead that no step looked at, changes nothing. For
+example, a SCAN of keys 10 to 20 whose last pair in range is also the last
+entry of its leaf must look at the next leaf to learn that its first key is
+above 20, so a failure of that leaf is reported. With ``max_count`` reached
+at that pair instead, the same failure is not reported. A set operation runs
+the merge twice (see `Set operations`_), and an error in the second run can
+halt the engine.
 
 Reset
 -----

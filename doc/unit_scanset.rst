@@ -105,7 +105,9 @@ Once a leaf has arrived the stream fetches its right neighbour as soon as the
 prefetch register is free, so one leaf is always in flight or waiting while
 the current one is consumed. ``RspRetry`` issues the same access again, and
 ``RspParked`` waits for the stream's wake bit, which may arrive in the same
-cycle as the response. A wake with ``error`` ends the stream with an error.
+cycle as the response. A wake with ``error`` ends the stream's fetching, and
+the stream still hands out the leaves it already holds. Only when both of
+its leaf registers are empty does it raise ``failed`` instead of ``ended``.
 
 The head register holds the next entry of the current leaf, so the merge
 compares registered keys and the stream only has to mux entry ``index+1`` in
@@ -152,6 +154,19 @@ stopped. A stopped stream issues nothing new, lets its accesses in flight
 answer and waits for any wake it is owed, and only then is the operation
 allowed to complete, so that no response or wake of this operation can reach
 the next one.
+
+A read error is reported only for a node that the result depends on. A
+failed stream raises ``failed`` once it has nothing left, and the merge turns
+that into ``merge_error_q`` in a step that can neither finish nor go on
+without the failed stream's head. The step can finish without it, for
+example an intersection whose other input has ended, or a scan whose head
+already lies above ``upper_key``. The error then stays unreported, even
+though the failed leaf was read ahead. Every step of the merge waits for
+each head that is neither present nor ended, so a step that cannot finish
+needs every failed stream. The merge then finishes with the error flag set,
+and the engine treats it like the end of the merge, so the streams are
+stopped and drained as above. The outcome depends only on the keys, never
+on when the failing read came back.
 
 SCAN
 ----
@@ -263,8 +278,8 @@ value and ``changed`` set.
 Errors
 ------
 
-A node read error in the first pass completes MEM_ERROR once the streams are
-quiet. In the second pass the builder finishes the step it is in, the engine
+A node read error that the merge needs (see Merge) in the first pass
+completes MEM_ERROR once the streams are quiet. In the second pass the builder finishes the step it is in, the engine
 returns the reserved nodes that were not allocated, and completes MEM_ERROR
 without publishing. If the builder had allocated any node by then, the engine
 also pulses ``scan_fe_fatal.modify_read_error`` with the result, which halts
@@ -302,7 +317,9 @@ for, that merged keys strictly increase in both passes, that the second pass
 hands exactly the counted keys to the builder, that allocations stay within
 the reservation, and that the root is published only with the node port idle
 and every reserved node allocated. It also checks that the fatal pulse comes
-exactly with the MEM_ERROR result of a second pass that allocated nodes.
+exactly with the MEM_ERROR result of a second pass that allocated nodes,
+that a failed stream receives no further leaf, raises ``failed`` only while
+empty, and that the merge's error flag rises only with a failed stream.
 
 The unit testbench builds its own trees (heights 0 to 4, fills of 15 to 30
 below the root, exact counts, fences anywhere between neighbouring keys) and
@@ -317,11 +334,22 @@ single-leaf and identical inputs, disjoint and nested key ranges, outputs of
 one to three levels, INVALID, OUTPUT_NOT_EMPTY, NO_SPACE with one node too
 few and an exact fit, and read errors in either pass.
 
+The testbench decides whether a read error must be reported with its own
+merge of the inputs' key lists, cut at the first entry in or after the
+failing node, as the interface specification's rule says. Expected and
+actual status must agree in both directions. Directed parts fail the leaf
+after the one that holds a scan's ``upper_key`` and leaves 0 to 5 of
+``tree_b`` in intersections and differences with small ``tree_a``, and the
+leaf of ``tree_b`` after the one that holds the last key of ``tree_a``. The
+run fails unless some scan and some set operation read a failing node that
+they did not need and completed OK.
+
 Read errors armed at the reservation hit the root of ``tree_a`` or its leaf
 0, 1, 2, 7, 15 or last, in unions of a height-three tree with a small one and
 of two larger trees. After every MEM_ERROR of a set operation the testbench
 checks that the reservation equals the nodes allocated plus those returned,
 that the available count dropped by exactly the nodes kept, that no more
 nodes were kept than the output needs, that one fatal pulse came if and only
-if a node was kept, and that every written kept node carries ``tree_out`` and
+if a node was kept, that nodes were kept exactly when the model's merge
+produced an entry before the error, and that every written kept node carries ``tree_out`` and
 a level of the output. The run fails unless both outcomes occurred.

@@ -159,19 +159,17 @@ module fx_scanset
   logic              [NumStreams-1:0]                  head_valid;
   fx_entry_t         [NumStreams-1:0]                  head;
   logic              [NumStreams-1:0]                  stream_ended;
+  logic              [NumStreams-1:0]                  stream_failed;
   logic              [NumStreams-1:0]                  pop;
-  logic                                                merge_stop;
   logic                                                merge_out_valid_q;
   fx_entry_t                                           merge_out_q;
   logic                                                merge_out_ready;
   logic                                                merge_done;
+  logic                                                merge_error_q;
   fx_scanset_merge_e                                   merge_mode;
   logic              [NumStreams-1:0]                  stream_enable;
   logic              [NumStreams-1:0][NodeIdWidth-1:0] stream_root;
   logic              [NumStreams-1:0][HeightWidth-1:0] stream_height;
-  logic                                                any_error;
-
-  assign any_error = |fetch_error;
 
   always_comb begin
     unique case (op_q.opcode)
@@ -221,10 +219,12 @@ module fx_scanset
         .leaf       (leaf),
         .leaf_skip  (leaf_skip),
         .fetch_done (fetch_done[s]),
+        .fetch_error(fetch_error[s]),
         .pop        (pop[s]),
         .head_valid (head_valid[s]),
         .head_q     (head[s]),
         .ended      (stream_ended[s]),
+        .failed     (stream_failed[s]),
         .room       (stream_room[s])
     );
   end
@@ -236,15 +236,16 @@ module fx_scanset
       .start_mode     (merge_mode),
       .start_upper    (op_q.upper_key),
       .start_max_count(op_q.max_count),
-      .stop           (merge_stop),
       .head_valid     (head_valid),
       .head           (head),
       .ended          (stream_ended),
+      .failed         (stream_failed),
       .pop            (pop),
       .out_valid_q    (merge_out_valid_q),
       .out_q          (merge_out_q),
       .out_ready      (merge_out_ready),
-      .merge_done     (merge_done)
+      .merge_done     (merge_done),
+      .merge_error_q  (merge_error_q)
   );
 
   // Scan output
@@ -378,7 +379,6 @@ module fx_scanset
     result_d.ctx                 = op_q.ctx;
     stream_start                 = 1'b0;
     fetch_stop                   = 1'b0;
-    merge_stop                   = 1'b0;
     pack_start                   = 1'b0;
     plan_clear                   = 1'b0;
     plan_compute                 = 1'b0;
@@ -448,10 +448,7 @@ module fx_scanset
 
     unique case (state_q)
       CtlScan: begin
-        if (any_error) begin
-          merge_stop = 1'b1;
-        end
-        if (merge_done || any_error) begin
+        if (merge_done) begin
           fetch_stop = 1'b1;
           state_d = CtlScanDrain;
         end
@@ -459,7 +456,7 @@ module fx_scanset
       CtlScanDrain: begin
         if (fetch_quiet && pack_idle && merge_done) begin
           result_load = 1'b1;
-          if (any_error || pack_error_q) begin
+          if (merge_error_q || pack_error_q) begin
             result_d.status = StatusMemError;
           end else begin
             result_d.status = StatusOk;
@@ -470,17 +467,14 @@ module fx_scanset
         end
       end
       CtlCount: begin
-        if (any_error) begin
-          merge_stop = 1'b1;
-        end
-        if (merge_done || any_error) begin
+        if (merge_done) begin
           fetch_stop = 1'b1;
           state_d = CtlCountDrain;
         end
       end
       CtlCountDrain: begin
         if (fetch_quiet && merge_done) begin
-          if (any_error) begin
+          if (merge_error_q) begin
             result_load = 1'b1;
             result_d.status = StatusMemError;
             state_d = CtlResult;
@@ -512,13 +506,9 @@ module fx_scanset
         end
       end
       CtlBuild: begin
-        if (any_error) begin
-          merge_stop = 1'b1;
+        if (merge_done) begin
           fetch_stop = 1'b1;
-          state_d = CtlAbort;
-        end else if (merge_done) begin
-          fetch_stop = 1'b1;
-          state_d = CtlFinish;
+          state_d = merge_error_q ? CtlAbort : CtlFinish;
         end
       end
       CtlFinish: begin

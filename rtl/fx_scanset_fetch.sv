@@ -308,7 +308,7 @@ module fx_scanset_fetch
   always_comb begin
     fetch_quiet = !req_valid_q;
     for (int s = 0; s < NumStreams; s++) begin
-      fetch_done[s]  = state_q[s] == FetchDone;
+      fetch_done[s]  = (state_q[s] == FetchDone) && !error_q[s];
       fetch_error[s] = error_q[s];
       if ((state_q[s] != FetchIdle) && (state_q[s] != FetchDone)) begin
         fetch_quiet = 1'b0;

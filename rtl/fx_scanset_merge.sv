@@ -1,7 +1,9 @@
 // Merge of the two stream heads. Each cycle the registered head keys are
 // compared and the engine's operation decides which heads are popped and
 // which entry goes to the output register. A scan uses stream 0 alone and
-// stops at the upper key or the maximum count.
+// stops at the upper key or the maximum count. A failed stream ends the merge
+// with an error only when the step needs its head, so a read error on a
+// leaf that the result does not depend on is never reported.
 module fx_scanset_merge
   import fx_pkg::*;
   import fx_scanset_pkg::*;
@@ -13,17 +15,18 @@ module fx_scanset_merge
     input fx_scanset_merge_e                start_mode,
     input logic              [KeyWidth-1:0] start_upper,
     input logic              [        31:0] start_max_count,
-    input logic                             stop,
 
     input  logic      [NumStreams-1:0] head_valid,
     input  fx_entry_t [NumStreams-1:0] head,
     input  logic      [NumStreams-1:0] ended,
+    input  logic      [NumStreams-1:0] failed,
     output logic      [NumStreams-1:0] pop,
 
     output logic      out_valid_q,
     output fx_entry_t out_q,
     input  logic      out_ready,
-    output logic      merge_done
+    output logic      merge_done,
+    output logic      merge_error_q
 );
 
   fx_scanset_merge_e                   mode_q;
@@ -35,6 +38,7 @@ module fx_scanset_merge
   logic                                emit;
   logic              [StreamWidth-1:0] emit_stream;
   logic                                finish;
+  logic                                error;
   logic                                a_valid;
   logic                                b_valid;
   logic                                a_end;
@@ -58,7 +62,8 @@ module fx_scanset_merge
     emit = 1'b0;
     emit_stream = '0;
     finish = 1'b0;
-    if (!finished_q && !stop && out_free) begin
+    error = 1'b0;
+    if (!finished_q && out_free) begin
       unique case (mode_q)
         MergeScan: begin
           if (a_end || (left_q == '0) || (a_valid && a_above)) begin
@@ -102,21 +107,34 @@ module fx_scanset_merge
           end
         end
       endcase
+
+      // A step that cannot finish waits for every head that is neither
+      // present nor ended, and a failed one will never come
+      if (!finish && (failed != '0)) begin
+        error = 1'b1;
+        emit  = 1'b0;
+        pop   = '0;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      finished_q  <= 1'b1;
-      out_valid_q <= 1'b0;
-      mode_q      <= MergeScan;
+      finished_q    <= 1'b1;
+      merge_error_q <= 1'b0;
+      out_valid_q   <= 1'b0;
+      mode_q        <= MergeScan;
     end else if (start_valid) begin
-      finished_q  <= 1'b0;
-      out_valid_q <= 1'b0;
-      mode_q      <= start_mode;
+      finished_q    <= 1'b0;
+      merge_error_q <= 1'b0;
+      out_valid_q   <= 1'b0;
+      mode_q        <= start_mode;
     end else begin
-      if (finish || stop) begin
+      if (finish || error) begin
         finished_q <= 1'b1;
+      end
+      if (error) begin
+        merge_error_q <= 1'b1;
       end
       if (out_free) begin
         out_valid_q <= emit;

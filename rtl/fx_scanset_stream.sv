@@ -2,7 +2,8 @@
 // and one leaf fetched ahead, and presents the next entry in a head register
 // so the merge compares registered keys. The first leaf of a scan is
 // trimmed to the keys at or above the lower key in two steps, a parallel
-// compare and then a one-hot select of the first remaining entry.
+// compare and then a one-hot select of the first remaining entry. A read
+// error shows only once every leaf delivered before it has been consumed.
 module fx_scanset_stream
   import fx_pkg::*;
   import fx_scanset_pkg::*;
@@ -17,11 +18,13 @@ module fx_scanset_stream
     input fx_scanset_leaf_t leaf,
     input logic             leaf_skip,
     input logic             fetch_done,
+    input logic             fetch_error,
 
     input  logic      pop,
     output logic      head_valid,
     output fx_entry_t head_q,
     output logic      ended,
+    output logic      failed,
     output logic      room
 );
 
@@ -56,6 +59,7 @@ module fx_scanset_stream
   assign load_ahead   = !current_valid_q && ahead_valid_q;
   assign room         = !ahead_valid_q;
   assign ended        = fetch_done && !current_valid_q && !ahead_valid_q;
+  assign failed       = fetch_error && !current_valid_q && !ahead_valid_q;
 
   // Entry after the head, none past the last entry
   fx_entry_t next_head;

@@ -48,6 +48,9 @@ module fx_scanset_checker
     input logic                                set_op_q,
     input logic              [TreeIdWidth-1:0] tree_out_q,
     input logic              [ NumStreams-1:0] leaf_valid,
+    input logic              [ NumStreams-1:0] fetch_error,
+    input logic              [ NumStreams-1:0] stream_failed,
+    input logic                                merge_error_q,
     input logic              [ NumStreams-1:0] current_valid_q,
     input logic              [ NumStreams-1:0] ahead_valid_q,
     input logic              [ NumStreams-1:0] head_valid,
@@ -163,6 +166,22 @@ module fx_scanset_checker
   leaf_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (leaf_valid & current_valid_q & ahead_valid_q) == '0);
+
+  // A read error ends the stream's leaves and is reported only while the
+  // stream has nothing left to give
+  error_last_leaf_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (leaf_valid & fetch_error) == '0);
+
+  error_cause_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      merge_error_q
+  ) |-> $past(
+      stream_failed != '0
+  ) && !stream_start);
+
+  failed_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stream_failed & (head_valid | current_valid_q | ahead_valid_q)) == '0);
 
   pop_head_a :
   assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
@@ -340,6 +359,9 @@ bind fx_scanset fx_scanset_checker u_fx_scanset_checker (
     .set_op_q(set_op_q),
     .tree_out_q(op_q.tree_out),
     .leaf_valid(leaf_valid),
+    .fetch_error(fetch_error),
+    .stream_failed(stream_failed),
+    .merge_error_q(merge_error_q),
     .current_valid_q({g_stream[1].u_stream.current_valid_q, g_stream[0].u_stream.current_valid_q}),
     .ahead_valid_q({g_stream[1].u_stream.ahead_valid_q, g_stream[0].u_stream.ahead_valid_q}),
     .head_valid(head_valid),

@@ -665,6 +665,97 @@ module tb_fx_scanset;
     end
   endfunction
 
+  // Keys a stream can deliver from lo on, and how many of them come before
+  // the first failing node it reads
+  function automatic void stream_model(int unsigned tree, key_t lo, ref key_t keys[$],
+                                       output bit failed, output int unsigned fail_at);
+    int unsigned path[$];
+    int unsigned chain[$];
+    keys.delete();
+    failed = 0;
+    fail_at = 0;
+    if (tree_height[tree] == 0) return;
+    scan_path(tree, lo, path);
+    for (int i = 0; i + 1 < path.size(); i++) if (bad_node.exists(path[i])) failed = 1;
+    leaf_chain(tree, lo, chain);
+    foreach (chain[c]) begin
+      fx_node_t n = node_mem[chain[c]];
+      if (!failed && bad_node.exists(chain[c])) begin
+        failed  = 1;
+        fail_at = keys.size();
+      end
+      for (int e = 0; e < n.header.fill; e++) if (n.entries[e].key >= lo) keys.push_back(n.entries[e].key);
+    end
+  endfunction
+
+  // The merge of the specification on key lists: 1 if some step needs an
+  // entry at or past a failure, with the entries produced before that step
+  function automatic bit merge_model(int unsigned op, int unsigned a, int unsigned b, key_t lo, key_t hi,
+                                     longint unsigned max_count, output int unsigned produced);
+    key_t ka[$];
+    key_t kb[$];
+    bit fa;
+    bit fb;
+    int unsigned at_a;
+    int unsigned at_b;
+    int unsigned i = 0;
+    int unsigned j = 0;
+    produced = 0;
+    stream_model(a, lo, ka, fa, at_a);
+    if (op != OpScan) stream_model(b, 0, kb, fb, at_b);
+    else fb = 0;
+    forever begin
+      bit a_fail = fa && (i >= at_a);
+      bit b_fail = fb && (j >= at_b);
+      bit a_end = !a_fail && (i == ka.size());
+      bit b_end = !b_fail && (j == kb.size());
+      case (op)
+        OpScan: begin
+          if (produced == max_count || a_end) return 0;
+          if (a_fail) return 1;
+          if (ka[i] > hi) return 0;
+          produced++;
+          i++;
+        end
+        OpUnion: begin
+          if (a_end && b_end) return 0;
+          if (a_fail || b_fail) return 1;
+          if (!a_end && (b_end || ka[i] <= kb[j])) begin
+            if (!b_end && ka[i] == kb[j]) j++;
+            i++;
+          end else begin
+            j++;
+          end
+          produced++;
+        end
+        OpIntersect: begin
+          if (a_end || b_end) return 0;
+          if (a_fail || b_fail) return 1;
+          if (ka[i] == kb[j]) begin
+            produced++;
+            i++;
+            j++;
+          end else if (ka[i] < kb[j]) begin
+            i++;
+          end else begin
+            j++;
+          end
+        end
+        default: begin
+          if (a_end) return 0;
+          if (a_fail || b_fail) return 1;
+          if (b_end || ka[i] < kb[j]) begin
+            produced++;
+            i++;
+          end else begin
+            if (ka[i] == kb[j]) i++;
+            j++;
+          end
+        end
+      endcase
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Output tree walk
   // ---------------------------------------------------------------------------
@@ -842,6 +933,11 @@ module tb_fx_scanset;
   // ---------------------------------------------------------------------------
   // SCAN
   // ---------------------------------------------------------------------------
+  int unsigned scan_errors_expected = 0;
+  int unsigned scan_errors_ignored = 0;
+
+  // bad_mode: 0 none, 1 a node of the descent, 2 any node, 3 the leaf after
+  // the one that holds hi, which the stream reads ahead
   task automatic run_scan(int unsigned tree, key_t lo, key_t hi, int unsigned max_count,
                           int unsigned bad_mode = 0);
     fx_start_t s = new_start(OpScan);
@@ -850,7 +946,7 @@ module tb_fx_scanset;
     value_t expect_vals[$];
     int unsigned path[$];
     bit must_fail = 0;
-    bit may_fail = 0;
+    int unsigned produced;
     int unsigned updates_before = tree_updates;
 
     s.tree_a = tree;
@@ -880,7 +976,15 @@ module tb_fx_scanset;
       scan_path(tree, lo, path);
       if (bad_mode == 1) begin
         bad_node[path[$urandom_range(path.size() - 1)]] = 1;
-        must_fail = 1;
+      end else if (bad_mode == 3) begin
+        int unsigned chain[$];
+        int unsigned next_path[$];
+        int unsigned pick = 0;
+        leaf_chain(tree, lo, chain);
+        scan_path(tree, hi, next_path);
+        foreach (chain[c]) if (chain[c] == next_path[$]) pick = c + 1;
+        if (pick >= chain.size()) pick = chain.size() - 1;
+        bad_node[chain[pick]] = 1;
       end else begin
         int unsigned pick = $urandom_range(node_mem.num() - 1);
         foreach (node_mem[id]) begin
@@ -890,17 +994,19 @@ module tb_fx_scanset;
           end
           pick--;
         end
-        may_fail = 1;
       end
+      must_fail = merge_model(OpScan, tree, 0, lo, hi, max_count, produced);
       bad_armed = 1;
     end
 
     issue(s, r);
     bad_armed = 0;
+    if (bad_mode != 0 && must_fail) scan_errors_expected++;
+    if (bad_mode != 0 && !must_fail && bad_hits != 0) scan_errors_ignored++;
 
     if (out_errors_sent != 0) must_fail = 1;
     if (fatal_pulses != 0) fail("scan raised a fatal cause");
-    if (must_fail || (may_fail && r.status == StatusMemError)) begin
+    if (must_fail) begin
       if (r.status != StatusMemError || r.key != 0 || r.value != 0)
         fail($sformatf("scan expected MEM_ERROR, got status %0d key %h value %0d", r.status, r.key, r.value));
       return;
@@ -930,6 +1036,7 @@ module tb_fx_scanset;
   // ---------------------------------------------------------------------------
   int unsigned kept_ops = 0;
   int unsigned clean_aborts = 0;
+  int unsigned set_errors_ignored = 0;
 
   // After a read error: the reservation is balanced, and nodes taken in the
   // building pass stay allocated with one fatal pulse
@@ -948,13 +1055,12 @@ module tb_fx_scanset;
         fail($sformatf("kept node %0d has tree %0d level %0d", id, node_mem[id].header.tree,
                        node_mem[id].header.level));
     end
-    if (op_allocated != 0) kept_ops++;
-    else clean_aborts++;
   endfunction
 
   // bad_mode: 0 none, 1 leftmost path of A in pass one, 2 the same armed at the
-  // reservation, 3 any node of A or B, errors optional, 4 leaf bad_leaf of A
-  // (the root of A when negative) armed at the reservation
+  // reservation, 3 a node of A or B, 4 leaf bad_leaf of A (the root of A when
+  // negative) armed at the reservation, 5 leaf bad_leaf of B in pass one, 6
+  // the leaf of B after the one that holds the last key of A, in pass one
   task automatic run_set(int unsigned opcode, int unsigned a, int unsigned b, int unsigned out,
                          int unsigned available = 1000000, int unsigned bad_mode = 0,
                          int bad_leaf = -1);
@@ -970,7 +1076,8 @@ module tb_fx_scanset;
     logic [HeightWidth-1:0] out_height = tree_height[out];
     int unsigned updates_before = tree_updates;
     bit must_fail = 0;
-    bit may_fail = 0;
+    bit late = 0;
+    int unsigned produced = 0;
 
     s.tree_a = a;
     s.tree_b = b;
@@ -994,36 +1101,57 @@ module tb_fx_scanset;
         leaf_chain(a, 0, chain);
         if (bad_leaf < 0) bad_node[tree_root[a]] = 1;
         else bad_node[chain[(bad_leaf < chain.size()) ? bad_leaf : chain.size() - 1]] = 1;
-        must_fail = 1;
-        bad_arm_on_reserve = 1;
+        late = 1;
+      end else if (bad_mode >= 5 && tree_height[b] != 0) begin
+        int unsigned chain[$];
+        int unsigned pick = (bad_leaf < 0) ? 0 : bad_leaf;
+        leaf_chain(b, 0, chain);
+        if (bad_mode == 6) begin
+          key_t a_keys[$];
+          int unsigned last_path[$];
+          tree_keys(a, a_keys);
+          scan_path(b, a_keys[$], last_path);
+          foreach (chain[c]) if (chain[c] == last_path[$]) pick = c + 1;
+        end
+        bad_node[chain[(pick < chain.size()) ? pick : chain.size() - 1]] = 1;
       end else if (bad_mode == 3) begin
         int unsigned pick;
         int unsigned source = $urandom_range(1) ? a : b;
         if (tree_height[source] == 0) source = a;
         scan_path(source, {$urandom, $urandom}, path);
         bad_node[path[$urandom_range(path.size() - 1)]] = 1;
-        may_fail = 1;
-        bad_armed = 1;
       end else begin
-        // An intersection with an empty tree_b may finish before tree_a is read
         scan_path(a, 0, path);
         bad_node[path[$urandom_range(path.size() - 1)]] = 1;
-        if (opcode == OpIntersect && tree_height[b] == 0) may_fail = 1;
-        else must_fail = 1;
-        if (bad_mode == 2 && keys.size() != 0) bad_arm_on_reserve = 1;
-        else bad_armed = 1;
+        late = bad_mode == 2;
       end
+
+      // Errors armed at the reservation hit the building pass only, which
+      // does not run for an empty result
+      if (late && keys.size() == 0) begin
+        must_fail = 0;
+      end else begin
+        must_fail = merge_model(opcode, a, b, 0, KeyMax, 0, produced);
+      end
+      if (late) bad_arm_on_reserve = 1;
+      else bad_armed = 1;
     end
 
     issue(s, r);
     bad_armed = 0;
     bad_arm_on_reserve = 0;
+    if (!must_fail && bad_hits != 0) set_errors_ignored++;
 
-    if (must_fail || (may_fail && r.status == StatusMemError)) begin
+    if (must_fail) begin
       if (r.status != StatusMemError || r.key != 0 || r.value != 0 || r.changed)
         fail($sformatf("set op expected MEM_ERROR, got status %0d value %0d", r.status, r.value));
       if (tree_updates != updates_before) fail("set op published after a read error");
       check_kept(out, available, expect_nodes, expect_height);
+      if (late && op_allocated != 0) kept_ops++;
+      else if (late) clean_aborts++;
+      if ((op_allocated != 0) != (late && produced != 0))
+        fail($sformatf("%0d nodes kept, %0d entries produced before the error in pass %0d", op_allocated,
+                       produced, late ? 2 : 1));
       tree_root[out] = out_root;
       tree_height[out] = out_height;
       return;
@@ -1231,6 +1359,23 @@ module tb_fx_scanset;
     run_set(OpDifference, 5, 6, fresh_output(), 1000000, 3);
     run_set(OpUnion, 2, 3, fresh_output(), 1000000, 3);
 
+    // Read errors on leaves read ahead: needed or not as the merge decides
+    for (int i = 0; i < 6; i++) begin
+      automatic int unsigned t = 2 + $urandom_range(2);
+      automatic key_t lo = some_key(t);
+      set_traffic(i % 3);
+      run_scan(t, lo, lo + $urandom_range(64'h400), 1000, 3);
+      run_scan(t, lo, some_key(t), 1 + $urandom_range(40), 3);
+    end
+    for (int i = 0; i < 6; i++) begin
+      set_traffic(i % 3);
+      run_set(OpIntersect, 8, 5, fresh_output(), 1000000, 5, i);
+      run_set(OpDifference, 8, 5, fresh_output(), 1000000, 5, i);
+      run_set(OpIntersect, 1, 3, fresh_output(), 1000000, 5, i);
+      run_set(OpIntersect, 8, 5, fresh_output(), 1000000, 6);
+      run_set(OpDifference, 8, 11, fresh_output(), 1000000, 6);
+    end
+
     // Read errors at several points of the building pass
     foreach (build_error_points[i]) begin
       set_traffic(i % 3);
@@ -1280,10 +1425,13 @@ module tb_fx_scanset;
              output_heights[3]);
     $display("read errors after the reservation: %0d kept nodes and halted, %0d returned everything",
              kept_ops, clean_aborts);
+    $display("read errors on nodes not needed: scans %0d, set operations %0d (scans needing one %0d)",
+             scan_errors_ignored, set_errors_ignored, scan_errors_expected);
     if (errors == 0 && completed >= MinOps && ops_by_status[StatusNoSpace] != 0 &&
         output_heights[1] != 0 && output_heights[2] != 0 && output_heights[3] != 0 &&
         ops_by_status[StatusInvalid] != 0 && ops_by_status[StatusOutputNotEmpty] != 0 &&
-        ops_by_status[StatusMemError] != 0 && kept_ops != 0 && clean_aborts != 0)
+        ops_by_status[StatusMemError] != 0 && kept_ops != 0 && clean_aborts != 0 &&
+        scan_errors_ignored != 0 && set_errors_ignored != 0)
       $display("PASSED tb_fx_scanset");
     else
       $error("FAILED tb_fx_scanset: %0d errors, %0d operations", errors, completed);
