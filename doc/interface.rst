@@ -548,6 +548,50 @@ nodes that the output needs cannot be reserved it completes NO_SPACE. In all
 three cases no tree changes. ``tree_a`` may equal ``tree_b``. An empty result
 leaves the output tree empty and does not count as a change.
 
+A set operation merges its inputs twice. The first pass counts the result and
+reserves the ``N`` nodes of the output, and the second pass builds the output
+from the left, allocating each node as it opens it. A node read error in the
+first pass completes MEM_ERROR and changes nothing. In the second pass the
+outcome depends on how many result entries the pass had produced when it
+needed the failed node:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entries produced before the error
+     - Outcome
+   * - none
+     - MEM_ERROR. No node was allocated, the whole reservation is returned
+       and nothing changes.
+   * - one or more
+     - MEM_ERROR and a fatal halt with ``FATAL_CAUSE`` bit 2. The operation
+       keeps the ``n`` nodes it allocated (``1 <= n <= N``) and returns the
+       other ``N - n`` of its reservation.
+
+In both cases ``tree_out`` stays empty and its CSN does not change. After a
+halt, ``BUMP`` and ``STACK_DEPTH`` stand as after the ``n`` allocations, and
+``AVAILABLE`` is ``n`` lower than before the operation. The kept nodes are
+below ``BUMP``, on no tree and not free. Every kept node but at most one per
+level of the full output (the node that level had open) has been written
+with tree id ``tree_out``, and the others keep their old contents in memory.
+The engine cannot give the kept nodes back itself, because their ids are held
+only in the written nodes.
+
+A verifier therefore checks the pool balance after such a halt as
+
+``POOL_SIZE = reachable + STACK_DEPTH + LIMBO_COUNT + (POOL_SIZE - BUMP) + n``
+
+where ``reachable`` counts the nodes of every tree and ``n`` must lie in
+``1 .. N``. At most ``height`` of the kept nodes (the output's full height)
+may lack the ``tree_out`` header.
+
+To recover the kept nodes, software waits for ``STATUS.IDLE``, flushes, and
+reads the tree table, ``BUMP``, ``STACK_DEPTH`` and the free-list region. The
+kept ids are those below ``BUMP`` that no tree reaches and that are not among
+the first ``STACK_DEPTH`` ids of the region. Software then resets the block,
+writes the tree table and ``BUMP`` back, stores the kept ids in the region
+after the stack and writes ``STACK_DEPTH`` as the old depth plus ``n``.
+
 Commit sequence numbers
 -----------------------
 
@@ -615,12 +659,17 @@ Errors
        complete. ``SQ_HEAD`` stays at the first descriptor of the failed
        fetch. Re-enabling the ring clears the error.
    * - Error response on a node read for a lookup, PRED, SUCC, MIN, MAX,
-       COUNT, the first pass of an INSERT or DELETE, a scan or a set
-       operation input
+       COUNT or the first pass of an INSERT or DELETE
      - That command completes MEM_ERROR. Other commands waiting for the same
        node also complete MEM_ERROR. The node is not cached.
+   * - Error response on a node read for a SCAN or a set operation input
+     - The command completes MEM_ERROR only if its result depends on the
+       node, as `Read errors in scans and set operations`_ defines. The node
+       is not cached.
    * - Error response on a node read in an update's second pass or
-       modification, on any node write or on any completion write
+       modification, or in a set operation's second pass after it produced
+       a result entry (see `Set operations`_), on any node write or on any
+       completion write
      - Fatal. The engine stops taking commands from every ring, sets
        ``STATUS.FATAL``, the cause bit and ``INT_STATUS`` bit 16. Commands
        already in flight may complete. Only reset clears it.
@@ -631,6 +680,46 @@ Errors
        hand-in rules can cause
      - That command completes MEM_ERROR without writing any node, and
        ``STATUS.TREE_FAULT`` is set. Commands on other trees go on.
+
+Read errors in scans and set operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+SCAN and the set operations read each input as a sequence of entries in key
+order. For a SCAN the input is the pairs of ``tree_a`` at or above ``key``,
+read from the root down to the leaf that holds ``key`` and then along the
+right links. For a set operation each input is all pairs of its tree, read
+from the root down the leftmost path and then along the right links. The
+engine may read one leaf of each input ahead of what it needs.
+
+A failed read of one of these nodes makes the input unavailable from the
+first entry in or after that node (position 0 for a node above the first
+leaf). An input that is unavailable at its current position has not ended
+there, even if no entry follows. The engine then steps through the inputs
+as a serial merge would, with a current position in each:
+
+- SCAN stops at once when ``key`` is above ``upper_key``, and once
+  ``max_count`` pairs are written. Otherwise it looks at
+  ``tree_a``, stops if it has ended or its entry is above ``upper_key``, and
+  else writes the entry and moves on.
+- UNION stops once both inputs have ended. Otherwise it looks at both, takes
+  the smaller entry (``tree_a``'s on equal keys) and moves past it in each
+  input that holds the key.
+- INTERSECT stops once either input has ended. Otherwise it looks at both,
+  takes ``tree_a``'s entry on equal keys and moves past the smaller key
+  (both on equal keys).
+- DIFFERENCE stops once ``tree_a`` has ended. Otherwise it looks at both,
+  takes ``tree_a``'s entry when it is below ``tree_b``'s or ``tree_b`` has
+  ended, and moves as INTERSECT does.
+
+The command completes MEM_ERROR exactly when a step looks at an input that
+is unavailable at its current position. A failed read of any other node,
+among them a leaf read ahead that no step looked at, changes nothing. For
+example, a SCAN of keys 10 to 20 whose last pair in range is also the last
+entry of its leaf must look at the next leaf to learn that its first key is
+above 20, so a failure of that leaf is reported. With ``max_count`` reached
+at that pair instead, the same failure is not reported. A set operation runs
+the merge twice (see `Set operations`_), and an error in the second run can
+halt the engine.
 
 Reset
 -----
