@@ -35,7 +35,10 @@ module fx_search
     input  logic                             cache_wake_valid,
     input  fx_wake_t                         cache_wake,
     // Node reclaim
-    output logic           [NumContexts-1:0] search_mem_pass_active
+    output logic           [NumContexts-1:0] search_mem_pass_active,
+
+    // Front end
+    output logic search_fe_tree_fault
 );
 
   localparam int unsigned TreeReadDelay = 2;
@@ -418,11 +421,8 @@ module fx_search
       .path_write           (search_cache_path_write)
   );
 
-  // Pulse for each command that gives up its descent. It has no port until
-  // the front end takes it for STATUS.TREE_FAULT.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Pulse for each command that gives up its descent
   logic tree_fault_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,6 +431,8 @@ module fx_search
       tree_fault_q <= update_valid && update.fault;
     end
   end
+
+  assign search_fe_tree_fault = tree_fault_q;
 
   // Context updates, at most one event per context and cycle
   logic                  rsp_requeue;

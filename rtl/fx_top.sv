@@ -228,6 +228,7 @@ module fx_top
 
   // Traversal passes that keep freed nodes in limbo
   logic [NumContexts-1:0] search_mem_pass_active;
+  logic                   search_fe_tree_fault;
   logic [NumContexts-1:0] upd_mem_pass_active;
   logic [NumContexts-1:0] pass_active;
 
@@ -304,7 +305,7 @@ module fx_top
     .fe_mem_stack_write     (fe_mem_stack_write),
     .mem_fe_fatal           (mem_fe_fatal),
     .mem_fe_idle            (mem_fe_idle),
-    .search_fe_tree_fault   (1'b0)
+    .search_fe_tree_fault   (search_fe_tree_fault)
   );
 
   fx_dispatch u_dispatch (
@@ -361,7 +362,8 @@ module fx_top
     .cache_search_rsp             (cache_search_rsp),
     .cache_wake_valid             (cache_wake_valid),
     .cache_wake                   (cache_wake),
-    .search_mem_pass_active       (search_mem_pass_active)
+    .search_mem_pass_active       (search_mem_pass_active),
+    .search_fe_tree_fault         (search_fe_tree_fault)
   );
 
   fx_nodecache u_nodecache (
