@@ -51,7 +51,9 @@ pointer, so the free takes one index after the ring choice), and the owed count 
 owed count rises at select rather than at the dispatcher handshake, so a
 younger command one stage behind still sees it. In the compose stage the key
 is built and the command is checked, and the result goes into a three-entry
-queue whose head drives ``fe_disp_op_valid``. The select stage only fires
+queue whose head drives ``fe_disp_op_valid``. The queue's read and write
+pointers are one-hot over the three entries, so no index can point past
+them. The select stage only fires
 when the queue and the stage behind it have room, and never in a cycle where
 a fetch beat writes the pool.
 
@@ -232,7 +234,8 @@ Assertions
 
 A checker bound into ``fx_frontend`` asserts the following. The AXI4-Lite
 ready signals and responses stay low in reset. ``STATUS.TREE_FAULT`` follows
-the rule above, with the clear decoded from the register port. Every valid with a ready, on
+the rule above, with the clear decoded from the register port. The decode
+queue's pointers stay one-hot. Every valid with a ready, on
 either side, stays high with a stable payload until it is taken. Fetch
 bursts have an even beat count of at most 32, are 64-byte aligned and stay
 inside one 4 KiB page. A retirement that writes a result register finds that
