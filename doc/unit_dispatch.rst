@@ -65,6 +65,14 @@ A context is ready when it holds hazards, has not started and its row is
 empty. Each start port offers its oldest ready context, found through the
 32x32 age matrix, and falls back to the op in the row write stage. Once
 offered, a start is held on the same context until the engine takes it.
+
+The age matrix keeps one flop per pair of contexts, 496 in all. The flop of
+the pair i < j says that j was taken before i, and it is written whenever
+either context is allocated, so a new op becomes younger than every other
+context. The other half of the matrix is the inverse of the stored half. The
+bits of a context that is not in use are stale, which is harmless because
+every reader masks the matrix with candidates or rows that name only
+contexts in use.
 Results of all three engines are always accepted and written into the result
 RAM of their engine at the context's address.
 
@@ -252,11 +260,12 @@ Pipeline model
 
 A Murphi model of the pipeline is checked with rumur. It contains the context
 flags, the age matrix, the dependency matrix, the compare stage with its
-bypass, the masked row write, the start select, the ring lists and the two
-retire stages, cycle by cycle as in the RTL. The front end, the engine's
-results and the retire port are free inputs, and every idle field is
-undefined. The size is two rings, four contexts, two keys and one tree, with
-ops of all four classes. It checks these properties:
+bypass, the masked row write, the registered start offer with its hold, the
+ring lists and the two retire stages, cycle by cycle as in the RTL. The front
+end, the engine's start ready and results, and the retire port are free
+inputs, and every idle field is undefined. The size is two rings, four
+contexts, two keys and one tree, with ops of all four classes. It checks these
+properties:
 
 - every context in use is listed exactly once, and a context is freed only
   while in use and after its result,
@@ -265,54 +274,26 @@ ops of all four classes. It checks these properties:
 - no op starts while an older conflicting op has not retired, and no two
   conflicting ops run at once,
 - the oldest op that holds hazards always has an empty row,
+- an offer names a context in use that has not started and either holds
+  hazards with an empty row or is in the row write stage,
 - every retirement is the oldest op of its ring.
 
-.. list-table::
-   :header-rows: 1
+The offer is chosen as in ``fx_dispatch_start``: the held offer while the
+engine refuses it, else the oldest context that will hold hazards with an
+empty row and not have started in the next cycle, else the op in the compare
+stage when it will enter the row write stage without a conflict. The model
+has one start port. The search and scan ports run the same logic on disjoint
+sets of contexts, and the update port starts a context that already holds
+its hazards and has an empty row. The results of the runs are recorded in
+the protocol model document.
 
-   * - Variant
-     - Result
-     - States
-     - Time
-   * - as designed
-     - no error
-     - 955,391
-     - 84 s
-   * - without the row write mask
-     - invariant "no row bit names a free context" fails
-     - 443,841
-     - 20 s
-   * - without the bypass
-     - assertion "op started before an older conflicting op retired"
-     - 2,626
-     - 0.1 s
-
-The times are wall-clock on eight threads. Without the mask, rumur finds a
-trace of seven cycles on one ring: an INSERT of key 0 starts and finishes, two
-SEARCH ops of key 0 queue behind it, and a third SEARCH is compared while the
-INSERT still holds hazards. The INSERT retires in the cycle of that SEARCH's
-row write, and the row write sets the bit again after the column clear. The
-SEARCH then waits on a free context. Without the bypass, an INSERT of key 0 on
-ring 1 is followed in the next cycle by a SEARCH of key 0 on ring 0. The
-SEARCH is compared while the INSERT is in the row write stage, sees no hazard
-and starts while the INSERT is still running.
-
-The model was written before the update and scan ports were added and has
-not been run again. The two-pass flow does not change the hazard pipeline it
-covers. Routing decides only which start port a ready context leaves by, and
-the second pass starts a context that already holds its hazards and has an
-empty row. The hold bit, the row, the age matrix and the release at
-retirement follow the same rules for every op, and the model's engine results
-are free inputs, so a lookup result followed by an update result behaves like
-one late result.
-
-We made a few choices to keep the run under two minutes. Context ids are a
-symmetric type. The lowest free context is taken, which loses no behaviour
-because a free context holds no data. The engine always takes a start (the
-start hold register is left out), and the ring that retires is a free choice
-instead of the round robin, which covers every arbitration order. INVALID ops
-are left out because they never enter the matrix. Results carry no data and
-CSNs are not modelled.
+We made a few choices to keep the run small. Context ids are a symmetric
+type. The lowest free context is taken, which loses no behaviour because a
+free context holds no data. The ring that retires is a free choice instead of
+the round robin, which covers every arbitration order. INVALID ops are left
+out because they never enter the matrix. A lookup result followed by an
+update result behaves like one late result, so the second pass is not
+modelled. Results carry no data and CSNs are not modelled.
 
 Verification
 ------------
@@ -348,8 +329,9 @@ The bound checker asserts the handshakes of all ports, routing by opcode,
 that a context is allocated only when free, started once on its first port
 and at most once on the update port, answered once per start and freed once,
 that a DELETE of an absent key is finished by its lookup, that the ring lists
-account for every context in use, and that no row bit names a context
-without hazards.
+account for every context in use, that no row bit names a context
+without hazards, and that every hazard entry in use has the shape of an
+accepted op.
 
 Removing the row write mask from the RTL trips the row assertion and the
 watchdog, removing the bypass trips the scoreboard's ordering check, and

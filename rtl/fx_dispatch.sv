@@ -123,7 +123,7 @@ module fx_dispatch
   ctx_mask_t ctx_scan_q;
   ctx_mask_t ctx_writer_q;
   ctx_mask_t ctx_delete_q;
-  ctx_mask_t older_q[Contexts];
+  ctx_mask_t older[Contexts];
   ctx_mask_t row_q[Contexts];
   fx_op_info_t info_table_q[Contexts];
   logic [KeyWidth-1:0] key_table_q[Contexts];
@@ -333,7 +333,7 @@ module fx_dispatch
       .clk              (clk),
       .rst_n            (rst_n),
       .candidate_next   (search_candidate_next),
-      .older            (older_q),
+      .older            (older),
       .bypass_valid_next(ready_s1 && !s1_scan_q),
       .bypass_ctx_next  (s1_ctx_q),
       .data_write       (accept_s0),
@@ -354,7 +354,7 @@ module fx_dispatch
       .clk              (clk),
       .rst_n            (rst_n),
       .candidate_next   (scan_candidate_next),
-      .older            (older_q),
+      .older            (older),
       .bypass_valid_next(ready_s1 && s1_scan_q),
       .bypass_ctx_next  (s1_ctx_q),
       .data_write       (accept_s0),
@@ -376,7 +376,7 @@ module fx_dispatch
       .clk              (clk),
       .rst_n            (rst_n),
       .candidate_next   (upd_candidate_next),
-      .older            (older_q),
+      .older            (older),
       .bypass_valid_next(1'b0),
       .bypass_ctx_next  ('0),
       .data_write       (accept_s0),
@@ -579,20 +579,26 @@ module fx_dispatch
     end
   end
 
-  // Age matrix, a new op is younger than every context in use
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < Contexts; i++) begin
-        older_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < Contexts; i++) begin
-        if (alloc_onehot_s0[i]) begin
-          older_q[i] <= ctx_valid_q;
-        end else if (accept_s0) begin
-          older_q[i] <= older_q[i] & ~alloc_onehot_s0;
+  // Age matrix. Only the upper triangle is stored, because the order of two
+  // contexts is one bit: pair_older_q of i < j is set when j was taken before
+  // i. A new op is younger than every other context. The bits of contexts
+  // not in use are stale, and every reader masks them with its own candidates.
+  for (genvar i = 0; i < Contexts; i++) begin : g_age
+    assign older[i][i] = 1'b0;
+
+    for (genvar j = i + 1; j < Contexts; j++) begin : g_pair
+      logic pair_older_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pair_older_q <= 1'b0;
+        end else if (alloc_onehot_s0[i] || alloc_onehot_s0[j]) begin
+          pair_older_q <= alloc_onehot_s0[i];
         end
       end
+
+      assign older[i][j] = pair_older_q;
+      assign older[j][i] = !pair_older_q;
     end
   end
 

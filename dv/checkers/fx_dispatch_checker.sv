@@ -45,7 +45,7 @@ module fx_dispatch_checker
     input logic          [Contexts-1:0] ctx_writer_q,
     input logic          [Contexts-1:0] ctx_delete_q,
     input logic          [Contexts-1:0] row_q                   [Contexts],
-    input logic          [Contexts-1:0] older_q                 [Contexts],
+    input logic          [Contexts-1:0] older                   [Contexts],
     input fx_dispatch_pkg::fx_hazard_t  hazard_table_q          [Contexts],
     input logic          [CtxWidth-1:0] alloc_ctx_s0,
     input logic          [CtxWidth-1:0] release_ctx_s3,
@@ -305,7 +305,7 @@ module fx_dispatch_checker
     a_row_names_holder :
     assert property ((row_q[i] & ~ctx_hold_q) == '0);
     a_row_older :
-    assert property ((row_q[i] & ~older_q[i]) == '0);
+    assert property ((row_q[i] & ~older[i]) == '0);
     a_row_in_use :
     assert property ((row_q[i] != '0) |-> ctx_valid_q[i] && !ctx_started_q[i]);
   end

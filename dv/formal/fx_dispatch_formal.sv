@@ -402,25 +402,25 @@ module fx_dispatch_formal
   always_comb begin
     age_order = 1'b1;
     for (int i = 0; i < Contexts; i++) begin
-      if (u_dut.older_q[i][i]) begin
+      if (u_dut.older[i][i]) begin
         age_order = 1'b0;
       end
       for (int j = 0; j < Contexts; j++) begin
         if ((i != j) && valid_flags[i] && valid_flags[j] &&
-            (u_dut.older_q[i][j] == u_dut.older_q[j][i])) begin
+            (u_dut.older[i][j] == u_dut.older[j][i])) begin
           age_order = 1'b0;
         end
         for (int k = 0; k < Contexts; k++) begin
-          if (valid_flags[i] && valid_flags[j] && valid_flags[k] && u_dut.older_q[i][j] &&
-              u_dut.older_q[j][k] && !u_dut.older_q[i][k]) begin
+          if (valid_flags[i] && valid_flags[j] && valid_flags[k] && u_dut.older[i][j] &&
+              u_dut.older[j][k] && !u_dut.older[i][k]) begin
             age_order = 1'b0;
           end
         end
       end
-      if (s1_onehot[i] && ((valid_flags & ~s1_onehot & ~u_dut.older_q[i]) != '0)) begin
+      if (s1_onehot[i] && ((valid_flags & ~s1_onehot & ~u_dut.older[i]) != '0)) begin
         age_order = 1'b0;
       end
-      if (s2_onehot[i] && ((valid_flags & ~s1_onehot & ~s2_onehot & ~u_dut.older_q[i]) != '0)) begin
+      if (s2_onehot[i] && ((valid_flags & ~s1_onehot & ~s2_onehot & ~u_dut.older[i]) != '0)) begin
         age_order = 1'b0;
       end
     end
@@ -634,7 +634,7 @@ module fx_dispatch_formal
       if (rst_n) begin
         row_in_use : assert ((u_dut.row_q[i] & ~in_use_q) == '0);
         row_holder : assert ((u_dut.row_q[i] & ~u_dut.ctx_hold_q) == '0);
-        row_older : assert ((u_dut.row_q[i] & ~u_dut.older_q[i]) == '0);
+        row_older : assert ((u_dut.row_q[i] & ~u_dut.older[i]) == '0);
       end
     end
   end
