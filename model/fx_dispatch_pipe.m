@@ -55,6 +55,9 @@ var
   compare_stage: stage_t;
   write_stage: compare_stage_t;
 
+  -- Registered start offer, held until the engine takes it
+  offer: stage_t;
+
   -- Ring order and retirement pipeline
   ring_queue: array [ring_t] of ring_queue_t;
   select_stage: stage_t;
@@ -69,6 +72,7 @@ var
   in_result_ctx: ctx_t;
   in_retire_ring: ring_t;
   in_retire_ready: boolean;
+  in_start_ready: boolean;
 
 function is_key_class(c: class_t): boolean;
 begin
@@ -114,9 +118,13 @@ var
   release: boolean;
   release_ctx: ctx_t;
   row_next: ctx_set_t;
-  s2_ready: boolean;
-  start_valid: boolean;
-  start_ctx: ctx_t;
+  start_fire: boolean;
+  hold_next: ctx_set_t;
+  started_next: boolean;
+  row_empty_next: boolean;
+  bypass: boolean;
+  offer_next: boolean;
+  offer_ctx_next: ctx_t;
   candidate: ctx_set_t;
   oldest: boolean;
   head_ready: boolean;
@@ -154,8 +162,7 @@ begin
     endif;
   endif;
 
-  -- Row write stage, ready without a wait on the release of this cycle
-  s2_ready := false;
+  -- Row write stage
   if write_stage.valid then
     for c: ctx_t do
       if MaskRowWrite then
@@ -164,33 +171,56 @@ begin
         row_next[c] := write_stage.conflict[c];
       endif;
     endfor;
-    s2_ready := forall c: ctx_t do !(write_stage.conflict[c] & ctx_hold[c]) endforall;
   endif;
 
-  -- Start select, oldest first, then the op in the row write stage
-  start_valid := false;
-  for c: ctx_t do
-    candidate[c] := ctx_hold[c] & !ctx_started[c] & row_empty(c);
-  endfor;
-  for c: ctx_t do
-    oldest := candidate[c] & forall d: ctx_t do !(candidate[d] & older[c][d]) endforall;
-    if oldest then
-      start_valid := true;
-      start_ctx := c;
-    endif;
-  endfor;
-  if !start_valid & s2_ready then
-    start_valid := true;
-    start_ctx := write_stage.ctx;
-  endif;
-
-  -- Start handshake
-  if start_valid then
-    assert !ctx_started[start_ctx] "context started twice";
+  -- Start handshake of the registered offer
+  start_fire := offer.valid & in_start_ready;
+  if start_fire then
+    assert ctx_valid[offer.ctx] "offer of a free context";
+    assert !ctx_started[offer.ctx] "context started twice";
     for d: ctx_t do
-      assert !(ctx_valid[d] & older[start_ctx][d] & ctx_conflicts(start_ctx, d))
+      assert !(ctx_valid[d] & older[offer.ctx][d] & ctx_conflicts(offer.ctx, d))
         "op started before an older conflicting op retired";
     endfor;
+  endif;
+
+  -- Candidates of the next cycle. A row that holds only the retiring context
+  -- empties at the retire handshake, and the row written now is the new row.
+  for c: ctx_t do
+    hold_next[c] := (ctx_hold[c] | (write_stage.valid & write_stage.ctx = c))
+      & !(release & release_ctx = c);
+    started_next := ctx_started[c] | (start_fire & offer.ctx = c);
+    if write_stage.valid & write_stage.ctx = c then
+      row_empty_next := forall d: ctx_t do !row_next[d] endforall;
+    else
+      row_empty_next := forall d: ctx_t do !row[c][d] | (release & release_ctx = d) endforall;
+    endif;
+    candidate[c] := hold_next[c] & !started_next & row_empty_next;
+  endfor;
+
+  -- The op in the compare stage, if it enters the row write stage ready
+  bypass := false;
+  if compare_stage.valid then
+    bypass := forall c: ctx_t do !(compare_conflict[c] & hold_next[c]) endforall;
+  endif;
+
+  -- Next offer: the held one, else the oldest candidate, else the bypass
+  offer_next := false;
+  if offer.valid & !in_start_ready then
+    offer_next := true;
+    offer_ctx_next := offer.ctx;
+  else
+    for c: ctx_t do
+      oldest := candidate[c] & forall d: ctx_t do !(candidate[d] & older[c][d]) endforall;
+      if oldest then
+        offer_next := true;
+        offer_ctx_next := c;
+      endif;
+    endfor;
+    if !offer_next & bypass then
+      offer_next := true;
+      offer_ctx_next := compare_stage.ctx;
+    endif;
   endif;
 
   -- Retire select
@@ -218,8 +248,16 @@ begin
 
   -- State update
 
-  if start_valid then
-    ctx_started[start_ctx] := true;
+  if start_fire then
+    ctx_started[offer.ctx] := true;
+  endif;
+
+  if offer_next then
+    offer.valid := true;
+    offer.ctx := offer_ctx_next;
+  else
+    offer.valid := false;
+    undefine offer.ctx;
   endif;
 
   if in_result_valid then
@@ -319,6 +357,7 @@ begin
   undefine in_result_ctx;
   undefine in_retire_ring;
   undefine in_retire_ready;
+  undefine in_start_ready;
 end;
 
 startstate
@@ -341,6 +380,8 @@ begin
   write_stage.valid := false;
   undefine write_stage.ctx;
   undefine write_stage.conflict;
+  offer.valid := false;
+  undefine offer.ctx;
   for r: ring_t do
     ring_queue[r].count := 0;
     undefine ring_queue[r].entries;
@@ -354,8 +395,8 @@ end;
 
 -- The front end, the engine and the retire port are free inputs. Free
 -- contexts hold no data, so taking the lowest one loses no behaviour under
--- the context symmetry. The engine always takes a start.
-ruleset retire_ring: ring_t; retire_ready: boolean do
+-- the context symmetry.
+ruleset retire_ring: ring_t; retire_ready: boolean; start_ready: boolean do
 
   ruleset op_class: class_t; op_key: key_t; op_ring: ring_t do
     ruleset result_ctx: ctx_t do
@@ -371,6 +412,7 @@ ruleset retire_ring: ring_t; retire_ready: boolean do
         in_result_ctx := result_ctx;
         in_retire_ring := retire_ring;
         in_retire_ready := retire_ready;
+        in_start_ready := start_ready;
         clock_cycle();
         clear_inputs();
       end;
@@ -387,6 +429,7 @@ ruleset retire_ring: ring_t; retire_ready: boolean do
       in_result_valid := false;
       in_retire_ring := retire_ring;
       in_retire_ready := retire_ready;
+      in_start_ready := start_ready;
       clock_cycle();
       clear_inputs();
     end;
@@ -402,6 +445,7 @@ ruleset retire_ring: ring_t; retire_ready: boolean do
       in_result_ctx := result_ctx;
       in_retire_ring := retire_ring;
       in_retire_ready := retire_ready;
+      in_start_ready := start_ready;
       clock_cycle();
       clear_inputs();
     end;
@@ -414,6 +458,7 @@ ruleset retire_ring: ring_t; retire_ready: boolean do
     in_result_valid := false;
     in_retire_ring := retire_ring;
     in_retire_ready := retire_ready;
+    in_start_ready := start_ready;
     clock_cycle();
     clear_inputs();
   end;
@@ -433,7 +478,8 @@ invariant "context accounting"
         & !(select_stage.valid & select_stage.ctx = c)
         & !(output_stage.valid & output_stage.ctx = c)
         & !(compare_stage.valid & compare_stage.ctx = c)
-        & !(write_stage.valid & write_stage.ctx = c)))
+        & !(write_stage.valid & write_stage.ctx = c)
+        & !(offer.valid & offer.ctx = c)))
   endforall;
 
 invariant "ring queue entries distinct"
@@ -466,3 +512,10 @@ invariant "every older conflict is recorded"
     (ctx_hold[i] & ctx_hold[j] & older[i][j] & ctx_conflicts(i, j) & !ctx_started[i])
       -> row[i][j]
   endforall endforall;
+
+-- A held offer names an op that has not started and still has an empty row
+invariant "offer stays startable"
+  offer.valid ->
+    (!ctx_started[offer.ctx]
+      & ((ctx_hold[offer.ctx] & row_empty(offer.ctx))
+        | (write_stage.valid & write_stage.ctx = offer.ctx)))
