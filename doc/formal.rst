@@ -33,7 +33,7 @@ Runs
      - abc bmc3
      - bounded, 20 cycles after reset
      - pass
-     - 96 s
+     - 91 s
    * - ``formal/dispatch_order.sby``, task ``cover``
      - the same
      - smtbmc yices
@@ -45,24 +45,24 @@ Runs
      - smtbmc yices
      - k-induction, depth 4
      - full proof
-     - 58 s
+     - 75 s
    * - ``formal/update_latch.sby``, task ``bmc``
      - the same
      - abc bmc3
      - bounded, 10 cycles
      - pass
-     - 6 s
+     - 8 s
    * - ``formal/update_latch.sby``, task ``cover``
      - the same
      - smtbmc yices
      - reachability, up to 12 cycles
      - every cover reached
-     - under 1 s
+     - 1 s
 
 Times are the processor time that SymbiYosys reports for one ``make
-formal``, 2 minutes 44 seconds for all five. That run took 14.6 minutes of
+formal``, about three minutes for all five. That run took 26.5 minutes of
 wall-clock time, because the machine was shared at a load average of about
-80 on eight cores. The work directories go to
+90 on eight cores. The work directories go to
 ``build/formal``. A run passes only when SymbiYosys ends with ``DONE (PASS``,
 so an undecided induction counts as a failure.
 

@@ -295,6 +295,16 @@ out because they never enter the matrix. A lookup result followed by an
 update result behaves like one late result, so the second pass is not
 modelled. Results carry no data and CSNs are not modelled.
 
+Synthesis
+---------
+
+``make synth-dispatch`` with ``SYNTH_THREADS=2``, on the tree with the half
+age matrix, gave 10,553 registers and a worst slack of 195.5 ps against the
+2,500 ps clock at the slow corner, with no warnings. The budget is 11,000
+registers. The full age matrix gave 11,073 registers in the same run setup.
+The worst path runs from ``search_disp_result`` into the lookup RAM's read
+register (``u_lookup``).
+
 Verification
 ------------
 

@@ -229,6 +229,39 @@ testbench.
 outstanding fetch, command in flight or pending completion write, with
 ``disp_fe_idle``, ``mem_fe_idle`` and no flush.
 
+Synthesis
+---------
+
+``make synth-frontend`` with ``SYNTH_THREADS=2``, on the tree with
+``STATUS.TREE_FAULT``, the one-hot decode queue and the completion address
+add, gave these figures at the slow corner. The budget is 13,000 registers
+and the 2,500 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Registers
+     - Worst slack (ps)
+   * - ``fx_frontend``
+     - 12,906
+     - 164.8
+   * - ``u_cpl``
+     - 4,813
+     - 172.7
+   * - ``u_csr``
+     - 1,323
+     - 923.7
+   * - ``u_decode``
+     - 4,271
+     - 440.7
+   * - ``u_fetch``
+     - 2,499
+     - 164.8
+
+The run has no warnings. The completion address add ends at 177.6 ps to
+spare (``u_cpl/out_q``), so it is one of the near paths of the unit.
+
 Assertions
 ----------
 
