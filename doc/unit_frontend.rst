@@ -51,7 +51,9 @@ pointer, so the free takes one index after the ring choice), and the owed count 
 owed count rises at select rather than at the dispatcher handshake, so a
 younger command one stage behind still sees it. In the compose stage the key
 is built and the command is checked, and the result goes into a three-entry
-queue whose head drives ``fe_disp_op_valid``. The select stage only fires
+queue whose head drives ``fe_disp_op_valid``. The queue's read and write
+pointers are one-hot over the three entries, so no index can point past
+them. The select stage only fires
 when the queue and the stage behind it have room, and never in a cycle where
 a fetch beat writes the pool.
 
@@ -227,12 +229,46 @@ testbench.
 outstanding fetch, command in flight or pending completion write, with
 ``disp_fe_idle``, ``mem_fe_idle`` and no flush.
 
+Synthesis
+---------
+
+``make synth-frontend`` with ``SYNTH_THREADS=2``, on the tree with
+``STATUS.TREE_FAULT``, the one-hot decode queue and the completion address
+add, gave these figures at the slow corner. The budget is 13,000 registers
+and the 2,500 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Registers
+     - Worst slack (ps)
+   * - ``fx_frontend``
+     - 12,906
+     - 164.8
+   * - ``u_cpl``
+     - 4,813
+     - 172.7
+   * - ``u_csr``
+     - 1,323
+     - 923.7
+   * - ``u_decode``
+     - 4,271
+     - 440.7
+   * - ``u_fetch``
+     - 2,499
+     - 164.8
+
+The run has no warnings. The completion address add ends at 177.6 ps to
+spare (``u_cpl/out_q``), so it is one of the near paths of the unit.
+
 Assertions
 ----------
 
 A checker bound into ``fx_frontend`` asserts the following. The AXI4-Lite
 ready signals and responses stay low in reset. ``STATUS.TREE_FAULT`` follows
-the rule above, with the clear decoded from the register port. Every valid with a ready, on
+the rule above, with the clear decoded from the register port. The decode
+queue's pointers stay one-hot. Every valid with a ready, on
 either side, stays high with a stable payload until it is taken. Fetch
 bursts have an even beat count of at most 32, are 64-byte aligned and stay
 inside one 4 KiB page. A retirement that writes a result register finds that
