@@ -8,6 +8,7 @@ package fx_tb_pkg;
   `include "fx_ref_model.sv"
   `include "fx_tree_builder.sv"
   `include "fx_tree_checker.sv"
+  `include "fx_perf_log.sv"
   `include "fx_scoreboard.sv"
   `include "fx_ring_agent.sv"
   `include "fx_env.sv"
