@@ -9,12 +9,17 @@ TOP_SEEDS ?= 1 2
 UNIT_TESTS := frontend dispatch nodecache search memory update_datapath update scanset
 TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single chained invalid \
 	cq_full two_blocked fetch_error node_error reset interrupts registers same_key fatal tree_swap \
+	cache_port_saturation \
 	scan_set_random reclaim_long root_split_race collapse_probe no_space shrink_grow sibling_race \
 	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases
-TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth latency_mix
+TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
+	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
-# run and report, and do not fail the build
-KNOWN_FAILING ?= latency_mix
+# run and report, and do not fail the build. The 70/30 runs miss 600 cycles
+# from decode. cache_port_saturation sees search port requests wait longer
+# than 48 cycles under the fixed port priority of the node cache. A known
+# issue still fails when its log holds no figure, so a crash is never hidden.
+KNOWN_FAILING ?= latency_mix latency_mix_one_tree cache_port_saturation
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -68,7 +73,8 @@ $(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS)): top-%:
 	    if $(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log) && grep -q '^PASSED' $$log; then \
 	      echo "top $* seed $$seed passed"; \
 	    else \
-	      echo "top $* seed $$seed known issue, see $$log"; grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH)' $$log; \
+	      echo "top $* seed $$seed known issue, see $$log"; grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH|PORT_WAIT)' $$log || \
+		{ echo "top $* seed $$seed printed no figure"; exit 1; }; \
 	    fi; \
 	  else \
 	    $(call check_run,$(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log),$$log,top $* seed $$seed); \

@@ -52,6 +52,10 @@ Components
    * - ``fx_env``, tests
      - ``fx_env.sv``, ``fx_tests.sv``
      - Reset, configuration, traffic, the final verdict
+   * - ``fx_perf_log``, target tests
+     - ``fx_perf_log.sv``, ``fx_tests_perf.sv``
+     - Command timelines and node port waits from ``fx_perf_monitor``, the
+       target tests and ``cache_port_saturation``
 
 Memory model
 ~~~~~~~~~~~~
@@ -314,24 +318,40 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        rings at random offsets, 100 rounds, checked by ring order, CSN order
        and replay.
    * - ``latency``
-     - Idle SEARCH on a height-4 tree whose path was just read. Cycles from
-       the handshake of the last read beat of the descriptor to the first
-       cycle of ``m_axi_awvalid`` of its completion, worst of 50.
+     - Idle SEARCHes on a height-4 tree of 483 nodes that was read whole
+       before. Each key lies under the other child of the root than the key
+       before, so the descent starts at the root and reads four resident
+       nodes. Also times a second SEARCH of the same key, which starts from
+       the cached leaf.
    * - ``throughput_one_ring``, ``throughput_eight_rings``
      - 4,000 random SEARCHes on a height-3 tree whose leaves were all read
        before, from one ring or from eight, 128-entry rings. Cycles per
        completion between the 10th and 90th percentile of completion writes.
+   * - ``throughput_depth4_one_ring``, ``throughput_depth4_eight_rings``
+     - The same on the height-4 tree of ``latency``, every node read before.
+       Fails if any node is read from memory during the measured commands.
    * - ``latency_mix``
-     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, on trees
-       of heights 2 and 3 from all eight rings with 128-entry rings.
-       Each command is timed from the handshake of the last read beat of its
-       descriptor to the first cycle of ``m_axi_awvalid`` of its completion,
-       pairing the k-th descriptor of a ring with its k-th completion.
+     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, from all
+       eight rings with 128-entry rings, on four trees. Two have height 2 and
+       a full root of 30 children, so their first leaf split also splits the
+       root, and two have height 3 and up to four root children.
        ``+INSERT_PCT`` changes the mix for diagnosis.
+   * - ``latency_mix_one_tree``
+     - The same mix on one tree of height 2 with a full root, so every
+       INSERT meets the same anchor and root latches.
    * - ``bandwidth``
      - 3,000 random SEARCHes on a height-4 tree of more than 4,096 nodes,
        eight times the node cache, with 60-cycle read latency. Read beats per
        cycle over the middle of the run.
+   * - ``cache_port_saturation``
+     - Five rounds of 400 INSERTs of new keys spread over eight height-3
+       trees (rings 0 to 3), 60 long SCANs and set operations on four other
+       height-3 trees (rings 4 and 5) and 400 SEARCHes on a resident height-2
+       tree (rings 6 and 7). Fails if a request on the search pipeline's node
+       port waits more than 48 cycles from ``search_cache_req_valid`` to its
+       handshake (``+PORT_WAIT_BOUND`` changes the bound), or if the update
+       or scan port made no request. Results are checked by the scoreboard
+       and the tree checker as everywhere.
    * - ``scan_set_random``
      - Eight input trees (empty, one leaf, heights 2 and 3 with dense and
        sparse keys, a tree nested in another and one drawn from two others).
@@ -398,8 +418,10 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
 Targets
 ~~~~~~~
 
-The target tests print their figure and fail when it is missed. The figures
-are those of the interface specification, section Latency and throughput.
+The target tests print their figure on a line that starts with ``LATENCY``,
+``THROUGHPUT``, ``BANDWIDTH`` or ``LATENCY_MIX``, and fail when it is missed.
+The figures are those of the interface specification, section Latency and
+throughput.
 
 .. list-table::
    :header-rows: 1
@@ -408,20 +430,106 @@ are those of the interface specification, section Latency and throughput.
      - Measure
      - Target
    * - ``latency``
-     - Worst idle SEARCH latency
+     - Worst idle SEARCH latency, four node reads from the root
      - at most 48 cycles
-   * - ``throughput_one_ring``
-     - Cycles per completion, one ring
+   * - ``throughput_one_ring``, ``throughput_depth4_one_ring``
+     - Cycles per completion, one ring, height 3 and height 4
      - at most 6
-   * - ``throughput_eight_rings``
-     - Cycles per completion, eight rings
+   * - ``throughput_eight_rings``, ``throughput_depth4_eight_rings``
+     - Cycles per completion, eight rings, height 3 and height 4
      - at most 6
-   * - ``latency_mix``
-     - Worst command latency, 70/30 SEARCH and INSERT
+   * - ``latency_mix``, ``latency_mix_one_tree``
+     - Worst command latency, 70/30 SEARCH and INSERT at full load
      - at most 600 cycles
    * - ``bandwidth``
      - Read beats per cycle
      - at least 0.70
+
+The idle latency runs from the handshake of the last read beat of the
+command's descriptor to the first cycle of ``m_axi_awvalid`` of its
+completion write, as the interface specification states. ``latency`` also
+checks that every timed command made exactly four node requests on
+``search_cache_req`` and got four hits, and that no node was read from
+memory, so the figure is that of a depth-four walk over resident nodes. A
+separate line (``LATENCY_PATH_HIT``) gives the figure of a SEARCH that starts
+at the cached leaf, which has no target.
+
+The 70/30 latency runs from the decode of the command to the first cycle of
+``m_axi_awvalid`` of its completion write. Decode is the handshake of the
+command on ``fe_disp_op``, which is also where it takes a context. At
+saturated rings the time from descriptor arrival also holds the wait in the
+descriptor pool for a free context, which grows with how far the front end
+fetches ahead and is not time in the engine. The log gives the figure from
+descriptor arrival on the next line for comparison.
+
+Full load means that all 32 contexts are in use. A context counts as in use
+from the cycle of its decode to the cycle of its retirement handshake. The
+measured window runs from the first cycle with all 32 in use to the last
+decode of the run, and only commands decoded inside it are timed. A run fails
+unless all 32 contexts are in use in at least 95% of the window's cycles,
+and unless a root split happened (tree heights from the tree table after the
+flush of the tree check).
+
+Performance monitor
+~~~~~~~~~~~~~~~~~~~
+
+``fx_perf_monitor`` is bound into ``fx_top`` and watches only the wires
+between the units and the manager port. It places each decoded command in
+the lowest free context, as the dispatcher does, and checks that every start
+names that context with the command's opcode, tree and key. Retirement
+frees the context of the ring's oldest command, and completion writes are
+paired with retirements in ring order. Each finished timeline goes to
+``fx_perf_log``, where the tests also match it against the command the
+testbench posted. The monitor runs only in the tests that switch it on.
+
+Both 70/30 runs print the phases of their ten slowest commands. The table
+gives the boundary of each phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Phase
+     - Ends at
+   * - ``pool``
+     - Descriptor arrival to the first cycle the front end offers the command
+     - ``fe_disp_op_valid`` with the command
+   * - ``ctx``
+     - Wait for a free context
+     - ``fe_disp_op`` handshake (decode)
+   * - ``hazard``
+     - Accept, compare and hazard wait in the dispatcher
+     - ``disp_search_start`` handshake
+   * - ``pass1``
+     - The SEARCH, or the lookup of an INSERT
+     - ``search_disp_result`` handshake
+   * - ``slot``
+     - Wait for an update slot
+     - ``disp_upd_start`` handshake
+   * - ``anchor``
+     - Anchor latch and tree table read
+     - first rise of the context's bit of ``upd_mem_pass_active``
+   * - ``pass2``
+     - Latched descent with its latch waits, leaf edit or structural
+       modification, latch releases
+     - last fall of that bit
+   * - ``report``
+     - Return of reservations and the result
+     - ``upd_disp_result`` handshake
+   * - ``retire``
+     - Wait behind older commands of the ring, and the retire stages
+     - ``disp_fe_retire`` handshake
+   * - ``cpl``
+     - Completion write issue
+     - first cycle of ``m_axi_awvalid`` with the ring's completion ID
+
+The descent and the modification of an INSERT are one column, because the
+update engine shows no per-context boundary between them on its interfaces.
+A SEARCH ends at ``pass1`` and has no update columns. The target's span is
+the sum of the columns from ``hazard`` to ``cpl``.
+
+``cache_port_saturation`` takes the wait of every request on the three node
+request ports from the first cycle of its valid to its handshake.
 
 Coverage
 ~~~~~~~~

@@ -13,6 +13,7 @@ package fx_tb_pkg;
   `include "fx_ring_agent.sv"
   `include "fx_env.sv"
   `include "fx_tests.sv"
+  `include "fx_tests_perf.sv"
   `include "fx_tests_update.sv"
   `include "fx_test_list.sv"
 endpackage

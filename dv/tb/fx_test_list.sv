@@ -21,12 +21,16 @@ class fx_tests;
       "latency": begin fx_test_latency t = new(env); test = t; end
       "throughput_one_ring": begin fx_test_throughput t = new(env, 8'h01); test = t; end
       "throughput_eight_rings": begin fx_test_throughput t = new(env, 8'hff); test = t; end
+      "throughput_depth4_one_ring": begin fx_test_throughput t = new(env, 8'h01, 4); test = t; end
+      "throughput_depth4_eight_rings": begin fx_test_throughput t = new(env, 8'hff, 4); test = t; end
       "bandwidth": begin fx_test_bandwidth t = new(env); test = t; end
       "same_key": begin fx_test_same_key t = new(env); test = t; end
       "fatal": begin fx_test_fatal t = new(env); test = t; end
       "tree_swap": begin fx_test_tree_swap t = new(env); test = t; end
       "update_random": begin fx_test_update_random t = new(env); test = t; end
       "latency_mix": begin fx_test_latency_mix t = new(env); test = t; end
+      "latency_mix_one_tree": begin fx_test_latency_mix t = new(env, 1); test = t; end
+      "cache_port_saturation": begin fx_test_cache_port_saturation t = new(env); test = t; end
       "scan_set_random": begin fx_test_scan_set_random t = new(env); test = t; end
       "reclaim_long": begin fx_test_reclaim_long t = new(env); test = t; end
       "root_split_race": begin fx_test_root_split_race t = new(env); test = t; end
