@@ -377,13 +377,14 @@ class fx_test_latency_mix extends fx_perf_test;
       order.push_back(best);
     end
     $display("ten slowest commands, cycles per phase (see the verification document for the boundaries):");
-    $display("%4s %5s %6s %4s %4s %6s %6s  %s", "ring", "seq", "op", "ctx", "busy", "total", "arrive",
+    $display("%4s %5s %6s %4s %4s %6s %6s %9s  %s", "ring", "seq", "op", "ctx", "busy", "total", "arrive", "req/hit",
              fx_perf_log::phase_header());
     foreach (order[n]) begin
       fx_perf_rec r = measured[order[n]];
       longint unsigned arrival = env.mem.desc_arrival[r.ring][r.seq];
-      $display("%4d %5d %6s %4d %4d %6d %6d  %s%s", r.ring, r.seq, r.opcode == OpInsert ? "INSERT" : "SEARCH",
-               r.ctx, r.busy, in_engine(r), r.cpl_issued - arrival, fx_perf_log::phases(r, arrival),
+      $display("%4d %5d %6s %4d %4d %6d %6d %9s  %s%s", r.ring, r.seq, r.opcode == OpInsert ? "INSERT" : "SEARCH",
+               r.ctx, r.busy, in_engine(r), r.cpl_issued - arrival, $sformatf("%0d/%0d", r.node_requests, r.node_hits),
+               fx_perf_log::phases(r, arrival),
                r.pass_restarts ? $sformatf(" (%0d pass restarts)", r.pass_restarts) : "");
     end
   endfunction
