@@ -74,7 +74,7 @@ $(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS)): top-%:
 	      echo "top $* seed $$seed passed"; \
 	    else \
 	      echo "top $* seed $$seed known issue, see $$log"; grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH|PORT_WAIT)' $$log || \
-		{ echo "top $* seed $$seed printed no figure"; exit 1; }; \
+		{ echo "top $* seed $$seed FAILED, no figure in $$log"; exit 1; }; \
 	    fi; \
 	  else \
 	    $(call check_run,$(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log),$$log,top $* seed $$seed); \
