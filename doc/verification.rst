@@ -334,7 +334,8 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
      - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, from all
        eight rings with 128-entry rings, on four trees. Two have height 2 and
        a full root of 30 children, so their first leaf split also splits the
-       root, and two have height 3 and up to four root children.
+       root, and two have height 3 and up to four root children. The trees
+       are not read before, so the first commands miss in the node cache.
        ``+INSERT_PCT`` changes the mix for diagnosis.
    * - ``latency_mix_one_tree``
      - The same mix on one tree of height 2 with a full root, so every
