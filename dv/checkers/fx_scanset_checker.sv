@@ -42,11 +42,15 @@ module fx_scanset_checker
     input logic            [NodeIdWidth-1:0] scan_mem_unreserve_count,
     input logic                              scan_mem_alloc_valid,
     input logic                              mem_scan_alloc_ready,
+    input logic                              fatal,
 
     input fx_scanset_ctl_e                     ctl_state_q,
     input logic                                set_op_q,
     input logic              [TreeIdWidth-1:0] tree_out_q,
     input logic              [ NumStreams-1:0] leaf_valid,
+    input logic              [ NumStreams-1:0] fetch_error,
+    input logic              [ NumStreams-1:0] stream_failed,
+    input logic                                merge_error_q,
     input logic              [ NumStreams-1:0] current_valid_q,
     input logic              [ NumStreams-1:0] ahead_valid_q,
     input logic              [ NumStreams-1:0] head_valid,
@@ -163,6 +167,22 @@ module fx_scanset_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (leaf_valid & current_valid_q & ahead_valid_q) == '0);
 
+  // A read error ends the stream's leaves and is reported only while the
+  // stream has nothing left to give
+  error_last_leaf_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (leaf_valid & fetch_error) == '0);
+
+  error_cause_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      merge_error_q
+  ) |-> $past(
+      stream_failed != '0
+  ) && !stream_start);
+
+  failed_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stream_failed & (head_valid | current_valid_q | ahead_valid_q)) == '0);
+
   pop_head_a :
   assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
 
@@ -239,6 +259,18 @@ module fx_scanset_checker
   reserve_then_build_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_mem_reserve_valid && mem_scan_reserve_ok |=> ctl_state_q == CtlBuild);
+
+  // A building pass that ends in an error halts the engine if it took nodes
+  fatal_abort_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fatal |-> $past(
+      ctl_state_q == CtlAbort
+  ) && scan_disp_result_valid && (scan_disp_result.status == StatusMemError) &&
+      (build_alloc_count_q != '0));
+
+  abort_fatal_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctl_state_q == CtlResult) && $past(
+      ctl_state_q == CtlAbort
+  ) && (build_alloc_count_q != '0) |-> fatal);
 
   // Merged keys strictly increase within a pass
   logic                merge_prev_valid_q;
@@ -322,10 +354,14 @@ bind fx_scanset fx_scanset_checker u_fx_scanset_checker (
     .scan_mem_unreserve_count(scan_mem_unreserve_count),
     .scan_mem_alloc_valid(scan_mem_alloc_valid),
     .mem_scan_alloc_ready(mem_scan_alloc_ready),
+    .fatal(scan_fe_fatal.modify_read_error),
     .ctl_state_q(state_q),
     .set_op_q(set_op_q),
     .tree_out_q(op_q.tree_out),
     .leaf_valid(leaf_valid),
+    .fetch_error(fetch_error),
+    .stream_failed(stream_failed),
+    .merge_error_q(merge_error_q),
     .current_valid_q({g_stream[1].u_stream.current_valid_q, g_stream[0].u_stream.current_valid_q}),
     .ahead_valid_q({g_stream[1].u_stream.ahead_valid_q, g_stream[0].u_stream.ahead_valid_q}),
     .head_valid(head_valid),
