@@ -33,6 +33,12 @@ class fx_axi_mem;
     int kind;
   } err_rule_t;
 
+  // The nth read of one node id answers with an error
+  typedef struct {
+    bit [31:0] id;
+    longint unsigned nth;
+  } nth_rule_t;
+
   typedef struct {
     bit [47:0] addr;
     bit [255:0] data;
@@ -66,6 +72,7 @@ class fx_axi_mem;
   int unsigned cq_entries[8];
 
   err_rule_t err_rules[$];
+  nth_rule_t nth_rules[$];
 
   // Observations
   cpl_write_t cpl_writes[8][$];
@@ -79,6 +86,19 @@ class fx_axi_mem;
   longint unsigned free_list_reads;
   longint unsigned free_list_writes;
   longint unsigned scan_beats;
+
+  // Per-kind traffic, node reads per id, error hits and what reset dropped
+  longint unsigned ar_count[kind_e];
+  longint unsigned aw_count[kind_e];
+  longint unsigned last_ar_cycle[kind_e];
+  longint unsigned node_read_count[bit [31:0]];
+  bit [31:0] node_error_ids[$];
+  longint unsigned node_error_cycles[$];
+  longint unsigned node_error_nth[$];
+  longint unsigned dropped[kind_e];
+  bit [31:0] node_write_ids[$];
+  longint unsigned node_write_cycles[$];
+  longint unsigned node_error_resp_cycles[$];
 
   // Scan output buffers in increasing address order, each [lo, hi)
   bit [47:0] scan_lo[$];
@@ -184,8 +204,33 @@ class fx_axi_mem;
     return 0;
   endfunction
 
+  function void add_nth_error(bit [31:0] id, longint unsigned nth);
+    nth_rule_t rule;
+    rule.id = id;
+    rule.nth = nth;
+    nth_rules.push_back(rule);
+  endfunction
+
   function void clear_errors();
     err_rules.delete();
+    nth_rules.delete();
+  endfunction
+
+  function bit [31:0] node_id(bit [47:0] addr);
+    return (addr - pool_base) >> 9;
+  endfunction
+
+  function longint unsigned reads_of(bit [31:0] id);
+    return node_read_count.exists(id) ? node_read_count[id] : 0;
+  endfunction
+
+  // Transactions of one kind taken and not yet answered in full
+  function int unsigned outstanding(kind_e kind);
+    int unsigned n = 0;
+    foreach (rd_q[i, j]) if (kind_of(rd_q[i][j].id, 0) == kind) n++;
+    foreach (aw_q[i]) if (kind_of(aw_q[i].id, 1) == kind) n++;
+    foreach (b_q[i, j]) if (kind_of(b_q[i][j].id, 1) == kind) n++;
+    return n;
   endfunction
 
   function void set_backpressure(int unsigned pct);
@@ -205,6 +250,23 @@ class fx_axi_mem;
     longint unsigned cycles = vif.cycle - window_cycle;
     if (cycles == 0) return 0.0;
     return real'(r_beats - window_beats) / real'(cycles);
+  endfunction
+
+  local function void count_ar(kind_e kind);
+    ar_count[kind] = ar_count.exists(kind) ? ar_count[kind] + 1 : 1;
+    last_ar_cycle[kind] = vif.cycle;
+  endfunction
+
+  local function void count_aw(kind_e kind);
+    aw_count[kind] = aw_count.exists(kind) ? aw_count[kind] + 1 : 1;
+  endfunction
+
+  function longint unsigned writes_of(kind_e kind);
+    return aw_count.exists(kind) ? aw_count[kind] : 0;
+  endfunction
+
+  function longint unsigned reads_of_kind(kind_e kind);
+    return ar_count.exists(kind) ? ar_count[kind] : 0;
   endfunction
 
   local function kind_e kind_of(bit [5:0] id, bit is_write);
@@ -274,6 +336,13 @@ class fx_axi_mem;
   endfunction
 
   local function void drop_all();
+    if (vif.cycle != 0) begin
+      for (int k = KindNodeRead; k <= KindOther; k++) begin
+        int unsigned n = outstanding(kind_e'(k));
+        if (dropped.exists(kind_e'(k))) dropped[kind_e'(k)] += n;
+        else dropped[kind_e'(k)] = n;
+      end
+    end
     foreach (rd_q[i]) rd_q[i].delete();
     foreach (b_q[i]) b_q[i].delete();
     aw_q.delete();
@@ -421,6 +490,17 @@ class fx_axi_mem;
       txn.sent = 0;
       txn.err = hits_error(kind, araddr, txn.beats * 32);
       txn.ready_cycle = vif.cycle + read_latency + (read_jitter ? $urandom_range(read_jitter) : 0);
+      count_ar(kind);
+      if (kind == KindNodeRead) begin
+        bit [31:0] id = node_id(araddr);
+        node_read_count[id] = reads_of(id) + 1;
+        foreach (nth_rules[i]) if (nth_rules[i].id == id && nth_rules[i].nth == node_read_count[id]) txn.err = 1;
+        if (txn.err) begin
+          node_error_ids.push_back(id);
+          node_error_cycles.push_back(vif.cycle);
+          node_error_nth.push_back(node_read_count[id]);
+        end
+      end
       if (txn.err) err_responses[kind]++;
       if (kind == KindNodeRead) node_reads++;
       if (kind == KindFetch) fetch_reads++;
@@ -437,6 +517,7 @@ class fx_axi_mem;
       if (r_cur.id >= 32 && r_cur.id < 40 && r_cur.sent % 2 == 0)
         desc_arrival[r_cur.id - 32].push_back(vif.cycle);
       if (r_cur.sent == r_cur.beats) begin
+        if (r_cur.err && r_cur.id < 32) node_error_resp_cycles.push_back(vif.cycle);
         void'(rd_q[r_cur.id].pop_front());
         cur_rid = -1;
       end else begin
@@ -455,6 +536,11 @@ class fx_axi_mem;
       txn.beats = awlen + 1;
       txn.got = 0;
       txn.err = hits_error(kind, awaddr, txn.beats * 32);
+      count_aw(kind);
+      if (kind == KindNodeWrite) begin
+        node_write_ids.push_back(node_id(awaddr));
+        node_write_cycles.push_back(vif.cycle);
+      end
       if (txn.err) err_responses[kind]++;
       if (kind == KindFreeList) free_list_writes++;
       aw_q.push_back(txn);
