@@ -11,6 +11,10 @@ class fx_scoreboard;
   // Node ids whose reads answer with an error, and the nodes a SEARCH of them passes
   bit bad_nodes[bit [31:0]];
 
+  // Trees handed in against the rules, on which every command gives up with MEM_ERROR
+  bit fault_trees[int unsigned];
+  longint unsigned read_error_either;
+
   // Scan output ranges whose writes answer with an error, low to high address
   bit [47:0] bad_scan_lo[$];
   bit [47:0] bad_scan_hi[$];
@@ -70,6 +74,7 @@ class fx_scoreboard;
     foreach (regs[r]) reset_ring(r);
     foreach (pending[t]) pending[t].delete();
     bad_nodes.delete();
+    fault_trees.delete();
     bad_scan_lo.delete();
     bad_scan_hi.delete();
   endfunction
@@ -166,6 +171,98 @@ class fx_scoreboard;
     return 0;
   endfunction
 
+  // Read errors of scans and set operations: 1 when the result needs a failing
+  // node, 2 when the engine may or may not read one, 0 when every failing node
+  // lies beyond the keys the result depends on
+  local function int error_class(fx_cmd c);
+    int unsigned named[$];
+    trees_of(c, named);
+    foreach (named[i]) if (fault_trees.exists(named[i])) return 1;
+    if (bad_nodes.num() == 0) return 0;
+    if (c.desc.opcode == OpScan) return scan_error_class(c);
+    if (fx_is_set_op(c.desc.opcode)) begin
+      int a = set_input_class(c, c.desc.tree_a, 1);
+      int b = (c.desc.tree_b == c.desc.tree_a) ? a : set_input_class(c, c.desc.tree_b, 0);
+      if (a == 1 || b == 1) return 1;
+      if (a == 2 || b == 2) return 2;
+    end
+    return 0;
+  endfunction
+
+  local function bit leaf_meets(fx_node n, key_t lo, key_t hi);
+    return (n.low_inf || n.low <= hi) && (n.high_inf || n.high > lo);
+  endfunction
+
+  local function bit beyond(fx_node n, key_t last);
+    return !n.low_inf && n.low > last;
+  endfunction
+
+  local function int scan_error_class(fx_cmd c);
+    fx_tree_image img = images[c.desc.tree_a];
+    key_t lo = c.eff_key, hi = c.desc.upper_key, last;
+    key_t keys[$];
+    bit [31:0] path[$];
+    int verdict = 0;
+    if (img == null) return 0;
+    if (lo > hi || c.desc.max_count == 0) begin
+      foreach (img.levels[l, i]) if (bad_nodes.exists(img.levels[l][i].id)) return 2;
+      return 0;
+    end
+    model.trees[c.desc.tree_a].range(lo, hi, c.desc.max_count, keys);
+    last = (keys.size() == c.desc.max_count) ? keys[keys.size() - 1] : hi;
+    img.path_of(lo, path);
+    foreach (img.levels[l, i]) begin
+      fx_node n = img.levels[l][i];
+      if (!bad_nodes.exists(n.id)) continue;
+      foreach (path[p]) if (path[p] == n.id) return 1;
+      if (l == 0 && leaf_meets(n, lo, last)) return 1;
+      if (!beyond(n, last)) verdict = 2;
+    end
+    return verdict;
+  endfunction
+
+  // One input of a set operation. Every leaf of a UNION input and of the
+  // first DIFFERENCE input is needed, and an INTERSECT needs the leaves that
+  // hold a key of its result. Nodes past the last key that can matter are not.
+  local function int set_input_class(fx_cmd c, int unsigned t, bit first);
+    fx_tree_image img = images[t];
+    fx_tree_map a = model.trees[c.desc.tree_a], b = model.trees[c.desc.tree_b];
+    key_t a_max, b_max, last;
+    int verdict = 0;
+    if (img == null || img.height == 0) return 0;
+    if (model.trees[c.desc.tree_out].size() != 0) begin
+      foreach (img.levels[l, i]) if (bad_nodes.exists(img.levels[l][i].id)) return 2;
+      return 0;
+    end
+    void'(a.max(a_max));
+    void'(b.max(b_max));
+    case (c.desc.opcode)
+      OpUnion: last = '1;
+      OpDifference: last = first ? '1 : a_max;
+      default: last = (a_max < b_max) ? a_max : b_max;
+    endcase
+    if (a.size() == 0 && c.desc.opcode != OpUnion) return bad_in(img) ? 2 : 0;
+    if (c.desc.opcode == OpIntersect && b.size() == 0) return bad_in(img) ? 2 : 0;
+    foreach (img.levels[l, i]) begin
+      fx_node n = img.levels[l][i];
+      bit needed = 0;
+      if (!bad_nodes.exists(n.id)) continue;
+      if (l == 0) begin
+        if (c.desc.opcode == OpUnion || (c.desc.opcode == OpDifference && first)) needed = 1;
+        else if (c.desc.opcode == OpIntersect)
+          foreach (n.keys[k]) if (a.kv.exists(n.keys[k]) && b.kv.exists(n.keys[k])) needed = 1;
+      end
+      if (needed) return 1;
+      if (!beyond(n, last)) verdict = 2;
+    end
+    return verdict;
+  endfunction
+
+  local function bit bad_in(fx_tree_image img);
+    foreach (img.levels[l, i]) if (bad_nodes.exists(img.levels[l][i].id)) return 1;
+    return 0;
+  endfunction
+
   // A scan whose pairs reach a failing output range
   local function bit scan_hits_error(fx_cmd c, longint unsigned pairs);
     bit [47:0] lo = c.desc.out_addr;
@@ -244,6 +341,26 @@ class fx_scoreboard;
     int unsigned t = c.desc.tree_a;
     string csn_text = "";
     bit csn_bad = 0;
+
+    begin
+      int verdict = error_class(c);
+      if (verdict == 1 || (verdict == 2 && c.cpl.status == StatusMemError)) begin
+        int unsigned trees[$];
+        bit csn_bad = 0;
+        string csn_text = "";
+        trees_of(c, trees);
+        foreach (trees[i]) begin
+          csn_text = {csn_text, $sformatf(" tree %0d csn %0d", trees[i], model.csn[trees[i]])};
+          if (reported_csn(c, trees[i]) != model.csn[trees[i]]) csn_bad = 1;
+        end
+        if (verdict == 1) mem_errors_expected++;
+        else read_error_either++;
+        if (c.cpl.status != StatusMemError || c.cpl.key != 0 || c.cpl.value != 0 || c.cpl.replaced || csn_bad)
+          mismatch(c, "node read error or tree fault not reported", {"status 5 key 0 value 0", csn_text});
+        checked++;
+        return;
+      end
+    end
 
     if (expect_mem_error(c)) begin
       mem_errors_expected++;
@@ -369,6 +486,8 @@ class fx_scoreboard;
     if (scan_pairs_checked != 0 || set_keys_written != 0)
       $display("  %0d scan pairs and %0d buffer bytes checked, %0d keys written by set operations",
                scan_pairs_checked, scan_bytes_checked, set_keys_written);
+    if (read_error_either != 0)
+      $display("  %0d MEM_ERROR completions where the engine may or may not read a failing node", read_error_either);
     if (model.either_seen != 0)
       $display("  %0d commands completed where the pool allowed either OK or NO_SPACE", model.either_seen);
     foreach (op_count[op]) $display("  opcode 0x%02h: %0d", op, op_count[op]);
