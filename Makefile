@@ -10,11 +10,16 @@ UNIT_TESTS := frontend dispatch nodecache search memory update_datapath update s
 TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single chained invalid \
 	cq_full two_blocked fetch_error node_error reset interrupts registers same_key fatal tree_swap \
 	scan_set_random reclaim_long root_split_race collapse_probe no_space shrink_grow sibling_race \
-	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases
+	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases \
+	reset_update reset_scan reset_set fatal_modify fatal_second_pass tree_fault set_error \
+	set_error_build prefetch_error
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth latency_mix
 # Tests that fail for a reason listed under Known issues in the README; they
-# run and report, and do not fail the build
-KNOWN_FAILING ?= latency_mix
+# run and report, and do not fail the build. tree_fault: descents of a tree
+# that breaks the hand-in rules restart without bound. set_error_build: a set
+# operation that fails in its building pass keeps the nodes it took.
+# prefetch_error: a scan fails on a read error of a leaf past its upper key.
+KNOWN_FAILING ?= latency_mix tree_fault set_error_build prefetch_error
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -68,7 +73,7 @@ $(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS)): top-%:
 	    if $(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log) && grep -q '^PASSED' $$log; then \
 	      echo "top $* seed $$seed passed"; \
 	    else \
-	      echo "top $* seed $$seed known issue, see $$log"; grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH)' $$log; \
+	      echo "top $* seed $$seed known issue, see $$log"; grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH)' $$log || true; \
 	    fi; \
 	  else \
 	    $(call check_run,$(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log),$$log,top $* seed $$seed); \

@@ -83,7 +83,11 @@ The model checks on every burst:
   the block.
 
 Errors are injected as ``SLVERR`` for an address range and a transaction
-kind (node read, descriptor fetch, completion write, node write).
+kind (node read, descriptor fetch, completion write, node write), or for the
+n-th read of one node id. The model counts the reads of every node id, so a
+test can tell whether an error reached the read it was meant for. It also
+keeps the cycle of the last request of each kind, every node write with its
+cycle, and the transactions that each reset dropped.
 
 Ring agent
 ~~~~~~~~~~
@@ -130,6 +134,18 @@ value of ``tree_a`` on a tie. A non-empty output gives OUTPUT_NOT_EMPTY. An
 empty result leaves the output unchanged and its CSN where it was. Output
 trees are added to the trees the tree checker walks.
 
+Node read errors of scans and set operations are predicted from the builder's
+image of the input trees. A failing node makes the command fail when it lies
+on the scan's descent to its first key or is a leaf that the result needs: a
+leaf that meets the scan's range up to its last pair (or its upper key when
+fewer than ``max_count`` pairs exist), any leaf of a UNION input or of the
+first DIFFERENCE input, and a leaf of an INTERSECT input that holds a result
+key. A failing node whose low fence lies past the last key that can matter
+(the scan's end, the largest key of the first DIFFERENCE input for the
+second, the smaller of the two largest keys for INTERSECT) must not make the
+command fail. Any other failing node may go either way, the completion
+decides, and the run prints how many went to MEM_ERROR.
+
 NO_SPACE is predicted from what the test knows of the pool. By default the
 pool is large and NO_SPACE is a mismatch. A test can give the model the exact
 number of free nodes and the builder's image of a tree, and then an INSERT of
@@ -151,6 +167,9 @@ away:
   which the order check of the completion writes or the watchdog reports.
 - INVALID is reported exactly for the INVALID cases, with key, value and all
   CSNs zero.
+- Every command on a tree marked faulty (handed in against the rules) must
+  complete MEM_ERROR with key and value 0 and unchanged CSNs, and the model
+  leaves its trees alone.
 - ``csn_b`` and ``csn_out`` are zero outside set operations, and the CSNs of
   one ring on one tree never fall.
 
@@ -394,6 +413,77 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
    * - ``protocol_cases``
      - The two directed cases of the protocol model. ``+CASE=1`` or
        ``+CASE=2`` runs one of them.
+   * - ``reset_update``, ``reset_scan``, ``reset_set``
+     - Three rounds of a reset in the middle of INSERT and DELETE traffic on
+       unpinned trees at minimum and full fill (one of them larger than the
+       node cache, so dirty nodes keep going to memory), of SCAN traffic, or
+       of UNION, INTERSECT and DIFFERENCE traffic. The software side stops at
+       a moment when a node write (a scan output write for ``reset_scan``) is
+       outstanding and a command of the kind has no completion yet, and the
+       reset follows 0 to 3 cycles later if that still holds. Each reset is
+       followed by a register read or a ring register write presented in the
+       first cycle after the synchronized release, which must be taken in that
+       cycle, and a second reset while idle takes the other kind of access.
+       Then every register and all 64 trees read as after reset, MIN and
+       SEARCH find nothing, fresh trees, a free stack of up to 40 ids in the
+       free-list region, ``BUMP`` and ``STACK_DEPTH`` are written as the
+       restore procedure does, and 1,500 commands run with the tree checker
+       and the pool balance. Fails unless a reset landed in the busy window.
+       Completions of the traffic that a reset cut are checked for ring order
+       and fields, but not replayed, because completions dropped by the reset
+       leave gaps in the CSNs.
+   * - ``fatal_modify``
+     - A DELETE empties a leaf to 14 entries in a minimum-fill tree that was
+       never read, so its modification reads a sibling for the first time,
+       and both siblings answer ``SLVERR``. The error must land on a sibling
+       read. Then ``STATUS.FATAL``, ``FATAL_CAUSE`` exactly bit 2, ``INT_STATUS``
+       bit 16 and ``irq``, no descriptor fetch from 16 cycles after the error
+       response, no write to a node of that tree afterwards, and nothing
+       posted later is fetched or completed, with no write of any kind once
+       the engine has settled. Lookups on another tree that were in flight
+       and complete are checked as usual. The failed DELETE is left out of the
+       replay, because the interface specification does not give its
+       completion, and the run prints what it did.
+   * - ``fatal_second_pass``
+     - An INSERT into a non-full leaf of an unpinned tree that was never read,
+       while the other rings run SEARCHes on a tree whose 24 leaves sit in the
+       cache sets of the INSERT's path. The second read of each node on the
+       path answers ``SLVERR``. Pass one reads each node once, so a second
+       read comes only from pass two after the node was evicted. Up to six
+       tries with longer read latency on fresh trees. Fails unless the error
+       was the second read of a path node, then checks the halt as
+       ``fatal_modify`` does.
+   * - ``tree_fault``
+     - Three trees that break the hand-in rules: one handed in with the root
+       of another tree, one whose root entry points at a leaf instead of a
+       level-1 node, and one whose root has two children swapped, so their
+       fences do not match. SEARCH, PRED, SUCC, COUNT, INSERT and DELETE (and
+       MIN and MAX on the first) with keys whose path meets the fault, from
+       rings 0 to 3, must complete MEM_ERROR, while updates and lookups on
+       healthy trees run from rings 4 to 7. ``STATUS.TREE_FAULT`` must be
+       clear after healthy traffic, set afterwards, kept by a write of 0,
+       cleared by a write of 1 and set again by one more faulty command. No
+       node of the faulty trees or of the tree whose root was borrowed may
+       change.
+   * - ``set_error``
+     - Nine UNION, INTERSECT (of a tree with itself) and DIFFERENCE commands on
+       inputs of 450 keys, each with its first, a middle or its last leaf of
+       ``tree_a`` failing on every read, beside three healthy ones. All nine
+       must complete MEM_ERROR with their outputs left empty, then the pool
+       balance, and the same commands without errors must succeed.
+   * - ``set_error_build``
+     - UNION, INTERSECT and DIFFERENCE on inputs of about 10,000 keys, larger
+       than the node cache, with an error on the second read of four leaves
+       of each ``tree_a``. A command whose failing read was answered must
+       complete MEM_ERROR, one that was not must succeed, and the pool balance
+       must hold. Fails unless some leaf was read twice.
+   * - ``prefetch_error``
+     - Every leaf of a tree past its third leaf fails, and so does every leaf
+       of a second tree past its second. Scans that end inside the third leaf,
+       by their upper key or by ``max_count``, and INTERSECT and DIFFERENCE of
+       the second tree with a tree that holds keys of its first two leaves
+       only must complete as if no error existed. Six scans that do reach a
+       failing leaf must complete MEM_ERROR.
 
 Targets
 ~~~~~~~
@@ -478,12 +568,19 @@ Limits
 NO_SPACE is predicted exactly only in ``no_space`` and in the first part of
 ``protocol_cases``. Near pool exhaustion with commands in flight the
 testbench accepts either outcome and checks only that a failed command left
-no trace, through the replay, the tree checker and the pool balance. Node
-write errors, node read errors in an update's second pass and free-list
-errors are not tested. MEM_ERROR is predicted for SEARCH, whose node path is
-known exactly, and for scans whose pairs reach a failing output range. The
-scan buffer is checked once the engine is idle, not when the completion
-arrives.
+no trace, through the replay, the tree checker and the pool balance.
+
+Node write errors and free-list errors are not tested. A read error in an
+update's second pass is reached only through cache pressure on the sets of
+one INSERT's path, and the test fails when none of its tries lands there.
+The completion of the command whose read failed fatally is not checked,
+because the interface specification does not give it. MEM_ERROR from a node
+read error is predicted for SEARCH, whose node path is known exactly, and
+for scans and set operations on inputs that no update has changed since the
+builder wrote them, and a scan output write error for scans whose pairs
+reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
+not predicted. The scan buffer is checked once the engine is idle, not when the
+completion arrives.
 
 Planted faults
 --------------

@@ -13,5 +13,6 @@ package fx_tb_pkg;
   `include "fx_env.sv"
   `include "fx_tests.sv"
   `include "fx_tests_update.sv"
+  `include "fx_tests_errors.sv"
   `include "fx_test_list.sv"
 endpackage

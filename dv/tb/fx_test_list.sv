@@ -40,6 +40,15 @@ class fx_tests;
       "stack_thresholds": begin fx_test_stack_thresholds t = new(env); test = t; end
       "flush_restore": begin fx_test_flush_restore t = new(env); test = t; end
       "protocol_cases": begin fx_test_protocol_cases t = new(env); test = t; end
+      "reset_update": begin fx_test_reset_traffic t = new(env, fx_test_reset_traffic::ModeUpdate); test = t; end
+      "reset_scan": begin fx_test_reset_traffic t = new(env, fx_test_reset_traffic::ModeScan); test = t; end
+      "reset_set": begin fx_test_reset_traffic t = new(env, fx_test_reset_traffic::ModeSet); test = t; end
+      "fatal_modify": begin fx_test_fatal_modify t = new(env); test = t; end
+      "fatal_second_pass": begin fx_test_fatal_second_pass t = new(env); test = t; end
+      "tree_fault": begin fx_test_tree_fault t = new(env); test = t; end
+      "set_error": begin fx_test_set_error t = new(env); test = t; end
+      "prefetch_error": begin fx_test_prefetch_error t = new(env); test = t; end
+      "set_error_build": begin fx_test_set_error_build t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
