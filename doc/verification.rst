@@ -453,6 +453,11 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        tries with longer read latency on fresh trees. Fails unless the error
        was the second read of a path node, then checks the halt as
        ``fatal_modify`` does.
+   * - ``fatal_split``
+     - As ``fatal_second_pass`` on trees with a full root over full leaves, so
+       the INSERT splits its leaf and the root, and only the leaf fails on its
+       second read. The ports do not show whether that read belongs to pass
+       two or to the modification, and both are fatal.
    * - ``tree_fault``
      - Three trees that break the hand-in rules: one handed in with the root
        of another tree, one whose root entry points at a leaf instead of a

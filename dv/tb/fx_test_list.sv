@@ -45,6 +45,7 @@ class fx_tests;
       "reset_set": begin fx_test_reset_traffic t = new(env, fx_test_reset_traffic::ModeSet); test = t; end
       "fatal_modify": begin fx_test_fatal_modify t = new(env); test = t; end
       "fatal_second_pass": begin fx_test_fatal_second_pass t = new(env); test = t; end
+      "fatal_split": begin fx_test_fatal_second_pass t = new(env, 1); test = t; end
       "tree_fault": begin fx_test_tree_fault t = new(env); test = t; end
       "set_error": begin fx_test_set_error t = new(env); test = t; end
       "prefetch_error": begin fx_test_prefetch_error t = new(env); test = t; end

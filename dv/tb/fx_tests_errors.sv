@@ -535,10 +535,15 @@ class fx_test_fatal_modify extends fx_error_test;
 endclass
 
 // Fatal node read error in the second pass of an INSERT: a node that pass
-// one read is pushed out of the cache by misses in its set before pass two
+// one read is pushed out of the cache by misses in its set before pass two.
+// With split set the leaf and the root are full, so the INSERT splits both,
+// and only the leaf fails, on a read in pass two or in the modification.
 class fx_test_fatal_second_pass extends fx_error_test;
-  function new(fx_env env);
+  bit split;
+
+  function new(fx_env env, bit split = 0);
     super.new(env);
+    this.split = split;
     min_commands = 100;
   endfunction
 
@@ -553,14 +558,16 @@ class fx_test_fatal_second_pass extends fx_error_test;
 
     // One target tree a try, each with a pressure tree whose nodes share the
     // cache sets of the target's path
-    env.builder.root_children_min = 3;
-    env.builder.root_children_max = 5;
+    env.builder.root_children_min = split ? NodeEntries : 3;
+    env.builder.root_children_max = split ? NodeEntries : 5;
+    if (split) env.builder.fill = fx_tree_builder::FillMax;
     for (int a = 0; a < attempts; a++) begin
       fx_tree_image img;
       fx_node leaf;
       env.build(a, 2);
       img = env.builder.images[a];
-      do leaf = img.levels[0][$urandom_range(img.levels[0].size() - 1)]; while (leaf.keys.size() == NodeEntries);
+      do leaf = img.levels[0][$urandom_range(img.levels[0].size() - 1)];
+      while ((leaf.keys.size() == NodeEntries) != split);
       do keys[a] = leaf.keys[0] + 1 + ({$urandom, $urandom} % (leaf.keys[leaf.keys.size() - 1] - leaf.keys[0]));
       while (env.model.trees[a].kv.exists(keys[a]));
       img.path_of(keys[a], paths[a]);
@@ -593,7 +600,7 @@ class fx_test_fatal_second_pass extends fx_error_test;
 
     for (int a = 0; a < attempts && !fatal_seen; a++) begin
       int unsigned pressure[$] = '{32 + a};
-      foreach (paths[a][p]) env.mem.add_nth_error(paths[a][p], 2);
+      foreach (paths[a][p]) if (!split || p == paths[a].size() - 1) env.mem.add_nth_error(paths[a][p], 2);
       env.mem.read_latency = 30 + 30 * a;
       env.mem.read_jitter = 10;
       traffic(1200, 8'hfe, pressure, 0, OpSearch);
