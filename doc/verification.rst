@@ -420,10 +420,11 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        of UNION, INTERSECT and DIFFERENCE traffic. The software side stops at
        a moment when a node write (a scan output write for ``reset_scan``) is
        outstanding and a command of the kind has no completion yet, and the
-       reset follows 0 to 3 cycles later if that still holds. Each reset is
-       followed by a register read or a ring register write presented in the
-       first cycle after the synchronized release, which must be taken in that
-       cycle, and a second reset while idle takes the other kind of access.
+       reset follows 0 to 3 cycles later if that still holds. A read of ``ID``
+       and a write of a ring register are then presented together in the
+       first cycle after the synchronized release, and each must be taken in
+       that cycle. A second reset while idle is followed by one of the two
+       alone.
        Then every register and all 64 trees read as after reset, MIN and
        SEARCH find nothing, fresh trees, a free stack of up to 40 ids in the
        free-list region, ``BUMP`` and ``STACK_DEPTH`` are written as the

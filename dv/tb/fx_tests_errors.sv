@@ -113,14 +113,13 @@ class fx_error_test extends fx_update_test;
                                  env.lite.rvalid));
   endfunction
 
-  // Reset with the memory path, then one access presented in the first
-  // cycle after the release: a read of ID, or a write to a ring register
-  task reset_with_access(bit ring_access, string when);
+  // Reset with the memory path, then a read of ID, a write to a ring
+  // register or both, presented in the first cycle after the release
+  task reset_with_access(bit read, bit write, string when);
     int unsigned low = $urandom_range(12, 3);
-    bit first;
-    bit [31:0] data;
     int unsigned ring = $urandom_range(NumRings - 1);
     bit [31:0] base = {$urandom} & 32'hffff_ffc0;
+    bit read_first, write_first;
     env.axi.rst_n <= 0;
     repeat (low) begin
       @(posedge env.axi.clk);
@@ -131,50 +130,55 @@ class fx_error_test extends fx_update_test;
     expect_lite_quiet($sformatf("in the first synchronizer cycle (%s)", when));
     @(posedge env.axi.clk);
 
-    if (!ring_access) begin
-      env.lite.arvalid <= 1;
-      env.lite.araddr <= fx_regs::Id;
-      env.lite.rready <= 1;
-      @(posedge env.axi.clk);
-      first = env.lite.arready === 1'b1;
-      while (env.lite.arready !== 1'b1) @(posedge env.axi.clk);
-      env.lite.arvalid <= 0;
-      do @(posedge env.axi.clk); while (env.lite.rvalid !== 1'b1);
-      data = env.lite.rdata;
-      env.lite.rready <= 0;
-      @(posedge env.axi.clk);
-      if (data != 32'h4658_0001) fx_report::error($sformatf("ID read 0x%08h after reset (%s)", data, when));
-    end else begin
-      bit aw_done = 0, w_done = 0;
-      env.lite.awvalid <= 1;
-      env.lite.awaddr <= fx_regs::ring(ring, fx_regs::SqBaseLo);
-      env.lite.wvalid <= 1;
-      env.lite.wdata <= base;
-      env.lite.wstrb <= 4'hf;
-      env.lite.bready <= 1;
-      @(posedge env.axi.clk);
-      first = env.lite.awready === 1'b1 && env.lite.wready === 1'b1;
-      forever begin
-        if (env.lite.awready === 1'b1) begin
-          aw_done = 1;
-          env.lite.awvalid <= 0;
-        end
-        if (env.lite.wready === 1'b1) begin
-          w_done = 1;
-          env.lite.wvalid <= 0;
-        end
-        if (aw_done && w_done) break;
+    fork
+      if (read) begin
+        bit [31:0] data;
+        env.lite.arvalid <= 1;
+        env.lite.araddr <= fx_regs::Id;
+        env.lite.rready <= 1;
         @(posedge env.axi.clk);
+        read_first = env.lite.arready === 1'b1;
+        while (env.lite.arready !== 1'b1) @(posedge env.axi.clk);
+        env.lite.arvalid <= 0;
+        do @(posedge env.axi.clk); while (env.lite.rvalid !== 1'b1);
+        data = env.lite.rdata;
+        env.lite.rready <= 0;
+        if (!read_first) fx_report::error($sformatf("register read presented in the first cycle after reset was not accepted in it (%s)", when));
+        if (data != 32'h4658_0001) fx_report::error($sformatf("ID read 0x%08h after reset (%s)", data, when));
       end
-      do @(posedge env.axi.clk); while (env.lite.bvalid !== 1'b1);
-      env.lite.bready <= 0;
-      @(posedge env.axi.clk);
+      if (write) begin
+        bit aw_done = 0, w_done = 0;
+        env.lite.awvalid <= 1;
+        env.lite.awaddr <= fx_regs::ring(ring, fx_regs::SqBaseLo);
+        env.lite.wvalid <= 1;
+        env.lite.wdata <= base;
+        env.lite.wstrb <= 4'hf;
+        env.lite.bready <= 1;
+        @(posedge env.axi.clk);
+        write_first = env.lite.awready === 1'b1 && env.lite.wready === 1'b1;
+        forever begin
+          if (env.lite.awready === 1'b1) begin
+            aw_done = 1;
+            env.lite.awvalid <= 0;
+          end
+          if (env.lite.wready === 1'b1) begin
+            w_done = 1;
+            env.lite.wvalid <= 0;
+          end
+          if (aw_done && w_done) break;
+          @(posedge env.axi.clk);
+        end
+        do @(posedge env.axi.clk); while (env.lite.bvalid !== 1'b1);
+        env.lite.bready <= 0;
+        if (!write_first) fx_report::error($sformatf("ring register write presented in the first cycle after reset was not accepted in it (%s)", when));
+      end
+    join
+    $display("%s: first-cycle read presented %0b taken %0b, ring write presented %0b taken %0b", when, read, read_first,
+             write, write_first);
+    @(posedge env.axi.clk);
+    if (write)
       env.expect_reg(fx_regs::ring(ring, fx_regs::SqBaseLo), base, '1,
                      $sformatf("SQ_BASE_LO of ring %0d written in the first cycle (%s)", ring, when));
-    end
-    if (!first)
-      fx_report::error($sformatf("%s presented in the first cycle after reset was not accepted in it (%s)",
-                                 ring_access ? "ring register write" : "register read", when));
   endtask
 
   // What reset leaves: every tree empty, counters and rings at zero
@@ -441,14 +445,14 @@ class fx_test_reset_traffic extends fx_error_test;
                round, env.axi.cycle, busy, busy_kind.name(), outstanding, window_ops, env.completed(),
                env.mem.writes_of(fx_axi_mem::KindNodeWrite));
 
-      reset_with_access(round % 2, $sformatf("round %0d, under traffic", round));
+      reset_with_access(1, 1, $sformatf("round %0d, under traffic", round));
       resets++;
       forget_traffic();
       expect_reset_state($sformatf("after the reset of round %0d", round));
 
-      // A reset alone, then the access of the other kind
+      // A reset alone, then one access alone
       env.cycles($urandom_range(20));
-      reset_with_access(!(round % 2), $sformatf("round %0d, idle", round));
+      reset_with_access(round % 2 == 0, round % 2 == 1, $sformatf("round %0d, idle", round));
       resets++;
       env.configure();
       env.enable_rings();
