@@ -57,7 +57,9 @@ module fx_scanset
     output logic [NodeIdWidth-1:0] scan_mem_unreserve_count,
     output logic                   scan_mem_alloc_valid,
     input  logic                   mem_scan_alloc_ready,
-    input  logic [NodeIdWidth-1:0] mem_scan_alloc_id
+    input  logic [NodeIdWidth-1:0] mem_scan_alloc_id,
+
+    output fx_fatal_t scan_fe_fatal
 );
 
   localparam int unsigned TreeReadDelay = 2;
@@ -157,19 +159,17 @@ module fx_scanset
   logic              [NumStreams-1:0]                  head_valid;
   fx_entry_t         [NumStreams-1:0]                  head;
   logic              [NumStreams-1:0]                  stream_ended;
+  logic              [NumStreams-1:0]                  stream_failed;
   logic              [NumStreams-1:0]                  pop;
-  logic                                                merge_stop;
   logic                                                merge_out_valid_q;
   fx_entry_t                                           merge_out_q;
   logic                                                merge_out_ready;
   logic                                                merge_done;
+  logic                                                merge_error_q;
   fx_scanset_merge_e                                   merge_mode;
   logic              [NumStreams-1:0]                  stream_enable;
   logic              [NumStreams-1:0][NodeIdWidth-1:0] stream_root;
   logic              [NumStreams-1:0][HeightWidth-1:0] stream_height;
-  logic                                                any_error;
-
-  assign any_error = |fetch_error;
 
   always_comb begin
     unique case (op_q.opcode)
@@ -219,10 +219,12 @@ module fx_scanset
         .leaf       (leaf),
         .leaf_skip  (leaf_skip),
         .fetch_done (fetch_done[s]),
+        .fetch_error(fetch_error[s]),
         .pop        (pop[s]),
         .head_valid (head_valid[s]),
         .head_q     (head[s]),
         .ended      (stream_ended[s]),
+        .failed     (stream_failed[s]),
         .room       (stream_room[s])
     );
   end
@@ -234,15 +236,16 @@ module fx_scanset
       .start_mode     (merge_mode),
       .start_upper    (op_q.upper_key),
       .start_max_count(op_q.max_count),
-      .stop           (merge_stop),
       .head_valid     (head_valid),
       .head           (head),
       .ended          (stream_ended),
+      .failed         (stream_failed),
       .pop            (pop),
       .out_valid_q    (merge_out_valid_q),
       .out_q          (merge_out_q),
       .out_ready      (merge_out_ready),
-      .merge_done     (merge_done)
+      .merge_done     (merge_done),
+      .merge_error_q  (merge_error_q)
   );
 
   // Scan output
@@ -359,6 +362,8 @@ module fx_scanset
   logic scan_nothing;
   logic count_zero;
   logic unreserve_needed;
+  logic fatal_d;
+  logic fatal_q;
 
   assign set_invalid = (disp_scan_start.tree_out == disp_scan_start.tree_a) ||
       (disp_scan_start.tree_out == disp_scan_start.tree_b);
@@ -374,7 +379,6 @@ module fx_scanset
     result_d.ctx                 = op_q.ctx;
     stream_start                 = 1'b0;
     fetch_stop                   = 1'b0;
-    merge_stop                   = 1'b0;
     pack_start                   = 1'b0;
     plan_clear                   = 1'b0;
     plan_compute                 = 1'b0;
@@ -384,6 +388,7 @@ module fx_scanset
     scan_mem_reserve_valid       = 1'b0;
     scan_mem_unreserve_valid     = 1'b0;
     scan_cache_tree_update_valid = 1'b0;
+    fatal_d                      = 1'b0;
 
     unique case (state_q)
       CtlIdle: begin
@@ -443,10 +448,7 @@ module fx_scanset
 
     unique case (state_q)
       CtlScan: begin
-        if (any_error) begin
-          merge_stop = 1'b1;
-        end
-        if (merge_done || any_error) begin
+        if (merge_done) begin
           fetch_stop = 1'b1;
           state_d = CtlScanDrain;
         end
@@ -454,7 +456,7 @@ module fx_scanset
       CtlScanDrain: begin
         if (fetch_quiet && pack_idle && merge_done) begin
           result_load = 1'b1;
-          if (any_error || pack_error_q) begin
+          if (merge_error_q || pack_error_q) begin
             result_d.status = StatusMemError;
           end else begin
             result_d.status = StatusOk;
@@ -465,17 +467,14 @@ module fx_scanset
         end
       end
       CtlCount: begin
-        if (any_error) begin
-          merge_stop = 1'b1;
-        end
-        if (merge_done || any_error) begin
+        if (merge_done) begin
           fetch_stop = 1'b1;
           state_d = CtlCountDrain;
         end
       end
       CtlCountDrain: begin
         if (fetch_quiet && merge_done) begin
-          if (any_error) begin
+          if (merge_error_q) begin
             result_load = 1'b1;
             result_d.status = StatusMemError;
             state_d = CtlResult;
@@ -507,13 +506,9 @@ module fx_scanset
         end
       end
       CtlBuild: begin
-        if (any_error) begin
-          merge_stop = 1'b1;
+        if (merge_done) begin
           fetch_stop = 1'b1;
-          state_d = CtlAbort;
-        end else if (merge_done) begin
-          fetch_stop = 1'b1;
-          state_d = CtlFinish;
+          state_d = merge_error_q ? CtlAbort : CtlFinish;
         end
       end
       CtlFinish: begin
@@ -539,6 +534,7 @@ module fx_scanset
         if (fetch_quiet && merge_done && build_quiet && node_idle_q[NodeIdleDelay-1]) begin
           build_abort = 1'b1;
           scan_mem_unreserve_valid = unreserve_needed;
+          fatal_d = build_alloc_count_q != '0;
           result_load = 1'b1;
           result_d.status = StatusMemError;
           state_d = CtlResult;
@@ -552,6 +548,21 @@ module fx_scanset
       default: begin
       end
     endcase
+  end
+
+  // Nodes already allocated by the building pass cannot be given back, because
+  // only a walk of the written nodes would find their ids, so the engine halts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal_q <= 1'b0;
+    end else begin
+      fatal_q <= fatal_d;
+    end
+  end
+
+  always_comb begin
+    scan_fe_fatal = '0;
+    scan_fe_fatal.modify_read_error = fatal_q;
   end
 
   assign scan_mem_reserve_count   = plan_total_q;
