@@ -15,11 +15,10 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	set_error_build prefetch_error
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth latency_mix
 # Tests that fail for a reason listed under Known issues in the README; they
-# run and report, and do not fail the build. tree_fault: descents of a tree
-# that breaks the hand-in rules restart without bound. set_error_build: a set
-# operation that fails in its building pass keeps the nodes it took.
-# prefetch_error: a scan fails on a read error of a leaf past its upper key.
-KNOWN_FAILING ?= latency_mix tree_fault set_error_build prefetch_error
+# run and report, and do not fail the build. tree_fault: some commands on a
+# tree that breaks the hand-in rules still restart without bound and stall
+# the other rings, and STATUS.TREE_FAULT is not connected yet.
+KNOWN_FAILING ?= latency_mix tree_fault
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))

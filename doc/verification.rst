@@ -134,17 +134,17 @@ value of ``tree_a`` on a tie. A non-empty output gives OUTPUT_NOT_EMPTY. An
 empty result leaves the output unchanged and its CSN where it was. Output
 trees are added to the trees the tree checker walks.
 
-Node read errors of scans and set operations are predicted from the builder's
-image of the input trees. A failing node makes the command fail when it lies
-on the scan's descent to its first key or is a leaf that the result needs: a
-leaf that meets the scan's range up to its last pair (or its upper key when
-fewer than ``max_count`` pairs exist), any leaf of a UNION input or of the
-first DIFFERENCE input, and a leaf of an INTERSECT input that holds a result
-key. A failing node whose low fence lies past the last key that can matter
-(the scan's end, the largest key of the first DIFFERENCE input for the
-second, the smaller of the two largest keys for INTERSECT) must not make the
-command fail. Any other failing node may go either way, the completion
-decides, and the run prints how many went to MEM_ERROR.
+Node read errors of scans and set operations are predicted by the serial
+merge of the interface specification (section Read errors in scans and set
+operations). The scoreboard takes the keys of each input from the model and
+the failing nodes from the builder's image. A failing node on the descent
+(to the leaf of the scan's first key, or down the leftmost path of a set
+operation input) makes the input unavailable from its first entry, and a
+failing leaf from its first entry, while a leaf left of a scan's start and
+an internal node off the descent are never read. The command must complete
+MEM_ERROR exactly when a step of the merge looks at an input where it is
+unavailable, with key and value 0 and unchanged CSNs, and must otherwise
+complete as if no error existed.
 
 NO_SPACE is predicted from what the test knows of the pool. By default the
 pool is large and NO_SPACE is a mismatch. A test can give the model the exact
@@ -475,21 +475,33 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
      - Nine UNION, INTERSECT (of a tree with itself) and DIFFERENCE commands on
        inputs of 450 keys, each with its first, a middle or its last leaf of
        ``tree_a`` failing on every read, beside three healthy ones. All nine
-       must complete MEM_ERROR with their outputs left empty, then the pool
+       fail in their first pass and must complete MEM_ERROR with their
+       outputs left empty and no halt, then the pool
        balance, and the same commands without errors must succeed.
    * - ``set_error_build``
-     - UNION, INTERSECT and DIFFERENCE on inputs of about 10,000 keys, larger
-       than the node cache, with an error on the second read of four leaves
-       of each ``tree_a``. A command whose failing read was answered must
-       complete MEM_ERROR, one that was not must succeed, and the pool balance
-       must hold. Fails unless some leaf was read twice.
+     - UNION, INTERSECT and DIFFERENCE, one at a time, on inputs of about
+       10,000 keys, larger than the node cache, with an error on the second
+       read of a middle leaf of ``tree_a``. The command must complete
+       MEM_ERROR and leave its output empty. When output nodes were written
+       before the error, the second pass had produced entries, so
+       ``STATUS.FATAL`` and ``FATAL_CAUSE`` bit 2 must follow. After a flush
+       the kept nodes (below ``BUMP``, on no tree and not on the free stack)
+       must number 1 to the largest well-formed tree of the inputs' keys, and
+       at most eight may lack the output's tree id. The recovery procedure of
+       the specification then resets the block, writes the tree table and
+       ``BUMP`` back and puts the kept ids on the free stack, the pool balance
+       must hold, and the same command without errors must succeed. Fails
+       unless an error reached a second pass after output nodes were
+       written.
    * - ``prefetch_error``
      - Every leaf of a tree past its third leaf fails, and so does every leaf
-       of a second tree past its second. Scans that end inside the third leaf,
-       by their upper key or by ``max_count``, and INTERSECT and DIFFERENCE of
-       the second tree with a tree that holds keys of its first two leaves
-       only must complete as if no error existed. Six scans that do reach a
-       failing leaf must complete MEM_ERROR.
+       of a second tree past its second. Scans that stop in the third leaf
+       by an upper key below its last key or by ``max_count``, and INTERSECT
+       and DIFFERENCE of the second tree with a tree that holds keys of its
+       first two leaves only, must complete as if no error existed, although
+       the engine may read the next leaf ahead. Six scans whose upper key is
+       the last key of the third leaf must look at the fourth and complete
+       MEM_ERROR, and so must six scans into the failing leaves.
 
 Targets
 ~~~~~~~

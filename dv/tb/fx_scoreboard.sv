@@ -13,7 +13,6 @@ class fx_scoreboard;
 
   // Trees handed in against the rules, on which every command gives up with MEM_ERROR
   bit fault_trees[int unsigned];
-  longint unsigned read_error_either;
 
   // Scan output ranges whose writes answer with an error, low to high address
   bit [47:0] bad_scan_lo[$];
@@ -171,96 +170,92 @@ class fx_scoreboard;
     return 0;
   endfunction
 
-  // Read errors of scans and set operations: 1 when the result needs a failing
-  // node, 2 when the engine may or may not read one, 0 when every failing node
-  // lies beyond the keys the result depends on
+  // Read errors of scans and set operations, by the serial merge of the
+  // interface specification: 1 when a step looks at an input where it is
+  // unavailable, else 0
   local function int error_class(fx_cmd c);
     int unsigned named[$];
     trees_of(c, named);
     foreach (named[i]) if (fault_trees.exists(named[i])) return 1;
     if (bad_nodes.num() == 0) return 0;
-    if (c.desc.opcode == OpScan) return scan_error_class(c);
-    if (fx_is_set_op(c.desc.opcode)) begin
-      int a = set_input_class(c, c.desc.tree_a, 1);
-      int b = (c.desc.tree_b == c.desc.tree_a) ? a : set_input_class(c, c.desc.tree_b, 0);
-      if (a == 1 || b == 1) return 1;
-      if (a == 2 || b == 2) return 2;
-    end
+    if (c.desc.opcode == OpScan) return scan_looks_at_error(c);
+    if (fx_is_set_op(c.desc.opcode)) return merge_looks_at_error(c);
     return 0;
   endfunction
 
-  local function bit leaf_meets(fx_node n, key_t lo, key_t hi);
-    return (n.low_inf || n.low <= hi) && (n.high_inf || n.high > lo);
+  // Keys of tree t at or above from, in order
+  local function void entries(int unsigned t, key_t from, ref key_t seq[$]);
+    model.trees[t].range(from, '1, 64'hffff_ffff_ffff_ffff, seq);
   endfunction
 
-  local function bit beyond(fx_node n, key_t last);
-    return !n.low_inf && n.low > last;
-  endfunction
-
-  local function int scan_error_class(fx_cmd c);
-    fx_tree_image img = images[c.desc.tree_a];
-    key_t lo = c.eff_key, hi = c.desc.upper_key, last;
-    key_t keys[$];
-    bit [31:0] path[$];
-    int verdict = 0;
-    if (img == null) return 0;
-    if (lo > hi || c.desc.max_count == 0) begin
-      foreach (img.levels[l, i]) if (bad_nodes.exists(img.levels[l][i].id)) return 2;
-      return 0;
-    end
-    model.trees[c.desc.tree_a].range(lo, hi, c.desc.max_count, keys);
-    last = (keys.size() == c.desc.max_count) ? keys[keys.size() - 1] : hi;
-    img.path_of(lo, path);
-    foreach (img.levels[l, i]) begin
-      fx_node n = img.levels[l][i];
-      if (!bad_nodes.exists(n.id)) continue;
-      foreach (path[p]) if (path[p] == n.id) return 1;
-      if (l == 0 && leaf_meets(n, lo, last)) return 1;
-      if (!beyond(n, last)) verdict = 2;
-    end
-    return verdict;
-  endfunction
-
-  // One input of a set operation. Every leaf of a UNION input and of the
-  // first DIFFERENCE input is needed, and an INTERSECT needs the leaves that
-  // hold a key of its result. Nodes past the last key that can matter are not.
-  local function int set_input_class(fx_cmd c, int unsigned t, bit first);
+  // Position in seq from which tree t is unavailable, or seq.size() + 1 when
+  // no failing node is read. A SCAN descends to the leaf of from and a set
+  // operation down the leftmost path, and both then follow the right links.
+  local function longint unsigned unavailable_at(int unsigned t, key_t from, ref key_t seq[$]);
     fx_tree_image img = images[t];
-    fx_tree_map a = model.trees[c.desc.tree_a], b = model.trees[c.desc.tree_b];
-    key_t a_max, b_max, last;
-    int verdict = 0;
-    if (img == null || img.height == 0) return 0;
-    if (model.trees[c.desc.tree_out].size() != 0) begin
-      foreach (img.levels[l, i]) if (bad_nodes.exists(img.levels[l][i].id)) return 2;
-      return 0;
-    end
-    void'(a.max(a_max));
-    void'(b.max(b_max));
-    case (c.desc.opcode)
-      OpUnion: last = '1;
-      OpDifference: last = first ? '1 : a_max;
-      default: last = (a_max < b_max) ? a_max : b_max;
-    endcase
-    if (a.size() == 0 && c.desc.opcode != OpUnion) return bad_in(img) ? 2 : 0;
-    if (c.desc.opcode == OpIntersect && b.size() == 0) return bad_in(img) ? 2 : 0;
+    bit [31:0] path[$];
+    longint unsigned first = seq.size() + 1;
+    if (img == null || img.height == 0) return first;
+    img.path_of(from, path);
     foreach (img.levels[l, i]) begin
       fx_node n = img.levels[l][i];
-      bit needed = 0;
+      longint unsigned at = 0;
       if (!bad_nodes.exists(n.id)) continue;
-      if (l == 0) begin
-        if (c.desc.opcode == OpUnion || (c.desc.opcode == OpDifference && first)) needed = 1;
-        else if (c.desc.opcode == OpIntersect)
-          foreach (n.keys[k]) if (a.kv.exists(n.keys[k]) && b.kv.exists(n.keys[k])) needed = 1;
+      if (l > 0) begin
+        bit on_path = 0;
+        foreach (path[p]) if (path[p] == n.id) on_path = 1;
+        if (!on_path) continue;
+      end else begin
+        if (!n.high_inf && n.high <= from) continue;
+        if (!n.low_inf) while (at < seq.size() && seq[at] < n.low) at++;
       end
-      if (needed) return 1;
-      if (!beyond(n, last)) verdict = 2;
+      if (at < first) first = at;
     end
-    return verdict;
+    return first;
   endfunction
 
-  local function bit bad_in(fx_tree_image img);
-    foreach (img.levels[l, i]) if (bad_nodes.exists(img.levels[l][i].id)) return 1;
-    return 0;
+  local function int scan_looks_at_error(fx_cmd c);
+    key_t seq[$];
+    longint unsigned gone, at = 0, written = 0;
+    if (c.eff_key > c.desc.upper_key) return 0;
+    entries(c.desc.tree_a, c.eff_key, seq);
+    gone = unavailable_at(c.desc.tree_a, c.eff_key, seq);
+    forever begin
+      if (written == c.desc.max_count) return 0;
+      if (at >= gone) return 1;
+      if (at == seq.size() || seq[at] > c.desc.upper_key) return 0;
+      at++;
+      written++;
+    end
+  endfunction
+
+  local function int merge_looks_at_error(fx_cmd c);
+    key_t a[$], b[$];
+    longint unsigned gone_a, gone_b, i = 0, j = 0;
+    bit [7:0] op = c.desc.opcode;
+    if (model.trees[c.desc.tree_out].size() != 0) return 0;
+    entries(c.desc.tree_a, 0, a);
+    entries(c.desc.tree_b, 0, b);
+    gone_a = unavailable_at(c.desc.tree_a, 0, a);
+    gone_b = unavailable_at(c.desc.tree_b, 0, b);
+    forever begin
+      bit end_a = i == a.size() && i < gone_a;
+      bit end_b = j == b.size() && j < gone_b;
+      case (op)
+        OpUnion: if (end_a && end_b) return 0;
+        OpIntersect: if (end_a || end_b) return 0;
+        default: if (end_a) return 0;
+      endcase
+      if (i >= gone_a || j >= gone_b) return 1;
+      if (op == OpUnion && end_a) j++;
+      else if (op == OpUnion && end_b) i++;
+      else if (op == OpDifference && end_b) i++;
+      else if (a[i] == b[j]) begin
+        i++;
+        j++;
+      end else if (a[i] < b[j]) i++;
+      else j++;
+    end
   endfunction
 
   // A scan whose pairs reach a failing output range
@@ -343,8 +338,7 @@ class fx_scoreboard;
     bit csn_bad = 0;
 
     begin
-      int verdict = error_class(c);
-      if (verdict == 1 || (verdict == 2 && c.cpl.status == StatusMemError)) begin
+      if (error_class(c) == 1) begin
         int unsigned trees[$];
         bit csn_bad = 0;
         string csn_text = "";
@@ -353,8 +347,7 @@ class fx_scoreboard;
           csn_text = {csn_text, $sformatf(" tree %0d csn %0d", trees[i], model.csn[trees[i]])};
           if (reported_csn(c, trees[i]) != model.csn[trees[i]]) csn_bad = 1;
         end
-        if (verdict == 1) mem_errors_expected++;
-        else read_error_either++;
+        mem_errors_expected++;
         if (c.cpl.status != StatusMemError || c.cpl.key != 0 || c.cpl.value != 0 || c.cpl.replaced || csn_bad)
           mismatch(c, "node read error or tree fault not reported", {"status 5 key 0 value 0", csn_text});
         checked++;
@@ -486,8 +479,6 @@ class fx_scoreboard;
     if (scan_pairs_checked != 0 || set_keys_written != 0)
       $display("  %0d scan pairs and %0d buffer bytes checked, %0d keys written by set operations",
                scan_pairs_checked, scan_bytes_checked, set_keys_written);
-    if (read_error_either != 0)
-      $display("  %0d MEM_ERROR completions where the engine may or may not read a failing node", read_error_either);
     if (model.either_seen != 0)
       $display("  %0d commands completed where the pool allowed either OK or NO_SPACE", model.either_seen);
     foreach (op_count[op]) $display("  opcode 0x%02h: %0d", op, op_count[op]);

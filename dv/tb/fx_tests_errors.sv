@@ -852,7 +852,8 @@ class fx_test_set_error extends fx_error_test;
   endtask
 endclass
 
-// Read errors on nodes that a scan or intersection does not need must not fail it
+// Read errors on leaves that a scan or intersection reads ahead but never
+// looks at must not fail it
 class fx_test_prefetch_error extends fx_error_test;
   function new(fx_env env);
     super.new(env);
@@ -884,20 +885,23 @@ class fx_test_prefetch_error extends fx_error_test;
     for (int l = 3; l < p.levels[0].size(); l++) node_error(p.levels[0][l]);
     for (int l = 2; l < a.levels[0].size(); l++) node_error(a.levels[0][l]);
 
-    // Scans that end inside leaf 2, by range or by count
-    for (int i = 0; i < 20; i++) begin
+    // Scans that end in leaf 2: at its last key, which makes the scan look
+    // at leaf 3, below its last key, or by max_count, which do not
+    for (int i = 0; i < 24; i++) begin
       fx_node leaf = p.levels[0][$urandom_range(2)];
       fx_node last = p.levels[0][2];
       key_t lo = leaf.keys[$urandom_range(leaf.keys.size() - 1)];
-      fx_cmd c;
-      if (i % 2) c = scan_cmd(0, lo, last.keys[last.keys.size() - 1], 600);
-      else c = scan_cmd(0, lo, '1, 1 + $urandom_range(last.keys.size() - 2));
-      if (i % 2 == 0) begin
-        key_t keys[$];
-        env.model.trees[0].range(lo, '1, c.desc.max_count, keys);
-        if (keys[keys.size() - 1] >= last.keys[last.keys.size() - 1]) c.desc.max_count = 1;
-      end
-      post_any(c);
+      key_t end_key = last.keys[last.keys.size() - 1];
+      key_t below = last.keys[last.keys.size() - 2];
+      key_t keys[$];
+      case (i % 4)
+        0: post_any(scan_cmd(0, lo, end_key, 600));
+        1: post_any(scan_cmd(0, lo, below + {$urandom, $urandom} % (end_key - below), 600));
+        default: begin
+          env.model.trees[0].range(lo, end_key, 600, keys);
+          post_any(scan_cmd(0, lo, '1, $urandom_range(keys.size(), 1)));
+        end
+      endcase
     end
 
     // Intersections and a difference that end with tree 2
@@ -906,11 +910,12 @@ class fx_test_prefetch_error extends fx_error_test;
     post_any(set_cmd(OpDifference, 2, 1, 5));
     drain_within(400000);
     must_before = env.sb.mem_errors_expected;
+    $display("%0d commands were to fail by the rule of the interface specification", must_before);
+    if (must_before != 6) fx_report::error($sformatf("%0d scans predicted to fail, 6 end at the last key of leaf 2", must_before));
     for (int l = 3; l < p.levels[0].size(); l++)
       $display("leaf %0d (node %0d) of tree 0 read %0d times", l, p.levels[0][l].id, env.mem.reads_of(p.levels[0][l].id));
     for (int l = 2; l < a.levels[0].size(); l++)
       $display("leaf %0d (node %0d) of tree 1 read %0d times", l, a.levels[0][l].id, env.mem.reads_of(a.levels[0][l].id));
-    if (must_before != 0) fx_report::error("a command that needs no failing node was predicted to fail");
 
     // Scans that do reach a failing leaf, to show the errors are live
     for (int i = 0; i < 6; i++) begin
@@ -920,7 +925,7 @@ class fx_test_prefetch_error extends fx_error_test;
     drain_within(400000);
     $display("%0d node read errors answered, %0d scans expected to fail", env.mem.err_responses[fx_axi_mem::KindNodeRead],
              env.sb.mem_errors_expected);
-    if (env.sb.mem_errors_expected != 6) fx_report::error("the scans into failing leaves were not predicted to fail");
+    if (env.sb.mem_errors_expected != must_before + 6) fx_report::error("the scans into failing leaves were not predicted to fail");
     env.mem.clear_errors();
     env.sb.bad_nodes.delete();
     env.refresh_keys();
@@ -928,24 +933,117 @@ class fx_test_prefetch_error extends fx_error_test;
   endtask
 endclass
 
-// Read errors on the second read of input leaves, which a set operation whose
-// inputs exceed the node cache makes in its building pass
+// Read errors on the second read of an input leaf, which a set operation on
+// inputs larger than the node cache makes in its second pass. After output
+// nodes were written the engine halts and keeps the nodes it took, which the
+// recovery procedure of the interface specification hands back.
 class fx_test_set_error_build extends fx_error_test;
   function new(fx_env env);
     super.new(env);
     min_commands = 6;
   endfunction
 
+  // Ids below BUMP that no tree reaches and that are not on the free stack
+  task kept_nodes(ref bit [31:0] kept[$], output bit [31:0] depth_out);
+    bit [31:0] bump, depth, root, info;
+    bit reached[bit [31:0]];
+    bit on_stack[bit [31:0]];
+    env.read_reg(fx_regs::Bump, bump);
+    env.read_reg(fx_regs::StackDepth, depth);
+    for (int t = 0; t < NumTrees; t++) begin
+      bit [31:0] level_ids[$];
+      env.drv.write(fx_regs::TreeSel, t);
+      env.read_reg(fx_regs::TreeRoot, root);
+      env.read_reg(fx_regs::TreeInfo, info);
+      if (info[3:0] == 0) continue;
+      level_ids.push_back(root);
+      for (int level = info[3:0] - 1; level >= 0; level--) begin
+        bit [31:0] below[$];
+        foreach (level_ids[i]) begin
+          fx_node_t n = env.mem.read_block(fx_layout::PoolBase + 512 * level_ids[i], 16);
+          reached[level_ids[i]] = 1;
+          if (level > 0)
+            for (int e = 0; e < n.header.fill && e < NodeEntries; e++) begin
+              fx_child_t child = n.entries[e].value;
+              below.push_back(child.id);
+            end
+        end
+        level_ids = below;
+      end
+    end
+    for (longint unsigned i = 0; i < depth; i++) begin
+      bit [31:0] id;
+      for (int b = 0; b < 4; b++) id[8*b +: 8] = env.mem.read_byte(fx_layout::FreeListBase + 4 * i + b);
+      on_stack[id] = 1;
+    end
+    kept.delete();
+    for (bit [31:0] id = 0; id < bump; id++) if (!reached.exists(id) && !on_stack.exists(id)) kept.push_back(id);
+    depth_out = depth;
+  endtask
+
+  task flush();
+    bit [31:0] ctrl, status;
+    env.wait_idle();
+    env.read_reg(fx_regs::Ctrl, ctrl);
+    env.drv.write(fx_regs::Ctrl, ctrl | 2);
+    do begin
+      env.read_reg(fx_regs::Status, status);
+      env.read_reg(fx_regs::Ctrl, ctrl);
+    end while (status[2] || ctrl[1] || !status[0]);
+  endtask
+
+  // The recovery procedure: save, reset, write back, kept ids after the stack
+  task recover(bit [31:0] kept[$], bit [31:0] depth);
+    bit [31:0] roots[NumTrees], infos[NumTrees], bump;
+    for (int t = 0; t < NumTrees; t++) begin
+      env.drv.write(fx_regs::TreeSel, t);
+      env.read_reg(fx_regs::TreeRoot, roots[t]);
+      env.read_reg(fx_regs::TreeInfo, infos[t]);
+    end
+    env.read_reg(fx_regs::Bump, bump);
+    env.stop_agents();
+    env.reset();
+    env.configure();
+    env.drv.write(fx_regs::IntEnable, env.int_enable);
+    for (int t = 0; t < NumTrees; t++) begin
+      env.drv.write(fx_regs::TreeSel, t);
+      env.drv.write(fx_regs::TreeRoot, roots[t]);
+      env.drv.write(fx_regs::TreeInfo, infos[t] & 32'h10f);
+      env.wait_idle();
+      env.drv.write(fx_regs::TreeCmd, 1);
+    end
+    foreach (kept[i])
+      for (int b = 0; b < 4; b++) env.mem.write_byte(fx_layout::FreeListBase + 4 * (depth + i) + b, kept[i][8*b +: 8]);
+    env.wait_idle();
+    env.drv.write(fx_regs::Bump, bump);
+    env.wait_idle();
+    env.drv.write(fx_regs::StackDepth, depth + kept.size());
+    env.wait_idle();
+    env.expect_reg(fx_regs::StackDepth, depth + kept.size(), '1, "STACK_DEPTH with the kept nodes");
+    foreach (env.model.csn[t]) env.model.csn[t] = 0;
+    foreach (env.agents[r]) begin
+      env.agents[r].to_post.delete();
+      env.agents[r].posted.delete();
+    end
+    env.enable_rings();
+  endtask
+
   task body();
     bit [7:0] ops[3] = '{OpUnion, OpIntersect, OpDifference};
-    fx_cmd cases[$];
-    bit [31:0] targets[3][$];
-    int unsigned landed = 0;
+    int unsigned halts = 0, second_pass = 0;
     env.builder.dense_ids = 1;
     env.balance = 1;
+    env.int_enable = 32'h0001_0000;
+    env.drv.write(fx_regs::IntEnable, env.int_enable);
     foreach (ops[o]) begin
       int unsigned a = 3 * o, b = a, out = 3 * o + 2;
       fx_tree_image img;
+      fx_node leaf;
+      fx_cmd c;
+      longint unsigned writes_at_start, writes_before_error = 0;
+      bit [31:0] status, cause, kept[$], depth;
+      key_t result[$];
+
       env.builder.fill = fx_tree_builder::FillMin;
       env.builder.root_children_min = 3;
       env.builder.root_children_max = 3;
@@ -958,42 +1056,74 @@ class fx_test_set_error_build extends fx_error_test;
         env.build(b, 3);
       end
       env.build(out, 0);
+      env.hand_in_built();
+      if (!env.rings_started) env.enable_rings();
       img = env.builder.images[a];
-      for (int point = 0; point < 4; point++) begin
-        fx_node leaf = img.levels[0][point * (img.levels[0].size() - 1) / 3];
-        env.mem.add_nth_error(leaf.id, 2);
-        targets[o].push_back(leaf.id);
+      leaf = img.levels[0][img.levels[0].size() / 2];
+      env.mem.clear_errors();
+      env.mem.node_error_ids.delete();
+      env.mem.node_error_cycles.delete();
+      env.mem.add_nth_error(leaf.id, 2);
+      writes_at_start = env.mem.node_write_ids.size();
+      watch_irq();
+
+      c = set_cmd(ops[o], a, b, out);
+      env.agents[o].push(c);
+      env.wait_agents(2000000);
+      env.cycles(200);
+      env.mem.clear_errors();
+      for (int i = writes_at_start; i < env.mem.node_write_ids.size(); i++)
+        if (env.mem.node_error_cycles.size() != 0 && env.mem.node_write_cycles[i] < env.mem.node_error_cycles[0])
+          writes_before_error++;
+      $display("%s: leaf %0d read %0d times, %0d output node writes before the error, fatal %0b, completion %s",
+               c.desc.opcode == OpUnion ? "UNION" : c.desc.opcode == OpIntersect ? "INTERSECT" : "DIFFERENCE",
+               leaf.id, env.mem.reads_of(leaf.id), writes_before_error, fatal_seen, fx_cmd::cpl_sprint(c.cpl));
+      if (env.mem.reads_of(leaf.id) < 2) begin
+        fx_report::error("the failing leaf was never read a second time");
+        continue;
       end
-      cases.push_back(set_cmd(ops[o], a, b, out));
-    end
-    env.hand_in_built();
-    env.enable_rings();
-    foreach (cases[i]) env.agents[i].push(cases[i]);
+      env.sb.bad_nodes[leaf.id] = 1;
+      env.sb.replay();
+      env.sb.bad_nodes.delete();
+      if (writes_before_error != 0) second_pass++;
 
-    // A failing read that a command depended on must turn it into MEM_ERROR
-    env.wait_agents(2000000);
-    env.wait_idle();
-    foreach (targets[o])
-      foreach (targets[o][i])
-        if (env.mem.reads_of(targets[o][i]) >= 2) begin
-          env.sb.bad_nodes[targets[o][i]] = 1;
-          landed++;
+      // Output empty either way
+      env.drv.write(fx_regs::TreeSel, out);
+      env.expect_reg(fx_regs::TreeRoot, NodeNone, '1, "root of the output after the error");
+      env.expect_reg(fx_regs::TreeInfo, 0, 32'hf, "height of the output after the error");
+      env.read_reg(fx_regs::Status, status);
+      env.read_reg(fx_regs::FatalCause, cause);
+      if (writes_before_error == 0) begin
+        if (status[1]) fx_report::error("fatal halt for an error before any output node was written");
+        env.refresh_keys();
+        env.check_trees();
+      end else begin
+        longint unsigned bound = fx_ref_model::max_nodes(env.model.trees[a].size() + env.model.trees[b].size());
+        int unsigned headless = 0;
+        halts++;
+        if (!status[1] || cause != 32'h4 || !fatal_seen)
+          fx_report::error($sformatf("no fatal halt after output nodes were written (STATUS 0x%0h FATAL_CAUSE 0x%0h)", status, cause));
+        flush();
+        kept_nodes(kept, depth);
+        foreach (kept[i]) begin
+          fx_node_t n = env.mem.read_block(fx_layout::PoolBase + 512 * kept[i], 16);
+          if (n.header.tree != out) headless++;
         end
-    foreach (targets[o])
-      foreach (targets[o][i])
-        $display("%s: leaf %0d read %0d times", cases[o].desc.opcode == OpUnion ? "UNION" :
-                 cases[o].desc.opcode == OpIntersect ? "INTERSECT" : "DIFFERENCE", targets[o][i],
-                 env.mem.reads_of(targets[o][i]));
-    env.sb.replay();
-    if (landed == 0) fx_report::error("no input leaf was read a second time, so no error reached a building pass");
-    env.mem.clear_errors();
-    env.sb.bad_nodes.delete();
-    env.refresh_keys();
-    env.check_trees();
+        $display("halt: %0d nodes kept, %0d without the output's tree id, STACK_DEPTH %0d", kept.size(), headless, depth);
+        if (kept.size() == 0 || kept.size() > bound)
+          fx_report::error($sformatf("%0d nodes kept after the halt, expected 1 to %0d", kept.size(), bound));
+        if (headless > MaxHeight)
+          fx_report::error($sformatf("%0d kept nodes lack the output's tree id", headless));
+        recover(kept, depth);
+        env.refresh_keys();
+        env.check_trees();
+      end
 
-    // The same operations again, without errors
-    foreach (cases[i]) env.agents[i].push(set_cmd(cases[i].desc.opcode, cases[i].desc.tree_a, cases[i].desc.tree_b,
-                                                  10 + i));
-    settle();
+      // The same operation without errors
+      env.agents[o].push(set_cmd(ops[o], a, b, 10 + o));
+      settle();
+    end
+    $display("%0d errors in a second pass after output nodes were written, %0d halts", second_pass, halts);
+    if (second_pass == 0) fx_report::error("no read error reached a second pass after output nodes were written");
   endtask
 endclass
