@@ -11,6 +11,9 @@ class fx_scoreboard;
   // Node ids whose reads answer with an error, and the nodes a SEARCH of them passes
   bit bad_nodes[bit [31:0]];
 
+  // Trees handed in against the rules, on which every command gives up with MEM_ERROR
+  bit fault_trees[int unsigned];
+
   // Scan output ranges whose writes answer with an error, low to high address
   bit [47:0] bad_scan_lo[$];
   bit [47:0] bad_scan_hi[$];
@@ -70,6 +73,7 @@ class fx_scoreboard;
     foreach (regs[r]) reset_ring(r);
     foreach (pending[t]) pending[t].delete();
     bad_nodes.delete();
+    fault_trees.delete();
     bad_scan_lo.delete();
     bad_scan_hi.delete();
   endfunction
@@ -166,6 +170,94 @@ class fx_scoreboard;
     return 0;
   endfunction
 
+  // Read errors of scans and set operations, by the serial merge of the
+  // interface specification: 1 when a step looks at an input where it is
+  // unavailable, else 0
+  local function int error_class(fx_cmd c);
+    int unsigned named[$];
+    trees_of(c, named);
+    foreach (named[i]) if (fault_trees.exists(named[i])) return 1;
+    if (bad_nodes.num() == 0) return 0;
+    if (c.desc.opcode == OpScan) return scan_looks_at_error(c);
+    if (fx_is_set_op(c.desc.opcode)) return merge_looks_at_error(c);
+    return 0;
+  endfunction
+
+  // Keys of tree t at or above from, in order
+  local function void entries(int unsigned t, key_t from, ref key_t seq[$]);
+    model.trees[t].range(from, '1, 64'hffff_ffff_ffff_ffff, seq);
+  endfunction
+
+  // Position in seq from which tree t is unavailable, or seq.size() + 1 when
+  // no failing node is read. A SCAN descends to the leaf of from and a set
+  // operation down the leftmost path, and both then follow the right links.
+  local function longint unsigned unavailable_at(int unsigned t, key_t from, ref key_t seq[$]);
+    fx_tree_image img = images[t];
+    bit [31:0] path[$];
+    longint unsigned first = seq.size() + 1;
+    if (img == null || img.height == 0) return first;
+    img.path_of(from, path);
+    foreach (img.levels[l, i]) begin
+      fx_node n = img.levels[l][i];
+      longint unsigned at = 0;
+      if (!bad_nodes.exists(n.id)) continue;
+      if (l > 0) begin
+        bit on_path = 0;
+        foreach (path[p]) if (path[p] == n.id) on_path = 1;
+        if (!on_path) continue;
+      end else begin
+        if (!n.high_inf && n.high <= from) continue;
+        if (!n.low_inf) while (at < seq.size() && seq[at] < n.low) at++;
+      end
+      if (at < first) first = at;
+    end
+    return first;
+  endfunction
+
+  local function int scan_looks_at_error(fx_cmd c);
+    key_t seq[$];
+    longint unsigned gone, at = 0, written = 0;
+    if (c.eff_key > c.desc.upper_key) return 0;
+    entries(c.desc.tree_a, c.eff_key, seq);
+    gone = unavailable_at(c.desc.tree_a, c.eff_key, seq);
+    forever begin
+      if (written == c.desc.max_count) return 0;
+      if (at >= gone) return 1;
+      if (at == seq.size() || seq[at] > c.desc.upper_key) return 0;
+      at++;
+      written++;
+    end
+  endfunction
+
+  local function int merge_looks_at_error(fx_cmd c);
+    key_t a[$], b[$];
+    longint unsigned gone_a, gone_b, i = 0, j = 0;
+    bit [7:0] op = c.desc.opcode;
+    if (model.trees[c.desc.tree_out].size() != 0) return 0;
+    entries(c.desc.tree_a, 0, a);
+    entries(c.desc.tree_b, 0, b);
+    gone_a = unavailable_at(c.desc.tree_a, 0, a);
+    gone_b = unavailable_at(c.desc.tree_b, 0, b);
+    forever begin
+      bit end_a = i == a.size() && i < gone_a;
+      bit end_b = j == b.size() && j < gone_b;
+      case (op)
+        OpUnion: if (end_a && end_b) return 0;
+        OpIntersect: if (end_a || end_b) return 0;
+        default: if (end_a) return 0;
+      endcase
+      if (i >= gone_a || j >= gone_b) return 1;
+      if (op == OpUnion && end_a) j++;
+      else if (op == OpUnion && end_b) i++;
+      else if (op == OpDifference && end_b) i++;
+      else if (a[i] == b[j]) begin
+        i++;
+        j++;
+      end else if (a[i] < b[j]) i++;
+      else j++;
+    end
+  endfunction
+
   // A scan whose pairs reach a failing output range
   local function bit scan_hits_error(fx_cmd c, longint unsigned pairs);
     bit [47:0] lo = c.desc.out_addr;
@@ -244,6 +336,24 @@ class fx_scoreboard;
     int unsigned t = c.desc.tree_a;
     string csn_text = "";
     bit csn_bad = 0;
+
+    begin
+      if (error_class(c) == 1) begin
+        int unsigned trees[$];
+        bit csn_bad = 0;
+        string csn_text = "";
+        trees_of(c, trees);
+        foreach (trees[i]) begin
+          csn_text = {csn_text, $sformatf(" tree %0d csn %0d", trees[i], model.csn[trees[i]])};
+          if (reported_csn(c, trees[i]) != model.csn[trees[i]]) csn_bad = 1;
+        end
+        mem_errors_expected++;
+        if (c.cpl.status != StatusMemError || c.cpl.key != 0 || c.cpl.value != 0 || c.cpl.replaced || csn_bad)
+          mismatch(c, "node read error or tree fault not reported", {"status 5 key 0 value 0", csn_text});
+        checked++;
+        return;
+      end
+    end
 
     if (expect_mem_error(c)) begin
       mem_errors_expected++;
