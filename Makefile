@@ -78,7 +78,8 @@ $(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS)): top-%:
 	      echo "top $* seed $$seed passed"; \
 	    else \
 	      echo "top $* seed $$seed known issue, see $$log"; \
-	      grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH|PORT_WAIT)' $$log || grep -m 3 -iE 'error|fatal|timeout|watchdog' $$log || true; \
+	      { grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH|PORT_WAIT)' $$log || grep -vi warning $$log | grep -m 3 -iE 'fatal|error|fail' || true; } | \
+	        sed 's/^/  known issue detail: /'; \
 	    fi; \
 	  else \
 	    $(call check_run,$(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log),$$log,top $* seed $$seed); \
