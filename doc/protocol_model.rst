@@ -256,3 +256,46 @@ explored when the error was found.
 
 Both counterexamples are directed tests in the protocol cases of the
 testbench.
+
+Dispatcher pipeline model
+-------------------------
+
+A second model, ``model/fx_dispatch_pipe.m``, is cycle-level rather than
+message-level. It follows the dispatcher's hazard pipeline cycle by cycle:
+the compare stage with its bypass, the masked row write, the dependency and
+age matrices, the registered start offer and the two retire stages. Its
+contents, size and properties are described with the dispatcher's design. The
+start offer is registered as in the RTL. It is chosen from the state of the
+next cycle, held while the engine refuses it, and the engine's start ready is
+a free input in every cycle.
+
+``make model`` builds and runs every model with rumur's default thread count.
+For the runs below the same commands were given by hand with ``--threads 2``,
+because the machine was shared at a load average of about 90 on eight cores.
+``model/fx_protocol.m`` was not run again. The offer and the free start ready
+take the state space from 955,391 states, as the model stood before, to about
+1.5 million.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``model/fx_dispatch_pipe.m`` as built
+     - 1,502,975
+     - 4,375 s on two threads, 27 minutes of processor time
+     - no error
+   * - the same with ``BypassCompare`` set to ``false``
+     - 7,605
+     - 20 s on one thread
+     - invariant "every older conflict is recorded" fails
+
+Without the bypass, rumur finds a trace of four ops on ring 0 with the
+engine refusing every start: a SEARCH of key 0, an INSERT of key 0 and two
+more SEARCH ops of key 0. The INSERT is compared while the first SEARCH is in
+the row write stage, which the compare does not see, so the INSERT holds
+hazards with no bit for the older SEARCH in its row. The variant without the
+row write mask was not run again with the registered offer.
+
