@@ -186,10 +186,10 @@ are enough to rename any trace.
 Planted faults
 --------------
 
-Each fault was put into a copy of the RTL under ``build/formal/faults`` and
+Each fault was put into a copy of the RTL in the build folder and
 run with the ``bmc`` task of its proof. Each one fails. The dispatcher's faults were
-run before the ROM mapping was added to its script and have not been run
-again since.
+run again on the RTL with the half age matrix and the script with the ROM
+mapping, and each failed at the same cycle as before.
 
 .. list-table::
    :header-rows: 1

@@ -291,11 +291,19 @@ take the state space from 955,391 states, as the model stood before, to about
      - 7,605
      - 20 s on one thread
      - invariant "every older conflict is recorded" fails
+   * - the same with ``MaskRowWrite`` set to ``false``
+     - 347,855
+     - 218 s on two threads
+     - invariant "no row bit names a free context" fails
 
 Without the bypass, rumur finds a trace of four ops on ring 0 with the
 engine refusing every start: a SEARCH of key 0, an INSERT of key 0 and two
 more SEARCH ops of key 0. The INSERT is compared while the first SEARCH is in
 the row write stage, which the compare does not see, so the INSERT holds
-hazards with no bit for the older SEARCH in its row. The variant without the
-row write mask was not run again with the registered offer.
+hazards with no bit for the older SEARCH in its row. Without the row write
+mask, rumur finds a trace of seven cycles. A SEARCH of key 0 on ring 1 and
+two on ring 0 are taken, the ring 1 SEARCH finishes, and an INSERT of key 0
+follows on ring 0. The ring 1 SEARCH retires in the cycle of the INSERT's row
+write, and the unmasked write sets its bit again after the column clear, so
+the INSERT's row names a free context.
 
