@@ -194,6 +194,7 @@ module fx_nodecache
   logic inval_wait_s1;
   logic line_drop_s1;
   logic [WayIdxWidth-1:0] hit_way_s1;
+  logic [WayIdxWidth-1:0] fill_way_s1;
 
   // Stage 2, bank access
   logic op_valid_s2;
@@ -232,6 +233,7 @@ module fx_nodecache
   fx_node_t data_s4;
   fx_node_t read_node_s3;
   logic [CountWidth-1:0] header_count_s4;
+  logic [CountWidth-1:0] entry_count_s3;
   logic [CountWidth-1:0] entry_count_s4;
   fx_node_rsp_t rsp_s4;
   logic wake_valid_s2;
@@ -352,8 +354,10 @@ module fx_nodecache
   // Invalidation of a freed node. The request is registered, takes a slot
   // and raises ready for one cycle once the tag compare stage has dropped the
   // line. It waits for the release of an open miss slot on the same id.
-  always_ff @(posedge clk) begin
-    if (mem_cache_inval_valid && !inval_req_q && !inval_ready_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inval_id_q <= '0;
+    end else if (mem_cache_inval_valid && !inval_req_q && !inval_ready_q) begin
       inval_id_q <= mem_cache_inval_id;
     end
   end
@@ -527,7 +531,8 @@ module fx_nodecache
       .inval_done_s1      (inval_done_s1),
       .inval_wait_s1      (inval_wait_s1),
       .line_drop_s1       (line_drop_s1),
-      .hit_way_s1         (hit_way_s1)
+      .hit_way_s1         (hit_way_s1),
+      .fill_way_s1        (fill_way_s1)
   );
 
   fx_nodecache_tags u_tags (
@@ -564,12 +569,16 @@ module fx_nodecache
       .attr_write_level (attr_level)
   );
 
-  // Lines of fills that woke requesters stay until those requesters return
+  // Lines of fills that woke requesters stay until those requesters return.
+  // The install and its line come from the stage 1 flops alone, and whether
+  // the fill woke anyone is taken a cycle later, to keep the waiter lookup
+  // off the guard's registers.
   fx_nodecache_guard u_guard (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .install_s1          (wake_valid_s1 && !fill_s1.error),
-      .install_line_s1     ({set_s1, way_s1}),
+      .install_s1          (fill_slot_s1 && fill_s1.last && !fill_s1.error),
+      .install_line_s1     ({set_s1, fill_way_s1}),
+      .install_woken       (wake_valid_s2),
       .install_waiters     (wake_s2.mask),
       .request_s0          (read_accept_s0),
       .request_requester_s0(read_requester_s0),
@@ -661,8 +670,11 @@ module fx_nodecache
   always_comb begin
     count_node = data_s4;
     count_node.header.count = header_count_s4 + count_q.delta;
-    count_node.entries[count_q.entry].value[ValueWidth-1-:CountWidth] =
-        entry_count_s4 + count_q.delta;
+    for (int entry = 0; entry < NodeEntries; entry++) begin
+      if (count_q.entry == EntryIdxWidth'(entry)) begin
+        count_node.entries[entry].value[ValueWidth-1-:CountWidth] = entry_count_s4 + count_q.delta;
+      end
+    end
   end
 
   // Bank access
@@ -715,14 +727,24 @@ module fx_nodecache
     end
   end
 
-  // Data register and response
+  // Data register and response. The entry count is picked with one compare
+  // per entry, so an entry number past the last entry picks nothing.
   assign read_node_s3 = bank_rdata;
+
+  always_comb begin
+    entry_count_s3 = '0;
+    for (int entry = 0; entry < NodeEntries; entry++) begin
+      if (count_q.entry == EntryIdxWidth'(entry)) begin
+        entry_count_s3 = read_node_s3.entries[entry].value[ValueWidth-1-:CountWidth];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (bank_read_s3 && !victim_s3) begin
       data_s4 <= bank_rdata;
       header_count_s4 <= read_node_s3.header.count;
-      entry_count_s4 <= read_node_s3.entries[count_q.entry].value[ValueWidth-1-:CountWidth];
+      entry_count_s4 <= entry_count_s3;
     end
   end
 

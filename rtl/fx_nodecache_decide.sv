@@ -111,7 +111,8 @@ module fx_nodecache_decide
     output logic                           inval_done_s1,
     output logic                           inval_wait_s1,
     output logic                           line_drop_s1,
-    output logic         [WayIdxWidth-1:0] hit_way_s1
+    output logic         [WayIdxWidth-1:0] hit_way_s1,
+    output logic         [WayIdxWidth-1:0] fill_way_s1
 );
 
   localparam int unsigned PinCountWidth = $clog2(CacheWays + 1);
@@ -514,6 +515,7 @@ module fx_nodecache_decide
   assign mshr_alloc_way = victim_way;
   assign line_drop_s1 = do_inval;
   assign hit_way_s1 = hit_way;
+  assign fill_way_s1 = op_way_s1;
   assign victim_way_s1 = victim_source_way;
 
 endmodule

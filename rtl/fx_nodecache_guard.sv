@@ -14,9 +14,10 @@ module fx_nodecache_guard
     input logic clk,
     input logic rst_n,
 
-    // Install of a fill that wakes requesters, and the wake mask a cycle later
+    // Install of a last fill word, and a cycle later whether it woke anyone
     input logic                     install_s1,
     input logic [ LineIdxWidth-1:0] install_line_s1,
+    input logic                     install_woken,
     input logic [NumRequesters-1:0] install_waiters,
 
     // Node request accepted on any port
@@ -82,7 +83,7 @@ module fx_nodecache_guard
         claim = NumGuards'(1) << guard;
       end
     end
-    claim = install_q ? claim : '0;
+    claim = (install_q && install_woken) ? claim : '0;
   end
 
   // Guard entries

@@ -38,6 +38,8 @@ module fx_nodecache_hold
     output logic           count_first_q
 );
 
+  logic [NodeIdWidth-1:0] write_id_q;
+  fx_node_t write_node_q;
   logic count_hold_q;
   logic write_hold_q;
   logic count_busy_q;
@@ -55,18 +57,32 @@ module fx_nodecache_hold
   assign count_take = upd_cache_count_add_valid && cache_upd_count_add_ready;
   assign write_take = upd_cache_write_valid && cache_upd_write_ready;
 
-  // Payloads
-  always_ff @(posedge clk) begin
-    if (count_take) begin
+  // Payloads. The count-add and the node id of the write are reset, because
+  // they feed the slot choice and the miss-slot compare before the first take.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (count_take) begin
       count_q <= upd_cache_count_add;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_id_q <= '0;
+    end else if (write_take) begin
+      write_id_q <= upd_cache_write.id;
     end
   end
 
   always_ff @(posedge clk) begin
     if (write_take) begin
-      write_q <= upd_cache_write;
+      write_node_q <= upd_cache_write.node;
     end
   end
+
+  assign write_q.id   = write_id_q;
+  assign write_q.node = write_node_q;
 
   // Count-add state
   always_ff @(posedge clk or negedge rst_n) begin

@@ -114,18 +114,17 @@ module fx_nodecache_mshr
   // Id CAMs of stage 0. A slot written at this edge counts, a slot released
   // at it does not, and an allocation decided at it is caught by the id
   // compare with the current tag compare slot.
-  function automatic logic [NumMshrs-1:0] slot_match(input logic [NodeIdWidth-1:0] id);
-    logic [NumMshrs-1:0] result;
-    for (int slot = 0; slot < NumMshrs; slot++) begin
-      result[slot] = (valid_q[slot] && (id_q[slot] == id) &&
-                      !(release_valid && (release_idx == MshrIdxWidth'(slot)))) ||
-          (alloc_apply && (change_q.alloc_idx == MshrIdxWidth'(slot)) && (change_q.id == id));
-    end
-    slot_match = result;
-  endfunction
+  for (genvar slot = 0; slot < NumMshrs; slot++) begin : g_match
+    logic open;
+    logic pending;
 
-  assign read_match_s0 = slot_match(lookup_read_id_s0);
-  assign held_match_s0 = slot_match(lookup_held_id_s0);
+    assign open = valid_q[slot] && !(release_valid && (release_idx == MshrIdxWidth'(slot)));
+    assign pending = alloc_apply && (change_q.alloc_idx == MshrIdxWidth'(slot));
+    assign read_match_s0[slot] = (open && (id_q[slot] == lookup_read_id_s0)) ||
+        (pending && (change_q.id == lookup_read_id_s0));
+    assign held_match_s0[slot] = (open && (id_q[slot] == lookup_held_id_s0)) ||
+        (pending && (change_q.id == lookup_held_id_s0));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

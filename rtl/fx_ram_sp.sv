@@ -24,6 +24,7 @@ module fx_ram_sp #(
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned PaddedWidth = Columns * MacroWidth;
+  localparam int unsigned RowSlots = (Rows > 1) ? 2 ** RowWidth : 1;
 
   if (UseFlops) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
@@ -41,7 +42,7 @@ module fx_ram_sp #(
     end
   end else begin : g_macros
     logic [PaddedWidth-1:0] wdata_padded;
-    logic [PaddedWidth-1:0] row_rdata[Rows];
+    logic [PaddedWidth-1:0] row_rdata[RowSlots];
     logic [RowWidth-1:0] row_sel;
     logic [RowWidth-1:0] row_sel_q;
     logic [MacroAddrWidth-1:0] macro_addr;
@@ -91,6 +92,11 @@ module fx_ram_sp #(
           );
         end
       end
+    end
+
+    // Row numbers past the last row read zeros, so no select leaves the array
+    for (genvar row = Rows; row < RowSlots; row++) begin : g_row_pad
+      assign row_rdata[row] = '0;
     end
 
     if (Rows > 1) begin : g_row_out
