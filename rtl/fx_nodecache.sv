@@ -118,6 +118,8 @@ module fx_nodecache
   logic [NumTrees-1:0][HeightWidth-1:0] tree_height;
 
   // Stage 1, tag compare
+  logic op_take_s0;
+  logic [SetIdxWidth-1:0] op_set_s0;
   logic [NodeIdWidth-1:0] held_id_s0;
   logic op_valid_s1;
   logic [NodeIdWidth-1:0] op_id_s1;
@@ -460,6 +462,8 @@ module fx_nodecache
       .inval_id_s0        (inval_id_q),
       .read_id_s0         (read_id_s0),
       .read_requester_s0  (read_requester_s0),
+      .op_take_s0         (op_take_s0),
+      .op_set_s0          (op_set_s0),
       .row_valid          (row_valid),
       .row_filling        (row_filling),
       .row_dirty          (row_dirty),
@@ -538,6 +542,8 @@ module fx_nodecache
   fx_nodecache_tags u_tags (
       .clk              (clk),
       .rst_n            (rst_n),
+      .lookup_valid     (op_take_s0),
+      .lookup_set       (op_set_s0),
       .read_set         (set_s1),
       .read_select      (set_select_s1),
       .read_same_set    (same_set_s1),

@@ -56,6 +56,10 @@ module fx_nodecache_decide
     input logic [TreeIdWidth-1:0]                    write_tree,
     input logic [ LevelWidth-1:0]                    write_level,
 
+    // Slot granted in stage 0, for the row RAM of the tags
+    output logic                   op_take_s0,
+    output logic [SetIdxWidth-1:0] op_set_s0,
+
     // Slot of the tag compare stage
     output logic                          op_valid_s1,
     output logic     [   NodeIdWidth-1:0] op_id_s1,
@@ -192,7 +196,6 @@ module fx_nodecache_decide
   /* verilator lint_on UNUSEDSIGNAL */
 
   kind_e op_kind_s1;
-  logic op_take_s0;
   logic [NodeIdWidth-1:0] op_id_s0;
   logic [WayIdxWidth-1:0] op_way_s1;
   logic [CacheWays-1:0] hit_ways;
@@ -261,6 +264,7 @@ module fx_nodecache_decide
     end
   end
 
+  assign op_set_s0 = op_id_s0[SetIdxWidth-1:0];
   assign op_take_s0 = take_count_write_s0 || take_fill_s0 || take_count_s0 || take_write_s0 ||
       take_flush_s0 || take_inval_s0 || read_accept_s0;
 

@@ -1,10 +1,11 @@
-// Tags, line state, node attributes and pseudo-LRU of the node cache. Every
-// field is a flop, and the tag compare stage is the only writer, which makes
-// it the single ordering point for hits, misses and installs. Its row update
-// is registered and written one cycle later, and the read of that cycle sees
-// the pending update through a bypass. A line stays young for two ticks of a
-// shared age counter after its install, so its waiters can reach it before
-// the next miss in the set may evict it.
+// Tags, line state, node attributes and pseudo-LRU of the node cache. The
+// tag, tree and level of the eight ways of a set form one row of a register
+// file, read in stage 0, and the state bits are flops. The tag compare stage
+// is the only writer. Its row update is registered and written a cycle later,
+// and the read of a set sees the update waiting in that register and the one
+// written in the cycle of its own RAM read through two bypasses. A line stays
+// young for two ticks of a shared age counter after its install, so its
+// waiters can reach it before the next miss in the set may evict it.
 module fx_nodecache_tags
   import fx_pkg::*;
 #(
@@ -15,6 +16,10 @@ module fx_nodecache_tags
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Set of the slot granted in stage 0, for the row RAM
+    input logic                   lookup_valid,
+    input logic [SetIdxWidth-1:0] lookup_set,
 
     // Set of the tag compare stage
     input  logic [SetIdxWidth-1:0]                  read_set,
@@ -52,6 +57,15 @@ module fx_nodecache_tags
     input logic [ LevelWidth-1:0] attr_write_level
 );
 
+  localparam int unsigned RowBits = CacheWays * (TagBits + TreeIdWidth + LevelWidth);
+
+  // Tag, tree and level of every way of a set
+  typedef struct packed {
+    logic [CacheWays-1:0][TagBits-1:0] tag;
+    logic [CacheWays-1:0][TreeIdWidth-1:0] tree;
+    logic [CacheWays-1:0][LevelWidth-1:0] level;
+  } way_row_t;
+
   typedef struct packed {
     logic [SetIdxWidth-1:0] set;
     logic [CacheWays-1:0] line_valid;
@@ -61,11 +75,7 @@ module fx_nodecache_tags
     logic [PlruBits-1:0] plru;
     logic [CacheWays-1:0] young_set;
     logic [CacheWays-1:0] young_clear;
-    logic [CacheWays-1:0] tag_ways;
-    logic [TagBits-1:0] tag;
-    logic [CacheWays-1:0] attr_ways;
-    logic [TreeIdWidth-1:0] tree;
-    logic [LevelWidth-1:0] level;
+    way_row_t ways;
   } row_update_t;
 
   logic [CacheWays-1:0] valid_q[CacheSets];
@@ -77,11 +87,13 @@ module fx_nodecache_tags
   logic [CacheWays-1:0] aging_q[CacheSets];
   logic [TickWidth-1:0] tick_count_q;
   logic tick;
-  logic [CacheWays-1:0][TagBits-1:0] tag_q[CacheSets];
-  logic [CacheWays-1:0][TreeIdWidth-1:0] tree_q[CacheSets];
-  logic [CacheWays-1:0][LevelWidth-1:0] level_q[CacheSets];
   logic update_valid_q;
   row_update_t update_q;
+  logic written_same_set_q;
+  way_row_t written_ways_q;
+  way_row_t ram_ways;
+  way_row_t read_ways;
+  way_row_t next_ways;
   logic read_bypass;
   logic flush_bypass;
 
@@ -105,11 +117,51 @@ module fx_nodecache_tags
     update_q.plru <= write_plru;
     update_q.young_set <= write_young_set;
     update_q.young_clear <= write_young_clear;
-    update_q.tag_ways <= tag_write_valid ? (CacheWays'(1) << tag_write_way) : '0;
-    update_q.tag <= tag_write_tag;
-    update_q.attr_ways <= attr_write_valid ? (CacheWays'(1) << attr_write_way) : '0;
-    update_q.tree <= attr_write_tree;
-    update_q.level <= attr_write_level;
+    update_q.ways <= next_ways;
+  end
+
+  // Ways of the set with this cycle's tag and attribute writes applied
+  always_comb begin
+    next_ways = read_ways;
+    for (int way = 0; way < CacheWays; way++) begin
+      if (tag_write_valid && (tag_write_way == WayIdxWidth'(way))) begin
+        next_ways.tag[way] = tag_write_tag;
+      end
+      if (attr_write_valid && (attr_write_way == WayIdxWidth'(way))) begin
+        next_ways.tree[way]  = attr_write_tree;
+        next_ways.level[way] = attr_write_level;
+      end
+    end
+  end
+
+  // Row RAM, read for the slot in stage 0 and written with the update. The
+  // read does not see the row written in its own cycle, so that row is kept
+  // one more cycle for the bypass.
+  fx_ram_1r1w #(
+      .Depth(CacheSets),
+      .Width(RowBits)
+  ) u_ram (
+      .clk  (clk),
+      .re   (lookup_valid),
+      .raddr(lookup_set),
+      .rdata(ram_ways),
+      .we   (update_valid_q),
+      .waddr(update_q.set),
+      .wdata(update_q.ways)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_same_set_q <= 1'b0;
+    end else if (lookup_valid) begin
+      written_same_set_q <= update_valid_q && (update_q.set == lookup_set);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid_q) begin
+      written_ways_q <= update_q.ways;
+    end
   end
 
   // Set read with the pending update bypassed in
@@ -124,9 +176,6 @@ module fx_nodecache_tags
     read_pinned = '0;
     read_young = '0;
     read_plru = '0;
-    read_tag = '0;
-    read_tree = '0;
-    read_level = '0;
     for (int set = 0; set < CacheSets; set++) begin
       if (read_select[set]) begin
         read_valid = read_valid | valid_q[set];
@@ -135,9 +184,6 @@ module fx_nodecache_tags
         read_pinned = read_pinned | pinned_q[set];
         read_young = read_young | young_q[set];
         read_plru = read_plru | plru_q[set];
-        read_tag = read_tag | tag_q[set];
-        read_tree = read_tree | tree_q[set];
-        read_level = read_level | level_q[set];
       end
     end
     if (read_bypass) begin
@@ -147,17 +193,23 @@ module fx_nodecache_tags
       read_pinned = update_q.pinned;
       read_young = (read_young | update_q.young_set) & ~update_q.young_clear;
       read_plru = update_q.plru;
-      for (int way = 0; way < CacheWays; way++) begin
-        if (update_q.tag_ways[way]) begin
-          read_tag[way] = update_q.tag;
-        end
-        if (update_q.attr_ways[way]) begin
-          read_tree[way]  = update_q.tree;
-          read_level[way] = update_q.level;
-        end
-      end
     end
   end
+
+  // Newest row first: the pending update, then the row written during the read
+  always_comb begin
+    if (read_bypass) begin
+      read_ways = update_q.ways;
+    end else if (written_same_set_q) begin
+      read_ways = written_ways_q;
+    end else begin
+      read_ways = ram_ways;
+    end
+  end
+
+  assign read_tag   = read_ways.tag;
+  assign read_tree  = read_ways.tree;
+  assign read_level = read_ways.level;
 
   assign flush_dirty = flush_bypass ? update_q.dirty : dirty_q[flush_set];
 
@@ -209,22 +261,6 @@ module fx_nodecache_tags
         dirty_q[set] <= update_q.dirty;
         pinned_q[set] <= update_q.pinned;
         plru_q[set] <= update_q.plru;
-      end
-    end
-
-    // Tags and attributes, guarded by the valid bits
-    for (genvar way = 0; way < CacheWays; way++) begin : g_way
-      always_ff @(posedge clk) begin
-        if (row_enable && update_q.tag_ways[way]) begin
-          tag_q[set][way] <= update_q.tag;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (row_enable && update_q.attr_ways[way]) begin
-          tree_q[set][way]  <= update_q.tree;
-          level_q[set][way] <= update_q.level;
-        end
       end
     end
   end

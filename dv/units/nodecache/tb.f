@@ -1,7 +1,9 @@
 rtl/fx_pkg.sv
 rtl/fx_ram_sp.sv
+rtl/fx_ram_1r1w.sv
 dv/macros/fakeram7_64x256.sv
 dv/macros/fakeram7_256x256.sv
+dv/macros/fakeregfile_64x64.sv
 rtl/fx_nodecache_fifo.sv
 rtl/fx_nodecache_data.sv
 rtl/fx_nodecache_tags.sv

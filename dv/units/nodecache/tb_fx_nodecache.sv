@@ -259,6 +259,23 @@ module tb_fx_nodecache;
   // check runs between edges so that the reference and the design agree on
   // which node writes have been taken.
   int unsigned pinned_seen;
+  localparam int unsigned TagBits = NodeIdWidth - SetIdxWidth;
+  localparam int unsigned AttrRowBits = CacheWays * (TreeIdWidth + LevelWidth);
+
+  // Tag of a way, from the models of the five register file macros that hold
+  // the tag, tree and level row of every set
+  function automatic logic [TagBits-1:0] line_tag(int set, int way);
+    logic [5*64-1:0] row;
+    row = {
+      u_dut.u_tags.u_ram.g_macros.g_row[0].g_col[4].g_m64.u_macro.mem[set],
+      u_dut.u_tags.u_ram.g_macros.g_row[0].g_col[3].g_m64.u_macro.mem[set],
+      u_dut.u_tags.u_ram.g_macros.g_row[0].g_col[2].g_m64.u_macro.mem[set],
+      u_dut.u_tags.u_ram.g_macros.g_row[0].g_col[1].g_m64.u_macro.mem[set],
+      u_dut.u_tags.u_ram.g_macros.g_row[0].g_col[0].g_m64.u_macro.mem[set]
+    };
+    return row[AttrRowBits+way*TagBits+:TagBits];
+  endfunction
+
   always @(negedge clk) begin
     if (tb_if.rst_n && (env != null) && ((cycles % PinCheckInterval) == 0) && !env.write_valid &&
         !u_dut.u_hold.write_hold_q) begin
@@ -268,7 +285,7 @@ module tb_fx_nodecache;
             bit [NodeIdWidth-1:0] id;
             fx_node_t node;
             pinned_seen++;
-            id = {u_dut.u_tags.tag_q[set][way], SetIdxWidth'(set)};
+            id = {line_tag(set, way), SetIdxWidth'(set)};
             if (!u_dut.u_tags.valid_q[set][way] || !env.golden.exists(id)) begin
               report($sformatf("pinned way %0d of set %0d holds no known node", way, set));
             end else begin
