@@ -25,6 +25,9 @@ rtl/fx_nodecache_tree.sv
 rtl/fx_nodecache_hold.sv
 rtl/fx_nodecache_decide.sv
 rtl/fx_nodecache_port.sv
+rtl/fx_nodecache_slot.sv
+rtl/fx_nodecache_bank.sv
+rtl/fx_nodecache_queues.sv
 rtl/fx_nodecache.sv
 rtl/fx_memory_fifo.sv
 rtl/fx_memory_skid.sv

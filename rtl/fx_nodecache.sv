@@ -76,32 +76,15 @@ module fx_nodecache
   localparam int unsigned PlruBits = CacheWays - 1;
   localparam int unsigned NumLines = CacheSets * CacheWays;
   localparam int unsigned LineIdxWidth = $clog2(NumLines);
-  localparam int unsigned FillQueueDepth = 2;
 
   // Slot of stage 0
   logic fill_queue_empty;
-  logic fill_queue_full;
   fx_fill_t fill_queue_head;
-  logic count_parked_q;
   fx_count_add_t count_q;
-  logic write_parked_q;
   fx_node_write_t write_q;
-  logic count_first_q;
-  logic count_want;
-  logic write_want;
-  logic flush_scan_q;
-  logic flush_busy_q;
-  logic [SetIdxWidth-1:0] flush_set_q;
+  logic [SetIdxWidth-1:0] flush_set;
   logic [CacheWays-1:0] flush_dirty;
-  logic flush_want;
-  logic inval_req_q;
-  logic inval_wait_q;
-  logic inval_ready_q;
-  logic [NodeIdWidth-1:0] inval_id_q;
-  logic [MshrIdxWidth-1:0] inval_mshr_q;
-  logic inval_want;
-  logic release_block;
-  logic bubble_s0;
+  logic [NodeIdWidth-1:0] inval_id;
   logic take_count_write_s0;
   logic take_fill_s0;
   logic take_count_s0;
@@ -198,61 +181,19 @@ module fx_nodecache
   logic [WayIdxWidth-1:0] hit_way_s1;
   logic [WayIdxWidth-1:0] fill_way_s1;
 
-  // Stage 2, bank access
+  // Stages 2 to 4
   logic op_valid_s2;
   logic [LineIdxWidth-1:0] line_s2;
-  logic bank_read_s2;
-  logic victim_s2;
-  logic [NodeIdWidth-1:0] victim_id_s2;
-  logic [CacheWays-1:0][TagBits-1:0] victim_tags_s2;
-  logic [WayIdxWidth-1:0] victim_way_s2;
-  logic rsp_valid_s2;
-  fx_node_rsp_e rsp_outcome_s2;
-  logic [RequesterWidth-1:0] rsp_requester_s2;
   logic count_hit_s2;
   logic count_write_s2;
   logic node_write_s2;
-  logic fill_write_s2;
-  logic [BankIdxWidth-1:0] fill_bank_s2;
-  logic [BankBits-1:0] fill_data_s2;
-  logic [BankIdxWidth-1:0] count_bank;
-  fx_node_t count_node;
-  logic [NumBanks-1:0] bank_ce;
-  logic [NumBanks-1:0] bank_we;
-  logic [NumBanks-1:0][BankBits-1:0] bank_wdata;
-  logic [NumBanks-1:0][BankBits-1:0] bank_rdata;
-
-  // Stages 3 and 4, data register and output
-  logic bank_read_s3;
-  logic victim_s3;
-  logic [NodeIdWidth-1:0] victim_id_s3;
-  logic rsp_valid_s3;
-  fx_node_rsp_e rsp_outcome_s3;
-  logic [RequesterWidth-1:0] rsp_requester_s3;
-  logic rsp_valid_s4;
-  fx_node_rsp_e rsp_outcome_s4;
-  logic [RequesterWidth-1:0] rsp_requester_s4;
-  fx_node_t data_s4;
-  fx_node_t read_node_s3;
-  logic [CountWidth-1:0] header_count_s4;
-  logic [CountWidth-1:0] entry_count_s3;
-  logic [CountWidth-1:0] entry_count_s4;
-  fx_node_rsp_t rsp_s4;
   logic wake_valid_s2;
-  logic wake_valid_s3;
-  logic wake_valid_q;
-  fx_wake_t wake_s2;
-  fx_wake_t wake_s3;
-  fx_wake_t wake_q;
-  logic wb_valid_q;
-  fx_writeback_t wb_q;
+  logic [NumRequesters-1:0] wake_mask_s2;
+  logic rsp_valid_s4;
+  fx_node_rsp_t rsp_s4;
 
   // Miss queue
-  logic miss_queue_empty;
   logic miss_queue_full;
-  logic [MshrIdxWidth-1:0] miss_queue_head;
-  logic miss_shown_q;
-  logic miss_pop;
 
   fx_nodecache_tree u_tree (
       .clk                          (clk),
@@ -280,140 +221,75 @@ module fx_nodecache
       .tree_height                  (tree_height)
   );
 
-  // Fill words wait here so that the slot choice depends on flops only
-  fx_nodecache_fifo #(
-      .Depth(FillQueueDepth),
-      .Width($bits(fx_fill_t))
-  ) u_fill_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (mem_cache_fill_valid && cache_mem_fill_ready),
-      .push_data(mem_cache_fill),
-      .pop      (take_fill_s0),
-      .head_data(fill_queue_head),
-      .empty    (fill_queue_empty),
-      .full     (fill_queue_full)
+  // Fill words and misses
+  fx_nodecache_queues u_queues (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .mem_cache_fill_valid(mem_cache_fill_valid),
+      .mem_cache_fill      (mem_cache_fill),
+      .cache_mem_fill_ready(cache_mem_fill_ready),
+      .fill_pop            (take_fill_s0),
+      .fill_head           (fill_queue_head),
+      .fill_empty          (fill_queue_empty),
+      .miss_push           (mshr_alloc_apply),
+      .miss_push_mshr      (mshr_alloc_apply_idx),
+      .miss_full           (miss_queue_full),
+      .mshr_id             (mshr_id),
+      .wb_idle             (wb_idle),
+      .cache_mem_miss_valid(cache_mem_miss_valid),
+      .cache_mem_miss      (cache_mem_miss),
+      .mem_cache_miss_ready(mem_cache_miss_ready)
   );
 
-  assign cache_mem_fill_ready = !fill_queue_full;
-
-  fx_nodecache_hold u_hold (
+  fx_nodecache_slot u_slot (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .fe_cache_flush_start     (fe_cache_flush_start),
+      .cache_fe_flush_busy      (cache_fe_flush_busy),
+      .mem_cache_inval_valid    (mem_cache_inval_valid),
+      .mem_cache_inval_id       (mem_cache_inval_id),
+      .cache_mem_inval_ready    (cache_mem_inval_ready),
       .upd_cache_count_add_valid(upd_cache_count_add_valid),
       .upd_cache_count_add      (upd_cache_count_add),
       .cache_upd_count_add_ready(cache_upd_count_add_ready),
       .upd_cache_write_valid    (upd_cache_write_valid),
       .upd_cache_write          (upd_cache_write),
       .cache_upd_write_ready    (cache_upd_write_ready),
-      .take_count_s0            (take_count_s0),
-      .take_write_s0            (take_write_s0),
+      .count_q                  (count_q),
+      .write_q                  (write_q),
       .count_stop_s1            (count_stop_s1),
       .count_park_s1            (count_park_s1),
       .count_park_mshr_s1       (mshr_lookup_hit ? mshr_lookup_idx : mshr_free_idx),
       .write_stop_s1            (write_stop_s1),
       .write_park_s1            (write_park_s1),
-      .write_park_mshr_s1       (mshr_lookup_idx),
-      .fill_last_s1             (fill_last_s1),
-      .fill_mshr_s1             (fill_s1.mshr),
       .count_write_s2           (count_write_s2),
       .node_write_s2            (node_write_s2),
-      .count_q                  (count_q),
-      .write_q                  (write_q),
-      .count_parked_q           (count_parked_q),
-      .write_parked_q           (write_parked_q),
-      .count_want               (count_want),
-      .write_want               (write_want),
-      .count_first_q            (count_first_q)
+      .fill_queue_empty         (fill_queue_empty),
+      .flush_dirty              (flush_dirty),
+      .wb_idle                  (wb_idle),
+      .op_valid_s2              (op_valid_s2),
+      .count_hit_s2             (count_hit_s2),
+      .count_read_slot_s1       (count_read_slot_s1),
+      .fill_slot_s1             (fill_slot_s1),
+      .fill_last_word_s1        (fill_s1.last),
+      .fill_mshr_s1             (fill_s1.mshr),
+      .fill_last_s1             (fill_last_s1),
+      .flush_slot_s1            (flush_slot_s1),
+      .inval_slot_s1            (inval_slot_s1),
+      .inval_done_s1            (inval_done_s1),
+      .inval_wait_s1            (inval_wait_s1),
+      .mshr_lookup_idx          (mshr_lookup_idx),
+      .take_count_write_s0      (take_count_write_s0),
+      .take_fill_s0             (take_fill_s0),
+      .take_count_s0            (take_count_s0),
+      .take_write_s0            (take_write_s0),
+      .take_flush_s0            (take_flush_s0),
+      .take_inval_s0            (take_inval_s0),
+      .slot_free_s0             (slot_free_s0),
+      .held_id_s0               (held_id_s0),
+      .flush_set                (flush_set),
+      .inval_id                 (inval_id)
   );
-
-  // Flush walk, one set at a time
-  assign wb_idle = !wb_valid_q && !victim_s2 && !victim_s3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_scan_q <= 1'b0;
-      flush_busy_q <= 1'b0;
-      flush_set_q  <= '0;
-    end else begin
-      if (fe_cache_flush_start) begin
-        flush_scan_q <= 1'b1;
-        flush_set_q  <= '0;
-      end else if (flush_scan_q && (flush_dirty == '0) && !flush_slot_s1) begin
-        flush_scan_q <= (flush_set_q != SetIdxWidth'(CacheSets - 1));
-        flush_set_q  <= flush_set_q + 1'b1;
-      end
-      if (fe_cache_flush_start) begin
-        flush_busy_q <= 1'b1;
-      end else if (!flush_scan_q && wb_idle && !flush_slot_s1) begin
-        flush_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  assign cache_fe_flush_busy = flush_busy_q;
-
-  // Invalidation of a freed node. The request is registered, takes a slot
-  // and raises ready for one cycle once the tag compare stage has dropped the
-  // line. It waits for the release of an open miss slot on the same id.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inval_id_q <= '0;
-    end else if (mem_cache_inval_valid && !inval_req_q && !inval_ready_q) begin
-      inval_id_q <= mem_cache_inval_id;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inval_req_q   <= 1'b0;
-      inval_wait_q  <= 1'b0;
-      inval_ready_q <= 1'b0;
-      inval_mshr_q  <= '0;
-    end else begin
-      if ((mem_cache_inval_valid && !inval_req_q && !inval_ready_q) || inval_done_s1) begin
-        inval_req_q <= !inval_done_s1;
-      end
-      inval_ready_q <= inval_done_s1;
-      if (inval_wait_s1 || (fill_last_s1 && (fill_s1.mshr == inval_mshr_q))) begin
-        inval_wait_q <= inval_wait_s1;
-      end
-      if (inval_wait_s1) begin
-        inval_mshr_q <= mshr_lookup_idx;
-      end
-    end
-  end
-
-  assign cache_mem_inval_ready = inval_ready_q;
-  assign inval_want = inval_req_q && !inval_wait_q && !inval_slot_s1 && wb_idle;
-
-  // Slot choice. A count-add holds the slot two cycles after its read so
-  // that no access to its line reads the bank before the add is written.
-  assign take_count_write_s0 = op_valid_s2 && count_hit_s2;
-  assign bubble_s0 = count_read_slot_s1;
-  assign flush_want = flush_scan_q && (flush_dirty != '0) && wb_idle && !flush_slot_s1;
-
-  // Hold node accesses back while a parked count-add or node write is being
-  // released, so that it enters the pipeline ahead of later reads.
-  assign release_block = fill_slot_s1 && fill_s1.last && (count_parked_q || write_parked_q);
-
-  assign take_fill_s0 = !take_count_write_s0 && !bubble_s0 && !fill_queue_empty;
-  assign take_count_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && count_want &&
-      (count_first_q || !write_want);
-  assign take_write_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && write_want &&
-      (!count_first_q || !count_want);
-  assign take_flush_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
-      !count_want && !write_want && flush_want;
-  assign take_inval_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
-      !count_want && !write_want && !flush_want && inval_want;
-
-  // Id of the held operation that the slot choice would take, from flops only.
-  // The miss-slot CAM compares it apart from the node request.
-  assign held_id_s0 = (count_want && (count_first_q || !write_want)) ? count_q.id :
-      write_want ? write_q.id : inval_id_q;
-
-  assign slot_free_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && !count_want &&
-      !write_want && !flush_want && !inval_want && !release_block;
 
   fx_nodecache_port u_port (
       .clk                   (clk),
@@ -457,9 +333,9 @@ module fx_nodecache
       .mshr_way           (mshr_way),
       .count_id_s0        (count_q.id),
       .write_id_s0        (write_q.id),
-      .flush_set_s0       (flush_set_q),
+      .flush_set_s0       (flush_set),
       .flush_dirty_s0     (flush_dirty),
-      .inval_id_s0        (inval_id_q),
+      .inval_id_s0        (inval_id),
       .read_id_s0         (read_id_s0),
       .read_requester_s0  (read_requester_s0),
       .op_take_s0         (op_take_s0),
@@ -556,7 +432,7 @@ module fx_nodecache
       .read_tree        (row_tree),
       .read_level       (row_level),
       .read_plru        (row_plru),
-      .flush_set        (flush_set_q),
+      .flush_set        (flush_set),
       .flush_dirty      (flush_dirty),
       .write_valid      (row_write),
       .write_line_valid (row_valid_next),
@@ -585,7 +461,7 @@ module fx_nodecache
       .install_s1          (fill_slot_s1 && fill_s1.last && !fill_s1.error),
       .install_line_s1     ({set_s1, fill_way_s1}),
       .install_woken       (wake_valid_s2),
-      .install_waiters     (wake_s2.mask),
+      .install_waiters     (wake_mask_s2),
       .request_s0          (read_accept_s0),
       .request_requester_s0(read_requester_s0),
       .drop_s1             (line_drop_s1),
@@ -628,236 +504,46 @@ module fx_nodecache
       .alloc_apply_idx  (mshr_alloc_apply_idx)
   );
 
-  // Stage 2 registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_valid_s2 <= 1'b0;
-      bank_read_s2 <= 1'b0;
-      victim_s2 <= 1'b0;
-      rsp_valid_s2 <= 1'b0;
-      count_hit_s2 <= 1'b0;
-      count_write_s2 <= 1'b0;
-      node_write_s2 <= 1'b0;
-      fill_write_s2 <= 1'b0;
-    end else begin
-      op_valid_s2 <= op_valid_s1;
-      bank_read_s2 <= bank_read_s1 || victim_read_s1;
-      victim_s2 <= victim_read_s1;
-      rsp_valid_s2 <= rsp_valid_s1;
-      count_hit_s2 <= count_hit_s1;
-      count_write_s2 <= count_write_slot_s1;
-      node_write_s2 <= write_go_s1;
-      fill_write_s2 <= fill_slot_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_valid_s1) begin
-      line_s2 <= {set_s1, way_s1};
-      victim_tags_s2 <= row_tag;
-      victim_way_s2 <= victim_way_s1;
-      rsp_outcome_s2 <= rsp_outcome_s1;
-      rsp_requester_s2 <= op_requester_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_slot_s1) begin
-      fill_bank_s2 <= fill_s1.bank;
-      fill_data_s2 <= fill_s1.data;
-    end
-  end
-
-  // Count-add on the node read two slots before. The two counts are picked
-  // out of the bank data a stage early, which leaves the cycle of the bank
-  // write to the adders.
-  assign count_bank = BankIdxWidth'(({1'b0, count_q.entry} + 6'd2) >> 2);
-
-  always_comb begin
-    count_node = data_s4;
-    count_node.header.count = header_count_s4 + count_q.delta;
-    for (int entry = 0; entry < NodeEntries; entry++) begin
-      if (count_q.entry == EntryIdxWidth'(entry)) begin
-        count_node.entries[entry].value[ValueWidth-1-:CountWidth] = entry_count_s4 + count_q.delta;
-      end
-    end
-  end
-
-  // Bank access
-  always_comb begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      bank_ce[bank] = bank_read_s2 || node_write_s2 ||
-          (fill_write_s2 && (fill_bank_s2 == BankIdxWidth'(bank))) ||
-          (count_write_s2 && ((bank == 0) || (count_bank == BankIdxWidth'(bank))));
-      bank_we[bank] = fill_write_s2 || node_write_s2 || count_write_s2;
-      if (fill_write_s2) begin
-        bank_wdata[bank] = fill_data_s2;
-      end else if (node_write_s2) begin
-        bank_wdata[bank] = write_q.node[bank*BankBits+:BankBits];
-      end else begin
-        bank_wdata[bank] = count_node[bank*BankBits+:BankBits];
-      end
-    end
-  end
-
-  fx_nodecache_data u_data (
-      .clk       (clk),
-      .bank_ce   (bank_ce),
-      .bank_we   (bank_we),
-      .line      (line_s2),
-      .bank_wdata(bank_wdata),
-      .bank_rdata(bank_rdata)
+  fx_nodecache_bank u_bank (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .op_valid_s1        (op_valid_s1),
+      .bank_read_s1       (bank_read_s1),
+      .victim_read_s1     (victim_read_s1),
+      .victim_way_s1      (victim_way_s1),
+      .rsp_valid_s1       (rsp_valid_s1),
+      .rsp_outcome_s1     (rsp_outcome_s1),
+      .op_requester_s1    (op_requester_s1),
+      .count_hit_s1       (count_hit_s1),
+      .count_write_slot_s1(count_write_slot_s1),
+      .write_go_s1        (write_go_s1),
+      .fill_slot_s1       (fill_slot_s1),
+      .fill_bank_s1       (fill_s1.bank),
+      .fill_data_s1       (fill_s1.data),
+      .fill_error_s1      (fill_s1.error),
+      .set_s1             (set_s1),
+      .way_s1             (way_s1),
+      .row_tag            (row_tag),
+      .wake_valid_s1      (wake_valid_s1),
+      .wake_mask_s1       (mshr_waiters[fill_s1.mshr]),
+      .count_entry        (count_q.entry),
+      .count_delta        (count_q.delta),
+      .write_node         (write_q.node),
+      .op_valid_s2        (op_valid_s2),
+      .line_s2            (line_s2),
+      .count_hit_s2       (count_hit_s2),
+      .count_write_s2     (count_write_s2),
+      .node_write_s2      (node_write_s2),
+      .wb_idle            (wb_idle),
+      .wake_valid_s2      (wake_valid_s2),
+      .wake_mask_s2       (wake_mask_s2),
+      .rsp_valid_s4       (rsp_valid_s4),
+      .rsp_s4             (rsp_s4),
+      .cache_wake_valid   (cache_wake_valid),
+      .cache_wake         (cache_wake),
+      .cache_mem_wb_valid (cache_mem_wb_valid),
+      .cache_mem_wb       (cache_mem_wb),
+      .mem_cache_wb_ready (mem_cache_wb_ready)
   );
-
-  // The victim's tag is picked from the registered row, off the way choice
-  assign victim_id_s2 = {victim_tags_s2[victim_way_s2], line_s2[LineIdxWidth-1:WayIdxWidth]};
-
-  // Stage 3 registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_read_s3 <= 1'b0;
-      victim_s3 <= 1'b0;
-      rsp_valid_s3 <= 1'b0;
-    end else begin
-      bank_read_s3 <= bank_read_s2;
-      victim_s3 <= victim_s2;
-      rsp_valid_s3 <= rsp_valid_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_valid_s2) begin
-      victim_id_s3 <= victim_id_s2;
-      rsp_outcome_s3 <= rsp_outcome_s2;
-      rsp_requester_s3 <= rsp_requester_s2;
-    end
-  end
-
-  // Data register and response. The entry count is picked with one compare
-  // per entry, so an entry number past the last entry picks nothing.
-  assign read_node_s3 = bank_rdata;
-
-  always_comb begin
-    entry_count_s3 = '0;
-    for (int entry = 0; entry < NodeEntries; entry++) begin
-      if (count_q.entry == EntryIdxWidth'(entry)) begin
-        entry_count_s3 = read_node_s3.entries[entry].value[ValueWidth-1-:CountWidth];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bank_read_s3 && !victim_s3) begin
-      data_s4 <= bank_rdata;
-      header_count_s4 <= read_node_s3.header.count;
-      entry_count_s4 <= entry_count_s3;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_s4 <= 1'b0;
-      rsp_outcome_s4 <= RspRetry;
-      rsp_requester_s4 <= '0;
-    end else begin
-      rsp_valid_s4 <= rsp_valid_s3;
-      if (rsp_valid_s3) begin
-        rsp_outcome_s4   <= rsp_outcome_s3;
-        rsp_requester_s4 <= rsp_requester_s3;
-      end
-    end
-  end
-
-  assign rsp_s4.requester = rsp_requester_s4;
-  assign rsp_s4.outcome = rsp_outcome_s4;
-  assign rsp_s4.node = data_s4;
-
-  // Write-back buffer of one victim or flushed line
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q <= 1'b0;
-    end else if (victim_s3 || (cache_mem_wb_valid && mem_cache_wb_ready)) begin
-      wb_valid_q <= victim_s3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (victim_s3) begin
-      wb_q.id   <= victim_id_s3;
-      wb_q.node <= bank_rdata;
-    end
-  end
-
-  assign cache_mem_wb_valid = wb_valid_q;
-  assign cache_mem_wb = wb_q;
-
-  // Wake of the requesters parked on a finished fill. It travels down to the
-  // output stage so that it follows the RspParked of a requester that merged
-  // into the miss slot just before the install.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_valid_s2 <= 1'b0;
-      wake_valid_s3 <= 1'b0;
-      wake_valid_q  <= 1'b0;
-    end else begin
-      wake_valid_s2 <= wake_valid_s1;
-      wake_valid_s3 <= wake_valid_s2;
-      wake_valid_q  <= wake_valid_s3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wake_valid_s1) begin
-      wake_s2.error <= fill_s1.error;
-      wake_s2.mask  <= mshr_waiters[fill_s1.mshr];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wake_valid_s2) begin
-      wake_s3 <= wake_s2;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_q <= '0;
-    end else if (wake_valid_s3) begin
-      wake_q <= wake_s3;
-    end
-  end
-
-  assign cache_wake_valid = wake_valid_q;
-  assign cache_wake = wake_q;
-
-  // Misses in allocation order, pushed when the slot is written. A miss is
-  // not shown while a victim is on its way to the memory unit, because a
-  // later miss on the victim's id must find it in the write-back buffer.
-  fx_nodecache_fifo #(
-      .Depth(NumMshrs),
-      .Width(MshrIdxWidth)
-  ) u_miss_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (mshr_alloc_apply),
-      .push_data(mshr_alloc_apply_idx),
-      .pop      (miss_pop),
-      .head_data(miss_queue_head),
-      .empty    (miss_queue_empty),
-      .full     (miss_queue_full)
-  );
-
-  assign cache_mem_miss_valid = !miss_queue_empty && (miss_shown_q || wb_idle);
-  assign cache_mem_miss.mshr = miss_queue_head;
-  assign cache_mem_miss.id = mshr_id[miss_queue_head];
-  assign miss_pop = cache_mem_miss_valid && mem_cache_miss_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      miss_shown_q <= 1'b0;
-    end else begin
-      miss_shown_q <= cache_mem_miss_valid && !mem_cache_miss_ready;
-    end
-  end
 
 endmodule

@@ -207,8 +207,8 @@ module fx_nodecache_tags
     end
   end
 
-  assign read_tag   = read_ways.tag;
-  assign read_tree  = read_ways.tree;
+  assign read_tag = read_ways.tag;
+  assign read_tree = read_ways.tree;
   assign read_level = read_ways.level;
 
   assign flush_dirty = flush_bypass ? update_q.dirty : dirty_q[flush_set];

@@ -13,6 +13,9 @@ rtl/fx_nodecache_tree.sv
 rtl/fx_nodecache_hold.sv
 rtl/fx_nodecache_decide.sv
 rtl/fx_nodecache_port.sv
+rtl/fx_nodecache_slot.sv
+rtl/fx_nodecache_bank.sv
+rtl/fx_nodecache_queues.sv
 rtl/fx_nodecache.sv
 dv/checkers/fx_nodecache_checker.sv
 dv/units/nodecache/fx_nodecache_tb_if.sv

@@ -191,8 +191,8 @@ module tb_fx_nodecache;
       if (update_passed_q && !internal_s1) begin
         report("update request passed over for a slot that no internal operation took");
       end
-      update_passed_q = tb_if.upd_cache_req_valid && !update_accept && !u_dut.bubble_s0 &&
-          !u_dut.release_block;
+      update_passed_q = tb_if.upd_cache_req_valid && !update_accept && !u_dut.u_slot.bubble_s0 &&
+          !u_dut.u_slot.release_block;
       update_passed_over += update_passed_q;
       if (tb_if.upd_cache_req_valid && (scan_accept || search_accept)) begin
         report("scan or search request taken ahead of a waiting update request");
@@ -278,7 +278,7 @@ module tb_fx_nodecache;
 
   always @(negedge clk) begin
     if (tb_if.rst_n && (env != null) && ((cycles % PinCheckInterval) == 0) && !env.write_valid &&
-        !u_dut.u_hold.write_hold_q) begin
+        !u_dut.u_slot.u_hold.write_hold_q) begin
       for (int set = 0; set < CacheSets; set++) begin
         for (int way = 0; way < CacheWays; way++) begin
           if (u_dut.u_tags.pinned_q[set][way]) begin
