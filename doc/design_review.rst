@@ -174,3 +174,92 @@ Cases of the second reading
        rule and passes with it.
      - Top-level ``no_space``, the update engine's own test of the wait for
        a quiet pool, and the protocol model.
+
+Review of the node request arbitration
+--------------------------------------
+
+The plan that replaced the fixed priority of the node cache's request ports
+was read by a reviewer who had no part in it, against the requirements and
+the unit documents of the node cache, update engine, search pipeline and the
+microarchitecture. Each finding below was checked and the design changed
+where it failed. The node cache document describes the design as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A count-add waits in its holding register while a port that has
+       waited out its limit keeps it out. The port's request for the same
+       node is granted and reads the node without the add, although the add
+       was accepted first.
+     - wrong result
+     - A request accepted while a count-add or node write of its node waits
+       for its slot is answered ``RspRetry`` and changes nothing. The compare
+       is made in stage 0 against the held ids and decided in the tag
+       compare stage, so no ready depends on a request's own payload.
+     - Unit test, directed phase with saturated update and scan ports, in
+       which half the count-adds and node writes are for the node the search
+       port shows. It requires such retries, and every hit is compared with
+       the reference image.
+   * - The hold-back of node requests behind a waiting count-add meets a
+       port that blocks that count-add. Nothing takes the slot, and the cache
+       hangs.
+     - hang
+     - While a port has waited out its limit, held operations no longer hold
+       requests back. The only hold-back left is the one cycle in which a
+       parked operation is released.
+     - Checker assertion that a free slot is never left to a waiting
+       request, and the testbench check of every cycle in which a request is
+       passed over.
+   * - The update port never raises the block, so a stream of count-adds
+       keeps it waiting far past the stated bound of 48 cycles.
+     - bound wrong
+     - The three ports share the slot in round robin and each has its own
+       wait counter, so the update port raises the same limit.
+     - Checker assertions of the wait bound for each of the three ports.
+   * - The bound leaves out a second count-add, a backlog of fill words
+       after a count-add and invalidations. A waiting invalidation may retake
+       the slot, and a flush takes every other slot.
+     - bound wrong
+     - Once a port has waited 32 cycles, fill words, held operations, flush
+       reads and invalidations all give way to requests. Only the rest of a
+       count-add already read or a release hold-back can come first, for at
+       most two cycles, and then at most the two other ports, so the bound is
+       36 cycles and does not depend on the fill rate. A waiting invalidation
+       already stayed off the slot, because its wait and the write-back rule
+       are part of its request. The unit test also found the release
+       hold-back applied to every last fill word while any operation was
+       parked, three cycles in a row, and a search waited 37 cycles. It is
+       now limited to the parked operation's own miss slot.
+     - Checker assertions of the 36-cycle bound in the unit test, whose
+       memory model delivers fill words back to back, and the longest wait
+       of each port that it prints.
+   * - The plan bounds the wait of the port, not of a woken context. With
+       the update port taking six of ten free slots, a context behind twenty
+       older ones waits far longer than 600 cycles.
+     - performance
+     - The search port is served in at least one of every three free slots
+       instead of being served last. The order of contexts inside the search
+       pipeline stays oldest first, and the eviction guard stays as a second
+       line of defence for a woken context that waits long.
+     - The saturated phase of the unit test, which requires 200 search
+       accesses. The 70/30 target run (``make targets``, ``latency_mix``)
+       still misses 600 cycles after the change (worst 1,212 and 1,038
+       cycles on seeds 1 and 2, against 1,219 and 956 before), so the long
+       waits of the mix are not at the cache's ports and this finding stays
+       open.
+   * - The plan put fill words ahead of the write half of a count-add,
+       alternated the two holding registers, put the second pass on the
+       search port and had an example that could not happen.
+     - documentation
+     - The order of the unit document is kept, and the older held operation
+       goes first. The second pass uses the update port. The example was
+       rewritten. Where a latch clears at the count-add handshake, the retry
+       rule keeps reads of that node behind the count-add for as long as it
+       waits. A search port that changes its request while it waits is a
+       question for the interface specification and was not changed here.
+     - Review of the node cache document against the RTL.

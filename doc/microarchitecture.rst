@@ -73,7 +73,10 @@ Unit ports
    * - ``search_cache_req_valid``, ``cache_search_req_ready``
      - ``fx_node_req_t``
      - One node access per cycle. ``cache_search_req_ready`` comes from cache
-       state only.
+       state and the valids of the update and scan ports only. Served in round
+       robin with those ports, within 36 cycles. A request for a node whose
+       count-add or node write still waits in the cache is answered
+       ``RspRetry``.
    * - ``cache_search_rsp_valid``
      - ``fx_node_rsp_t``
      - Exactly four cycles after each accepted request. ``RspHit`` carries
@@ -162,8 +165,10 @@ INSERT and DELETE make their first pass as an ordinary lookup in
 found and its value. The dispatcher completes a DELETE of an absent key there
 and hands every other INSERT and DELETE to ``fx_update`` with that result.
 SCAN and the set operations go from the dispatcher to ``fx_scanset``. Both
-engines read nodes through ports of their own into the cache pipeline, which
-serves them ahead of the search pipeline.
+engines read nodes through ports of their own into the cache pipeline. The
+cache serves the update, scan and search ports in round robin, and a port
+that has waited 32 cycles is served ahead of the cache's own held operations,
+so every port with a valid request is served within 36 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -186,16 +191,16 @@ serves them ahead of the search pipeline.
      - Exactly one result per start.
    * - ``upd_cache_req_valid``, ``cache_upd_req_ready``
      - ``fx_node_req_t``
-     - Latched node reads of update slots (requesters 32 to 39). Served ahead
-       of the scan engine and the search pipeline.
+     - Latched node reads of update slots (requesters 32 to 39). Served in
+       round robin with the other two ports, within 36 cycles.
    * - ``cache_upd_rsp_valid``
      - ``fx_node_rsp_t``
      - Exactly four cycles after each accepted request, as for the search
        pipeline. Wakes come on ``cache_wake``.
    * - ``scan_cache_req_valid``, ``cache_scan_req_ready``
      - ``fx_node_req_t``
-     - Node reads of the scan engine (requesters 48 to 63). Served ahead of
-       the search pipeline.
+     - Node reads of the scan engine (requesters 48 to 63). Served in round
+       robin with the other two ports, within 36 cycles.
    * - ``cache_scan_rsp_valid``
      - ``fx_node_rsp_t``
      - Exactly four cycles after each accepted request.

@@ -5,9 +5,10 @@ Node cache
 of the node id. The data array is eight banks of 512 words of 512 bits, each
 a one-port RAM wrapper, so a whole node is read or written in one access.
 Bank ``b`` holds bytes ``64b`` to ``64b+63`` of every node and the line index
-is ``{set, way}``. Tags (id bits 31:6), the valid, filling, dirty and pinned
-bits, the tree and level of each line and a 7-bit tree pseudo-LRU per set are
-all flops, so one pipeline stage can read and write a set in the same cycle.
+is ``{set, way}``. The tag (id bits 31:6), tree and level of the eight ways
+of a set form one 280-bit row of a 64-deep register file behind the
+one-read one-write RAM wrapper. The valid, filling, dirty, pinned and young
+bits and a 7-bit tree pseudo-LRU per set are flops.
 
 The unit is split into these files:
 
@@ -17,24 +18,31 @@ The unit is split into these files:
    * - Module
      - Contents
    * - ``fx_nodecache``
-     - Slot choice, bank access, output and write-back stages, flush walk,
-       invalidation, miss queue
+     - Instances and the wiring between them
    * - ``fx_nodecache_port``
      - Node request ports of the search, update and scan engines, their
-       priority and the routing of responses
+       round robin, wait counters and the routing of responses
+   * - ``fx_nodecache_slot``
+     - Slot choice of stage 0, flush walk, invalidation request register
    * - ``fx_nodecache_hold``
-     - Holding registers of one count-add and one node write
+     - Holding registers of one count-add and one node write, inside
+       ``fx_nodecache_slot``
    * - ``fx_nodecache_decide``
      - Tag compare stage: stage 1 registers, hit, victim choice, line and
        miss-slot changes
    * - ``fx_nodecache_tags``
-     - Tags, line state and young bits in flops
+     - Row RAM of tags, trees and levels with its bypasses, line state and
+       young bits in flops
    * - ``fx_nodecache_mshr``
      - 32 miss slots with an id CAM
    * - ``fx_nodecache_guard``
      - Eviction guard of lines whose fill woke requesters
+   * - ``fx_nodecache_bank``
+     - Bank access, data register, output, write-back and wake stages
    * - ``fx_nodecache_data``
      - Eight data banks
+   * - ``fx_nodecache_queues``
+     - Fill word queue and miss queue
    * - ``fx_nodecache_tree``
      - Tree table and path cache
    * - ``fx_nodecache_fifo``
@@ -79,11 +87,20 @@ merges into it. A request after the install finds the tag.
 The decisions are written one cycle after the tag compare stage makes them,
 because fanning them out to every set and every miss slot in the same cycle
 does not fit the clock. The row update of a set (state bits, pseudo-LRU,
-young bits, tag and attributes of one way) waits in a register inside
-``fx_nodecache_tags``, and the next slot reads it in place of the set's flops
-when it names the same set. A flag registered in stage 0 says whether it
-does, so the bypass needs no set compare. The set is also registered one-hot,
-and the set read is an AND-OR over the 64 rows. An allocation or merge waits
+young bits, and the whole row of tags, trees and levels) waits in a register
+inside ``fx_nodecache_tags``, and the next slot reads it in place of the
+set's state when it names the same set. A flag registered in stage 0 says
+whether it does, so the bypass needs no set compare. The state bits are read
+through a one-hot set select as an AND-OR over the 64 rows.
+
+The row RAM is read in stage 0 with the set of the granted slot, so its data
+is there for the tag compare. A read does not return the row written in the
+same cycle, so the row written during the read is kept for one more cycle,
+with a flag set in stage 0 when it is the same set. The tag compare stage
+takes the pending update first, then that row, then the RAM data. For
+example, slots A, B and C on set 5 in three cycles in a row: C reads the RAM
+while A's update is written, and takes B's pending update. Had B named
+another set, C would take A's row from the hold register. An allocation or merge waits
 in a register inside ``fx_nodecache_mshr`` in the same way. The lookup of the
 next slot counts a pending allocation as an open slot with its id, the free
 slot choice skips it, and the wake of a last fill word includes a pending
@@ -99,7 +116,8 @@ with the id in the tag compare stage.
 The slot goes, in this order, to the write half of a count-add, to a fill
 word, to a count-add or node write (older first), to a flush read, to an
 invalidation and last to a node request. The slot is free for node requests
-only when none of these wants it. Whether it is free is computed from flops
+only when none of these wants it, or once a request port has waited out its
+limit (see below). Whether it is free is computed from flops
 only, which is why fill words first pass through a two-entry FIFO, count-adds
 and node writes through one-entry holding registers and invalidations through
 a request register.
@@ -130,14 +148,62 @@ payload and the same outcomes, and their wakes share ``cache_wake``.
        ``cache_search_req_ready``, ``cache_search_rsp_valid``,
        ``cache_search_rsp``
 
-A free slot goes to the update port, else to the scan port, else to the
-search port. The update port always wins over the scan and search ports,
-because the update engine holds latches while it reads and must not starve.
-The ready of each port is the free-slot signal with the valids of the ports
-above it masked in, so a port that does not get the slot sees ready low and
-no ready depends on its own valid. Note that the ready of the scan and search
-ports therefore depends on the update and scan engines' valids in the same
-cycle, which those engines should drive from flops.
+A free slot goes to the three ports in round robin, in the order update,
+scan, search, starting after the port served last. A port is ready when the
+slot is free and no valid port comes before it in that order, so no ready
+depends on the port's own valid. Note that the ready of each port therefore
+depends on the other two engines' valids in the same cycle, which those
+engines should drive from flops. With all three ports busy, each is served
+at least once in every three free slots. The update engine holds latches
+while it reads, so its reads must not wait long, but they no longer need to
+come first: a latched read waits at most two free slots behind the other two
+ports.
+
+Free slots alone do not bound the wait, because the cache's own operations
+come first and the update engine can keep the count-add and node write
+holding registers full. Each port therefore counts the cycles in which it
+shows a request and is not served. The count restarts when the port is
+served or drops its request (the search pipeline may offer a different
+context from cycle to cycle, so the count belongs to the port, not to the
+request). Once a port has waited 32 cycles, the slot choice serves node
+requests right after the write half of a count-add and the hold-back of a
+released count-add or node write. Fill words, held count-adds and node
+writes, flush reads and invalidations wait. Fill words wait even for a slot
+that no request takes, which keeps the request grant out of the id select of
+stage 0. When the fill queue is full, ``cache_mem_fill_ready`` goes low and
+the memory unit waits. The limit lasts only until the waiting port is
+served, which takes at most four cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles after the port's limit is reached
+     - Slots that can go elsewhere
+   * - 0 and 1
+     - The empty slot and the write half of a count-add read just before,
+       or the hold-back cycle of a parked operation released by the last
+       fill word granted just before
+   * - up to 2 more
+     - The other two ports, in round robin
+
+A port that keeps a valid request is therefore granted within 36 cycles.
+The checker asserts this bound for each of the three ports.
+
+Passing a held count-add or node write could break the order of accesses to
+one node. A node request that is accepted while a count-add or node write of
+the same node waits for its slot is answered ``RspRetry`` and changes
+nothing, and the requester issues it again after the held operation has gone
+in. In normal operation this cannot happen, because a waiting held operation
+takes the slot before any request.
+
+For example, the update and scan engines keep their ports busy and the
+update engine refills the count-add register as soon as it drains, while
+search context 7 waits for node 0x243. After 32 cycles the search port has
+waited out its limit. The count-add for node 0x155 stays in its register,
+and the slot goes to the scan port, which comes first after the update port
+served last, and in the next cycle to the search port. Had the count-add
+been for node 0x243, context 7 would have been answered ``RspRetry`` and the
+count-add would have gone in before its next try.
 
 A two-bit port tag follows each accepted request down the pipeline, and the
 response leaves on the port that made the request exactly four cycles after
@@ -145,11 +211,11 @@ its handshake. The responses of the three ports share one payload bus, so at
 most one response valid is high in a cycle. The kind of an access is not used,
 because latched reads are served like reads.
 
-A search context that is woken while the update and scan engines keep the
-slot busy may come back long after its line has stopped being young (see
-below). The eviction guard keeps such a line until the context has issued
-again, so the fixed priority delays the context but does not make it miss
-again.
+A woken requester still waits for its turn inside its own engine, which can
+take longer than the young window (see below). The eviction guard keeps
+such a line until the requester has issued again, so this wait does not make
+it miss again. The guard stays as a second line of defence behind the port
+bound.
 
 Misses and wakes
 ----------------
@@ -188,7 +254,8 @@ filling or young answers ``RspRetry``.
 Eviction guard
 --------------
 
-A young window alone does not cover a requester that waits long for its port.
+A young window alone does not cover a requester that waits long for its
+turn, whether at the port or inside its own engine.
 When the last fill word installs a line and wakes requesters, the line takes
 one of eight guard entries, which holds the line index, the woken mask and a
 timer of 256 cycles. Every node request accepted on any port clears its
@@ -200,12 +267,14 @@ young window.
 
 For example, contexts 3 and 17 park on node 0x243 and are woken by its fill.
 Context 3 issues again two cycles later and hits. Context 17 waits 200 cycles
-for the search port while misses keep evicting the other lines of the set.
+behind older contexts of the search pipeline while misses keep evicting the
+other lines of the set.
 The line of 0x243 stays, and context 17's request frees the entry and hits.
 
-The held bit of a line is written a cycle after the entry is claimed or freed.
-The young bit covers the line in the cycle after its install, and an invalid
-way is never held, so the line that an invalidation drops is a victim again
+An entry is claimed a cycle after the install, once it is known whether the
+fill woke anyone, and the held bit of a line is written a cycle after the
+entry is claimed or freed. The young bit covers the line in these cycles,
+and an invalid way is never held, so the line that an invalidation drops is a victim again
 at once.
 
 Fill words
@@ -248,9 +317,13 @@ count-add or node write parks in its holding register on that slot and is
 replayed after the install. A count-add to a node nobody fetches allocates a
 miss slot with no waiters and parks on it, so the add is applied to the node
 once it arrives. While a count-add or node write waits to enter the pipeline,
-node requests are held back, so a read accepted after a count-add or node
-write always sees it. The younger of a count-add and a node write to the same
-node does not enter the pipeline while the older is parked.
+node requests are held back, and while a port has waited out its limit, a
+request for the node of the waiting operation is answered ``RspRetry``. A
+read accepted after a count-add or node write therefore always sees it. The
+last fill word of a parked operation's miss slot holds node requests back for
+one cycle, so the released operation enters ahead of them. The younger of a
+count-add and a node write to the same node does not enter the pipeline while
+the older is parked.
 
 Tree table and path cache
 -------------------------
@@ -339,7 +412,7 @@ The memory unit invalidates a freed node when it leaves limbo.
      - One-cycle pulse once the line is gone
 
 The request is registered and takes a slot after flush reads and before node
-requests. In the tag compare stage a resident line of the id is made invalid,
+requests, and waits while a port has waited out its limit. In the tag compare stage a resident line of the id is made invalid,
 clean and unpinned, and a dirty line's data is dropped because the node is
 dead. Ready rises in the next cycle, so every access accepted after the
 handshake misses on the id. The slot does nothing and the request waits when
@@ -358,8 +431,26 @@ dirty bits cleared. ``cache_fe_flush_busy`` stays high until the walk has
 passed the last set and the last write-back has been taken. Lines made dirty
 behind the walk are not written, so a flush is only meaningful while the
 engine is idle. A flush read takes its slot only when the slot before it is
-not a flush read, and it checks again in the tag compare stage that the line
+not a flush read and no port has waited out its limit, and it checks again in the tag compare stage that the line
 is dirty and the write-back register is free.
+
+Timing and size
+---------------
+
+Synthesis of the unit alone (``make synth-nodecache``) at the slow corner
+meets the 2.5 ns clock with 254 ps to spare. The unit has 29,989 registers,
+32 256x256 macros for the data banks, five 64x64 register file macros for
+the row RAM of tags, trees and levels, and two macros for the path cache.
+Three choices keep the clock:
+
+* The eviction guard takes the line of a waking fill from the stage 1
+  registers and registers its entry claim, so the wake decision reaches no
+  held bit in the same cycle.
+* Stage 1 loads its node id, set select and requester every cycle, so the
+  late grant of a node request is not their enable.
+* The winning request is picked from the port valids and the round robin
+  alone, and fill words wait while a port has waited out its limit, so the
+  id select of stage 0 does not wait for the grant.
 
 Verification
 ------------
@@ -372,16 +463,23 @@ updates and publishes, and a memory model with random latency, interleaved
 fills, read errors and backpressure. The requesters of each port are served
 oldest access first, as in the search unit, and the update and scan ports
 hold a request until it is taken. Every requester pauses up to 5 cycles
-after a hit, so the update and scan ports want a slot almost every cycle and
-woken contexts often wait hundreds of cycles, well past the young window.
-Without the eviction guard, seeds 3, 5 and 6 of the unit test fail the
-progress check at this rate. The memory
+after a hit, so the update and scan ports want a slot almost every cycle.
+The memory
 model also holds write-backs back for stretches of up to 64 cycles, so that a
 miss shown before its victim's write-back reads the stale image. Hits
 are compared with a reference image of every node that includes the
-count-adds and node writes accepted before the read. After the random phase
-the test flushes the cache and compares memory with the reference image, and
-a second flush must write nothing.
+count-adds and node writes accepted before the read.
+
+A directed phase of 6,000 cycles follows the random phase. The update and
+scan requesters read resident nodes back to back with no pause, count-adds
+come in half and node writes in a fifth of the cycles, and half of them are
+for the node that the search port shows at that moment. The search contexts
+keep their random traffic. The phase requires the update and scan ports to
+show a request in at least 90% of its cycles, at least 200 search accesses to
+finish and at least one request to be answered ``RspRetry`` behind a waiting
+count-add or node write of its node. The test then flushes the cache and
+compares memory with the reference image, and a second flush must write
+nothing.
 
 The testbench keeps, for every node, the images of the count-adds and node
 writes accepted since its last write-back. A write-back must match one of
@@ -393,12 +491,13 @@ cycles of random traffic. The reads of the invalidation test repeat an access
 that was woken with ``error`` until it hits.
 
 Each response must come on the requester's own port exactly four cycles after
-its handshake. The testbench checks that an update request is never passed
-over for a scan or search request, and that a cycle where it is passed over
-is one where the cache keeps the slot (an internal operation in the tag
-compare stage in the next cycle, the empty slot behind a count-add read, or
-the hold-back while a parked count-add or node write is released). A scan
-request must never lose to a search request. The three tree read results are
+its handshake. The testbench checks that a cycle where some port shows a
+request and none is taken is one where the cache keeps the slot (an internal
+operation in the tag compare stage in the next cycle, the empty slot behind a
+count-add read, or the hold-back while a parked count-add or node write is
+released), that a port passed over for another is served before that one is
+served again, and that no port waits more than 36 cycles. It prints the
+longest wait of each port. The three tree read results are
 compared, cycle by cycle, with a tree model that applies updates and
 publishes, including cycles where both change the table, and that follows the
 path rule of the update and scan ports.
@@ -410,7 +509,9 @@ while a miss on each is open, and four while a flush write-back of each is
 held by the memory model. The bound checker asserts that an invalidation is
 never taken while a miss slot for the id is open or a write-back of the id is
 shown. The bound checker asserts the response
-latency of each port, the port priority, stable update and scan requests,
+latency of each port, one grant per cycle, a ready only for a free slot, a
+free slot never left to a waiting request, the round robin, the 36-cycle
+wait bound of each port, stable update and scan requests,
 their requester ranges, distinct trees for an update and a publish in one
 cycle, one wake per parked response, unique miss slot ids, the pinned-way
 limit, stable handshakes and the invalidation rules above. The testbench

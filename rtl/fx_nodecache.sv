@@ -93,6 +93,8 @@ module fx_nodecache
   logic take_inval_s0;
   logic slot_free_s0;
   logic read_accept_s0;
+  logic read_behind_s0;
+  logic port_urgent;
   logic [NodeIdWidth-1:0] read_id_s0;
   logic [RequesterWidth-1:0] read_requester_s0;
   logic wb_idle;
@@ -270,8 +272,6 @@ module fx_nodecache
       .op_valid_s2              (op_valid_s2),
       .count_hit_s2             (count_hit_s2),
       .count_read_slot_s1       (count_read_slot_s1),
-      .fill_slot_s1             (fill_slot_s1),
-      .fill_last_word_s1        (fill_s1.last),
       .fill_mshr_s1             (fill_s1.mshr),
       .fill_last_s1             (fill_last_s1),
       .flush_slot_s1            (flush_slot_s1),
@@ -279,6 +279,9 @@ module fx_nodecache
       .inval_done_s1            (inval_done_s1),
       .inval_wait_s1            (inval_wait_s1),
       .mshr_lookup_idx          (mshr_lookup_idx),
+      .port_urgent              (port_urgent),
+      .read_id_s0               (read_id_s0),
+      .read_behind_s0           (read_behind_s0),
       .take_count_write_s0      (take_count_write_s0),
       .take_fill_s0             (take_fill_s0),
       .take_count_s0            (take_count_s0),
@@ -313,6 +316,7 @@ module fx_nodecache
       .read_accept_s0        (read_accept_s0),
       .read_id_s0            (read_id_s0),
       .read_requester_s0     (read_requester_s0),
+      .port_urgent           (port_urgent),
       .rsp_valid_s4          (rsp_valid_s4),
       .rsp_s4                (rsp_s4)
   );
@@ -327,6 +331,7 @@ module fx_nodecache
       .take_flush_s0      (take_flush_s0),
       .take_inval_s0      (take_inval_s0),
       .read_accept_s0     (read_accept_s0),
+      .read_behind_s0     (read_behind_s0),
       .count_line_s0      (line_s2),
       .fill_head_s0       (fill_queue_head),
       .mshr_id            (mshr_id),
@@ -473,7 +478,7 @@ module fx_nodecache
   fx_nodecache_mshr u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .lookup_read_s0   (read_accept_s0),
+      .lookup_read_s0   (!(take_count_s0 || take_write_s0 || take_inval_s0)),
       .lookup_read_id_s0(read_id_s0),
       .lookup_held_id_s0(held_id_s0),
       .lookup_id        (op_id_s1),

@@ -21,6 +21,7 @@ module fx_nodecache_decide
     input logic                                           take_flush_s0,
     input logic                                           take_inval_s0,
     input logic                                           read_accept_s0,
+    input logic                                           read_behind_s0,
     input logic     [  LineIdxWidth-1:0]                  count_line_s0,
     input fx_fill_t                                       fill_head_s0,
     input logic     [      NumMshrs-1:0][NodeIdWidth-1:0] mshr_id,
@@ -196,6 +197,7 @@ module fx_nodecache_decide
   /* verilator lint_on UNUSEDSIGNAL */
 
   kind_e op_kind_s1;
+  logic read_behind_s1;
   logic [NodeIdWidth-1:0] op_id_s0;
   logic [WayIdxWidth-1:0] op_way_s1;
   logic [CacheWays-1:0] hit_ways;
@@ -225,9 +227,11 @@ module fx_nodecache_decide
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_s1 <= 1'b0;
-      op_kind_s1  <= KindRead;
+      op_kind_s1 <= KindRead;
+      read_behind_s1 <= 1'b0;
     end else begin
       op_valid_s1 <= op_take_s0;
+      read_behind_s1 <= read_accept_s0 && read_behind_s0;
       if (take_count_write_s0) begin
         op_kind_s1 <= KindCountWrite;
       end else if (take_fill_s0) begin
@@ -240,7 +244,7 @@ module fx_nodecache_decide
         op_kind_s1 <= KindFlush;
       end else if (take_inval_s0) begin
         op_kind_s1 <= KindInval;
-      end else if (read_accept_s0) begin
+      end else begin
         op_kind_s1 <= KindRead;
       end
     end
@@ -276,11 +280,11 @@ module fx_nodecache_decide
     same_set_s1 <= (op_id_s0[SetIdxWidth-1:0] == set_s1);
   end
 
+  // Taken every cycle, since the grant of a node request is late and the
+  // stage 1 state is only used with op_valid_s1
   always_ff @(posedge clk) begin
-    if (op_take_s0) begin
-      op_id_s1 <= op_id_s0;
-      set_select_s1 <= CacheSets'(1) << op_id_s0[SetIdxWidth-1:0];
-    end
+    op_id_s1 <= op_id_s0;
+    set_select_s1 <= CacheSets'(1) << op_id_s0[SetIdxWidth-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -294,9 +298,7 @@ module fx_nodecache_decide
   end
 
   always_ff @(posedge clk) begin
-    if (read_accept_s0) begin
-      op_requester_s1 <= read_requester_s0;
-    end
+    op_requester_s1 <= read_requester_s0;
   end
 
   always_ff @(posedge clk) begin
@@ -374,7 +376,9 @@ module fx_nodecache_decide
       unique case (op_kind_s1)
         KindRead: begin
           rsp_valid_s1 = 1'b1;
-          if (hit) begin
+          if (read_behind_s1) begin
+            rsp_outcome_s1 = RspRetry;
+          end else if (hit) begin
             rsp_outcome_s1 = RspHit;
             do_hit = 1'b1;
           end else if (mshr_lookup_hit) begin

@@ -48,6 +48,9 @@ module fx_nodecache_guard
   guard_t guard_q[NumGuards];
   logic [NumGuards-1:0] retire;
   logic [NumGuards-1:0] claim;
+  logic [NumGuards-1:0] claim_q;
+  logic [LineIdxWidth-1:0] claim_line_q;
+  logic [NumRequesters-1:0] claim_waiters_q;
   logic [CacheWays-1:0] held_q[CacheSets];
 
   // Events registered off the tag compare stage
@@ -75,15 +78,32 @@ module fx_nodecache_guard
 
   assign request_mask = request_s0 ? (NumRequesters'(1) << request_requester_s0) : '0;
 
-  // First free entry takes the install
+  // First free entry takes the install. The claim is registered before it
+  // writes the entry and the held bit, to keep the wake decision off the
+  // 512 held bits; the young window covers the line meanwhile.
   always_comb begin
     claim = '0;
     for (int guard = NumGuards - 1; guard >= 0; guard--) begin
-      if (!valid_q[guard]) begin
+      if (!valid_q[guard] && !claim_q[guard]) begin
         claim = NumGuards'(1) << guard;
       end
     end
     claim = (install_q && install_woken) ? claim : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_q <= '0;
+    end else begin
+      claim_q <= claim;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (install_q) begin
+      claim_line_q <= install_line_q;
+      claim_waiters_q <= install_waiters;
+    end
   end
 
   // Guard entries
@@ -94,15 +114,15 @@ module fx_nodecache_guard
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         valid_q[guard] <= 1'b0;
-      end else if (claim[guard] || retire[guard]) begin
-        valid_q[guard] <= claim[guard];
+      end else if (claim_q[guard] || retire[guard]) begin
+        valid_q[guard] <= claim_q[guard];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (claim[guard]) begin
-        guard_q[guard].line <= install_line_q;
-        guard_q[guard].waiters <= install_waiters;
+      if (claim_q[guard]) begin
+        guard_q[guard].line <= claim_line_q;
+        guard_q[guard].waiters <= claim_waiters_q;
         guard_q[guard].timer <= TimerWidth'(GuardCycles);
       end else if (valid_q[guard]) begin
         guard_q[guard].waiters <= guard_q[guard].waiters & ~request_mask;
@@ -118,7 +138,7 @@ module fx_nodecache_guard
       logic take;
       logic release_line;
 
-      assign take = (claim != '0) && (install_line_q == Line);
+      assign take = (claim_q != '0) && (claim_line_q == Line);
       always_comb begin
         release_line = 1'b0;
         for (int guard = 0; guard < NumGuards; guard++) begin

@@ -31,8 +31,7 @@ module fx_nodecache_hold
     // Held operations
     output fx_count_add_t  count_q,
     output fx_node_write_t write_q,
-    output logic           count_parked_q,
-    output logic           write_parked_q,
+    output logic           releasing_s1,
     output logic           count_want,
     output logic           write_want,
     output logic           count_first_q
@@ -40,6 +39,8 @@ module fx_nodecache_hold
 
   logic [NodeIdWidth-1:0] write_id_q;
   fx_node_t write_node_q;
+  logic count_parked_q;
+  logic write_parked_q;
   logic count_hold_q;
   logic write_hold_q;
   logic count_busy_q;
@@ -150,9 +151,13 @@ module fx_nodecache_hold
     end
   end
 
+  // A last fill word that ends the park of either of them
+  assign releasing_s1 = fill_last_s1 && ((count_parked_q && (fill_mshr_s1 == count_mshr_q)) ||
+                                         (write_parked_q && (fill_mshr_s1 == write_mshr_q)));
+
   // The younger of the two waits while the older is parked on the same node,
   // or it could reach the line in the cycle after the install.
-  assign same_node  = (count_q.id == write_q.id);
+  assign same_node = (count_q.id == write_q.id);
   assign count_gate = !(write_hold_q && write_parked_q && !count_first_q && same_node);
   assign write_gate = !(count_hold_q && count_parked_q && count_first_q && same_node);
   assign count_want = count_hold_q && !count_parked_q && !count_busy_q && count_gate;

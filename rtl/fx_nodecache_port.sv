@@ -1,10 +1,15 @@
-// Node request ports of the cache. A slot left free by the internal operations
-// goes to the update port, else to the scan port, else to the search port, so
-// the update engine, which holds latches while it reads, is never starved. A
-// port tag follows every accepted request for the four cycles to its response.
+// Node request ports of the cache. A free slot goes to the update, scan and
+// search ports in round robin, starting after the port served last. Each port
+// counts the cycles its request has waited, and once one of them reaches the
+// wait limit the slot choice serves node requests ahead of the cache's own
+// held operations. A port tag follows every accepted request for the four
+// cycles to its response.
 module fx_nodecache_port
   import fx_pkg::*;
-(
+#(
+    parameter  int unsigned WaitLimit = 32,
+    localparam int unsigned WaitWidth = $clog2(WaitLimit + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -32,11 +37,13 @@ module fx_nodecache_port
     output logic                              read_accept_s0,
     output logic         [   NodeIdWidth-1:0] read_id_s0,
     output logic         [RequesterWidth-1:0] read_requester_s0,
+    output logic                              port_urgent,
     input  logic                              rsp_valid_s4,
     input  fx_node_rsp_t                      rsp_s4
 );
 
   localparam int unsigned RspStages = 4;
+  localparam int unsigned NumPorts = 3;
 
   typedef enum logic [1:0] {
     PortSearch = 2'd0,
@@ -44,38 +51,97 @@ module fx_nodecache_port
     PortScan   = 2'd2
   } port_e;
 
-  logic upd_accept_s0;
-  logic scan_accept_s0;
-  logic search_accept_s0;
+  logic [NumPorts-1:0] port_valid;
+  logic [NumPorts-1:0] port_ready;
+  logic [NumPorts-1:0] port_accept;
+  logic [NumPorts-1:0] port_ahead;
+  logic [NumPorts-1:0] port_win;
+  port_e last_q;
   port_e port_s0;
+  logic [WaitWidth-1:0] wait_q[NumPorts];
+  logic [NumPorts-1:0] port_waited_out;
   logic [RspStages-2:0] tag_valid_q;
   port_e tag_port_q[RspStages];
 
-  // Fixed priority over the free slot
-  assign cache_upd_req_ready = slot_free_s0;
-  assign cache_scan_req_ready = slot_free_s0 && !upd_cache_req_valid;
-  assign cache_search_req_ready = slot_free_s0 && !upd_cache_req_valid && !scan_cache_req_valid;
+  assign port_valid[PortSearch] = search_cache_req_valid;
+  assign port_valid[PortUpdate] = upd_cache_req_valid;
+  assign port_valid[PortScan]   = scan_cache_req_valid;
 
-  assign upd_accept_s0 = upd_cache_req_valid && cache_upd_req_ready;
-  assign scan_accept_s0 = scan_cache_req_valid && cache_scan_req_ready;
-  assign search_accept_s0 = search_cache_req_valid && cache_search_req_ready;
-  assign read_accept_s0 = upd_accept_s0 || scan_accept_s0 || search_accept_s0;
-
+  // Round robin in the order update, scan, search, starting after the port
+  // served last. A port is ready when the slot is free and no valid port
+  // comes before it, so no ready depends on its own valid.
   always_comb begin
-    if (upd_cache_req_valid) begin
+    unique case (last_q)
+      PortUpdate: begin
+        port_ahead[PortScan]   = 1'b0;
+        port_ahead[PortSearch] = port_valid[PortScan];
+        port_ahead[PortUpdate] = port_valid[PortScan] || port_valid[PortSearch];
+      end
+      PortScan: begin
+        port_ahead[PortSearch] = 1'b0;
+        port_ahead[PortUpdate] = port_valid[PortSearch];
+        port_ahead[PortScan]   = port_valid[PortSearch] || port_valid[PortUpdate];
+      end
+      default: begin
+        port_ahead[PortUpdate] = 1'b0;
+        port_ahead[PortScan]   = port_valid[PortUpdate];
+        port_ahead[PortSearch] = port_valid[PortUpdate] || port_valid[PortScan];
+      end
+    endcase
+  end
+
+  // The request that wins a free slot is picked without the slot's state, so
+  // the miss-slot CAM can compare its id early
+  assign port_win = port_valid & ~port_ahead;
+  assign port_ready = slot_free_s0 ? ~port_ahead : '0;
+  assign port_accept = slot_free_s0 ? port_win : '0;
+  assign read_accept_s0 = |port_accept;
+
+  assign cache_upd_req_ready = port_ready[PortUpdate];
+  assign cache_scan_req_ready = port_ready[PortScan];
+  assign cache_search_req_ready = port_ready[PortSearch];
+
+  // One-hot select of the winning request
+  always_comb begin
+    port_s0 = PortSearch;
+    if (port_win[PortUpdate]) begin
       port_s0 = PortUpdate;
-      read_id_s0 = upd_cache_req.id;
-      read_requester_s0 = upd_cache_req.requester;
-    end else if (scan_cache_req_valid) begin
+    end
+    if (port_win[PortScan]) begin
       port_s0 = PortScan;
-      read_id_s0 = scan_cache_req.id;
-      read_requester_s0 = scan_cache_req.requester;
-    end else begin
-      port_s0 = PortSearch;
-      read_id_s0 = search_cache_req.id;
-      read_requester_s0 = search_cache_req.requester;
+    end
+    read_id_s0 = (port_win[PortUpdate] ? upd_cache_req.id : '0) |
+        (port_win[PortScan] ? scan_cache_req.id : '0) |
+        (port_win[PortSearch] ? search_cache_req.id : '0);
+    read_requester_s0 = (port_win[PortUpdate] ? upd_cache_req.requester : '0) |
+        (port_win[PortScan] ? scan_cache_req.requester : '0) |
+        (port_win[PortSearch] ? search_cache_req.requester : '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_q <= PortSearch;
+    end else if (read_accept_s0) begin
+      last_q <= port_s0;
     end
   end
+
+  // Wait counters, cleared by a grant or a dropped request
+  for (genvar port = 0; port < NumPorts; port++) begin : g_wait
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q[port] <= '0;
+      end else if (!port_valid[port] || port_accept[port]) begin
+        wait_q[port] <= '0;
+      end else if (wait_q[port] != WaitWidth'(WaitLimit)) begin
+        wait_q[port] <= wait_q[port] + 1'b1;
+      end
+    end
+
+    assign port_waited_out[port] = (wait_q[port] == WaitWidth'(WaitLimit));
+  end
+
+  assign port_urgent = |port_waited_out;
 
   // Port tags of the requests in flight
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,7 +1,8 @@
 // Slot choice of the node cache. Each cycle one operation takes the slot of
 // stage 0, in this order: the write half of a count-add, a fill word, the
 // held count-add or node write, a flush read, an invalidation, and a node
-// request when none of these wants it. The flush walk and the invalidation
+// request when none of these wants it. While a request port has waited out
+// its limit, node requests go right after the count-add's write half. The flush walk and the invalidation
 // request register and the holding registers of the update engine's
 // count-adds and node writes live here as well, since they only ask for slots.
 module fx_nodecache_slot
@@ -45,8 +46,6 @@ module fx_nodecache_slot
     input logic                    op_valid_s2,
     input logic                    count_hit_s2,
     input logic                    count_read_slot_s1,
-    input logic                    fill_slot_s1,
-    input logic                    fill_last_word_s1,
     input logic [MshrIdxWidth-1:0] fill_mshr_s1,
     input logic                    fill_last_s1,
     input logic                    flush_slot_s1,
@@ -54,6 +53,11 @@ module fx_nodecache_slot
     input logic                    inval_done_s1,
     input logic                    inval_wait_s1,
     input logic [MshrIdxWidth-1:0] mshr_lookup_idx,
+
+    // Node request ports
+    input  logic                   port_urgent,
+    input  logic [NodeIdWidth-1:0] read_id_s0,
+    output logic                   read_behind_s0,
 
     // Slot grants
     output logic                   take_count_write_s0,
@@ -69,9 +73,10 @@ module fx_nodecache_slot
 );
 
   logic bubble_s0;
+  logic internal_s0;
+  logic ops_s0;
   logic release_block;
-  logic count_parked_q;
-  logic write_parked_q;
+  logic releasing_s1;
   logic count_want;
   logic write_want;
   logic count_first_q;
@@ -109,8 +114,7 @@ module fx_nodecache_slot
       .node_write_s2            (node_write_s2),
       .count_q                  (count_q),
       .write_q                  (write_q),
-      .count_parked_q           (count_parked_q),
-      .write_parked_q           (write_parked_q),
+      .releasing_s1             (releasing_s1),
       .count_want               (count_want),
       .write_want               (write_want),
       .count_first_q            (count_first_q)
@@ -183,25 +187,36 @@ module fx_nodecache_slot
   assign flush_want = flush_scan_q && (flush_dirty != '0) && wb_idle && !flush_slot_s1;
 
   // Hold node accesses back while a parked count-add or node write is being
-  // released, so that it enters the pipeline ahead of later reads.
-  assign release_block = fill_slot_s1 && fill_last_word_s1 && (count_parked_q || write_parked_q);
+  // released, so that it enters the pipeline ahead of later reads
+  assign release_block = releasing_s1;
 
-  assign take_fill_s0 = !take_count_write_s0 && !bubble_s0 && !fill_queue_empty;
-  assign take_count_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && count_want &&
-      (count_first_q || !write_want);
-  assign take_write_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && write_want &&
+  // Once a node request port has waited out its limit, node requests come
+  // first, and fill words, held operations, flush reads and invalidations
+  // wait. Fill words wait even for a slot that no request takes, to keep the
+  // node request grant out of the slot's id select.
+  assign internal_s0 = !take_count_write_s0 && !bubble_s0;
+  assign ops_s0 = internal_s0 && !port_urgent;
+
+  assign take_fill_s0 = internal_s0 && !fill_queue_empty && !port_urgent;
+  assign take_count_s0 = ops_s0 && fill_queue_empty && count_want && (count_first_q || !write_want);
+  assign take_write_s0 = ops_s0 && fill_queue_empty && write_want &&
       (!count_first_q || !count_want);
-  assign take_flush_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
-      !count_want && !write_want && flush_want;
-  assign take_inval_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty &&
-      !count_want && !write_want && !flush_want && inval_want;
+  assign take_flush_s0 = ops_s0 && fill_queue_empty && !count_want && !write_want && flush_want;
+  assign take_inval_s0 = ops_s0 && fill_queue_empty && !count_want && !write_want &&
+      !flush_want && inval_want;
 
   // Id of the held operation that the slot choice would take, from flops only.
   // The miss-slot CAM compares it apart from the node request.
   assign held_id_s0 = (count_want && (count_first_q || !write_want)) ? count_q.id :
       write_want ? write_q.id : inval_id_q;
 
-  assign slot_free_s0 = !take_count_write_s0 && !bubble_s0 && fill_queue_empty && !count_want &&
-      !write_want && !flush_want && !inval_want && !release_block;
+  assign slot_free_s0 = internal_s0 && !release_block && (port_urgent ||
+      (fill_queue_empty && !count_want && !write_want && !flush_want && !inval_want));
+
+  // A request that passes a waiting count-add or node write of its own node
+  // is answered with a retry, so it cannot read the node before the change
+  // that was accepted ahead of it.
+  assign read_behind_s0 = (count_want && (count_q.id == read_id_s0)) ||
+      (write_want && (write_q.id == read_id_s0));
 
 endmodule

@@ -153,7 +153,7 @@ module fx_nodecache_tags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_same_set_q <= 1'b0;
-    end else if (lookup_valid) begin
+    end else begin
       written_same_set_q <= update_valid_q && (update_q.set == lookup_set);
     end
   end

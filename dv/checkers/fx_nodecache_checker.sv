@@ -1,7 +1,10 @@
 // Assertions of the node cache, attached with bind
 module fx_nodecache_checker
   import fx_pkg::*;
-(
+#(
+    // Longest wait of a node request port with a valid request
+    parameter int unsigned WaitBound = 36
+) (
     input logic clk,
     input logic rst_n,
 
@@ -45,7 +48,15 @@ module fx_nodecache_checker
     input logic [CacheWays-1:0]                  line_pinned[CacheSets]
 );
 
+  localparam int unsigned NumPorts = 3;
+  localparam int unsigned PortUpdate = 0;
+  localparam int unsigned PortScan = 1;
+  localparam int unsigned PortSearch = 2;
+
   logic search_accept;
+  logic [NumPorts-1:0] port_valid;
+  logic [NumPorts-1:0] port_accept;
+  logic [15:0] wait_q[NumPorts];
   logic upd_accept;
   logic scan_accept;
   logic [NumRequesters-1:0] rsp_parked_mask;
@@ -64,6 +75,8 @@ module fx_nodecache_checker
   assign search_accept = search_cache_req_valid && cache_search_req_ready;
   assign upd_accept = upd_cache_req_valid && cache_upd_req_ready;
   assign scan_accept = scan_cache_req_valid && cache_scan_req_ready;
+  assign port_valid = {search_cache_req_valid, scan_cache_req_valid, upd_cache_req_valid};
+  assign port_accept = {search_accept, scan_accept, upd_accept};
   assign rsp_parked_mask = park_bit(
       cache_search_rsp_valid, cache_search_rsp
   ) | park_bit(
@@ -144,30 +157,65 @@ module fx_nodecache_checker
       scan_accept, 4
   ));
 
-  // Port priority, the update port first
+  // Ports served in round robin
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {upd_accept, scan_accept, search_accept}
   ));
 
-  a_upd_ready_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) cache_upd_req_ready == slot_free_s0);
-
-  a_upd_first :
+  a_ready_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_cache_req_valid |-> !cache_scan_req_ready && !cache_search_req_ready);
+    (cache_upd_req_ready || cache_scan_req_ready || cache_search_req_ready) |-> slot_free_s0);
 
-  a_scan_before_search :
+  a_free_slot_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scan_cache_req_valid |-> !cache_search_req_ready);
+    slot_free_s0 && (upd_cache_req_valid || scan_cache_req_valid || search_cache_req_valid) |->
+      (upd_accept || scan_accept || search_accept));
 
-  a_scan_ready_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !upd_cache_req_valid |-> (cache_scan_req_ready == slot_free_s0));
+  for (genvar waiting = 0; waiting < NumPorts; waiting++) begin : g_owed
+    for (genvar served = 0; served < NumPorts; served++) begin : g_served
+      if (waiting != served) begin : g_pair
+        logic owed_q;
 
-  a_search_ready_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !upd_cache_req_valid && !scan_cache_req_valid |-> (cache_search_req_ready == slot_free_s0));
+        // A port passed over for another is served before that one again
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            owed_q <= 1'b0;
+          end else if (!port_valid[waiting] || port_accept[waiting]) begin
+            owed_q <= 1'b0;
+          end else if (port_accept[served]) begin
+            owed_q <= 1'b1;
+          end
+        end
+
+        a_round_robin :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          owed_q && port_valid[waiting] |-> !port_accept[served]);
+      end
+    end
+  end
+
+  // Wait bound of every port
+  for (genvar port = 0; port < NumPorts; port++) begin : g_wait
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q[port] <= '0;
+      end else if (port_valid[port] && !port_accept[port]) begin
+        wait_q[port] <= wait_q[port] + 1'b1;
+      end else begin
+        wait_q[port] <= '0;
+      end
+    end
+  end
+
+  a_upd_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q[PortUpdate] <= WaitBound);
+
+  a_scan_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q[PortScan] <= WaitBound);
+
+  a_search_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q[PortSearch] <= WaitBound);
 
   // Requests of the update and scan engines
   a_upd_req_stable :

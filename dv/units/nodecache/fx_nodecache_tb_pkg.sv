@@ -303,6 +303,7 @@ package fx_nodecache_tb_pkg;
     fx_node_req_t request[NumPorts];
 
     bit traffic_on;
+    bit saturate;
     bit tree_traffic_on;
     bit flush_pulse;
     longint unsigned cycle;
@@ -528,8 +529,13 @@ package fx_nodecache_tb_pkg;
           port_hits[port]++;
           finish_access(client);
           state[client] = ClientIdle;
-          client_id[client] = next_id(client_id[client]);
-          delay[client] = pause_after_hit();
+          if (saturate && (port != PortSearch)) begin
+            client_id[client] = hot_ids[pick(hot_ids.size())];
+            delay[client] = 0;
+          end else begin
+            client_id[client] = next_id(client_id[client]);
+            delay[client] = pause_after_hit();
+          end
         end
         RspParked: begin
           parks++;
@@ -541,7 +547,7 @@ package fx_nodecache_tb_pkg;
           retries++;
           access_retries[client]++;
           state[client] = ClientIdle;
-          delay[client] = 4 + pick(40);
+          delay[client] = (saturate && (port != PortSearch)) ? 0 : 4 + pick(40);
         end
         default: report("response with an unknown outcome");
       endcase
@@ -778,14 +784,14 @@ package fx_nodecache_tb_pkg;
       vif.scan_cache_req = request[PortScan];
 
       // Count-adds and node writes
-      if (!count_valid && traffic_on && (pick(100) < count_percent)) begin
-        count.id = next_id(ids[0]);
+      if (!count_valid && traffic_on && (pick(100) < (saturate ? 50 : count_percent))) begin
+        count.id = (saturate && (pick(2) == 0)) ? request[PortSearch].id : next_id(ids[0]);
         count.entry = EntryIdxWidth'(pick(NodeEntries));
         count.delta = (pick(2) == 0) ? CountWidth'(pick(7)) - 3 : $urandom;
         count_valid = 1'b1;
       end
-      if (!write_valid && traffic_on && (pick(100) < write_percent)) begin
-        write.id = next_id(ids[0]);
+      if (!write_valid && traffic_on && (pick(100) < (saturate ? 20 : write_percent))) begin
+        write.id = (saturate && (pick(2) == 0)) ? request[PortSearch].id : next_id(ids[0]);
         write.node = random_node(TreeIdWidth'(pick(8)), random_level());
         write_valid = 1'b1;
       end
@@ -921,7 +927,10 @@ package fx_nodecache_tb_pkg;
 
     function bit quiet();
       bit result;
-      result = !count_valid && !write_valid && !inval_valid && mem.idle();
+      // A count-add or node write taken by the cache may still wait in its
+      // holding register, for a fill that no requester waits for
+      result = !count_valid && !write_valid && !inval_valid && mem.idle() &&
+          vif.cache_upd_count_add_ready && vif.cache_upd_write_ready;
       for (int port = 0; port < NumPorts; port++) begin
         result &= (active[port] < 0) && (tree_due[port].size() == 0);
       end

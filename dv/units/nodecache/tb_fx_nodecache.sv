@@ -8,6 +8,8 @@ module tb_fx_nodecache;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned PinCheckInterval = 16;
   localparam int unsigned InvalNodes = 12;
+  localparam int unsigned PortWaitBound = 36;
+  localparam int unsigned SaturatedCycles = 6000;
 
   logic clk;
   longint unsigned cycles;
@@ -170,41 +172,77 @@ module tb_fx_nodecache;
     end
   end
 
-  // The update port is passed over only for a slot that the cache keeps for
-  // itself, which shows as an internal operation in the tag compare stage in
+  // A cycle where a port shows a request and none is taken is one where the
+  // cache keeps the slot: an internal operation in the tag compare stage in
   // the next cycle, the empty slot behind a count-add read, or the hold-back
-  // while a parked count-add or node write is released. The scan port loses
-  // only to the update port and the cache, and the search port to all.
+  // while a parked count-add or node write is released. A port passed over
+  // for another is served before that one again, and no port waits longer
+  // than the bound of the specification.
   int unsigned update_contended;
-  int unsigned update_passed_over;
-  bit update_passed_q;
+  int unsigned requests_passed_over;
+  int unsigned port_wait[NumPorts];
+  int unsigned longest_port_wait[NumPorts];
+  bit owed[NumPorts][NumPorts];
+  bit passed_q;
   always @(posedge clk) begin
-    bit update_accept;
-    bit scan_accept;
-    bit search_accept;
+    bit valid[NumPorts];
+    bit accept[NumPorts];
     bit internal_s1;
     if (tb_if.rst_n) begin
-      update_accept = tb_if.upd_cache_req_valid && tb_if.cache_upd_req_ready;
-      scan_accept   = tb_if.scan_cache_req_valid && tb_if.cache_scan_req_ready;
-      search_accept = tb_if.search_cache_req_valid && tb_if.cache_search_req_ready;
-      internal_s1   = u_dut.u_decide.op_valid_s1 && !u_dut.u_decide.rsp_valid_s1;
-      if (update_passed_q && !internal_s1) begin
-        report("update request passed over for a slot that no internal operation took");
+      valid[PortUpdate] = tb_if.upd_cache_req_valid;
+      valid[PortScan] = tb_if.scan_cache_req_valid;
+      valid[PortSearch] = tb_if.search_cache_req_valid;
+      accept[PortUpdate] = tb_if.upd_cache_req_valid && tb_if.cache_upd_req_ready;
+      accept[PortScan] = tb_if.scan_cache_req_valid && tb_if.cache_scan_req_ready;
+      accept[PortSearch] = tb_if.search_cache_req_valid && tb_if.cache_search_req_ready;
+      internal_s1 = u_dut.u_decide.op_valid_s1 && !u_dut.u_decide.rsp_valid_s1;
+      if (passed_q && !internal_s1) begin
+        report("node request passed over for a slot that no internal operation took");
       end
-      update_passed_q = tb_if.upd_cache_req_valid && !update_accept && !u_dut.u_slot.bubble_s0 &&
-          !u_dut.u_slot.release_block;
-      update_passed_over += update_passed_q;
-      if (tb_if.upd_cache_req_valid && (scan_accept || search_accept)) begin
-        report("scan or search request taken ahead of a waiting update request");
-      end
-      if (tb_if.scan_cache_req_valid && search_accept) begin
-        report("search request taken ahead of a waiting scan request");
-      end
-      if ((update_accept + scan_accept + search_accept) > 1) begin
+      passed_q = (valid[PortUpdate] || valid[PortScan] || valid[PortSearch]) &&
+          !(accept[PortUpdate] || accept[PortScan] || accept[PortSearch]) &&
+          !u_dut.u_slot.bubble_s0 && !u_dut.u_slot.release_block;
+      requests_passed_over += passed_q;
+      if ((accept[PortUpdate] + accept[PortScan] + accept[PortSearch]) > 1) begin
         report("two node requests taken in one cycle");
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int other = 0; other < NumPorts; other++) begin
+          if ((other != port) && owed[port][other] && valid[port] && accept[other]) begin
+            report($sformatf("port %0d served twice while port %0d waited", other, port));
+          end
+        end
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int other = 0; other < NumPorts; other++) begin
+          if (!valid[port] || accept[port]) begin
+            owed[port][other] = 1'b0;
+          end else if (accept[other]) begin
+            owed[port][other] = 1'b1;
+          end
+        end
+        if (valid[port] && !accept[port]) begin
+          port_wait[port]++;
+          if (port_wait[port] == PortWaitBound + 1) begin
+            report($sformatf("port %0d waited more than %0d cycles", port, PortWaitBound));
+          end
+        end else begin
+          port_wait[port] = 0;
+        end
+        if (port_wait[port] > longest_port_wait[port]) begin
+          longest_port_wait[port] = port_wait[port];
+        end
       end
       update_contended += tb_if.upd_cache_req_valid &&
           (tb_if.scan_cache_req_valid || tb_if.search_cache_req_valid);
+    end
+  end
+
+  // Requests retried because a count-add or node write of their node waited
+  int unsigned behind_held;
+  always @(posedge clk) begin
+    if (tb_if.rst_n && u_dut.u_decide.op_valid_s1 && u_dut.u_decide.read_behind_s1) begin
+      behind_held++;
     end
   end
 
@@ -485,7 +523,12 @@ module tb_fx_nodecache;
     written = env.mem.writebacks - start_count;
   endtask
 
+  int unsigned saturated_search_hits;
+  int unsigned saturated_update_shown;
+  int unsigned saturated_scan_shown;
+
   initial begin
+    int unsigned search_hits_before;
     int unsigned flushed;
     int unsigned flushed_again;
     int unsigned mismatches;
@@ -520,6 +563,26 @@ module tb_fx_nodecache;
     env.traffic_on = 1'b0;
     env.tree_traffic_on = 1'b0;
     wait_quiet("random traffic");
+
+    // Update and scan requesters read resident nodes back to back, with
+    // count-adds and node writes at a high rate, while the search contexts
+    // keep their random traffic
+    search_hits_before = env.port_hits[PortSearch];
+    env.saturate = 1'b1;
+    env.tree_traffic_on = 1'b1;
+    env.traffic_on = 1'b1;
+    env.progress_on = 1'b1;
+    repeat (SaturatedCycles) begin
+      @(posedge clk);
+      saturated_update_shown += tb_if.upd_cache_req_valid;
+      saturated_scan_shown += tb_if.scan_cache_req_valid;
+    end
+    env.progress_on = 1'b0;
+    env.traffic_on = 1'b0;
+    env.tree_traffic_on = 1'b0;
+    env.saturate = 1'b0;
+    wait_quiet("saturated ports");
+    saturated_search_hits = env.port_hits[PortSearch] - search_hits_before;
 
     // Flush writes back every changed node, a second flush finds nothing
     run_flush(flushed);
@@ -565,8 +628,16 @@ module tb_fx_nodecache;
                env.port_hits[port], env.port_parks[port], env.port_tree_reads[port],
                env.port_paths[port]);
     end
-    $display("update requests contended %0d passed over %0d, publishes %0d (%0d with an update)",
-             update_contended, update_passed_over, env.publishes, env.double_changes);
+    $display("update requests contended %0d, requests passed over %0d, publishes %0d (%0d with an update)",
+             update_contended, requests_passed_over, env.publishes, env.double_changes);
+    for (int port = 0; port < NumPorts; port++) begin
+      port_e name;
+      name = port_e'(port);
+      $display("port %s longest wait %0d cycles", name.name(), longest_port_wait[port]);
+    end
+    $display("saturated phase: search accesses %0d, update and scan shown %0d and %0d of %0d cycles",
+             saturated_search_hits, saturated_update_shown, saturated_scan_shown, SaturatedCycles);
+    $display("requests retried behind a held count-add or node write %0d", behind_held);
     $display(
         "write-back stalls %0d invalidations %0d (misses %0d, behind a miss %0d, behind a write-back %0d)",
         env.mem.wb_stalls, env.invals, inval_misses, held_by_miss, held_by_writeback);
@@ -578,7 +649,9 @@ module tb_fx_nodecache;
         (victim_checks >= 100) && (env.mem.fill_errors > 0) && (env.mem.wb_stalls >= 20) &&
         (env.invals >= InvalNodes + 8) && (inval_misses >= InvalNodes) && (held_by_miss == 4) &&
         (held_by_writeback == 4) && (update_contended >= 500) && (env.publishes >= 50) &&
-        (env.double_changes >= 5);
+        (env.double_changes >= 5) && (saturated_search_hits >= 200) &&
+        (saturated_update_shown >= SaturatedCycles * 9 / 10) &&
+        (saturated_scan_shown >= SaturatedCycles * 9 / 10) && (behind_held > 0);
     for (int port = 0; port < NumPorts; port++) begin
       enough &= (env.port_hits[port] >= 200) && (env.port_parks[port] >= 20) &&
           (env.port_tree_reads[port] >= 1000) && (env.port_paths[port] >= 10);
