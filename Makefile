@@ -155,10 +155,9 @@ formal:
 	  done; \
 	done
 
-# Runs that fail for a reason listed under Known issues: the 70/30 target, and
-# two unit testbenches that pass in the simulator but fail under Verilator
-COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit_nodecache:nodecache \
-	unit_update_datapath:update_datapath
+# Runs that fail for a reason listed under Known issues: the known failing
+# top-level tests, and the datapath unit testbench under Verilator
+COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit_update_datapath:update_datapath
 
 .PHONY: coverage
 
