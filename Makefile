@@ -18,12 +18,11 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build. The 70/30 runs miss 600 cycles
-# from decode. cache_port_saturation sees search port requests wait longer
-# than 48 cycles under the fixed port priority of the node cache. tree_fault:
+# from decode. tree_fault:
 # some commands on a tree that breaks the hand-in rules still restart without
 # bound and stall the other rings. A known issue prints its figure, or else
 # its first errors.
-KNOWN_FAILING ?= latency_mix latency_mix_one_tree cache_port_saturation tree_fault
+KNOWN_FAILING ?= latency_mix latency_mix_one_tree tree_fault
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))

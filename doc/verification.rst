@@ -368,8 +368,9 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        trees (rings 0 to 3), 60 long SCANs and set operations on four other
        height-3 trees (rings 4 and 5) and 400 SEARCHes on a resident height-2
        tree (rings 6 and 7). Fails if a request on the search pipeline's node
-       port waits more than 48 cycles from ``search_cache_req_valid`` to its
-       handshake (``+PORT_WAIT_BOUND`` changes the bound), or if the update
+       port waits longer than the node cache's stated bound of 36 cycles from
+       ``search_cache_req_valid`` to its handshake (``+PORT_WAIT_BOUND``
+       changes the bound), or if the update
        or scan port made no request. Results are checked by the scoreboard
        and the tree checker as everywhere.
    * - ``scan_set_random``

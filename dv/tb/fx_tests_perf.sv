@@ -400,7 +400,7 @@ class fx_test_cache_port_saturation extends fx_perf_test;
   endfunction
 
   task body();
-    int unsigned bound = 48;
+    int unsigned bound = 36;
     int unsigned searches = 0;
     void'($value$plusargs("PORT_WAIT_BOUND=%d", bound));
 
