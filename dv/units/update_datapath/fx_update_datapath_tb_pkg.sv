@@ -54,8 +54,21 @@ package fx_update_datapath_tb_pkg;
       return total;
     endfunction
 
+    // A queue ignores a write past its end, so the model stops there instead
+    function void check_index(int index);
+      if (index < 0 || index >= items.size()) begin
+        $fatal(1, "model: entry %0d of a node with %0d entries", index, items.size());
+      end
+    endfunction
+
     function void set_child_count(int index, bit [31:0] value);
+      check_index(index);
       items[index].payload[63:32] = value;
+    endfunction
+
+    function void set_key(int index, bit [63:0] key);
+      check_index(index);
+      items[index].key = key;
     endfunction
 
     // Byte image per the node table. With noise the count, padding and
@@ -108,8 +121,13 @@ package fx_update_datapath_tb_pkg;
     static function void edit(tb_node n, fx_update_op_t op, output bit found,
                               output bit [63:0] old_value);
       int place;
+      int index;
       found = 0;
       old_value = 0;
+      // The entry index is copied out of the op first. Verilator 5.052 reads a
+      // field of the wide op record plus one, used directly as a queue index,
+      // from the wrong bits.
+      index = int'(op.index);
       case (op.edit)
         EditLeafPut, EditLeafRemove: begin
           place = n.items.size();
@@ -132,20 +150,20 @@ package fx_update_datapath_tb_pkg;
             n.items.delete(place);
           end
         end
-        EditChildCount: n.set_child_count(op.index, op.index_count);
+        EditChildCount: n.set_child_count(index, op.index_count);
         EditChildSplit: begin
-          n.set_child_count(op.index, op.index_count);
-          n.items.insert(op.index + 1,
-                         '{key: op.child_key, payload: {op.child_count, op.child_id}});
+          n.set_child_count(index, op.index_count);
+          n.items.insert(index + 1, '{key: op.child_key, payload: {op.child_count, op.child_id}});
         end
         EditChildBorrow: begin
-          n.set_child_count(op.index, op.index_count);
-          n.items[op.index+1].key = op.child_key;
-          n.set_child_count(op.index + 1, op.child_count);
+          n.set_child_count(index, op.index_count);
+          n.set_key(index + 1, op.child_key);
+          n.set_child_count(index + 1, op.child_count);
         end
         EditChildMerge: begin
-          n.set_child_count(op.index, op.index_count);
-          n.items.delete(op.index + 1);
+          n.set_child_count(index, op.index_count);
+          n.check_index(index + 1);
+          n.items.delete(index + 1);
         end
         default: ;
       endcase
@@ -288,12 +306,12 @@ package fx_update_datapath_tb_pkg;
           end
           StepBorrowRight: begin
             p.set_child_count(pos, left_count);
-            p.items[pos+1].key = separator;
+            p.set_key(pos + 1, separator);
             p.set_child_count(pos + 1, right_count);
           end
           StepBorrowLeft: begin
             p.set_child_count(pos - 1, left_count);
-            p.items[pos].key = separator;
+            p.set_key(pos, separator);
             p.set_child_count(pos, right_count);
           end
           StepMergeRight: begin
