@@ -1,10 +1,7 @@
-// Leaf edits that change no structure, and the node datapath that they share
-// with the structural engine. The leaf image of a slot goes from its read
-// response through one register into the datapath, so edits of different
-// slots overlap one per cycle. The read is either the leaf visit of the
-// descent or a read of the latched leaf. Edit commands take the datapath
-// ahead of the structural engine, and the result at the datapath output owns
-// the node write port.
+// Leaf edits that change no structure, and the node write port that they share
+// with the structural engine. A leaf edit is made on the read response itself
+// and held in one image register, so its write can leave two cycles after the
+// response. The structural engine has the node datapath to itself.
 module fx_update_edit
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -45,117 +42,140 @@ module fx_update_edit
     input  logic           cache_upd_write_ready
 );
 
-  logic                              image_valid_q;
-  logic              [SlotWidth-1:0] image_slot_q;
-  fx_node_t                          image_q;
-  logic              [    Slots-1:0] flight_q;
-
   logic                              is_update;
-  logic              [SlotWidth-1:0] response_slot;
+  logic            [  SlotWidth-1:0] response_slot;
+  logic                              response_remove;
+  logic            [  FillWidth-1:0] response_fill;
+  fx_node_t                          response_node;
+  // The count and padding are rebuilt, and a leaf edit never uses the spare
+  // entry or the old value
+  /* verilator lint_off UNUSEDSIGNAL */
+  fx_node_header_t                   response_header;
+  fx_entry_t       [EditEntries-1:0] response_edited;
+  logic                              response_found;
+  logic            [ ValueWidth-1:0] response_found_value;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              capture;
-  fx_update_cmd_t                    edit_cmd;
-  logic                              edit_offer;
+  logic                              leaf_free;
+
+  logic                              candidate_q;
+  logic                              owned_q;
+  logic            [  SlotWidth-1:0] leaf_slot_q;
+  logic            [NodeIdWidth-1:0] leaf_id_q;
+  fx_node_t                          leaf_image_q;
   logic                              edit_fire;
-  logic              [    Slots-1:0] edit_fire_onehot;
-  logic              [    Slots-1:0] edit_done_onehot;
+  logic                              leaf_write_fire;
+  logic                              leaf_port;
+  logic                              mod_waiting_q;
 
-  fx_update_cmd_t                    dp_cmd;
-  logic                              dp_cmd_valid;
-  logic                              dp_cmd_ready;
-  logic                              dp_result_valid;
-  fx_update_result_t                 dp_result;
-  logic                              dp_result_ready;
-  logic                              edit_result;
-  logic                              edit_write;
-
-  // Leaf image capture
+  // Leaf edit on the response
   assign is_update = cache_upd_rsp.requester[RequesterWidth-1:SlotWidth] ==
       (RequesterWidth - SlotWidth)'(RequesterUpdateBase >> SlotWidth);
   assign response_slot = cache_upd_rsp.requester[SlotWidth-1:0];
+  assign response_remove = slot_edit_remove[response_slot];
+  assign response_header = cache_upd_rsp.node.header;
+
+  fx_update_datapath_edit u_leaf_edit (
+      .entries    (cache_upd_rsp.node.entries),
+      .fill       (response_header.fill),
+      .edit       (response_remove ? EditLeafRemove : EditLeafPut),
+      .key        (slot_edit_key[response_slot]),
+      .value      (slot_edit_value[response_slot]),
+      .index      ('0),
+      .index_count('0),
+      .child_key  ('0),
+      .child_id   ('0),
+      .child_count('0),
+      .edited     (response_edited),
+      .edited_fill(response_fill),
+      .found      (response_found),
+      .found_value(response_found_value)
+  );
+
+  always_comb begin
+    response_node.entries = response_edited[NodeEntries-1:0];
+    response_node.header = fx_update_header(
+      response_header.low_fence,
+      response_header.flags.low_inf,
+      response_header.high_fence,
+      response_header.flags.high_inf,
+      response_header.right,
+      response_header.level,
+      response_fill,
+      response_header.tree,
+      1'b0
+    );
+    response_node.header.count = CountWidth'(response_fill);
+    response_node = fx_update_trim(response_node);
+  end
+
+  // The register takes a new leaf only when no accepted edit still waits in it
+  assign edit_fire = candidate_q && slot_edit_go;
+  assign leaf_free = !edit_fire && (!owned_q || leaf_write_fire);
   assign capture = cache_upd_rsp_valid && is_update && slot_edit_wait[response_slot] &&
-      (cache_upd_rsp.outcome == RspHit);
+      (cache_upd_rsp.outcome == RspHit) && leaf_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      image_valid_q <= 1'b0;
-      image_slot_q  <= '0;
+      candidate_q <= 1'b0;
+      owned_q     <= 1'b0;
+      leaf_slot_q <= '0;
+      leaf_id_q   <= '0;
     end else begin
-      image_valid_q <= capture;
-      if (capture) image_slot_q <= response_slot;
+      candidate_q <= capture;
+      if (edit_fire) owned_q <= 1'b1;
+      else if (leaf_write_fire) owned_q <= 1'b0;
+      if (capture) leaf_slot_q <= response_slot;
+      if (edit_fire) leaf_id_q <= slot_edit_leaf[leaf_slot_q];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (capture) image_q <= cache_upd_rsp.node;
+    if (capture) leaf_image_q <= response_node;
   end
 
-  // Edit command, offered once in the cycle after the read response
-  always_comb begin
-    edit_cmd.op = '0;
-    edit_cmd.op.slot = SlotIdWidth'(image_slot_q);
-    edit_cmd.op.edit = slot_edit_remove[image_slot_q] ? EditLeafRemove : EditLeafPut;
-    edit_cmd.op.step = StepNone;
-    edit_cmd.op.parent_mode = ParentNone;
-    edit_cmd.op.tree = slot_edit_tree[image_slot_q];
-    edit_cmd.op.key = slot_edit_key[image_slot_q];
-    edit_cmd.op.value = slot_edit_value[image_slot_q];
-    edit_cmd.op.node_id = slot_edit_leaf[image_slot_q];
-    edit_cmd.node = image_q;
-    edit_cmd.sibling = '0;
-    edit_cmd.parent = '0;
-  end
-
-  // An edit that finds the datapath stalled is dropped, and its slot reads the leaf again
-  assign edit_offer = image_valid_q && slot_edit_go;
-  assign edit_fire = edit_offer && dp_cmd_ready;
+  // An edit offered in the cycle after its response is taken or dropped, and a
+  // dropped one reads the leaf again
   assign edit_slot_accepted = edit_fire;
-  assign edit_mod_cmd_ready = dp_cmd_ready && !edit_offer;
-  assign dp_cmd_valid = edit_offer || mod_edit_cmd_valid;
-  assign dp_cmd = edit_offer ? edit_cmd : mod_edit_cmd;
 
+  // Node datapath of the structural engine
   fx_update_datapath u_datapath (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .ctrl_dp_cmd_valid   (dp_cmd_valid),
-      .ctrl_dp_cmd         (dp_cmd),
-      .dp_ctrl_cmd_ready   (dp_cmd_ready),
-      .dp_ctrl_result_valid(dp_result_valid),
-      .dp_ctrl_result      (dp_result),
-      .ctrl_dp_result_ready(dp_result_ready)
+      .ctrl_dp_cmd_valid   (mod_edit_cmd_valid),
+      .ctrl_dp_cmd         (mod_edit_cmd),
+      .dp_ctrl_cmd_ready   (edit_mod_cmd_ready),
+      .dp_ctrl_result_valid(edit_mod_result_valid),
+      .dp_ctrl_result      (edit_mod_result),
+      .ctrl_dp_result_ready(mod_edit_result_ready)
   );
 
-  // Slots with an edit in the datapath
-  assign edit_result = dp_result_valid && flight_q[SlotWidth'(dp_result.slot)];
-  assign edit_write = edit_result && dp_result.images[ImageFirst].write;
-  assign edit_fire_onehot = edit_fire ? (Slots'(1) << image_slot_q) : '0;
-  assign edit_done_onehot = (edit_result && dp_result_ready) ?
-      (Slots'(1) << SlotWidth'(dp_result.slot)) : '0;
-
+  // Leaf writes go ahead of structural writes, except one already offered
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_q <= '0;
+      mod_waiting_q <= 1'b0;
     end else begin
-      flight_q <= (flight_q & ~edit_done_onehot) | edit_fire_onehot;
+      mod_waiting_q <= mod_edit_write_valid && !leaf_port && !cache_upd_write_ready;
     end
   end
 
-  // Results and writes
-  assign edit_mod_result_valid = dp_result_valid && !edit_result;
-  assign edit_mod_result = dp_result;
-  assign dp_result_ready = edit_result ? (!edit_write || cache_upd_write_ready) :
-      mod_edit_result_ready;
-
-  assign upd_cache_write_valid = edit_write || mod_edit_write_valid;
+  assign leaf_port = owned_q && !mod_waiting_q;
+  assign leaf_write_fire = leaf_port && cache_upd_write_ready;
+  assign upd_cache_write_valid = leaf_port || mod_edit_write_valid;
   always_comb begin
     upd_cache_write = mod_edit_write;
-    if (edit_result) begin
-      upd_cache_write.id   = dp_result.images[ImageFirst].id;
-      upd_cache_write.node = dp_result.images[ImageFirst].node;
+    if (leaf_port) begin
+      upd_cache_write.id   = leaf_id_q;
+      upd_cache_write.node = leaf_image_q;
     end
   end
-  assign edit_mod_write_ready = cache_upd_write_ready && !edit_result;
+  assign edit_mod_write_ready = cache_upd_write_ready && !leaf_port;
 
-  assign edit_slot_done_valid = edit_result && dp_result_ready;
-  assign edit_slot_done_slot  = SlotWidth'(dp_result.slot);
+  // The tree of a leaf comes from its own header
+  logic unused_tree;
+  assign unused_tree = ^slot_edit_tree;
+
+  assign edit_slot_done_valid = leaf_write_fire;
+  assign edit_slot_done_slot = leaf_slot_q;
 
 endmodule
