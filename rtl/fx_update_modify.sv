@@ -183,6 +183,7 @@ module fx_update_modify
   logic                                                 write_is_root;
   logic                                                 write_is_image;
   logic              [            1:0]                  write_position;
+  logic              [            1:0]                  image_position;
   fx_mod_root_e                                         root_now;
   logic                                                 image_wanted;
   logic                                                 write_advance;
@@ -368,7 +369,10 @@ module fx_update_modify
   // Write sequence: even steps place a tree table change, odd steps an image
   assign write_position = write_step_q[2:1];
   assign write_is_root = (state_q == ModWrite) && !write_step_q[0] && (write_step_q != 3'd7);
-  assign write_is_image = (state_q == ModWrite) && write_step_q[0];
+  // Step 7 is the last odd step and has no image. It reads image 2 rather than
+  // past the end, so that no write there can depend on an undefined bit.
+  assign write_is_image = (state_q == ModWrite) && write_step_q[0] && (write_step_q != 3'd7);
+  assign image_position = (write_position == 2'd3) ? 2'd2 : write_position;
 
   always_comb begin
     root_now = RootNone;
@@ -382,11 +386,11 @@ module fx_update_modify
     endcase
   end
 
-  assign image_wanted = write_is_image && plan_write_mask_q[write_position] &&
-      dp_result.images[write_position].write;
+  assign image_wanted = write_is_image && plan_write_mask_q[image_position] &&
+      dp_result.images[image_position].write;
   assign mod_edit_write_valid = image_wanted;
-  assign mod_edit_write.id = dp_result.images[write_position].id;
-  assign mod_edit_write.node = dp_result.images[write_position].node;
+  assign mod_edit_write.id = dp_result.images[image_position].id;
+  assign mod_edit_write.node = dp_result.images[image_position].node;
   assign write_advance = (state_q == ModWrite) && (write_step_q != 3'd7) &&
       (!image_wanted || edit_mod_write_ready);
   assign dp_result_ready = (state_q == ModWrite) && (write_step_q == 3'd7);
