@@ -1,8 +1,9 @@
-// Node datapath of the update engine. It takes one command per cycle with
-// the node, sibling and parent images, edits the node, splits or rebalances
-// it, edits the parent to match and returns the new images in write order
-// with counts recomputed from the entries, six cycles later. The whole
-// pipeline stalls while a result waits for the controller.
+// Node datapath of the structural engine. It takes one command at a time,
+// registers the edited node and forms the child count sums eight entries a
+// cycle. The split, borrow or merge and the parent edit are views of the
+// edited node and the command, which the controller holds on the port until
+// it takes the result. The node's entries are needed in the command cycle
+// only.
 module fx_update_datapath
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -18,54 +19,68 @@ module fx_update_datapath
     input  logic              ctrl_dp_result_ready
 );
 
-  logic                                                 advance;
+  localparam int unsigned SumLanes = 8;
+  localparam int unsigned SumSteps = (EditEntries + SumLanes - 1) / SumLanes;
+  localparam int unsigned StepWidth = $clog2(SumSteps + 2);
+  // Steps past the sums: image totals, then counts
+  localparam logic [StepWidth-1:0] StepTotals = StepWidth'(SumSteps);
+  localparam logic [StepWidth-1:0] StepCounts = StepWidth'(SumSteps + 1);
 
-  // Edit stage
-  fx_entry_t         [ EditEntries-1:0]                 edit_entries_d;
-  logic              [   FillWidth-1:0]                 edit_fill_d;
-  logic                                                 edit_found_d;
-  logic              [  ValueWidth-1:0]                 edit_found_value_d;
-  logic                                                 edit_valid_s1;
-  fx_update_op_t                                        edit_op_s1;
-  fx_entry_t         [ EditEntries-1:0]                 edit_entries_s1;
-  logic              [   FillWidth-1:0]                 edit_fill_s1;
-  logic                                                 edit_found_s1;
-  logic              [  ValueWidth-1:0]                 edit_found_value_s1;
-  fx_node_header_t                                      edit_header_s1;
-  fx_node_t                                             edit_sibling_s1;
-  fx_node_t                                             edit_parent_s1;
-
-  // Shape stage
-  fx_update_image_t  [UpdateImages-1:0]                 shape_images_d;
-  fx_update_shape_t                                     shape_d;
-  logic                                                 shape_valid_s2;
-  fx_update_image_t  [UpdateImages-1:0]                 shape_images_s2;
-  fx_update_shape_t                                     shape_s2;
-
-  // Count stages
-  logic                                                 sum_valid_s3;
-  logic                                                 sum_valid_s4;
-  logic                                                 sum_valid_s5;
-  fx_update_image_t  [UpdateImages-1:0]                 sum_images_s3;
-  fx_update_image_t  [UpdateImages-1:0]                 sum_images_s4;
-  fx_update_image_t  [UpdateImages-1:0]                 sum_images_s5;
-  fx_update_shape_t                                     sum_shape_s3;
-  fx_update_shape_t                                     sum_shape_s4;
-  fx_update_shape_t                                     sum_shape_s5;
-  logic              [UpdateImages-1:0][CountWidth-1:0] sum_total_s5;
-
-  // Result stage
-  logic              [UpdateImages-1:0][CountWidth-1:0] result_count;
-  logic              [  CountWidth-1:0]                 result_left_count;
-  logic              [  CountWidth-1:0]                 result_right_count;
-  fx_update_result_t                                    result_d;
+  logic                                                 cmd_fire;
+  logic                                                 result_fire;
+  logic                                                 busy_q;
+  logic                                                 running_q;
+  logic                                                 summing;
+  logic             [    StepWidth-1:0]                 step_q;
   logic                                                 result_valid_q;
-  fx_update_result_t                                    result_q;
-
-  assign advance = !result_valid_q || ctrl_dp_result_ready;
-  assign dp_ctrl_cmd_ready = advance;
 
   // Edit of the node image
+  fx_entry_t        [  EditEntries-1:0]                 edit_entries_d;
+  logic             [    FillWidth-1:0]                 edit_fill_d;
+  logic                                                 edit_found_d;
+  logic             [   ValueWidth-1:0]                 edit_found_value_d;
+  fx_entry_t        [  EditEntries-1:0]                 edit_entries_q;
+  logic             [    FillWidth-1:0]                 edit_fill_q;
+  logic                                                 edit_found_q;
+  logic             [   ValueWidth-1:0]                 edit_found_value_q;
+
+  // Child count sums
+  logic             [     SumLanes-1:0][CountWidth-1:0] lane_low;
+  logic             [     SumLanes-1:0][CountWidth-1:0] lane_high;
+  logic             [     SumLanes-1:0][CountWidth-1:0] lane_sibling;
+  logic             [     SumLanes-1:0][CountWidth-1:0] lane_parent;
+  logic                                                 parent_pair;
+  logic             [EntryIdxWidth-1:0]                 parent_index;
+  logic             [   CountWidth-1:0]                 sum_low_q;
+  logic             [   CountWidth-1:0]                 sum_high_q;
+  logic             [   CountWidth-1:0]                 sum_sibling_q;
+  logic             [   CountWidth-1:0]                 sum_parent_q;
+  logic             [   CountWidth-1:0]                 sum_low_d;
+  logic             [   CountWidth-1:0]                 sum_high_d;
+  logic             [   CountWidth-1:0]                 sum_sibling_d;
+  logic             [   CountWidth-1:0]                 sum_parent_d;
+  logic             [   CountWidth-1:0]                 first_total_d;
+  logic             [   CountWidth-1:0]                 last_total_d;
+  logic             [   CountWidth-1:0]                 first_total_q;
+  logic             [   CountWidth-1:0]                 last_total_q;
+
+  // Shape views and counts
+  fx_update_image_t [ UpdateImages-1:0]                 shape_images;
+  fx_update_shape_t                                     shape;
+  logic             [   CountWidth-1:0]                 sibling_first_count;
+  logic             [   CountWidth-1:0]                 sibling_last_count;
+  logic             [ UpdateImages-1:0][CountWidth-1:0] count_d;
+  logic             [   CountWidth-1:0]                 left_count_d;
+  logic             [   CountWidth-1:0]                 right_count_d;
+  logic             [ UpdateImages-1:0][CountWidth-1:0] count_q;
+  logic             [   CountWidth-1:0]                 left_count_q;
+  logic             [   CountWidth-1:0]                 right_count_q;
+
+  assign cmd_fire = ctrl_dp_cmd_valid && dp_ctrl_cmd_ready;
+  assign result_fire = result_valid_q && ctrl_dp_result_ready;
+  assign dp_ctrl_cmd_ready = !busy_q;
+
+  // Edit
   fx_update_datapath_edit u_node_edit (
       .entries    (ctrl_dp_cmd.node.entries),
       .fill       (ctrl_dp_cmd.node.header.fill),
@@ -83,169 +98,209 @@ module fx_update_datapath
       .found_value(edit_found_value_d)
   );
 
+  // Loaded in every idle cycle, which keeps the command valid out of the enable
+  always_ff @(posedge clk) begin
+    if (!busy_q) begin
+      edit_entries_q <= edit_entries_d;
+      edit_fill_q <= edit_fill_d;
+      edit_found_q <= edit_found_d;
+      edit_found_value_q <= edit_found_value_d;
+    end
+  end
+
+  // Sequence: sums, totals, counts, then the result waits
+  assign summing = running_q && (step_q < StepTotals);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edit_valid_s1 <= 1'b0;
-    end else if (advance) begin
-      edit_valid_s1 <= ctrl_dp_cmd_valid;
+      busy_q <= 1'b0;
+      running_q <= 1'b0;
+      step_q <= '0;
+      result_valid_q <= 1'b0;
+    end else begin
+      if (cmd_fire) begin
+        busy_q <= 1'b1;
+        running_q <= 1'b1;
+        step_q <= '0;
+      end else if (running_q) begin
+        step_q <= step_q + 1'b1;
+        if (step_q == StepCounts) begin
+          running_q <= 1'b0;
+          result_valid_q <= 1'b1;
+        end
+      end else if (result_fire) begin
+        busy_q <= 1'b0;
+        result_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Eight entries of every image per cycle
+  assign parent_pair = (ctrl_dp_cmd.op.step != StepNone) && (ctrl_dp_cmd.op.step != StepSplit) &&
+      (ctrl_dp_cmd.op.step != StepNewLeaf);
+  assign parent_index = shape.patch_index;
+
+  fx_update_datapath_count #(
+      .Lanes    (SumLanes),
+      .StepWidth(StepWidth)
+  ) u_count (
+      .step          (step_q),
+      .edited        (edit_entries_q),
+      .edited_fill   (edit_fill_q),
+      .sibling_fill  (ctrl_dp_cmd.sibling.header.fill),
+      .sibling       (ctrl_dp_cmd.sibling.entries),
+      .parent_fill   (ctrl_dp_cmd.parent.header.fill),
+      .parent        (ctrl_dp_cmd.parent.entries),
+      .parent_index  (parent_index),
+      .parent_pair   (parent_pair),
+      .low           (lane_low),
+      .high          (lane_high),
+      .sibling_counts(lane_sibling),
+      .parent_counts (lane_parent)
+  );
+
+  always_comb begin
+    sum_low_d = sum_low_q;
+    sum_high_d = sum_high_q;
+    sum_sibling_d = sum_sibling_q;
+    sum_parent_d = sum_parent_q;
+    for (int j = 0; j < SumLanes; j++) begin
+      sum_low_d = sum_low_d + lane_low[j];
+      sum_high_d = sum_high_d + lane_high[j];
+      sum_sibling_d = sum_sibling_d + lane_sibling[j];
+      sum_parent_d = sum_parent_d + lane_parent[j];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && ctrl_dp_cmd_valid) begin
-      edit_op_s1 <= ctrl_dp_cmd.op;
-      edit_entries_s1 <= edit_entries_d;
-      edit_fill_s1 <= edit_fill_d;
-      edit_found_s1 <= edit_found_d;
-      edit_found_value_s1 <= edit_found_value_d;
-      edit_header_s1 <= ctrl_dp_cmd.node.header;
-      edit_sibling_s1 <= ctrl_dp_cmd.sibling;
-      edit_parent_s1 <= ctrl_dp_cmd.parent;
+    if (cmd_fire) begin
+      sum_low_q <= '0;
+      sum_high_q <= '0;
+      sum_sibling_q <= '0;
+      sum_parent_q <= '0;
+    end else if (summing) begin
+      sum_low_q <= sum_low_d;
+      sum_high_q <= sum_high_d;
+      sum_sibling_q <= sum_sibling_d;
+      sum_parent_q <= sum_parent_d;
     end
   end
 
   // Split, borrow, merge and the parent edit
   fx_update_datapath_shape u_shape (
-      .op         (edit_op_s1),
-      .found      (edit_found_s1),
-      .found_value(edit_found_value_s1),
-      .edited     (edit_entries_s1),
-      .edited_fill(edit_fill_s1),
-      .node_header(edit_header_s1),
-      .sibling    (edit_sibling_s1),
-      .parent     (edit_parent_s1),
-      .images     (shape_images_d),
-      .shape      (shape_d)
+      .op         (ctrl_dp_cmd.op),
+      .found      (edit_found_q),
+      .found_value(edit_found_value_q),
+      .edited     (edit_entries_q),
+      .edited_fill(edit_fill_q),
+      .node_header(ctrl_dp_cmd.node.header),
+      .sibling    (ctrl_dp_cmd.sibling),
+      .parent     (ctrl_dp_cmd.parent),
+      .images     (shape_images),
+      .shape      (shape)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shape_valid_s2 <= 1'b0;
-    end else if (advance) begin
-      shape_valid_s2 <= edit_valid_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && edit_valid_s1) begin
-      shape_images_s2 <= shape_images_d;
-      shape_s2 <= shape_d;
-    end
-  end
-
-  // Child count sums
-  for (genvar k = 0; k < UpdateImages; k++) begin : g_count
-    logic [NodeEntries-1:0][CountWidth-1:0] counts;
-
-    always_comb begin
-      for (int i = 0; i < NodeEntries; i++) begin
-        counts[i] = shape_images_s2[k].node.entries[i].value[NodeIdWidth+:CountWidth];
-      end
-    end
-
-    fx_update_datapath_count u_count (
-        .clk          (clk),
-        .first_enable (advance && shape_valid_s2),
-        .second_enable(advance && sum_valid_s3),
-        .third_enable (advance && sum_valid_s4),
-        .counts       (counts),
-        .total_q      (sum_total_s5[k])
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_valid_s3 <= 1'b0;
-      sum_valid_s4 <= 1'b0;
-      sum_valid_s5 <= 1'b0;
-    end else if (advance) begin
-      sum_valid_s3 <= shape_valid_s2;
-      sum_valid_s4 <= sum_valid_s3;
-      sum_valid_s5 <= sum_valid_s4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && shape_valid_s2) begin
-      sum_images_s3 <= shape_images_s2;
-      sum_shape_s3  <= shape_s2;
-    end
-    if (advance && sum_valid_s3) begin
-      sum_images_s4 <= sum_images_s3;
-      sum_shape_s4  <= sum_shape_s3;
-    end
-    if (advance && sum_valid_s4) begin
-      sum_images_s5 <= sum_images_s4;
-      sum_shape_s5  <= sum_shape_s4;
-    end
-  end
-
-  // Leaf counts are the fill
+  // Totals of the first and last image
   always_comb begin
-    for (int k = 0; k < UpdateImages; k++) begin
-      if (sum_images_s5[k].node.header.level == '0) begin
-        result_count[k] = CountWidth'(sum_images_s5[k].node.header.fill);
-      end else begin
-        result_count[k] = sum_total_s5[k];
+    sibling_first_count = ctrl_dp_cmd.sibling.entries[0].value[NodeIdWidth+:CountWidth];
+    sibling_last_count  = '0;
+    for (int i = 0; i < NodeEntries; i++) begin
+      if (FillWidth'(i + 1) == ctrl_dp_cmd.sibling.header.fill) begin
+        sibling_last_count = ctrl_dp_cmd.sibling.entries[i].value[NodeIdWidth+:CountWidth];
       end
+    end
+
+    unique case (ctrl_dp_cmd.op.step)
+      StepSplit: begin
+        first_total_d = sum_high_q;
+        last_total_d  = sum_low_q;
+      end
+      StepBorrowRight: begin
+        first_total_d = sum_low_q + sum_high_q + sibling_first_count;
+        last_total_d  = sum_sibling_q - sibling_first_count;
+      end
+      StepBorrowLeft: begin
+        first_total_d = sum_low_q + sum_high_q + sibling_last_count;
+        last_total_d  = sum_sibling_q - sibling_last_count;
+      end
+      StepMergeRight: begin
+        first_total_d = sum_low_q + sum_high_q + sum_sibling_q;
+        last_total_d  = sum_sibling_q;
+      end
+      StepMergeLeft: begin
+        first_total_d = sum_low_q + sum_high_q + sum_sibling_q;
+        last_total_d  = sum_low_q + sum_high_q;
+      end
+      default: begin
+        first_total_d = sum_low_q + sum_high_q;
+        last_total_d  = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepTotals) begin
+      first_total_q <= first_total_d;
+      last_total_q  <= last_total_d;
     end
   end
 
-  assign result_left_count = sum_shape_s5.left_from_last ? result_count[ImageLast] :
-      result_count[ImageFirst];
-  assign result_right_count = !sum_shape_s5.right_valid ? '0 :
-      sum_shape_s5.right_from_last ? result_count[ImageLast] : result_count[ImageFirst];
+  // Leaf counts are the fill, and the parent adds the two changed entries
+  always_comb begin
+    count_d[ImageFirst] = (shape_images[ImageFirst].node.header.level == '0) ?
+        CountWidth'(shape_images[ImageFirst].node.header.fill) : first_total_q;
+    count_d[ImageLast] = (shape_images[ImageLast].node.header.level == '0) ?
+        CountWidth'(shape_images[ImageLast].node.header.fill) : last_total_q;
+    left_count_d = shape.left_from_last ? count_d[ImageLast] : count_d[ImageFirst];
+    right_count_d = !shape.right_valid ? '0 :
+        shape.right_from_last ? count_d[ImageLast] : count_d[ImageFirst];
+    count_d[ImageParent] = left_count_d + right_count_d;
+    if (ctrl_dp_cmd.op.parent_mode == ParentUpdate) begin
+      count_d[ImageParent] = sum_parent_q + left_count_d + right_count_d;
+    end
+  end
 
-  // Counts into the images and the parent's changed entries
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepCounts) begin
+      count_q <= count_d;
+      left_count_q <= left_count_d;
+      right_count_q <= right_count_d;
+    end
+  end
+
+  // Result view
   always_comb begin
     fx_child_t child;
 
     child = '0;
-    result_d.slot = sum_shape_s5.slot;
-    result_d.found = sum_shape_s5.found;
-    result_d.found_value = sum_shape_s5.found ? sum_shape_s5.found_value : '0;
-    result_d.separator = sum_shape_s5.separator;
-    result_d.left_count = result_left_count;
-    result_d.right_count = result_right_count;
-    result_d.root_collapse = sum_shape_s5.root_collapse;
-    result_d.root_empty = sum_shape_s5.root_empty;
-    result_d.root_child = sum_shape_s5.root_child;
-    result_d.images = sum_images_s5;
+    dp_ctrl_result.slot = shape.slot;
+    dp_ctrl_result.found = shape.found;
+    dp_ctrl_result.found_value = shape.found ? shape.found_value : '0;
+    dp_ctrl_result.separator = shape.separator;
+    dp_ctrl_result.left_count = left_count_q;
+    dp_ctrl_result.right_count = right_count_q;
+    dp_ctrl_result.root_collapse = shape.root_collapse;
+    dp_ctrl_result.root_empty = shape.root_empty;
+    dp_ctrl_result.root_child = shape.root_child;
+    dp_ctrl_result.images = shape_images;
     for (int k = 0; k < UpdateImages; k++) begin
-      result_d.images[k].node.header.count = result_count[k];
+      dp_ctrl_result.images[k].node.header.count = count_q[k];
     end
 
-    if (sum_shape_s5.patch_parent) begin
-      result_d.images[ImageParent].node.header.count = sum_total_s5[ImageParent] +
-          result_left_count + result_right_count;
+    if (shape.patch_parent) begin
       for (int i = 0; i < NodeEntries; i++) begin
-        child = fx_child_t'(sum_images_s5[ImageParent].node.entries[i].value);
-        if (EntryIdxWidth'(i) == sum_shape_s5.patch_index) begin
-          child.count = result_left_count;
+        child = fx_child_t'(shape_images[ImageParent].node.entries[i].value);
+        if (EntryIdxWidth'(i) == shape.patch_index) begin
+          child.count = left_count_q;
         end
-        if (sum_shape_s5.right_valid && (EntryIdxWidth'(i) == sum_shape_s5.patch_index + 1'b1)) begin
-          child.count = result_right_count;
+        if (shape.right_valid && (EntryIdxWidth'(i) == shape.patch_index + 1'b1)) begin
+          child.count = right_count_q;
         end
-        result_d.images[ImageParent].node.entries[i].value = child;
+        dp_ctrl_result.images[ImageParent].node.entries[i].value = child;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_valid_q <= 1'b0;
-    end else if (advance) begin
-      result_valid_q <= sum_valid_s5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && sum_valid_s5) begin
-      result_q <= result_d;
-    end
-  end
-
   assign dp_ctrl_result_valid = result_valid_q;
-  assign dp_ctrl_result = result_q;
 
 endmodule

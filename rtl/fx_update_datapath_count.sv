@@ -1,60 +1,67 @@
-// Child count sum of one node image in three stages. Each stage adds at
-// most four operands, which keeps one carry-save level and one 32-bit
-// carry chain per cycle.
+// Child counts of four entries per step for the serial count sums: the low
+// and high half of the edited node, the sibling and the parent entries that
+// the parent edit keeps. Entries at or past a fill count as zero.
 module fx_update_datapath_count
   import fx_pkg::*;
-(
-    input logic clk,
+  import fx_update_pkg::*;
+#(
+    parameter int unsigned Lanes = 4,
+    parameter int unsigned StepWidth = 4
+) (
+    input logic      [    StepWidth-1:0] step,
+    input fx_entry_t [  EditEntries-1:0] edited,
+    input logic      [    FillWidth-1:0] edited_fill,
+    input logic      [    FillWidth-1:0] sibling_fill,
+    input fx_entry_t [  NodeEntries-1:0] sibling,
+    input logic      [    FillWidth-1:0] parent_fill,
+    input fx_entry_t [  NodeEntries-1:0] parent,
+    input logic      [EntryIdxWidth-1:0] parent_index,
+    input logic                          parent_pair,
 
-    input logic                                   first_enable,
-    input logic                                   second_enable,
-    input logic                                   third_enable,
-    input logic [NodeEntries-1:0][CountWidth-1:0] counts,
-
-    output logic [CountWidth-1:0] total_q
+    output logic [Lanes-1:0][CountWidth-1:0] low,
+    output logic [Lanes-1:0][CountWidth-1:0] high,
+    output logic [Lanes-1:0][CountWidth-1:0] sibling_counts,
+    output logic [Lanes-1:0][CountWidth-1:0] parent_counts
 );
 
-  localparam int unsigned FirstGroup = 3;
-  localparam int unsigned FirstSums = NodeEntries / FirstGroup;
-  localparam int unsigned SecondSums = 4;
+  localparam int unsigned Steps = (EditEntries + Lanes - 1) / Lanes;
 
-  logic [ FirstSums-1:0][CountWidth-1:0] first_d;
-  logic [ FirstSums-1:0][CountWidth-1:0] first_q;
-  logic [SecondSums-1:0][CountWidth-1:0] second_d;
-  logic [SecondSums-1:0][CountWidth-1:0] second_q;
-  logic [CountWidth-1:0]                 total_d;
+  // Entries past the last step read as zero
+  fx_entry_t [Steps*Lanes-1:0] edited_padded;
+  fx_entry_t [Steps*Lanes-1:0] sibling_padded;
+  fx_entry_t [Steps*Lanes-1:0] parent_padded;
 
-  // Groups of three entries
+  assign edited_padded  = (Steps * Lanes * $bits(fx_entry_t))'(edited);
+  assign sibling_padded = (Steps * Lanes * $bits(fx_entry_t))'(sibling);
+  assign parent_padded  = (Steps * Lanes * $bits(fx_entry_t))'(parent);
+
   always_comb begin
-    for (int j = 0; j < int'(FirstSums); j++) begin
-      first_d[j] = counts[FirstGroup*j] + counts[FirstGroup*j+1] + counts[FirstGroup*j+2];
-    end
-  end
+    for (int j = 0; j < Lanes; j++) begin
+      logic [FillWidth-1:0] i;
+      i = FillWidth'(step) * FillWidth'(Lanes) + FillWidth'(j);
 
-  always_ff @(posedge clk) begin
-    if (first_enable) begin
-      first_q <= first_d;
-    end
-  end
-
-  // Ten partial sums to four
-  assign second_d[0] = first_q[0] + first_q[1] + first_q[2];
-  assign second_d[1] = first_q[3] + first_q[4] + first_q[5];
-  assign second_d[2] = first_q[6] + first_q[7];
-  assign second_d[3] = first_q[8] + first_q[9];
-
-  always_ff @(posedge clk) begin
-    if (second_enable) begin
-      second_q <= second_d;
-    end
-  end
-
-  // Four to one
-  assign total_d = second_q[0] + second_q[1] + second_q[2] + second_q[3];
-
-  always_ff @(posedge clk) begin
-    if (third_enable) begin
-      total_q <= total_d;
+      low[j] = '0;
+      high[j] = '0;
+      sibling_counts[j] = '0;
+      parent_counts[j] = '0;
+      for (int s = 0; s < Steps; s++) begin
+        if (StepWidth'(s) == step) begin
+          if (i < edited_fill) begin
+            if (i < FillWidth'(SplitLeftEntries)) begin
+              low[j] = edited_padded[s*Lanes+j].value[NodeIdWidth+:CountWidth];
+            end else begin
+              high[j] = edited_padded[s*Lanes+j].value[NodeIdWidth+:CountWidth];
+            end
+          end
+          if (i < sibling_fill) begin
+            sibling_counts[j] = sibling_padded[s*Lanes+j].value[NodeIdWidth+:CountWidth];
+          end
+          if ((i < parent_fill) && (i != FillWidth'(parent_index)) &&
+              !(parent_pair && (i == FillWidth'(parent_index) + 1'b1))) begin
+            parent_counts[j] = parent_padded[s*Lanes+j].value[NodeIdWidth+:CountWidth];
+          end
+        end
+      end
     end
   end
 

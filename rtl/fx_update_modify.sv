@@ -1,9 +1,10 @@
-// Structural modification of one update slot at a time. It works level by level up the
-// slot's latched chain: it rereads the latched images it needs, runs one
-// datapath command and writes the returned images, with the tree table
-// change and the frees placed in the order that latch-free readers rely on.
-// A split cascade writes the new right nodes on the way up and replays each
-// level's command on the way down to write the shrunken left nodes last.
+// Structural modification of one update slot at a time, level by level up the
+// slot's latched chain. At each level it rereads the sibling and parent it
+// needs and then the node, whose response goes straight into the datapath with
+// the command, and writes the returned images with the tree table change and
+// the frees in the order that latch-free readers rely on. A split cascade
+// writes the new right nodes on the way up and replays each level's command on
+// the way down to write the shrunken left nodes last.
 module fx_update_modify
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -120,7 +121,7 @@ module fx_update_modify
   logic              [  MaxHeight-1:0][ CountWidth-1:0] rec_left_q;
   logic              [  MaxHeight-1:0][ CountWidth-1:0] rec_right_q;
   logic              [  MaxHeight-1:0][NodeIdWidth-1:0] rec_new_q;
-  fx_node_t                                             node_image_q;
+  fx_node_header_t                                      node_header_q;
   fx_node_t                                             sibling_image_q;
   fx_node_t                                             parent_image_q;
   logic              [            2:0]                  read_pending_q;
@@ -180,6 +181,7 @@ module fx_update_modify
   logic                                                 my_response;
   logic                                                 my_wake;
   logic              [            1:0]                  read_target;
+  logic                                                 node_hit;
   logic                                                 write_is_root;
   logic                                                 write_is_image;
   logic              [            1:0]                  write_position;
@@ -329,12 +331,17 @@ module fx_update_modify
       else dp_cmd.op.step = slot_mod_sibling_left ? StepBorrowLeft : StepBorrowRight;
     end
     if (plan_step_q == StepNewLeaf) dp_cmd.op.node_id = NodeNone;
-    dp_cmd.node = plan_reads_q[0] ? node_image_q : '0;
+    // Node entries are used in the command cycle only, which is the cycle of the node's response
+    dp_cmd.node = '0;
+    if (plan_reads_q[0]) begin
+      dp_cmd.node.entries = cache_upd_rsp.node.entries;
+      dp_cmd.node.header  = (state_q == ModResponse) ? cache_upd_rsp.node.header : node_header_q;
+    end
     dp_cmd.sibling = plan_reads_q[1] ? sibling_image_q : '0;
-    dp_cmd.parent = plan_reads_q[2] ? parent_image_q : '0;
+    dp_cmd.parent  = plan_reads_q[2] ? parent_image_q : '0;
   end
 
-  assign dp_cmd_valid = (state_q == ModCommand);
+  assign dp_cmd_valid = (state_q == ModCommand) || node_hit;
 
   assign mod_edit_cmd_valid = dp_cmd_valid;
   assign mod_edit_cmd = dp_cmd;
@@ -345,10 +352,11 @@ module fx_update_modify
 
   // Reads
   always_comb begin
+    // The node comes last, so its response can go straight into the datapath
     read_target = 2'd0;
-    if (read_pending_q[0]) read_target = 2'd0;
-    else if (read_pending_q[1]) read_target = 2'd1;
-    else read_target = 2'd2;
+    if (read_pending_q[1]) read_target = 2'd1;
+    else if (read_pending_q[2]) read_target = 2'd2;
+    else read_target = 2'd0;
   end
 
   assign mod_req_valid = (state_q == ModRead);
@@ -365,6 +373,7 @@ module fx_update_modify
   assign my_wake = cache_wake_valid && (state_q == ModWake) &&
       cache_wake.mask[RequesterUpdateBase+int'(slot_q)];
   assign mod_read_error = my_wake && cache_wake.error;
+  assign node_hit = my_response && (cache_upd_rsp.outcome == RspHit) && (read_target == 2'd0);
 
   // Write sequence: even steps place a tree table change, odd steps an image
   assign write_position = write_step_q[2:1];
@@ -554,8 +563,16 @@ module fx_update_modify
             unique case (cache_upd_rsp.outcome)
               RspHit: begin
                 read_pending_q[read_target] <= 1'b0;
-                state_q <= ((read_pending_q & ~(3'b001 << read_target)) != '0) ?
-                    ModRead : ModCommand;
+                if (node_hit && dp_cmd_ready) begin
+                  state_q <= ModResult;
+                end else if (node_hit) begin
+                  // The datapath is idle while the engine reads, so this read again is a guard
+                  read_pending_q[read_target] <= 1'b1;
+                  state_q <= ModRead;
+                end else begin
+                  state_q <= ((read_pending_q & ~(3'b001 << read_target)) != '0) ?
+                      ModRead : ModCommand;
+                end
               end
               RspParked: state_q <= ModWake;
               default:   state_q <= ModRead;
@@ -644,7 +661,7 @@ module fx_update_modify
   always_ff @(posedge clk) begin
     if (my_response && cache_upd_rsp.outcome == RspHit) begin
       unique case (read_target)
-        2'd0: node_image_q <= cache_upd_rsp.node;
+        2'd0: node_header_q <= cache_upd_rsp.node.header;
         2'd1: sibling_image_q <= cache_upd_rsp.node;
         default: parent_image_q <= cache_upd_rsp.node;
       endcase

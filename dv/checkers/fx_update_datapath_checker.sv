@@ -12,38 +12,42 @@ module fx_update_datapath_checker
     input logic                              dp_ctrl_result_valid,
     input fx_update_result_t                 dp_ctrl_result,
     input logic                              ctrl_dp_result_ready,
-    input logic                              edit_valid_s1,
-    input fx_update_op_t                     edit_op_s1,
-    input logic              [FillWidth-1:0] edit_fill_s1,
-    input fx_node_t                          edit_sibling_s1,
-    input fx_node_t                          edit_parent_s1
+    input logic                              busy,
+    input logic                              edit_valid_q,
+    input logic              [FillWidth-1:0] edit_fill_q
 );
 
-  localparam int unsigned Depth = 6;
-  localparam int unsigned InFlightWidth = 4;
+  localparam int unsigned InFlightWidth = 2;
 
-  logic                     cmd_fire;
-  logic                     result_fire;
-  logic                     leaf_edit;
-  logic                     child_edit;
-  logic                     borrow_s1;
-  logic                     merge_s1;
-  logic                     from_left_s1;
-  logic [    FillWidth-1:0] sibling_fill_s1;
-  logic [    FillWidth-1:0] parent_fill_s1;
-  logic [InFlightWidth-1:0] in_flight_q;
+  fx_update_op_t                     held_op;
+  fx_node_t                          held_sibling;
+  fx_node_t                          held_parent;
+  logic                              cmd_fire;
+  logic                              result_fire;
+  logic                              leaf_edit;
+  logic                              child_edit;
+  logic                              borrow;
+  logic                              merge;
+  logic                              from_left;
+  logic          [    FillWidth-1:0] sibling_fill;
+  logic          [    FillWidth-1:0] parent_fill;
+  logic          [InFlightWidth-1:0] in_flight_q;
 
+  // The command stays on the port while it is in flight, but for the node's entries
+  assign held_op = ctrl_dp_cmd.op;
+  assign held_sibling = ctrl_dp_cmd.sibling;
+  assign held_parent = ctrl_dp_cmd.parent;
   assign cmd_fire = ctrl_dp_cmd_valid && dp_ctrl_cmd_ready;
   assign result_fire = dp_ctrl_result_valid && ctrl_dp_result_ready;
   assign leaf_edit = (ctrl_dp_cmd.op.edit == EditLeafPut) || (ctrl_dp_cmd.op.edit == EditLeafRemove);
   assign child_edit = (ctrl_dp_cmd.op.edit == EditChildCount) ||
       (ctrl_dp_cmd.op.edit == EditChildSplit) || (ctrl_dp_cmd.op.edit == EditChildBorrow) ||
       (ctrl_dp_cmd.op.edit == EditChildMerge);
-  assign borrow_s1 = (edit_op_s1.step == StepBorrowLeft) || (edit_op_s1.step == StepBorrowRight);
-  assign merge_s1 = (edit_op_s1.step == StepMergeLeft) || (edit_op_s1.step == StepMergeRight);
-  assign from_left_s1 = (edit_op_s1.step == StepBorrowLeft) || (edit_op_s1.step == StepMergeLeft);
-  assign sibling_fill_s1 = edit_sibling_s1.header.fill;
-  assign parent_fill_s1 = edit_parent_s1.header.fill;
+  assign borrow = (held_op.step == StepBorrowLeft) || (held_op.step == StepBorrowRight);
+  assign merge = (held_op.step == StepMergeLeft) || (held_op.step == StepMergeRight);
+  assign from_left = (held_op.step == StepBorrowLeft) || (held_op.step == StepMergeLeft);
+  assign sibling_fill = held_sibling.header.fill;
+  assign parent_fill = held_parent.header.fill;
 
   // Commands in the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,12 +75,19 @@ module fx_update_datapath_checker
       dp_ctrl_result
   ));
 
-  ready_from_result_a :
-  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_cmd_ready ==
-                   (!dp_ctrl_result_valid || ctrl_dp_result_ready));
+  ready_when_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_cmd_ready == (in_flight_q == '0));
 
   in_flight_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= InFlightWidth'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= InFlightWidth'(1));
+
+  busy_in_flight_a :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == (in_flight_q != '0));
+
+  cmd_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmd_fire || busy) && !result_fire |=> $stable(
+      {ctrl_dp_cmd.op, ctrl_dp_cmd.node.header, ctrl_dp_cmd.sibling, ctrl_dp_cmd.parent}
+  ));
 
   result_has_cmd_a :
   assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_result_valid |-> in_flight_q != '0);
@@ -89,31 +100,31 @@ module fx_update_datapath_checker
                    (!child_edit || (ctrl_dp_cmd.node.header.level != '0)));
 
   split_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 &&
-                   (edit_op_s1.step == StepSplit) |-> edit_fill_s1 == FillWidth'(EditEntries));
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_q &&
+                   (held_op.step == StepSplit) |-> edit_fill_q == FillWidth'(EditEntries));
 
   new_root_after_split_a :
-  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 &&
-                   (edit_op_s1.parent_mode == ParentNewRoot) |-> edit_op_s1.step == StepSplit);
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_q &&
+                   (held_op.parent_mode == ParentNewRoot) |-> held_op.step == StepSplit);
 
   borrow_donor_a :
-  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 && borrow_s1 |->
-                   (sibling_fill_s1 > FillWidth'(MinFill)) && (edit_fill_s1 < FillWidth'(NodeEntries)));
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_q && borrow |->
+                   (sibling_fill > FillWidth'(MinFill)) && (edit_fill_q < FillWidth'(NodeEntries)));
 
   merge_fits_a :
-  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 && merge_s1 |->
-                   (edit_fill_s1 + sibling_fill_s1) <= FillWidth'(NodeEntries));
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_q && merge |->
+                   (edit_fill_q + sibling_fill) <= FillWidth'(NodeEntries));
 
   parent_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 &&
-                   (edit_op_s1.step == StepSplit) && (edit_op_s1.parent_mode == ParentUpdate) |->
-                   parent_fill_s1 < FillWidth'(NodeEntries));
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_q &&
+                   (held_op.step == StepSplit) && (held_op.parent_mode == ParentUpdate) |->
+                   parent_fill < FillWidth'(NodeEntries));
 
   parent_pair_a :
-  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_s1 && (borrow_s1 || merge_s1) |->
-                   (edit_op_s1.parent_mode == ParentUpdate) &&
-                   (from_left_s1 ? (edit_op_s1.parent_index != '0) :
-                    (FillWidth'(edit_op_s1.parent_index) + 1'b1 < parent_fill_s1)));
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_q && (borrow || merge) |->
+                   (held_op.parent_mode == ParentUpdate) &&
+                   (from_left ? (held_op.parent_index != '0) :
+                    (FillWidth'(held_op.parent_index) + 1'b1 < parent_fill)));
 
   // Written images
   for (genvar k = 0; k < UpdateImages; k++) begin : g_image
@@ -142,9 +153,7 @@ bind fx_update_datapath fx_update_datapath_checker u_fx_update_datapath_checker 
     .dp_ctrl_result_valid(dp_ctrl_result_valid),
     .dp_ctrl_result      (dp_ctrl_result),
     .ctrl_dp_result_ready(ctrl_dp_result_ready),
-    .edit_valid_s1       (edit_valid_s1),
-    .edit_op_s1          (edit_op_s1),
-    .edit_fill_s1        (edit_fill_s1),
-    .edit_sibling_s1     (edit_sibling_s1),
-    .edit_parent_s1      (edit_parent_s1)
+    .busy                (busy_q),
+    .edit_valid_q        (running_q && (step_q == '0)),
+    .edit_fill_q         (edit_fill_q)
 );

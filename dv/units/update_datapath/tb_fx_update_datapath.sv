@@ -4,7 +4,7 @@ module tb_fx_update_datapath;
   import fx_update_pkg::*;
   import fx_update_datapath_tb_pkg::*;
 
-  localparam int unsigned Depth = 6;
+  localparam int unsigned Depth = 7;
   localparam int unsigned DefaultOps = 4000;
   localparam int unsigned MinRecipeOps = 40;
   localparam int unsigned MinRootEvents = 10;
@@ -248,12 +248,16 @@ module tb_fx_update_datapath;
       ctrl_dp_cmd_valid <= 1'b1;
       @(posedge clk);
       while (!dp_ctrl_cmd_ready) @(posedge clk);
+      ctrl_dp_cmd_valid <= 1'b0;
       expected_q.push_back(tb_model::run(next_case));
       recipe_q.push_back(next_case.recipe);
       step_q.push_back(next_case.op.step);
       if (next_case.noise) noisy++;
       if (recipe_count.exists(next_case.recipe)) recipe_count[next_case.recipe]++;
       else recipe_count[next_case.recipe] = 1;
+
+      // The command stays on the port until its result is taken
+      while (expected_q.size() != 0) @(posedge clk);
     end
     ctrl_dp_cmd_valid <= 1'b0;
 
