@@ -137,4 +137,38 @@ package fx_update_pkg;
     return trimmed;
   endfunction
 
+  // Tree table change of a structural step, and what the engine does after it
+  typedef enum logic [2:0] {
+    RootNone = 3'd0,
+    RootSplit = 3'd1,
+    RootCollapse = 3'd2,
+    RootEmpty = 3'd3,
+    RootNewLeaf = 3'd4
+  } fx_update_root_e;
+
+  typedef enum logic [1:0] {
+    AfterFinish = 2'd0,
+    AfterUp = 2'd1,
+    AfterDown = 2'd2,
+    AfterCascade = 2'd3
+  } fx_update_after_e;
+
+  // Plan of one structural step
+  typedef struct packed {
+    fx_update_edit_e      edit;
+    fx_update_step_e      step;
+    fx_update_parent_e    parent;
+    logic                 node_root;
+    logic                 parent_root;
+    logic [2:0]           write_mask;
+    fx_update_root_e      root;
+    fx_update_after_e     after;
+    logic                 structural;
+    logic                 record;
+    logic                 rebalance;
+    logic [2:0]           reads;
+    logic [1:0]           allocs;
+    logic [MaxHeight-1:0] written;
+  } fx_update_plan_t;
+
 endpackage
