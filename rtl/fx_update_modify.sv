@@ -72,10 +72,6 @@ module fx_update_modify
     output logic mod_read_error
 );
 
-  localparam logic [KindWidth-1:0] KindOverwrite = 2'd0;
-  localparam logic [KindWidth-1:0] KindInsert = 2'd1;
-  localparam int unsigned EntryAnchor = 0;
-  localparam int unsigned EntrySibling = 9;
   localparam logic [NodeIdWidth-1:0] RequesterBase = NodeIdWidth'(RequesterUpdateBase);
 
   typedef enum logic [3:0] {
@@ -95,21 +91,6 @@ module fx_update_modify
     ModDone,
     ModHalt
   } fx_mod_state_e;
-
-  typedef enum logic [1:0] {
-    AfterFinish,
-    AfterUp,
-    AfterDown,
-    AfterCascade
-  } fx_mod_after_e;
-
-  typedef enum logic [2:0] {
-    RootNone,
-    RootSplit,
-    RootCollapse,
-    RootEmpty,
-    RootNewLeaf
-  } fx_mod_root_e;
 
   fx_mod_state_e                                        state_q;
   logic              [  SlotWidth-1:0]                  slot_q;
@@ -139,8 +120,8 @@ module fx_update_modify
   logic                                                 plan_node_root_q;
   logic                                                 plan_parent_root_q;
   logic              [            2:0]                  plan_write_mask_q;
-  fx_mod_root_e                                         plan_root_q;
-  fx_mod_after_e                                        plan_after_q;
+  fx_update_root_e                                      plan_root_q;
+  fx_update_after_e                                     plan_after_q;
   logic                                                 plan_structural_q;
   logic                                                 plan_record_q;
   logic                                                 plan_rebalance_q;
@@ -148,28 +129,8 @@ module fx_update_modify
   logic              [  MaxHeight-1:0]                  plan_written_q;
 
   // Plan of the next step
-  fx_update_edit_e                                      plan_edit;
-  fx_update_step_e                                      plan_step;
-  fx_update_parent_e                                    plan_parent;
-  logic                                                 plan_node_root;
-  logic                                                 plan_parent_root;
-  logic              [            2:0]                  plan_write_mask;
-  fx_mod_root_e                                         plan_root;
-  fx_mod_after_e                                        plan_after;
-  logic                                                 plan_structural;
-  logic                                                 plan_record;
-  logic                                                 plan_rebalance;
-  logic              [            2:0]                  plan_reads;
-  logic              [            1:0]                  plan_allocs;
-  logic              [  MaxHeight-1:0]                  plan_written;
-
-  logic              [ LevelWidth-1:0]                  root_level;
-  logic                                                 at_root;
+  fx_update_plan_t                                      plan;
   logic              [ LevelWidth-1:0]                  parent_level;
-  logic                                                 node_full;
-  logic                                                 parent_full;
-  logic              [  MaxHeight-1:0]                  up_to_level;
-  logic              [  MaxHeight-1:0]                  up_to_parent;
 
   fx_update_cmd_t                                       dp_cmd;
   logic                                                 dp_cmd_valid;
@@ -186,118 +147,23 @@ module fx_update_modify
   logic                                                 write_is_image;
   logic              [            1:0]                  write_position;
   logic              [            1:0]                  image_position;
-  fx_mod_root_e                                         root_now;
   logic                                                 image_wanted;
   logic                                                 write_advance;
   logic                                                 merge_step;
-  logic              [  MaxHeight-1:0]                  path_mask;
-  logic              [    Entries-1:0]                  written_entries;
-  logic              [    Entries-1:0]                  above_entries;
 
   // Levels
-  assign root_level = LevelWidth'(slot_mod_height - HeightWidth'(1));
-  assign at_root = (level_q == root_level);
   assign parent_level = level_q + LevelWidth'(1);
-  assign node_full = slot_mod_path_fill[level_q] == FillWidth'(NodeEntries);
-  assign parent_full = slot_mod_path_fill[parent_level] == FillWidth'(NodeEntries);
-
-  always_comb begin
-    for (int l = 0; l < MaxHeight; l++) begin
-      up_to_level[l]  = (LevelWidth'(l) <= level_q);
-      up_to_parent[l] = (LevelWidth'(l) <= level_q) || (LevelWidth'(l) == parent_level);
-    end
-  end
 
   // Step plan
-  always_comb begin
-    plan_edit = EditNone;
-    plan_step = StepNone;
-    plan_parent = ParentNone;
-    plan_node_root = 1'b0;
-    plan_parent_root = 1'b0;
-    plan_write_mask = 3'b001;
-    plan_root = RootNone;
-    plan_after = AfterFinish;
-    plan_structural = 1'b0;
-    plan_record = 1'b0;
-    plan_rebalance = 1'b0;
-    plan_reads = 3'b001;
-    plan_allocs = 2'd0;
-    plan_written = up_to_level;
-
-    unique case (slot_mod_kind)
-      KindOverwrite: begin
-        plan_edit = EditLeafPut;
-      end
-
-      KindInsert: begin
-        plan_edit = (level_q == '0) ? EditLeafPut : EditChildSplit;
-        if (slot_mod_height == '0) begin
-          plan_edit = EditNone;
-          plan_step = StepNewLeaf;
-          plan_root = RootNewLeaf;
-          plan_structural = 1'b1;
-          plan_reads = 3'b000;
-          plan_allocs = 2'd1;
-          plan_written = '0;
-        end else if (down_q) begin
-          plan_step = StepSplit;
-          plan_write_mask = 3'b100;
-          plan_structural = 1'b1;
-          plan_after = (level_q == '0) ? AfterFinish : AfterDown;
-          plan_written = written_q;
-        end else if (!node_full) begin
-          plan_structural = (level_q != '0);
-          plan_after = (level_q == '0) ? AfterFinish : AfterDown;
-        end else if (at_root) begin
-          plan_step = StepSplit;
-          plan_parent = ParentNewRoot;
-          plan_write_mask = 3'b111;
-          plan_root = RootSplit;
-          plan_structural = 1'b1;
-          plan_allocs = 2'd2;
-          plan_after = (level_q == '0) ? AfterFinish : AfterDown;
-        end else if (!parent_full) begin
-          plan_step = StepSplit;
-          plan_parent = ParentUpdate;
-          plan_write_mask = 3'b111;
-          plan_structural = 1'b1;
-          plan_reads = 3'b101;
-          plan_allocs = 2'd1;
-          plan_after = (level_q == '0) ? AfterFinish : AfterDown;
-          plan_written = up_to_parent;
-        end else begin
-          plan_step = StepSplit;
-          plan_structural = 1'b1;
-          plan_record = 1'b1;
-          plan_allocs = 2'd1;
-          plan_after = AfterUp;
-        end
-      end
-
-      default: begin
-        plan_edit = (level_q == '0) ? EditLeafRemove : EditNone;
-        if (at_root) begin
-          plan_node_root = 1'b1;
-          plan_root = RootEmpty;
-          plan_structural = slot_mod_path_fill[level_q] == FillWidth'(1);
-        end else if (level_q == '0 && slot_mod_path_fill[0] > FillWidth'(MinFill)) begin
-          plan_structural = 1'b0;
-        end else begin
-          plan_rebalance = 1'b1;
-          plan_parent = ParentUpdate;
-          plan_parent_root = (parent_level == root_level);
-          plan_write_mask = 3'b111;
-          plan_root = RootCollapse;
-          plan_structural = 1'b1;
-          plan_reads = 3'b111;
-          plan_written = up_to_parent;
-          plan_after = (!plan_parent_root &&
-              slot_mod_path_fill[parent_level] == FillWidth'(MinFill)) ? AfterCascade : AfterFinish;
-        end
-      end
-    endcase
-  end
+  fx_update_modify_plan u_plan (
+      .slot_mod_kind     (slot_mod_kind),
+      .slot_mod_height   (slot_mod_height),
+      .slot_mod_path_fill(slot_mod_path_fill),
+      .level             (level_q),
+      .down              (down_q),
+      .written           (written_q),
+      .plan              (plan)
+  );
 
   // Datapath command
   assign merge_step = plan_rebalance_q && (sibling_image_q.header.fill <= FillWidth'(MinFill));
@@ -383,18 +249,6 @@ module fx_update_modify
   assign write_is_image = (state_q == ModWrite) && write_step_q[0] && (write_step_q != 3'd7);
   assign image_position = (write_position == 2'd3) ? 2'd2 : write_position;
 
-  always_comb begin
-    root_now = RootNone;
-    unique case (plan_root_q)
-      RootSplit: root_now = (write_position == 2'd2) ? RootSplit : RootNone;
-      RootCollapse:
-      root_now = (write_position == 2'd1 && dp_result.root_collapse) ? RootCollapse : RootNone;
-      RootEmpty: root_now = (write_position == 2'd0 && dp_result.root_empty) ? RootEmpty : RootNone;
-      RootNewLeaf: root_now = (write_position == 2'd3) ? RootNewLeaf : RootNone;
-      default: root_now = RootNone;
-    endcase
-  end
-
   assign image_wanted = write_is_image && plan_write_mask_q[image_position] &&
       dp_result.images[image_position].write;
   assign mod_edit_write_valid = image_wanted;
@@ -405,39 +259,22 @@ module fx_update_modify
   assign dp_result_ready = (state_q == ModWrite) && (write_step_q == 3'd7);
 
   // Tree table changes
-  always_comb begin
-    upd_cache_tree_update_valid = 1'b0;
-    upd_cache_tree_update = '0;
-    upd_cache_tree_update.tree = slot_mod_tree;
-    if (state_q == ModBegin) begin
-      upd_cache_tree_update_valid = 1'b1;
-      upd_cache_tree_update.begin_change = 1'b1;
-    end else if (state_q == ModEnd && change_open_q) begin
-      upd_cache_tree_update_valid = 1'b1;
-      upd_cache_tree_update.end_change = 1'b1;
-    end else if (write_is_root && root_now != RootNone) begin
-      upd_cache_tree_update_valid = 1'b1;
-      upd_cache_tree_update.set_root = 1'b1;
-      unique case (root_now)
-        RootSplit: begin
-          upd_cache_tree_update.root   = root_id_q;
-          upd_cache_tree_update.height = slot_mod_height + HeightWidth'(1);
-        end
-        RootCollapse: begin
-          upd_cache_tree_update.root   = dp_result.root_child;
-          upd_cache_tree_update.height = slot_mod_height - HeightWidth'(1);
-        end
-        RootEmpty: begin
-          upd_cache_tree_update.root   = NodeNone;
-          upd_cache_tree_update.height = '0;
-        end
-        default: begin
-          upd_cache_tree_update.root   = new_id_q;
-          upd_cache_tree_update.height = HeightWidth'(1);
-        end
-      endcase
-    end
-  end
+  fx_update_modify_tree u_tree (
+      .begin_change               (state_q == ModBegin),
+      .end_change                 ((state_q == ModEnd) && change_open_q),
+      .root_slot                  (write_is_root),
+      .position                   (write_position),
+      .plan_root                  (plan_root_q),
+      .root_collapse              (dp_result.root_collapse),
+      .root_empty                 (dp_result.root_empty),
+      .root_child                 (dp_result.root_child),
+      .tree                       (slot_mod_tree),
+      .height                     (slot_mod_height),
+      .root_id                    (root_id_q),
+      .new_id                     (new_id_q),
+      .upd_cache_tree_update_valid(upd_cache_tree_update_valid),
+      .upd_cache_tree_update      (upd_cache_tree_update)
+  );
 
   // Allocation and frees
   assign upd_mem_alloc_valid = (state_q == ModAlloc);
@@ -447,31 +284,16 @@ module fx_update_modify
   assign mod_slot_free_fire = upd_mem_free_valid && mem_upd_free_ready;
 
   // Release masks at the end
-  assign path_mask = (state_q == ModDone && plan_after_q == AfterCascade) ?
-      (MaxHeight'(1) << level_q) : written_q;
-  always_comb begin
-    written_entries = '0;
-    above_entries = '0;
-    written_entries[EntryAnchor] = 1'b1;
-    written_entries[EntrySibling] = 1'b1;
-    for (int l = 0; l < MaxHeight; l++) begin
-      written_entries[1+l] = path_mask[l];
-      above_entries[1+l]   = !path_mask[l];
-    end
-  end
-
-  always_comb begin
-    mod_slot_done_plain = '0;
-    mod_slot_done_count = '0;
-    if (plan_after_q == AfterCascade) begin
-      mod_slot_done_plain = slot_mod_held & written_entries & ~(Entries'(1) << EntryAnchor);
-    end else if (slot_mod_kind == KindOverwrite) begin
-      mod_slot_done_plain = slot_mod_held;
-    end else begin
-      mod_slot_done_plain = slot_mod_held & written_entries;
-      mod_slot_done_count = slot_mod_held & above_entries;
-    end
-  end
+  fx_update_modify_release u_release (
+      .cascade_done       ((state_q == ModDone) && (plan_after_q == AfterCascade)),
+      .cascade            (plan_after_q == AfterCascade),
+      .level              (level_q),
+      .written            (written_q),
+      .kind               (slot_mod_kind),
+      .held               (slot_mod_held),
+      .mod_slot_done_plain(mod_slot_done_plain),
+      .mod_slot_done_count(mod_slot_done_count)
+  );
 
   assign mod_slot_done_valid = (state_q == ModDone);
   assign mod_slot_done_cascade = (plan_after_q == AfterCascade);
@@ -523,23 +345,23 @@ module fx_update_modify
         end
 
         ModPlan: begin
-          plan_edit_q <= plan_edit;
-          plan_step_q <= plan_step;
-          plan_parent_q <= plan_parent;
-          plan_node_root_q <= plan_node_root;
-          plan_parent_root_q <= plan_parent_root;
-          plan_write_mask_q <= plan_write_mask;
-          plan_root_q <= plan_root;
-          plan_after_q <= plan_after;
-          plan_structural_q <= plan_structural;
-          plan_record_q <= plan_record;
-          plan_rebalance_q <= plan_rebalance;
-          plan_written_q <= plan_written;
-          read_pending_q <= plan_reads;
-          plan_reads_q <= plan_reads;
-          alloc_need_q <= plan_allocs;
-          if (plan_allocs != '0) state_q <= ModAlloc;
-          else if (plan_reads != '0) state_q <= ModRead;
+          plan_edit_q <= plan.edit;
+          plan_step_q <= plan.step;
+          plan_parent_q <= plan.parent;
+          plan_node_root_q <= plan.node_root;
+          plan_parent_root_q <= plan.parent_root;
+          plan_write_mask_q <= plan.write_mask;
+          plan_root_q <= plan.root;
+          plan_after_q <= plan.after;
+          plan_structural_q <= plan.structural;
+          plan_record_q <= plan.record;
+          plan_rebalance_q <= plan.rebalance;
+          plan_written_q <= plan.written;
+          read_pending_q <= plan.reads;
+          plan_reads_q <= plan.reads;
+          alloc_need_q <= plan.allocs;
+          if (plan.allocs != '0) state_q <= ModAlloc;
+          else if (plan.reads != '0) state_q <= ModRead;
           else state_q <= ModCommand;
         end
 

@@ -6,6 +6,9 @@ rtl/fx_update_datapath_count.sv
 rtl/fx_update_datapath.sv
 rtl/fx_update_latch.sv
 rtl/fx_update_visit.sv
+rtl/fx_update_modify_plan.sv
+rtl/fx_update_modify_tree.sv
+rtl/fx_update_modify_release.sv
 rtl/fx_update_modify.sv
 rtl/fx_update_edit.sv
 rtl/fx_update_ports.sv
