@@ -1,7 +1,8 @@
 // Leaf edits that change no structure, and the node write port that they share
 // with the structural engine. A leaf edit is made on the read response itself
-// and held in one image register, so its write can leave two cycles after the
-// response. The structural engine has the node datapath to itself.
+// and held in one image register. Its write can leave in the next cycle, when
+// the slot accepts it, so a new leaf edit can start every cycle. The structural
+// engine has the node datapath to itself.
 module fx_update_edit
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -66,6 +67,8 @@ module fx_update_edit
   logic                              edit_fire;
   logic                              leaf_write_fire;
   logic                              leaf_port;
+  logic                              holding;
+  logic                              owned_d;
   logic                              mod_waiting_q;
 
   // Leaf edit on the response
@@ -109,9 +112,12 @@ module fx_update_edit
     response_node = fx_update_trim(response_node);
   end
 
-  // The register takes a new leaf only when no accepted edit still waits in it
+  // The register takes a new leaf unless an accepted edit is still left in it
+  // after this cycle
   assign edit_fire = candidate_q && slot_edit_go;
-  assign leaf_free = !edit_fire && (!owned_q || leaf_write_fire);
+  assign holding = owned_q || edit_fire;
+  assign owned_d = holding && !leaf_write_fire;
+  assign leaf_free = !owned_d;
   assign capture = cache_upd_rsp_valid && is_update && slot_edit_wait[response_slot] &&
       (cache_upd_rsp.outcome == RspHit) && leaf_free;
 
@@ -123,8 +129,7 @@ module fx_update_edit
       leaf_id_q   <= '0;
     end else begin
       candidate_q <= capture;
-      if (edit_fire) owned_q <= 1'b1;
-      else if (leaf_write_fire) owned_q <= 1'b0;
+      owned_q <= owned_d;
       if (capture) leaf_slot_q <= response_slot;
       if (edit_fire) leaf_id_q <= slot_edit_leaf[leaf_slot_q];
     end
@@ -159,13 +164,14 @@ module fx_update_edit
     end
   end
 
-  assign leaf_port = owned_q && !mod_waiting_q;
+  // An accepted edit can be written in the cycle it is accepted
+  assign leaf_port = holding && !mod_waiting_q;
   assign leaf_write_fire = leaf_port && cache_upd_write_ready;
   assign upd_cache_write_valid = leaf_port || mod_edit_write_valid;
   always_comb begin
     upd_cache_write = mod_edit_write;
     if (leaf_port) begin
-      upd_cache_write.id   = leaf_id_q;
+      upd_cache_write.id   = owned_q ? leaf_id_q : slot_edit_leaf[leaf_slot_q];
       upd_cache_write.node = leaf_image_q;
     end
   end
