@@ -1,37 +1,84 @@
 Update datapath
 ===============
 
-``fx_update_datapath`` is the node datapath of the update engine. It takes a
-command with up to three node images (the node, its sibling and its parent),
-edits the node, splits it or rebalances it with the sibling, edits the parent
-to match and returns up to three new images in the order in which they must
-be written. The update engine's control issues commands and writes the
-images. The datapath keeps no state between commands, never waits on a latch
-and never reads memory.
-
-A new command can be taken in every cycle, so the initiation interval is one.
-The result appears six cycles after the command handshake. While a result
-waits for ``ctrl_dp_result_ready`` the whole pipeline stalls, and
-``dp_ctrl_cmd_ready`` is low.
+The update engine changes nodes in two places. A leaf edit that changes no
+structure (an overwrite, an insert into a leaf with room, a delete that leaves
+the leaf above half full) is made in ``fx_update_edit`` on the leaf's read
+response and written back at once. Everything else goes through the structural
+engine ``fx_update_modify``, which works on one slot at a time and uses the
+node datapath ``fx_update_datapath`` for the node images of each level: it
+edits the node, splits it or rebalances it with a sibling, edits the parent to
+match and forms the new counts. Neither path keeps state between commands,
+waits on a latch or reads memory on its own.
 
 .. list-table::
    :header-rows: 1
 
    * - File
      - Contents
-   * - ``fx_update_pkg.sv``
-     - Command and result records, the edit, step and parent codes
+   * - ``fx_update_edit.sv``
+     - Leaf edit on the read response, the leaf image register and the node
+       write port shared with the structural engine
+   * - ``fx_update_modify.sv``
+     - Structural engine: reads, allocation, datapath command, write order,
+       frees and the cascade records
+   * - ``fx_update_modify_plan.sv``
+     - Plan of one level from the slot's latched path
+   * - ``fx_update_modify_tree.sv``
+     - Tree table changes and their place in the write order
+   * - ``fx_update_modify_release.sv``
+     - Latch releases at the end of a structural change
    * - ``fx_update_datapath.sv``
-     - Stage registers, count patching and the result register
+     - Edited node register, count sums, result view
    * - ``fx_update_datapath_edit.sv``
-     - Entry edit of one image, used for the node and for the parent
+     - Entry edit of one image, used for a leaf, the node and the parent
    * - ``fx_update_datapath_shape.sv``
-     - Split, borrow, merge, new root and new leaf
+     - Split, borrow, merge, new root and new leaf as views of the edited
+       node and the command
    * - ``fx_update_datapath_count.sv``
-     - Three-stage sum of the 30 child counts of one image
+     - Child counts of eight entries of every image for one sum step
+   * - ``fx_update_pkg.sv``
+     - Command and result records, edit, step, parent and plan codes
 
-Ports
------
+Leaf edits
+----------
+
+A slot that waits for its leaf image (the leaf visit of the descent, or a
+second read of the latched leaf) gets the edit made on the response itself.
+The 30 key compares, the shift of the entries and the rebuilt header (count
+equal to the fill, entries past the fill zero) go into the leaf image register
+in the response cycle. In the next cycle the update engine tells us whether
+the slot takes the edit (``slot_edit_go``, which depends on the visit's checks
+of the same response). A taken edit is offered to the node write port in that
+same cycle, and the slot is told it is done when the cache takes the write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Latency, read response to write offer
+     - 1 cycle
+   * - Issue interval
+     - 1 cycle, as long as the cache takes each write when it is offered
+   * - Registers
+     - The leaf image (4,096 bits), its node id, slot and three state bits
+
+The register takes a response only when no taken edit is left in it after
+the cycle. A response that finds the register occupied is not captured, the
+slot sees no ``edit_slot_accepted`` and reads its leaf again. A structural
+write that is already offered to the cache keeps the port until it is taken,
+otherwise a leaf write goes first.
+
+Structural datapath
+-------------------
+
+The datapath takes one command at a time. The controller must keep the
+command on the port, unchanged, from its handshake until it takes the result,
+except for the node's entries, which are used in the handshake cycle only. The
+structural engine reads the node last for this reason and issues the command
+in the cycle of the node's read response, so the node image is never held
+anywhere but in the datapath's edited node register.
 
 .. list-table::
    :header-rows: 1
@@ -41,11 +88,69 @@ Ports
      - Rule
    * - ``ctrl_dp_cmd_valid``, ``dp_ctrl_cmd_ready``
      - ``fx_update_cmd_t``
-     - One command per cycle. The ready is high when no result is waiting or
-       the waiting result is taken in the same cycle.
+     - Ready is high while no command is in flight. The command is held
+       until its result is taken.
    * - ``dp_ctrl_result_valid``, ``ctrl_dp_result_ready``
      - ``fx_update_result_t``
-     - One result per command, in command order.
+     - One result per command. It stays valid and unchanged until taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the handshake
+     - Work
+   * - 0 (handshake)
+     - Edit of the node (key compares or index decode, shift of every entry)
+       into the edited node register
+   * - 1 to 4
+     - Count sums, eight entries of each image a cycle: the low (0 to 15) and
+       high (16 to 30) halves of the edited node, the sibling, and the parent
+       without the entries the parent edit changes
+   * - 5
+     - Totals of the first and last image from the sums and the sibling's
+       first or last child count
+   * - 6
+     - Counts (the fill for a leaf), the left and right counts and the
+       parent's count
+   * - 7
+     - Result valid
+
+The result is a view. The split, borrow, merge, new root and parent edit are
+formed without registers from the edited node and the held command, and the
+counts come from the registers of cycle 6. The result is therefore valid seven
+cycles after the handshake and stays valid while the controller writes the
+images one by one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+   * - Edited node, its fill, found flag and found value
+     - 3,968 + 8 + 1 + 64
+   * - Sums (low, high, sibling, parent), totals (first, last)
+     - 6 x 32
+   * - Counts (three images, left, right)
+     - 5 x 32
+   * - Busy, running, step, result valid
+     - 6
+
+The structural engine holds the sibling and parent images and the node
+header in its own registers, and a record of separator, counts and new node
+id for every level of a split cascade. In ``make synth-update`` the leaf path
+with the datapath (``u_edit``) comes to 8,391 registers and the structural
+engine (``u_modify``) to 9,591. The worst setup path of either runs through
+the datapath's totals and meets the 2.5 ns clock with 45 ps to spare.
+
+A level of a structural change costs the engine's reads (one cache round trip
+each: one for an edit of the node alone, two for a split that updates the
+parent, three for a borrow or merge), seven cycles in the datapath, one cycle
+for each image written and each tree table step, and the frees. A split
+cascade runs its command once more on the way down for every level it went
+up, to write the shrunken left nodes last.
+
+Command
+-------
 
 The command carries ``op`` (``fx_update_op_t``) and the images ``node``,
 ``sibling`` and ``parent``. Images that an operation does not use are ignored.
@@ -56,7 +161,7 @@ The command carries ``op`` (``fx_update_op_t``) and the images ``node``,
    * - Field
      - Meaning
    * - ``slot``
-     - Returned in the result, for the control's own use
+     - Returned in the result, for the controller's own use
    * - ``edit``
      - Entry edit of the node image, see `Edits`_
    * - ``step``
@@ -137,9 +242,12 @@ The edit works on the node image before any step.
      - Sets the child count of entry ``index`` and removes entry
        ``index + 1``
 
-A leaf put on a full leaf leaves 31 entries, which ``StepSplit`` must then
-divide. The control knows from the first pass whether the key is present,
-so it knows before it issues the command whether a split follows.
+The compares form a run of ones from entry 0, so each entry of the output
+chooses between itself, its left neighbour, its right neighbour and the new
+entry. A leaf put on a full leaf leaves 31 entries in the edited node
+register, which ``StepSplit`` must then divide. The controller knows from the
+first pass whether the key is present, so it knows before it issues the
+command whether a split follows.
 
 Steps
 -----
@@ -173,8 +281,8 @@ Steps
      - not written
 
 Image 1 is written only when ``parent_mode`` is not ``ParentNone``. The
-control writes the written images in index order, which gives the orders
-that readers without latches rely on.
+controller writes the images in index order, which gives the orders that
+readers without latches rely on.
 
 A split divides the 31 entries so that the left node keeps 16 and the new
 right node takes 15. The separator is the right node's first key. The right
@@ -184,7 +292,7 @@ separator and its right link ``new_id``. With ``ParentUpdate`` the parent
 gets the left count at ``parent_index`` and a new entry (separator,
 ``new_id``, right count) after it. A split with ``ParentNone`` returns the
 separator and both counts, so a full parent can take them as an
-``EditChildSplit`` in its own split command. The control then writes image
+``EditChildSplit`` in its own split command. The controller then writes image
 0, the images of the parent's command and image 2 last.
 
 A borrow moves one entry into a node left with 14 entries. From a right
@@ -209,51 +317,70 @@ When ``node_root`` is set and the step is ``StepNone``, an internal node left
 with one entry sets ``root_collapse`` and a leaf left with no entries sets
 ``root_empty``. When ``parent_root`` is set, a parent left with one entry
 sets ``root_collapse``. In each case the image of the old root carries the
-dead flag. The control must change the tree table before it writes that
+dead flag. The controller must change the tree table before it writes that
 image, because a reader that meets a dead root restarts from the tree table.
 A command with ``EditNone`` and ``StepNone`` only runs these checks.
+
+Counts
+------
+
+The count of an internal image is formed from the sums, not from the input
+headers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Image 0
+     - Image 2
+   * - ``StepNone``
+     - low + high
+     - not written
+   * - ``StepSplit``
+     - high
+     - low
+   * - ``StepBorrowRight``
+     - low + high + sibling's first child count
+     - sibling - sibling's first child count
+   * - ``StepBorrowLeft``
+     - low + high + sibling's last child count
+     - sibling - sibling's last child count
+   * - ``StepMergeRight``
+     - low + high + sibling
+     - sibling
+   * - ``StepMergeLeft``
+     - low + high + sibling
+     - low + high
+
+The parent's count is its sum over the entries that the parent edit keeps,
+plus the left and right counts, which are also written into its changed
+entries. A new root's count is the left plus the right count.
 
 Image rules
 -----------
 
-Every image the datapath returns is rebuilt from its header fields and
-entries. The subtree count is the fill for a leaf and the sum of the child
-counts for an internal node, whatever the input count was. Entries at or past
-the fill are zero, and so are the header's padding bytes and bytes 28 to 31.
-Fence values under an infinite flag are copied unchanged, and a new root or
-new leaf stores zero there. These rules also
-hold for the dead right node of a merge.
+Every image the datapath and the leaf path return is rebuilt from its header
+fields and entries. The subtree count is the fill for a leaf and the sum of
+the child counts for an internal node, whatever the input count was. Entries
+at or past the fill are zero, and so are the header's padding bytes and bytes
+28 to 31. Fence values under an infinite flag are copied unchanged, and a new
+root or new leaf stores zero there. These rules also hold for the dead right
+node of a merge.
 
 The checker asserts the conditions under which the result is defined: leaf
 edits on leaves and child edits on internal nodes, 31 entries before a split,
 a donor above 15 entries, a merge that fits in 30 entries, room in the
 parent for a split's new entry, and a parent entry on the sibling's side for
-a borrow or merge.
+a borrow or merge. It also asserts the one-command protocol and that the
+command is held while it is in flight.
 
-Pipeline
---------
+Testbench
+---------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle after the handshake
-     - Stage
-   * - 1
-     - Edit: 30 key compares or the index decode, then the shift of every
-       entry. The compares form a run of ones from entry 0, so each entry
-       chooses between itself, its left neighbour, its right neighbour and
-       the new entry.
-   * - 2
-     - Shape: split by fixed slices, borrow and merge by shifting one entry
-       list past the other, parent edit with zero placeholder counts, root
-       checks.
-   * - 3 to 5
-     - Counts: groups of three, then four partial sums, then the total, for
-       all three images at once.
-   * - 6
-     - Result: leaf counts from the fill, the parent's patched child counts,
-       and the parent count as its partial sum plus the patched counts.
-
-Each count stage adds at most four operands, which is one carry-save level
-and one carry chain. The six stage registers each hold about 12 000 bits of
-images, which is the main area cost of taking a command every cycle.
+``dv/units/update_datapath`` drives random commands of every edit and step
+through the datapath, with noise in the counts, padding and unused entries of
+the inputs, and compares each result with a reference model that works on
+entry lists. The driver holds each command until its result is taken, takes
+results with a random ready, and checks that every result arrives seven
+cycles plus the stall cycles after its command. The leaf edit path is tested
+by ``dv/units/update`` and the top-level tests.
