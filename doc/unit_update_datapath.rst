@@ -8,8 +8,8 @@ response and written back at once. Everything else goes through the structural
 engine ``fx_update_modify``, which works on one slot at a time and uses the
 node datapath ``fx_update_datapath`` for the node images of each level: it
 edits the node, splits it or rebalances it with a sibling, edits the parent to
-match and forms the new counts. Neither path keeps state between commands,
-waits on a latch or reads memory on its own.
+match and forms the new counts. The datapath itself keeps no state between
+commands and never waits on a latch or reads memory.
 
 .. list-table::
    :header-rows: 1
@@ -45,9 +45,10 @@ Leaf edits
 
 A slot that waits for its leaf image (the leaf visit of the descent, or a
 second read of the latched leaf) gets the edit made on the response itself.
-The 30 key compares, the shift of the entries and the rebuilt header (count
-equal to the fill, entries past the fill zero) go into the leaf image register
-in the response cycle. In the next cycle the update engine tells us whether
+The 30 key compares and the shift of the entries are made in the response
+cycle, and the edited leaf with its rebuilt header (count equal to the fill,
+entries past the fill zero) is loaded into the leaf image register. In the
+next cycle the update engine tells us whether
 the slot takes the edit (``slot_edit_go``, which depends on the visit's checks
 of the same response). A taken edit is offered to the node write port in that
 same cycle, and the slot is told it is done when the cache takes the write.
