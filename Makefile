@@ -154,9 +154,8 @@ formal:
 	  done; \
 	done
 
-# Runs that fail for a reason listed under Known issues: the known failing
-# top-level tests, and the datapath unit testbench under Verilator
-COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit_update_datapath:update_datapath
+# Runs that fail for a reason listed under Known issues
+COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING))
 
 .PHONY: coverage
 
