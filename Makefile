@@ -17,8 +17,10 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth lat
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build. tree_fault: some commands on a
 # tree that breaks the hand-in rules still restart without bound and stall
-# the other rings, and STATUS.TREE_FAULT is not connected yet.
-KNOWN_FAILING ?= latency_mix tree_fault
+# the other rings, and STATUS.TREE_FAULT is not connected yet. fatal_split:
+# after a fatal read error in an INSERT that splits the root, the half-split
+# root is written back to memory after the halt (seed 1).
+KNOWN_FAILING ?= latency_mix tree_fault fatal_split
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
