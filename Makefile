@@ -9,18 +9,23 @@ TOP_SEEDS ?= 1 2
 UNIT_TESTS := frontend dispatch nodecache search memory update_datapath update scanset
 TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single chained invalid \
 	cq_full two_blocked fetch_error node_error reset interrupts registers same_key fatal tree_swap \
+	cache_port_saturation \
 	scan_set_random reclaim_long root_split_race collapse_probe no_space shrink_grow sibling_race \
 	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases \
 	reset_update reset_scan reset_set fatal_modify fatal_second_pass fatal_split tree_fault set_error \
 	set_error_build prefetch_error
-TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings bandwidth latency_mix
+TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
+	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
-# run and report, and do not fail the build. tree_fault: some commands on a
-# tree that breaks the hand-in rules still restart without bound and stall
-# the other rings, and STATUS.TREE_FAULT is not connected yet. fatal_split:
-# after a fatal read error in an INSERT that splits the root, the half-split
-# root is written back to memory after the halt (seed 1).
-KNOWN_FAILING ?= latency_mix tree_fault fatal_split
+# run and report, and do not fail the build. The 70/30 runs miss 600 cycles
+# from decode. cache_port_saturation sees search port requests wait longer
+# than 48 cycles under the fixed port priority of the node cache. tree_fault:
+# some commands on a tree that breaks the hand-in rules still restart without
+# bound and stall the other rings, and STATUS.TREE_FAULT is not connected yet.
+# fatal_split: after a fatal read error in an INSERT that splits the root, the
+# half-split root is written back to memory after the halt (seed 1). A known
+# issue prints its figure, or else its first errors.
+KNOWN_FAILING ?= latency_mix latency_mix_one_tree cache_port_saturation tree_fault fatal_split
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -74,7 +79,9 @@ $(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS)): top-%:
 	    if $(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log) && grep -q '^PASSED' $$log; then \
 	      echo "top $* seed $$seed passed"; \
 	    else \
-	      echo "top $* seed $$seed known issue, see $$log"; grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH)' $$log || true; \
+	      echo "top $* seed $$seed known issue, see $$log"; \
+	      { grep -E '^(LATENCY|THROUGHPUT|BANDWIDTH|PORT_WAIT)' $$log || grep -vi warning $$log | grep -m 3 -iE 'fatal|error|fail' || true; } | \
+	        sed 's/^/  known issue detail: /'; \
 	    fi; \
 	  else \
 	    $(call check_run,$(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log),$$log,top $* seed $$seed); \
@@ -150,10 +157,9 @@ formal:
 	  done; \
 	done
 
-# Runs that fail for a reason listed under Known issues: the 70/30 target, and
-# two unit testbenches that pass in the simulator but fail under Verilator
-COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit_nodecache:nodecache \
-	unit_update_datapath:update_datapath
+# Runs that fail for a reason listed under Known issues: the known failing
+# top-level tests, and the datapath unit testbench under Verilator
+COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit_update_datapath:update_datapath
 
 .PHONY: coverage
 
