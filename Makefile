@@ -21,8 +21,8 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # from decode. cache_port_saturation sees search port requests wait longer
 # than 48 cycles under the fixed port priority of the node cache. tree_fault:
 # some commands on a tree that breaks the hand-in rules still restart without
-# bound and stall the other rings, and STATUS.TREE_FAULT is not connected yet.
-# fatal_split: after a fatal read error in an INSERT that splits the root, the
+# bound and stall the other rings, so the STATUS.TREE_FAULT checks are not
+# reached. fatal_split: after a fatal read error in an INSERT that splits the root, the
 # half-split root is written back to memory after the halt (seed 1). A known
 # issue prints its figure, or else its first errors.
 KNOWN_FAILING ?= latency_mix latency_mix_one_tree cache_port_saturation tree_fault fatal_split
