@@ -265,7 +265,7 @@ module fx_search
     shadow_issue_d.alt_level = shadow_access_q.alt_level;
     if ((issue_command.opcode == OpPred) ||
         ((issue_command.opcode == OpCount) && shadow_access_q.lower)) begin
-      shadow_issue_d.key = issue_command.op_key - KeyWidth'(1);
+      shadow_issue_d.key = fx_key_decrement(issue_command.op_key);
     end else if (issue_command.opcode == OpCount) begin
       shadow_issue_d.key = issue_command.upper_key;
     end else begin

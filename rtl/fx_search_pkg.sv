@@ -199,4 +199,24 @@ package fx_search_pkg;
     return half_sum ^ {generate_bits[CountWidth-2:0], 1'b0};
   endfunction
 
+  // Key minus one with a prefix OR of the bits below each bit, in log steps.
+  // Synthesis builds the plain operator as a ripple chain, which leaves the
+  // stage after the command register file too little of the cycle.
+  function automatic logic [KeyWidth-1:0] fx_key_decrement(input logic [KeyWidth-1:0] key);
+    logic [KeyWidth-1:0] any_below;
+    any_below = {key[KeyWidth-2:0], 1'b0};
+    for (int span = 1; span < KeyWidth; span = span * 2) begin
+      logic [KeyWidth-1:0] any_next;
+      for (int bit_index = 0; bit_index < KeyWidth; bit_index++) begin
+        if (bit_index >= span) begin
+          any_next[bit_index] = any_below[bit_index] | any_below[bit_index-span];
+        end else begin
+          any_next[bit_index] = any_below[bit_index];
+        end
+      end
+      any_below = any_next;
+    end
+    return key ^ ~any_below;
+  endfunction
+
 endpackage

@@ -46,7 +46,9 @@ module fx_search_publish
   fx_search_publish_t                   meta_q  [TreeReadDelay+1];
   fx_search_publish_t                   meta_d;
 
-  assign load = update_valid && update.path_publish;
+  // The cache drops a path write that meets a tree read, so a leaf whose read
+  // would fall in the cycle of the previous write-back publishes nothing
+  assign load = update_valid && update.path_publish && !valid_q[TreeReadDelay];
 
   // The leaf level is written in the same cycle
   always_comb begin

@@ -31,7 +31,9 @@ module fx_search_checker
     input logic                                   update_header_ok,
     input logic                 [NodeIdWidth-1:0] update_right,
     input logic                                   search_fe_tree_fault,
-    input fx_search_ctx_state_e                   ctx_state_q                 [NumContexts]
+    input logic                                   search_cache_path_write_valid,
+    input logic                                   publish_read_valid,
+    input fx_search_ctx_state_e                   ctx_state_q                  [NumContexts]
 );
 
   // A testbench that hands in a tree breaking the hand-in rules clears this,
@@ -181,6 +183,11 @@ module fx_search_checker
       update_valid && update.fault
   ));
 
+  // The cache drops a path write that meets a tree read
+  publish_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_cache_path_write_valid |-> !publish_read_valid);
+
   // Wakes only for parked contexts, or one parked in the same cycle
   for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
     wake_parked_a :
@@ -198,32 +205,34 @@ module fx_search_checker
 endmodule
 
 bind fx_search fx_search_checker u_fx_search_checker (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .disp_search_start_valid     (disp_search_start_valid),
-    .disp_search_start           (disp_search_start),
-    .search_disp_start_ready     (search_disp_start_ready),
-    .search_disp_result_valid    (search_disp_result_valid),
-    .search_disp_result          (search_disp_result),
-    .disp_search_result_ready    (disp_search_result_ready),
-    .search_cache_tree_read_valid(search_cache_tree_read_valid),
-    .search_cache_req_valid      (search_cache_req_valid),
-    .search_cache_req            (search_cache_req),
-    .cache_search_req_ready      (cache_search_req_ready),
-    .cache_search_rsp_valid      (cache_search_rsp_valid),
-    .cache_search_rsp            (cache_search_rsp),
-    .cache_wake_valid            (cache_wake_valid),
-    .cache_wake                  (cache_wake),
-    .issue_grant                 (issue_grant),
-    .result_grant                (result_grant),
-    .compare_valid_q             (compare_valid_q),
-    .compare_take                (compare_q.take),
-    .update_valid                (update_valid),
-    .update                      (update),
-    .update_opcode               (u_select.select_q.issue.opcode),
-    .update_beyond               (u_select.select_q.beyond),
-    .update_header_ok            (u_select.select_q.header_ok),
-    .update_right                (u_select.select_q.right),
-    .search_fe_tree_fault        (tree_fault_q),
-    .ctx_state_q                 (ctx_state_q)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .disp_search_start_valid      (disp_search_start_valid),
+    .disp_search_start            (disp_search_start),
+    .search_disp_start_ready      (search_disp_start_ready),
+    .search_disp_result_valid     (search_disp_result_valid),
+    .search_disp_result           (search_disp_result),
+    .disp_search_result_ready     (disp_search_result_ready),
+    .search_cache_tree_read_valid (search_cache_tree_read_valid),
+    .search_cache_req_valid       (search_cache_req_valid),
+    .search_cache_req             (search_cache_req),
+    .cache_search_req_ready       (cache_search_req_ready),
+    .cache_search_rsp_valid       (cache_search_rsp_valid),
+    .cache_search_rsp             (cache_search_rsp),
+    .cache_wake_valid             (cache_wake_valid),
+    .cache_wake                   (cache_wake),
+    .issue_grant                  (issue_grant),
+    .result_grant                 (result_grant),
+    .compare_valid_q              (compare_valid_q),
+    .compare_take                 (compare_q.take),
+    .update_valid                 (update_valid),
+    .update                       (update),
+    .update_opcode                (u_select.select_q.issue.opcode),
+    .update_beyond                (u_select.select_q.beyond),
+    .update_header_ok             (u_select.select_q.header_ok),
+    .update_right                 (u_select.select_q.right),
+    .search_fe_tree_fault         (tree_fault_q),
+    .search_cache_path_write_valid(search_cache_path_write_valid),
+    .publish_read_valid           (publish_read_valid),
+    .ctx_state_q                  (ctx_state_q)
 );
