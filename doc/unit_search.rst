@@ -79,9 +79,12 @@ flops as well, because the RAM wrapper builds an array of 4,096 bits or less
 from flops anyway.
 
 ``make synth-search`` gives the unit 17,945 registers and 18 register file
-macros (32x46), with a worst setup slack of +118 ps at 400 MHz. The worst
-path runs from the issue command register file through the key decrement
-into the first shadow register.
+macros (32x46), with a worst setup slack of +174 ps at 400 MHz. The worst
+path runs from the tree table read port through the choice of the first node
+into the context registers. The key decrement after the command register
+file is a prefix OR in six steps (``fx_key_decrement`` in
+``fx_search_pkg.sv``), because a plain ``- 1`` came out of synthesis as a
+64-bit ripple chain that left 39 ps of the cycle.
 
 Loop of one level
 -----------------
@@ -167,6 +170,14 @@ accepted. A cached level whose version differs from the tree's is written
 back as not valid. The write-back reads the tree table in the cycle after
 the leaf result and reaches ``search_cache_path_write_valid`` four cycles
 after it.
+
+The cache drops a path write that meets a tree read in the same cycle. A
+leaf result whose tree read would fall in the cycle of the previous
+write-back therefore publishes nothing, which happens when two leaf results
+are exactly three cycles apart. Without this rule, lookups that finish every
+three cycles would lose every write-back. Starts and restarts may still meet
+a write-back, as before. The checker asserts that a write-back never meets
+the tree read of another one.
 
 Results leave through a single register. Contexts that finished while the
 register was full wait in the done state and are sent oldest first, ahead of
