@@ -281,7 +281,8 @@ high fence (its upper keys move right and fail the neighbour's low fence) and
 a leaf with a raised low fence. A model of the node checks walks the tree
 image for every command as the specification describes the descent, and a
 command that fails a check there is expected to complete MEM_ERROR after 64
-tree reads per descent (128 for a COUNT whose second descent fails). The
+passes, which read the tree table 64 times (128 times for a COUNT whose
+second descent fails). The
 other commands, on these trees and on the well-formed ones, are expected to
 return the reference map's result, and the number of give-up pulses must
 equal the number of commands the model predicts. Tree readers restart in this
