@@ -79,12 +79,13 @@ flops as well, because the RAM wrapper builds an array of 4,096 bits or less
 from flops anyway.
 
 ``make synth-search`` gives the unit 17,945 registers and 18 register file
-macros (32x46), with a worst setup slack of +174 ps at 400 MHz. The worst
-path runs from the tree table read port through the choice of the first node
-into the context registers. The key decrement after the command register
-file is a prefix OR in six steps (``fx_key_decrement`` in
+macros (32x46), with a worst setup slack of +186 ps at 400 MHz, in the
+compare stage from the node response port. The key decrement after the
+command register file is a prefix OR in six steps (``fx_key_decrement`` in
 ``fx_search_pkg.sv``), because a plain ``- 1`` came out of synthesis as a
-64-bit ripple chain that left 39 ps of the cycle.
+64-bit ripple chain that left 39 ps of the cycle. The COUNT total is added
+with the same prefix adder as the rank sums, and subtracted as the
+complement of the complement's sum.
 
 Loop of one level
 -----------------

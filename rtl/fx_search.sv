@@ -340,9 +340,14 @@ module fx_search
     end
   end
 
-  assign tally_sum = ctx_data_q[tally_ctx_q].lower ?
-      ctx_data_q[tally_ctx_q].total - tally_amount_q :
-      ctx_data_q[tally_ctx_q].total + tally_amount_q;
+  // The second descent subtracts, as the complement of the complement's sum,
+  // so that one prefix adder serves both
+  logic [CountWidth-1:0] tally_flip;
+
+  assign tally_flip = {CountWidth{ctx_data_q[tally_ctx_q].lower}};
+  assign tally_sum = fx_count_add(
+      ctx_data_q[tally_ctx_q].total ^ tally_flip, tally_amount_q
+  ) ^ tally_flip;
 
   // Result register
   logic                        result_valid_q;
