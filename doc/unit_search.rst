@@ -79,9 +79,13 @@ flops as well, because the RAM wrapper builds an array of 4,096 bits or less
 from flops anyway.
 
 ``make synth-search`` gives the unit 17,945 registers and 18 register file
-macros (32x46), with a worst setup slack of +118 ps at 400 MHz. The worst
-path runs from the issue command register file through the key decrement
-into the first shadow register.
+macros (32x46), with a worst setup slack of +186 ps at 400 MHz, in the
+compare stage from the node response port. The key decrement after the
+command register file is a prefix OR in six steps (``fx_key_decrement`` in
+``fx_search_pkg.sv``), because a plain ``- 1`` came out of synthesis as a
+64-bit ripple chain that left 39 ps of the cycle. The COUNT total is added
+with the same prefix adder as the rank sums, and subtracted as the
+complement of the complement's sum.
 
 Loop of one level
 -----------------
@@ -167,6 +171,14 @@ accepted. A cached level whose version differs from the tree's is written
 back as not valid. The write-back reads the tree table in the cycle after
 the leaf result and reaches ``search_cache_path_write_valid`` four cycles
 after it.
+
+The cache drops a path write that meets a tree read in the same cycle. A
+leaf result whose tree read would fall in the cycle of the previous
+write-back therefore publishes nothing, which happens when two leaf results
+are exactly three cycles apart. Without this rule, lookups that finish every
+three cycles would lose every write-back. Starts and restarts may still meet
+a write-back, as before. The checker asserts that a write-back never meets
+the tree read of another one.
 
 Results leave through a single register. Contexts that finished while the
 register was full wait in the done state and are sent oldest first, ahead of
@@ -270,7 +282,8 @@ high fence (its upper keys move right and fail the neighbour's low fence) and
 a leaf with a raised low fence. A model of the node checks walks the tree
 image for every command as the specification describes the descent, and a
 command that fails a check there is expected to complete MEM_ERROR after 64
-tree reads per descent (128 for a COUNT whose second descent fails). The
+passes, which read the tree table 64 times (128 times for a COUNT whose
+second descent fails). The
 other commands, on these trees and on the well-formed ones, are expected to
 return the reference map's result, and the number of give-up pulses must
 equal the number of commands the model predicts. Tree readers restart in this
