@@ -113,6 +113,39 @@ plain releases take the port in other cycles. A slot counts as releasing
 until its count-add has left the register, so it never moves on while the
 table still shows one of its latches.
 
+The released key is read from the table when the release is picked and is
+registered with the slot and entry. The entry stays held until the release
+has left the register, so the key cannot change in between. The table then
+compares that register with the parked keys and the try register only, and
+writes the key into the chosen slot's parked entry. A try on the released key
+needs no table lookup to take part in the choice, because the released entry
+is still held in that cycle. A release and its hand-off run as follows
+(cycle 0 is the cycle in which the cache accepts the count-add, or in which
+the plain release wins the port).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Release port
+     - Latch table
+   * - 0
+     - Pick the slot and entry, read the entry's key
+     - Unchanged
+   * - 1
+     - Slot, entry and key in the release register
+     - Compare the key with every parked key and the try, pick the oldest
+       waiter, raise ``latch_slot_handoff_valid`` for a parked one or grant
+       the try
+   * - 2
+     - Next release, if any
+     - Released entry clear, the waiter's entry held with the key. The
+       handed-off slot is in the state after its try.
+
+A parked slot therefore continues two cycles after the release was picked,
+and a try that meets the release in cycle 1 is granted in that cycle, as a
+try on a free key would be.
+
 Node reads
 ----------
 

@@ -154,9 +154,14 @@ module fx_update
   logic                                                                        release_valid_q;
   logic              [    SlotWidth-1:0]                                       release_slot_q;
   logic              [   EntryWidth-1:0]                                       release_entry_q;
+  logic              [LatchKeyWidth-1:0]                                       release_key_q;
+  logic              [    SlotWidth-1:0]                                       plain_slot;
+  logic              [LatchKeyWidth-1:0]                                       plain_key;
+  logic              [LatchKeyWidth-1:0]                                       count_key;
   logic                                                                        handoff_valid;
   logic              [    SlotWidth-1:0]                                       handoff_slot;
   logic              [        Slots-1:0][      Entries-1:0]                    held;
+  logic              [        Slots-1:0][      Entries-1:0][LatchKeyWidth-1:0] latch_key;
 
   // Node visits
   logic                                                                        visit_valid_s1;
@@ -418,9 +423,16 @@ module fx_update
   end
 
   // Release port
+  assign plain_slot = fx_slot_of(grant_plain);
   assign release_pick_valid = count_accept || (grant_plain != '0);
-  assign release_pick_slot = count_accept ? count_slot : fx_slot_of(grant_plain);
-  assign release_pick_entry = count_accept ? count_entry : plain_pick[fx_slot_of(grant_plain)];
+  assign release_pick_slot = count_accept ? count_slot : plain_slot;
+  assign release_pick_entry = count_accept ? count_entry : plain_pick[plain_slot];
+
+  // The released key is read from the table at the pick, from the count-add register or from
+  // the plain grant, and travels with the release. The entry stays held until the release
+  // leaves the register, so the key cannot change in between.
+  assign count_key = latch_key[count_slot][count_entry];
+  assign plain_key = latch_key[plain_slot][plain_pick[plain_slot]];
 
   // The release reaches the latch table a cycle after its grant, which keeps the slot
   // arbitration out of the table's handoff path. A slot leaves its release state only
@@ -430,11 +442,13 @@ module fx_update
       release_valid_q <= 1'b0;
       release_slot_q  <= '0;
       release_entry_q <= '0;
+      release_key_q   <= '0;
     end else begin
       release_valid_q <= release_pick_valid;
       if (release_pick_valid) begin
         release_slot_q  <= release_pick_slot;
         release_entry_q <= release_pick_entry;
+        release_key_q   <= count_accept ? count_key : plain_key;
       end
     end
   end
@@ -450,10 +464,12 @@ module fx_update
       .slot_latch_release_valid(release_valid_q),
       .slot_latch_release_slot (release_slot_q),
       .slot_latch_release_entry(release_entry_q),
+      .slot_latch_release_key  (release_key_q),
       .slot_latch_older        (older),
       .latch_slot_handoff_valid(handoff_valid),
       .latch_slot_handoff_slot (handoff_slot),
-      .latch_slot_held         (held)
+      .latch_slot_held         (held),
+      .latch_slot_key          (latch_key)
   );
 
   fx_update_visit u_visit (

@@ -1,7 +1,9 @@
 // Node latches of the update slots. Each slot holds up to ten latches: the
 // tree anchor, one per path level and one sibling. A try on a held id parks
 // the slot, and a release hands the latch straight to the oldest slot parked
-// on that id, including a slot whose try arrives in the same cycle.
+// on that id, including a slot whose try arrives in the same cycle. The
+// release brings the released key along, read from the table when the
+// release was picked, so the hand-off compares registers only.
 module fx_update_latch
   import fx_pkg::*;
 #(
@@ -20,33 +22,33 @@ module fx_update_latch
     input  logic [LatchKeyWidth-1:0] slot_latch_try_key,
     output logic                     latch_slot_try_granted,
 
-    input logic                  slot_latch_release_valid,
-    input logic [ SlotWidth-1:0] slot_latch_release_slot,
-    input logic [EntryWidth-1:0] slot_latch_release_entry,
+    input logic                     slot_latch_release_valid,
+    input logic [    SlotWidth-1:0] slot_latch_release_slot,
+    input logic [   EntryWidth-1:0] slot_latch_release_entry,
+    input logic [LatchKeyWidth-1:0] slot_latch_release_key,
 
     input logic [Slots-1:0][Slots-1:0] slot_latch_older,
 
     output logic                 latch_slot_handoff_valid,
     output logic [SlotWidth-1:0] latch_slot_handoff_slot,
 
-    output logic [Slots-1:0][Entries-1:0] latch_slot_held
+    output logic [Slots-1:0][Entries-1:0]                    latch_slot_held,
+    output logic [Slots-1:0][Entries-1:0][LatchKeyWidth-1:0] latch_slot_key
 );
 
-  logic [        Slots-1:0][      Entries-1:0]                    held_q;
-  logic [        Slots-1:0][      Entries-1:0][LatchKeyWidth-1:0] key_q;
-  logic [        Slots-1:0]                                       park_valid_q;
-  logic [        Slots-1:0][   EntryWidth-1:0]                    park_entry_q;
-  logic [        Slots-1:0][LatchKeyWidth-1:0]                    park_key_q;
+  logic [Slots-1:0][      Entries-1:0]                    held_q;
+  logic [Slots-1:0][      Entries-1:0][LatchKeyWidth-1:0] key_q;
+  logic [Slots-1:0]                                       park_valid_q;
+  logic [Slots-1:0][   EntryWidth-1:0]                    park_entry_q;
+  logic [Slots-1:0][LatchKeyWidth-1:0]                    park_key_q;
 
-  logic                                                           try_held;
-  logic [LatchKeyWidth-1:0]                                       release_key;
-  logic [        Slots-1:0]                                       waiter;
-  logic [        Slots-1:0]                                       chosen;
-  logic                                                           try_waits;
-  logic                                                           try_handoff;
-  logic                                                           try_park;
-  logic                                                           parked_handoff;
-  logic [    SlotWidth-1:0]                                       parked_slot;
+  logic                                                   try_held;
+  logic [Slots-1:0]                                       waiter;
+  logic [Slots-1:0]                                       chosen;
+  logic [Slots-1:0]                                       handoff;
+  logic                                                   try_waits;
+  logic                                                   try_handoff;
+  logic                                                   try_park;
 
   // Try lookup
   always_comb begin
@@ -58,14 +60,15 @@ module fx_update_latch
     end
   end
 
-  // Waiters on the released id
-  assign release_key = key_q[slot_latch_release_slot][slot_latch_release_entry];
-  assign try_waits = slot_latch_try_valid && try_held && slot_latch_release_valid &&
-      (slot_latch_try_key == release_key);
+  // Waiters on the released key. A try on that key needs no lookup, because the
+  // released entry is held until the end of this cycle.
+  assign try_waits = slot_latch_try_valid && slot_latch_release_valid &&
+      (slot_latch_try_key == slot_latch_release_key);
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      waiter[s] = slot_latch_release_valid && park_valid_q[s] && (park_key_q[s] == release_key);
+      waiter[s] = slot_latch_release_valid && park_valid_q[s] &&
+          (park_key_q[s] == slot_latch_release_key);
     end
     if (try_waits) waiter[slot_latch_try_slot] = 1'b1;
   end
@@ -77,6 +80,7 @@ module fx_update_latch
       for (int t = 0; t < Slots; t++) begin
         if (waiter[t] && slot_latch_older[t][s]) chosen[s] = 1'b0;
       end
+      handoff[s] = chosen[s] && park_valid_q[s];
     end
   end
 
@@ -85,20 +89,20 @@ module fx_update_latch
   assign try_park = slot_latch_try_valid && !latch_slot_try_granted;
 
   always_comb begin
-    parked_handoff = 1'b0;
-    parked_slot = '0;
+    latch_slot_handoff_valid = 1'b0;
+    latch_slot_handoff_slot  = '0;
     for (int s = 0; s < Slots; s++) begin
-      if (chosen[s] && park_valid_q[s]) begin
-        parked_handoff = 1'b1;
-        parked_slot = SlotWidth'(s);
+      if (handoff[s]) begin
+        latch_slot_handoff_valid = 1'b1;
+        latch_slot_handoff_slot  = SlotWidth'(s);
       end
     end
   end
 
-  assign latch_slot_handoff_valid = parked_handoff;
-  assign latch_slot_handoff_slot  = parked_slot;
-
   // Latch table
+  //
+  // A hand-off writes each slot's row at its own parked entry, so the write enables
+  // come from the choice without going through an encoded slot number.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
@@ -107,9 +111,11 @@ module fx_update_latch
       if (slot_latch_release_valid) begin
         held_q[slot_latch_release_slot][slot_latch_release_entry] <= 1'b0;
       end
-      if (parked_handoff) begin
-        held_q[parked_slot][park_entry_q[parked_slot]] <= 1'b1;
-        key_q[parked_slot][park_entry_q[parked_slot]]  <= release_key;
+      for (int s = 0; s < Slots; s++) begin
+        if (handoff[s]) begin
+          held_q[s][park_entry_q[s]] <= 1'b1;
+          key_q[s][park_entry_q[s]]  <= slot_latch_release_key;
+        end
       end
       if (latch_slot_try_granted) begin
         held_q[slot_latch_try_slot][slot_latch_try_entry] <= 1'b1;
@@ -125,7 +131,9 @@ module fx_update_latch
       park_entry_q <= '0;
       park_key_q   <= '0;
     end else begin
-      if (parked_handoff) park_valid_q[parked_slot] <= 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        if (handoff[s]) park_valid_q[s] <= 1'b0;
+      end
       if (try_park) begin
         park_valid_q[slot_latch_try_slot] <= 1'b1;
         park_entry_q[slot_latch_try_slot] <= slot_latch_try_entry;
@@ -135,5 +143,6 @@ module fx_update_latch
   end
 
   assign latch_slot_held = held_q;
+  assign latch_slot_key  = key_q;
 
 endmodule

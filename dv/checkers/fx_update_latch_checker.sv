@@ -18,6 +18,7 @@ module fx_update_latch_checker
     input logic                                                           slot_latch_release_valid,
     input logic [    SlotWidth-1:0]                                       slot_latch_release_slot,
     input logic [   EntryWidth-1:0]                                       slot_latch_release_entry,
+    input logic [LatchKeyWidth-1:0]                                       slot_latch_release_key,
     input logic [        Slots-1:0][        Slots-1:0]                    slot_latch_older,
     input logic                                                           latch_slot_handoff_valid,
     input logic [    SlotWidth-1:0]                                       latch_slot_handoff_slot,
@@ -85,6 +86,12 @@ module fx_update_latch_checker
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // A release carries the key of the entry it releases
+  a_release_key :
+  assert property (slot_latch_release_valid |->
+                   held_q[slot_latch_release_slot][slot_latch_release_entry] &&
+                   slot_latch_release_key == release_key);
 
   // No node or anchor is latched by two slots at once
   a_exclusive :

@@ -36,6 +36,8 @@ module fx_update_latch_formal
   logic [SlotWidth-1:0] handoff_slot;
   logic [Slots-1:0][Entries-1:0] held;
   logic [Slots-1:0][Slots-1:0] older_q;
+  logic [Slots-1:0][Entries-1:0][LatchKeyWidth-1:0] table_key;
+  latch_key_t release_key;
 
   fx_update_latch #(
       .Slots        (Slots),
@@ -52,10 +54,12 @@ module fx_update_latch_formal
       .slot_latch_release_valid(release_valid),
       .slot_latch_release_slot (release_slot),
       .slot_latch_release_entry(release_entry),
+      .slot_latch_release_key  (release_key),
       .slot_latch_older        (older_q),
       .latch_slot_handoff_valid(handoff_valid),
       .latch_slot_handoff_slot (handoff_slot),
-      .latch_slot_held         (held)
+      .latch_slot_held         (held),
+      .latch_slot_key          (table_key)
   );
 
   // Slots in use and their age order, kept as the update engine keeps them
@@ -85,8 +89,6 @@ module fx_update_latch_formal
   logic [Slots-1:0] parked_q;
   latch_key_t [Slots-1:0] park_key_q;
   logic [Slots-1:0][EntryWidth-1:0] park_entry_q;
-  latch_key_t release_key;
-
   assign release_key = model_key_q[release_slot][release_entry];
 
   always_ff @(posedge clk) begin
@@ -285,7 +287,7 @@ module fx_update_latch_formal
 
       always_comb begin
         if (rst_n && model_held_q[s][e]) begin
-          key_agrees : assert (u_dut.key_q[s][e] == model_key_q[s][e]);
+          key_agrees : assert (table_key[s][e] == model_key_q[s][e]);
           exclusive : assert (!key_shared);
         end
       end
