@@ -20,7 +20,11 @@ followed as they stand there.
    * - ``fx_update.sv``
      - Slot instances, the latch try and release ports, the pass mask
    * - ``fx_update_slot.sv``
-     - State machine, path record and decisions of one slot
+     - State machine and registers of one slot
+   * - ``fx_update_slot_path.sv``
+     - Path record of one slot, its exact need and its sibling
+   * - ``fx_update_slot_decide.sv``
+     - Port wants, safety, reservation goal and latch try of one slot
    * - ``fx_update_ports.sv``
      - Slot age, arbitration of the shared ports, the tree read pipe, the
        node request, count-add and result registers, reservations and the
@@ -36,6 +40,7 @@ followed as they stand there.
 
 The file order for a build is ``fx_update_latch.sv``, ``fx_update_visit.sv``,
 ``fx_update_modify.sv``, ``fx_update_edit.sv``, ``fx_update_ports.sv``,
+``fx_update_slot_path.sv``, ``fx_update_slot_decide.sv``,
 ``fx_update_slot.sv`` and ``fx_update.sv``, after ``fx_pkg.sv``,
 ``fx_update_pkg.sv`` and the datapath files.
 
@@ -152,7 +157,11 @@ Node reads
 Every node read of a descent is checked in the cycle after the response:
 tree id, level, dead flag, fences around the key and a fill of 1 to 30. The
 same stage compares the key with the 30 entries, picks the last entry at or
-below the key and registers its child, both neighbours' ids and the fill.
+below the key and registers its child, its sibling's id and the fill. The
+sibling is the left neighbour, or the right one when the entry is the
+first, which is the node that a borrow or merge at the level below takes.
+The slot keeps one sibling id per level, because only that one is ever
+latched.
 The model shows that this check never fails under latches. We keep it, and a
 failure releases every latch and starts again from the anchor.
 

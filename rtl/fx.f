@@ -46,6 +46,8 @@ rtl/fx_update_visit.sv
 rtl/fx_update_modify.sv
 rtl/fx_update_edit.sv
 rtl/fx_update_ports.sv
+rtl/fx_update_slot_path.sv
+rtl/fx_update_slot_decide.sv
 rtl/fx_update_slot.sv
 rtl/fx_update.sv
 rtl/fx_scanset_pkg.sv

@@ -171,8 +171,7 @@ module fx_update
   logic              [    FillWidth-1:0]                                       visit_fill_s1;
   logic              [EntryIdxWidth-1:0]                                       visit_index_s1;
   logic              [  NodeIdWidth-1:0]                                       visit_child_s1;
-  logic              [  NodeIdWidth-1:0]                                       visit_left_s1;
-  logic              [  NodeIdWidth-1:0]                                       visit_right_s1;
+  logic              [  NodeIdWidth-1:0]                                       visit_sibling_s1;
   logic                                                                        visit_has_left_s1;
 
   // Structural engine and leaf edits
@@ -270,8 +269,7 @@ module fx_update
         .visit_slot_fill_s1           (visit_fill_s1),
         .visit_slot_index_s1          (visit_index_s1),
         .visit_slot_child_s1          (visit_child_s1),
-        .visit_slot_left_s1           (visit_left_s1),
-        .visit_slot_right_s1          (visit_right_s1),
+        .visit_slot_sibling_s1        (visit_sibling_s1),
         .visit_slot_has_left_s1       (visit_has_left_s1),
         .cache_slot_wake              (cache_wake_valid && cache_wake.mask[RequesterUpdateBase+s]),
         .cache_slot_wake_error        (cache_wake.error),
@@ -487,8 +485,7 @@ module fx_update
       .visit_slot_fill_s1    (visit_fill_s1),
       .visit_slot_index_s1   (visit_index_s1),
       .visit_slot_child_s1   (visit_child_s1),
-      .visit_slot_left_s1    (visit_left_s1),
-      .visit_slot_right_s1   (visit_right_s1),
+      .visit_slot_sibling_s1 (visit_sibling_s1),
       .visit_slot_has_left_s1(visit_has_left_s1)
   );
 

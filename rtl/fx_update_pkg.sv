@@ -1,4 +1,4 @@
-// Command and result records of the update datapath
+// Slot codes of the update engine, and command and result records of its datapath
 package fx_update_pkg;
   import fx_pkg::*;
 
@@ -7,6 +7,46 @@ package fx_update_pkg;
   localparam int unsigned EditEntries = NodeEntries + 1;
   localparam int unsigned SplitLeftEntries = 16;
   localparam int unsigned SplitRightEntries = EditEntries - SplitLeftEntries;
+
+  // Kind of an update op in its slot
+  localparam int unsigned UpdateKindWidth = 2;
+  localparam logic [UpdateKindWidth-1:0] UpdateOverwrite = 2'd0;
+  localparam logic [UpdateKindWidth-1:0] UpdateInsert = 2'd1;
+  localparam logic [UpdateKindWidth-1:0] UpdateDelete = 2'd2;
+
+  // Latch entries of a slot: the anchor, one per path level, the sibling
+  localparam int unsigned LatchEntries = 10;
+  localparam int unsigned LatchEntryWidth = 4;
+  localparam int unsigned LatchEntryAnchor = 0;
+  localparam int unsigned LatchEntrySibling = 9;
+
+  typedef enum logic [4:0] {
+    SlotFree,
+    SlotAnchorTry,
+    SlotLatchWait,
+    SlotTreeRead,
+    SlotTreeWait,
+    SlotNodeTry,
+    SlotRead,
+    SlotReadWait,
+    SlotMissWait,
+    SlotReserve,
+    SlotRelease,
+    SlotNext,
+    SlotLeaf,
+    SlotQuiet,
+    SlotLimbo,
+    SlotSiblingTry,
+    SlotModifyWait,
+    SlotModify,
+    SlotEditRead,
+    SlotEditWait,
+    SlotEditMiss,
+    SlotEditRun,
+    SlotUnreserve,
+    SlotResult,
+    SlotHalt
+  } fx_update_slot_state_e;
 
   // Write order positions of the result images
   localparam int unsigned ImageFirst = 0;

@@ -4,11 +4,11 @@
 // run outside the slot, which waits for their done signal.
 module fx_update_slot
   import fx_pkg::*;
+  import fx_update_pkg::*;
 #(
-    localparam int unsigned Entries       = 10,
-    localparam int unsigned EntryWidth    = 4,
-    localparam int unsigned LatchKeyWidth = NodeIdWidth + 1,
-    localparam int unsigned KindWidth     = 2
+    localparam int unsigned Entries       = LatchEntries,
+    localparam int unsigned EntryWidth    = LatchEntryWidth,
+    localparam int unsigned LatchKeyWidth = NodeIdWidth + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,8 +63,7 @@ module fx_update_slot
     input logic         [    FillWidth-1:0] visit_slot_fill_s1,
     input logic         [EntryIdxWidth-1:0] visit_slot_index_s1,
     input logic         [  NodeIdWidth-1:0] visit_slot_child_s1,
-    input logic         [  NodeIdWidth-1:0] visit_slot_left_s1,
-    input logic         [  NodeIdWidth-1:0] visit_slot_right_s1,
+    input logic         [  NodeIdWidth-1:0] visit_slot_sibling_s1,
     input logic                             visit_slot_has_left_s1,
     input logic                             cache_slot_wake,
     input logic                             cache_slot_wake_error,
@@ -91,203 +90,134 @@ module fx_update_slot
     input logic mem_upd_limbo_reserve_ok,
 
     // Slot fields
-    output logic                                      slot_top_free,
-    output logic                                      slot_top_pass,
-    output logic                                      slot_top_wake_error,
-    output logic [ CtxIdWidth-1:0]                    slot_ctx,
-    output logic [  KindWidth-1:0]                    slot_kind,
-    output logic [TreeIdWidth-1:0]                    slot_tree,
-    output logic [   KeyWidth-1:0]                    slot_key,
-    output logic [ ValueWidth-1:0]                    slot_value,
-    output logic [ ValueWidth-1:0]                    slot_old_value,
-    output logic                                      slot_no_space,
-    output logic [HeightWidth-1:0]                    slot_height,
-    output logic [ LevelWidth-1:0]                    slot_level,
-    output logic [ LevelWidth-1:0]                    slot_work_level,
-    output logic [NodeIdWidth-1:0]                    slot_next_id,
-    output logic [HeightWidth-1:0]                    slot_goal,
-    output logic [HeightWidth-1:0]                    slot_target,
-    output logic [HeightWidth-1:0]                    slot_node_held,
-    output logic [HeightWidth-1:0]                    slot_limbo_held,
-    output logic                                      slot_unreserve_part,
-    output logic [  MaxHeight-1:0][  NodeIdWidth-1:0] slot_path_id,
-    output logic [  MaxHeight-1:0][EntryIdxWidth-1:0] slot_path_index,
-    output logic [  MaxHeight-1:0][    FillWidth-1:0] slot_path_fill,
-    output logic [NodeIdWidth-1:0]                    slot_sibling_id,
-    output logic                                      slot_sibling_left
+    output logic                                          slot_top_free,
+    output logic                                          slot_top_pass,
+    output logic                                          slot_top_wake_error,
+    output logic [     CtxIdWidth-1:0]                    slot_ctx,
+    output logic [UpdateKindWidth-1:0]                    slot_kind,
+    output logic [    TreeIdWidth-1:0]                    slot_tree,
+    output logic [       KeyWidth-1:0]                    slot_key,
+    output logic [     ValueWidth-1:0]                    slot_value,
+    output logic [     ValueWidth-1:0]                    slot_old_value,
+    output logic                                          slot_no_space,
+    output logic [    HeightWidth-1:0]                    slot_height,
+    output logic [     LevelWidth-1:0]                    slot_level,
+    output logic [     LevelWidth-1:0]                    slot_work_level,
+    output logic [    NodeIdWidth-1:0]                    slot_next_id,
+    output logic [    HeightWidth-1:0]                    slot_goal,
+    output logic [    HeightWidth-1:0]                    slot_target,
+    output logic [    HeightWidth-1:0]                    slot_node_held,
+    output logic [    HeightWidth-1:0]                    slot_limbo_held,
+    output logic                                          slot_unreserve_part,
+    output logic [      MaxHeight-1:0][  NodeIdWidth-1:0] slot_path_id,
+    output logic [      MaxHeight-1:0][EntryIdxWidth-1:0] slot_path_index,
+    output logic [      MaxHeight-1:0][    FillWidth-1:0] slot_path_fill,
+    output logic [    NodeIdWidth-1:0]                    slot_sibling_id,
+    output logic                                          slot_sibling_left
 );
 
-  localparam int unsigned EntryAnchor = 0;
-  localparam int unsigned EntrySibling = 9;
   localparam logic [Entries-1:0] LeafEntry = Entries'(1) << 1;
-  localparam logic [Entries-1:0] LeafWritten = Entries'(1) << EntryAnchor | Entries'(1) << 1 |
-      Entries'(1) << EntrySibling;
-
-  localparam logic [KindWidth-1:0] KindOverwrite = 2'd0;
-  localparam logic [KindWidth-1:0] KindInsert = 2'd1;
-  localparam logic [KindWidth-1:0] KindDelete = 2'd2;
-
-  typedef enum logic [4:0] {
-    SlotFree,
-    SlotAnchorTry,
-    SlotLatchWait,
-    SlotTreeRead,
-    SlotTreeWait,
-    SlotNodeTry,
-    SlotRead,
-    SlotReadWait,
-    SlotMissWait,
-    SlotReserve,
-    SlotRelease,
-    SlotNext,
-    SlotLeaf,
-    SlotQuiet,
-    SlotLimbo,
-    SlotSiblingTry,
-    SlotModifyWait,
-    SlotModify,
-    SlotEditRead,
-    SlotEditWait,
-    SlotEditMiss,
-    SlotEditRun,
-    SlotUnreserve,
-    SlotResult,
-    SlotHalt
-  } fx_slot_state_e;
+  localparam logic [Entries-1:0] LeafWritten = Entries'(1) << LatchEntryAnchor |
+      Entries'(1) << 1 | Entries'(1) << LatchEntrySibling;
 
   // Slot registers
-  fx_slot_state_e                                      state_q;
-  fx_slot_state_e                                      after_q;
-  logic           [ CtxIdWidth-1:0]                    ctx_q;
-  logic           [  KindWidth-1:0]                    kind_q;
-  logic           [TreeIdWidth-1:0]                    tree_q;
-  logic           [   KeyWidth-1:0]                    key_q;
-  logic           [ ValueWidth-1:0]                    value_q;
-  logic           [ ValueWidth-1:0]                    old_value_q;
-  logic           [HeightWidth-1:0]                    height_q;
-  logic           [ LevelWidth-1:0]                    level_q;
-  logic           [ LevelWidth-1:0]                    work_level_q;
-  logic           [NodeIdWidth-1:0]                    next_id_q;
-  logic           [HeightWidth-1:0]                    target_q;
-  logic           [HeightWidth-1:0]                    node_held_q;
-  logic           [HeightWidth-1:0]                    limbo_held_q;
-  logic                                                no_space_q;
-  logic           [    Entries-1:0]                    plain_q;
-  logic           [    Entries-1:0]                    count_q;
-  logic                                                pass_q;
-  logic                                                edit_finished_q;
-
-  // Latched path
-  logic           [  MaxHeight-1:0][  NodeIdWidth-1:0] path_id_q;
-  logic           [  MaxHeight-1:0][EntryIdxWidth-1:0] path_index_q;
-  logic           [  MaxHeight-1:0][    FillWidth-1:0] path_fill_q;
-  logic           [  MaxHeight-1:0][  NodeIdWidth-1:0] path_left_q;
-  logic           [  MaxHeight-1:0][  NodeIdWidth-1:0] path_right_q;
-  logic           [  MaxHeight-1:0]                    path_has_left_q;
+  fx_update_slot_state_e                       state_q;
+  fx_update_slot_state_e                       after_q;
+  logic                  [     CtxIdWidth-1:0] ctx_q;
+  logic                  [UpdateKindWidth-1:0] kind_q;
+  logic                  [    TreeIdWidth-1:0] tree_q;
+  logic                  [       KeyWidth-1:0] key_q;
+  logic                  [     ValueWidth-1:0] value_q;
+  logic                  [     ValueWidth-1:0] old_value_q;
+  logic                  [    HeightWidth-1:0] height_q;
+  logic                  [     LevelWidth-1:0] level_q;
+  logic                  [     LevelWidth-1:0] work_level_q;
+  logic                  [    NodeIdWidth-1:0] next_id_q;
+  logic                  [    HeightWidth-1:0] target_q;
+  logic                  [    HeightWidth-1:0] node_held_q;
+  logic                  [    HeightWidth-1:0] limbo_held_q;
+  logic                                        no_space_q;
+  logic                  [        Entries-1:0] plain_q;
+  logic                  [        Entries-1:0] count_q;
+  logic                                        pass_q;
+  logic                                        edit_finished_q;
 
   // Decisions
-  logic           [HeightWidth-1:0]                    need;
-  logic           [HeightWidth-1:0]                    goal;
-  logic           [    Entries-1:0]                    above;
-  logic           [NodeIdWidth-1:0]                    sibling_id;
-  logic                                                sibling_left;
-  logic           [ EntryWidth-1:0]                    count_pick;
-  logic           [ EntryWidth-1:0]                    plain_pick;
-  logic                                                safe_visit;
-  logic                                                underflow_leaf;
-  logic                                                leaf_only;
-  logic                                                visit_leaf_only;
-  logic                                                edit_wait;
-  logic                                                edit_remove;
-  logic                                                wake_error;
+  logic                  [    HeightWidth-1:0] need;
+  logic                                        path_record;
+  logic                  [    HeightWidth-1:0] goal;
+  logic                  [        Entries-1:0] above;
+  logic                                        safe_visit;
+  logic                                        underflow_leaf;
+  logic                                        leaf_only;
+  logic                                        visit_leaf_only;
+  logic                                        edit_wait;
+  logic                                        wake_error;
 
-  function automatic logic [EntryWidth-1:0] fx_lowest(input logic [Entries-1:0] mask);
-    logic [EntryWidth-1:0] index;
-    index = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (mask[e]) index = EntryWidth'(e);
-    end
-    return index;
-  endfunction
+  // Path record and decisions
+  assign path_record = (state_q == SlotReadWait) && visit_slot_valid_s1 &&
+      (visit_slot_outcome_s1 == RspHit) && visit_slot_ok_s1;
 
-  // Need, safety and wants
-  always_comb begin
-    // Exact node need at the leaf: one per full level from the leaf up, one more at the root
-    need = '0;
-    if (kind_q == KindInsert) begin
-      if (height_q == '0) begin
-        need = HeightWidth'(1);
-      end else begin
-        for (int l = MaxHeight - 1; l >= 0; l--) begin
-          if (HeightWidth'(l) < height_q) begin
-            if (path_fill_q[l] == FillWidth'(NodeEntries)) need = need + HeightWidth'(1);
-            else need = '0;
-          end
-        end
-        if (need == height_q) need = need + HeightWidth'(1);
-      end
-    end
-    goal = (state_q == SlotLeaf) ? need : target_q;
+  fx_update_slot_path u_path (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .slot_path_kind          (kind_q),
+      .slot_path_height        (height_q),
+      .slot_path_level         (level_q),
+      .slot_path_work_level    (work_level_q),
+      .slot_path_next_id       (next_id_q),
+      .slot_path_record        (path_record),
+      .visit_path_fill_s1      (visit_slot_fill_s1),
+      .visit_path_index_s1     (visit_slot_index_s1),
+      .visit_path_sibling_s1   (visit_slot_sibling_s1),
+      .visit_path_has_left_s1  (visit_slot_has_left_s1),
+      .path_slot_id            (slot_path_id),
+      .path_slot_index         (slot_path_index),
+      .path_slot_fill          (slot_path_fill),
+      .path_slot_need          (need),
+      .path_slot_sibling_id    (slot_sibling_id),
+      .path_slot_sibling_left  (slot_sibling_left),
+      .path_slot_underflow_leaf(underflow_leaf),
+      .path_slot_leaf_only     (leaf_only)
+  );
 
-    for (int e = 0; e < Entries; e++) above[e] = 1'b0;
-    for (int l = 0; l < MaxHeight; l++) above[1+l] = LevelWidth'(l) > level_q;
-
-    sibling_left = path_has_left_q[work_level_q+LevelWidth'(1)];
-    sibling_id = sibling_left ? path_left_q[work_level_q+LevelWidth'(1)] :
-        path_right_q[work_level_q+LevelWidth'(1)];
-    underflow_leaf = (kind_q == KindDelete) && (height_q > HeightWidth'(1)) &&
-        (path_fill_q[0] == FillWidth'(MinFill));
-
-    // Edits that stay inside a non-root leaf, or a root leaf that keeps a key
-    unique case (kind_q)
-      KindOverwrite: leaf_only = height_q != '0;
-      KindInsert: leaf_only = (height_q != '0) && (path_fill_q[0] < FillWidth'(NodeEntries));
-      default: leaf_only = (height_q > HeightWidth'(1)) && (path_fill_q[0] > FillWidth'(MinFill));
-    endcase
-    edit_wait = (state_q == SlotEditWait) || ((state_q == SlotReadWait) && (level_q == '0));
-    unique case (kind_q)
-      KindOverwrite: visit_leaf_only = 1'b1;
-      KindInsert: visit_leaf_only = visit_slot_fill_s1 < FillWidth'(NodeEntries);
-      default:
-      visit_leaf_only = (height_q > HeightWidth'(1)) && (visit_slot_fill_s1 > FillWidth'(MinFill));
-    endcase
-    edit_remove = (kind_q == KindDelete);
-
-    unique case (kind_q)
-      KindOverwrite: safe_visit = 1'b1;
-      KindInsert: safe_visit = visit_slot_fill_s1 < FillWidth'(NodeEntries);
-      default: begin
-        if (HeightWidth'(level_q) + HeightWidth'(1) != height_q) begin
-          safe_visit = visit_slot_fill_s1 > FillWidth'(MinFill);
-        end else if (level_q == '0) begin
-          safe_visit = visit_slot_fill_s1 >= FillWidth'(2);
-        end else begin
-          safe_visit = visit_slot_fill_s1 > FillWidth'(2);
-        end
-      end
-    endcase
-
-    slot_ports_want_try = (state_q == SlotAnchorTry) || (state_q == SlotNodeTry) ||
-        (state_q == SlotSiblingTry) || ((state_q == SlotNext) && (level_q != '0));
-    slot_ports_want_tree = (state_q == SlotTreeRead);
-    // Leaf reads hold back while the structural engine waits for the datapath
-    slot_ports_want_read = (state_q == SlotRead) ||
-        ((state_q == SlotEditRead) && !mod_slot_cmd_valid);
-    slot_ports_want_reserve = ((state_q == SlotReserve) || (state_q == SlotLeaf)) &&
-        (goal > node_held_q);
-    slot_ports_want_unreserve = (((state_q == SlotReserve) || (state_q == SlotLeaf)) &&
-        (goal < node_held_q)) || (((state_q == SlotUnreserve) ||
-        (state_q == SlotQuiet)) && (node_held_q != '0));
-    slot_ports_want_limbo = (state_q == SlotLimbo);
-    slot_ports_want_limbo_return = (state_q == SlotUnreserve) && (limbo_held_q != '0);
-    slot_ports_want_count = (state_q == SlotRelease) && (count_q != '0);
-    slot_ports_want_plain = (state_q == SlotRelease) && (plain_q != '0);
-    slot_ports_want_token = (state_q == SlotModifyWait);
-    slot_ports_want_result = (state_q == SlotResult);
-    count_pick = fx_lowest(count_q);
-    plain_pick = fx_lowest(plain_q);
-  end
-
+  fx_update_slot_decide u_decide (
+      .slot_decide_state             (state_q),
+      .slot_decide_kind              (kind_q),
+      .slot_decide_tree              (tree_q),
+      .slot_decide_height            (height_q),
+      .slot_decide_level             (level_q),
+      .slot_decide_next_id           (next_id_q),
+      .slot_decide_target            (target_q),
+      .slot_decide_node_held         (node_held_q),
+      .slot_decide_limbo_held        (limbo_held_q),
+      .slot_decide_plain             (plain_q),
+      .slot_decide_count             (count_q),
+      .path_decide_need              (need),
+      .path_decide_sibling_id        (slot_sibling_id),
+      .visit_decide_fill_s1          (visit_slot_fill_s1),
+      .mod_decide_cmd_valid          (mod_slot_cmd_valid),
+      .decide_slot_goal              (goal),
+      .decide_slot_above             (above),
+      .decide_slot_visit_leaf_only   (visit_leaf_only),
+      .decide_slot_safe_visit        (safe_visit),
+      .decide_slot_edit_wait         (edit_wait),
+      .decide_ports_want_try         (slot_ports_want_try),
+      .decide_ports_want_tree        (slot_ports_want_tree),
+      .decide_ports_want_read        (slot_ports_want_read),
+      .decide_ports_want_reserve     (slot_ports_want_reserve),
+      .decide_ports_want_unreserve   (slot_ports_want_unreserve),
+      .decide_ports_want_limbo       (slot_ports_want_limbo),
+      .decide_ports_want_limbo_return(slot_ports_want_limbo_return),
+      .decide_ports_want_count       (slot_ports_want_count),
+      .decide_ports_want_plain       (slot_ports_want_plain),
+      .decide_ports_want_token       (slot_ports_want_token),
+      .decide_ports_want_result      (slot_ports_want_result),
+      .decide_ports_count_pick       (slot_ports_count_pick),
+      .decide_latch_plain_pick       (slot_latch_plain_pick),
+      .decide_latch_try_entry        (slot_latch_try_entry),
+      .decide_latch_try_key          (slot_latch_try_key)
+  );
 
   // Wakes of slots parked on a cache miss
   always_comb begin
@@ -326,9 +256,9 @@ module fx_update_slot
             key_q <= disp_upd_start.op.key;
             value_q <= disp_upd_start.op.value;
             old_value_q <= disp_upd_start.old_value;
-            if (disp_upd_start.op.opcode == OpDelete) kind_q <= KindDelete;
-            else if (disp_upd_start.found) kind_q <= KindOverwrite;
-            else kind_q <= KindInsert;
+            if (disp_upd_start.op.opcode == OpDelete) kind_q <= UpdateDelete;
+            else if (disp_upd_start.found) kind_q <= UpdateOverwrite;
+            else kind_q <= UpdateInsert;
             node_held_q <= '0;
             limbo_held_q <= '0;
             no_space_q <= 1'b0;
@@ -367,7 +297,7 @@ module fx_update_slot
             height_q  <= cache_slot_tree_height;
             level_q   <= LevelWidth'(cache_slot_tree_height - HeightWidth'(1));
             next_id_q <= cache_slot_tree_root;
-            if (kind_q == KindDelete && cache_slot_tree_height > limbo_held_q) begin
+            if (kind_q == UpdateDelete && cache_slot_tree_height > limbo_held_q) begin
               // The tree grew since the limbo reservation, so we drop the anchor and reserve more
               target_q <= cache_slot_tree_height;
               plain_q  <= latch_slot_held;
@@ -400,7 +330,7 @@ module fx_update_slot
                   // The leaf is safe, so the ancestors go while its edit is in the datapath
                   plain_q <= latch_slot_held & ~LeafEntry;
                   count_q <= '0;
-                  if (kind_q != KindOverwrite) begin
+                  if (kind_q != UpdateOverwrite) begin
                     plain_q <= latch_slot_held & LeafWritten & ~LeafEntry;
                     count_q <= latch_slot_held & ~LeafWritten;
                   end
@@ -408,7 +338,7 @@ module fx_update_slot
                   state_q <= SlotRelease;
                 end else begin
                   next_id_q <= visit_slot_child_s1;
-                  target_q  <= (kind_q == KindInsert) ? HeightWidth'(level_q) : '0;
+                  target_q  <= (kind_q == UpdateInsert) ? HeightWidth'(level_q) : '0;
                   state_q   <= safe_visit ? SlotReserve : SlotNext;
                 end
               end
@@ -431,10 +361,10 @@ module fx_update_slot
           if (goal == node_held_q || ports_slot_grant_unreserve ||
               (ports_slot_grant_reserve && mem_upd_reserve_ok)) begin
             node_held_q <= goal;
-            plain_q <= latch_slot_held & (above | (Entries'(1) << EntryAnchor));
+            plain_q <= latch_slot_held & (above | (Entries'(1) << LatchEntryAnchor));
             count_q <= '0;
-            if (kind_q != KindOverwrite) begin
-              plain_q <= latch_slot_held & (Entries'(1) << EntryAnchor);
+            if (kind_q != UpdateOverwrite) begin
+              plain_q <= latch_slot_held & (Entries'(1) << LatchEntryAnchor);
               count_q <= latch_slot_held & above;
             end
             after_q <= SlotNext;
@@ -458,7 +388,7 @@ module fx_update_slot
               (ports_slot_grant_reserve && mem_upd_reserve_ok)) begin
             node_held_q <= goal;
             work_level_q <= '0;
-            next_id_q <= path_id_q[0];
+            next_id_q <= slot_path_id[0];
             if (underflow_leaf) state_q <= SlotSiblingTry;
             else if (leaf_only) state_q <= SlotEditRead;
             else state_q <= SlotModifyWait;
@@ -535,7 +465,7 @@ module fx_update_slot
           if (edit_finished_q || (edit_slot_done)) begin
             plain_q <= latch_slot_held;
             count_q <= '0;
-            if (kind_q != KindOverwrite) begin
+            if (kind_q != UpdateOverwrite) begin
               plain_q <= latch_slot_held & LeafWritten;
               count_q <= latch_slot_held & ~LeafWritten;
             end
@@ -545,8 +475,8 @@ module fx_update_slot
         end
 
         SlotRelease: begin
-          if (ports_slot_grant_count) count_q[count_pick] <= 1'b0;
-          if (ports_slot_grant_plain) plain_q[plain_pick] <= 1'b0;
+          if (ports_slot_grant_count) count_q[slot_ports_count_pick] <= 1'b0;
+          if (ports_slot_grant_plain) plain_q[slot_latch_plain_pick] <= 1'b0;
           if (plain_q == '0 && count_q == '0 && !ports_slot_count_busy) begin
             state_q <= after_q;
           end
@@ -592,45 +522,6 @@ module fx_update_slot
     end
   end
 
-  // Path records, reset so that the datapath never sees unknown ids of unused levels
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      path_id_q <= '0;
-      path_index_q <= '0;
-      path_fill_q <= '0;
-      path_left_q <= '0;
-      path_right_q <= '0;
-      path_has_left_q <= '0;
-    end else begin
-      if (state_q == SlotReadWait && visit_slot_valid_s1 &&
-        visit_slot_outcome_s1 == RspHit && visit_slot_ok_s1) begin
-        path_id_q[level_q] <= next_id_q;
-        path_index_q[level_q] <= visit_slot_index_s1;
-        path_fill_q[level_q] <= visit_slot_fill_s1;
-        path_left_q[level_q] <= visit_slot_left_s1;
-        path_right_q[level_q] <= visit_slot_right_s1;
-        path_has_left_q[level_q] <= visit_slot_has_left_s1;
-      end
-    end
-  end
-
-  // Latch try of this slot
-  always_comb begin
-    slot_latch_try_entry = EntryWidth'(EntrySibling);
-    slot_latch_try_key   = {1'b0, sibling_id};
-    if (state_q == SlotAnchorTry) begin
-      slot_latch_try_entry = EntryWidth'(EntryAnchor);
-      slot_latch_try_key   = {1'b1, (NodeIdWidth - TreeIdWidth)'(0), tree_q};
-    end else if (state_q == SlotNodeTry) begin
-      slot_latch_try_entry = EntryWidth'(1) + EntryWidth'(level_q);
-      slot_latch_try_key   = {1'b0, next_id_q};
-    end else if (state_q == SlotNext) begin
-      // The try of the level below, asked for one cycle early
-      slot_latch_try_entry = EntryWidth'(level_q);
-      slot_latch_try_key   = {1'b0, next_id_q};
-    end
-  end
-
   // Slot fields
   assign slot_top_free = (state_q == SlotFree);
   assign slot_top_pass = pass_q;
@@ -651,16 +542,9 @@ module fx_update_slot
   assign slot_node_held = node_held_q;
   assign slot_limbo_held = limbo_held_q;
   assign slot_unreserve_part = (state_q == SlotReserve) || (state_q == SlotLeaf);
-  assign slot_path_id = path_id_q;
-  assign slot_path_index = path_index_q;
-  assign slot_path_fill = path_fill_q;
-  assign slot_sibling_id = sibling_id;
-  assign slot_sibling_left = sibling_left;
-  assign slot_ports_count_pick = count_pick;
-  assign slot_latch_plain_pick = plain_pick;
   assign slot_edit_wait = edit_wait;
   assign slot_edit_reread = (state_q == SlotEditWait);
-  assign slot_edit_remove = edit_remove;
+  assign slot_edit_remove = (kind_q == UpdateDelete);
   assign slot_edit_leaf_only = visit_leaf_only;
 
 endmodule

@@ -1,7 +1,7 @@
 // Check of one latched node read in pass two. It validates the node against
 // the slot's tree, level and key, picks the entry on the key's path and the
-// ids of both neighbours of that entry, and registers the result for the
-// slot in the cycle after the response.
+// id of its sibling (the left neighbour if there is one, else the right), and
+// registers the result for the slot in the cycle after the response.
 module fx_update_visit
   import fx_pkg::*;
 #(
@@ -25,8 +25,7 @@ module fx_update_visit
     output logic         [    FillWidth-1:0] visit_slot_fill_s1,
     output logic         [EntryIdxWidth-1:0] visit_slot_index_s1,
     output logic         [  NodeIdWidth-1:0] visit_slot_child_s1,
-    output logic         [  NodeIdWidth-1:0] visit_slot_left_s1,
-    output logic         [  NodeIdWidth-1:0] visit_slot_right_s1,
+    output logic         [  NodeIdWidth-1:0] visit_slot_sibling_s1,
     output logic                             visit_slot_has_left_s1
 );
 
@@ -43,6 +42,7 @@ module fx_update_visit
   logic     [  NodeIdWidth-1:0] child;
   logic     [  NodeIdWidth-1:0] left;
   logic     [  NodeIdWidth-1:0] right;
+  logic     [  NodeIdWidth-1:0] sibling;
   logic                         has_left;
   logic                         is_update;
   logic                         capture;
@@ -81,6 +81,7 @@ module fx_update_visit
     end
     if (pick == '0) child = node.entries[0].value[NodeIdWidth-1:0];
     has_left = (index != '0);
+    sibling  = has_left ? left : right;
   end
 
   // Header checks
@@ -107,8 +108,7 @@ module fx_update_visit
       visit_slot_fill_s1 <= '0;
       visit_slot_index_s1 <= '0;
       visit_slot_child_s1 <= '0;
-      visit_slot_left_s1 <= '0;
-      visit_slot_right_s1 <= '0;
+      visit_slot_sibling_s1 <= '0;
       visit_slot_has_left_s1 <= 1'b0;
     end else if (capture) begin
       visit_slot_slot_s1 <= slot;
@@ -117,8 +117,7 @@ module fx_update_visit
       visit_slot_fill_s1 <= node.header.fill;
       visit_slot_index_s1 <= index;
       visit_slot_child_s1 <= child;
-      visit_slot_left_s1 <= left;
-      visit_slot_right_s1 <= right;
+      visit_slot_sibling_s1 <= sibling;
       visit_slot_has_left_s1 <= has_left;
     end
   end
