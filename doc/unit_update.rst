@@ -18,7 +18,7 @@ followed as they stand there.
    * - File
      - Contents
    * - ``fx_update.sv``
-     - Slot instances, the latch try and release ports, the pass mask
+     - Slot and unit instances, the pass mask and the fatal pulse
    * - ``fx_update_slot.sv``
      - State machine and registers of one slot
    * - ``fx_update_slot_path.sv``
@@ -27,8 +27,8 @@ followed as they stand there.
      - Port wants, safety, reservation goal and latch try of one slot
    * - ``fx_update_ports.sv``
      - Slot age, arbitration of the shared ports, the tree read pipe, the
-       node request, count-add and result registers, reservations and the
-       structural engine token
+       node request, count-add and result registers, the latch try and
+       release registers, reservations and the structural engine token
    * - ``fx_update_latch.sv``
      - Latch table of ten entries per slot, parking and hand-off
    * - ``fx_update_visit.sv``

@@ -64,10 +64,10 @@ module fx_update
 
   localparam int unsigned Slots = NumUpdateSlots;
   localparam int unsigned SlotWidth = $clog2(NumUpdateSlots);
-  localparam int unsigned Entries = 10;
-  localparam int unsigned EntryWidth = 4;
+  localparam int unsigned Entries = LatchEntries;
+  localparam int unsigned EntryWidth = LatchEntryWidth;
   localparam int unsigned LatchKeyWidth = NodeIdWidth + 1;
-  localparam int unsigned KindWidth = 2;
+  localparam int unsigned KindWidth = UpdateKindWidth;
 
   // Slot fields
   logic              [        Slots-1:0]                                       free_slot;
@@ -129,9 +129,6 @@ module fx_update
   logic              [        Slots-1:0]                                       grant_token;
   logic              [        Slots-1:0]                                       grant_result;
   logic              [        Slots-1:0]                                       count_busy;
-  logic                                                                        count_accept;
-  logic              [    SlotWidth-1:0]                                       count_slot;
-  logic              [   EntryWidth-1:0]                                       count_entry;
   logic                                                                        tree_data_valid;
   logic              [    SlotWidth-1:0]                                       tree_data_slot;
   logic                                                                        token_start;
@@ -140,24 +137,15 @@ module fx_update
   // Start, latches and releases
   logic                                                                        start_fire;
   logic              [    SlotWidth-1:0]                                       start_slot;
-  logic              [        Slots-1:0]                                       try_open;
-  logic              [        Slots-1:0]                                       try_pick;
-  logic              [    SlotWidth-1:0]                                       try_pick_slot;
-  logic                                                                        try_valid_q;
-  logic              [    SlotWidth-1:0]                                       try_slot_q;
-  logic              [   EntryWidth-1:0]                                       try_entry_q;
-  logic              [LatchKeyWidth-1:0]                                       try_key_q;
+  logic                                                                        try_valid;
+  logic              [    SlotWidth-1:0]                                       try_slot;
+  logic              [   EntryWidth-1:0]                                       try_entry;
+  logic              [LatchKeyWidth-1:0]                                       try_key;
   logic                                                                        try_granted;
-  logic                                                                        release_pick_valid;
-  logic              [    SlotWidth-1:0]                                       release_pick_slot;
-  logic              [   EntryWidth-1:0]                                       release_pick_entry;
-  logic                                                                        release_valid_q;
-  logic              [    SlotWidth-1:0]                                       release_slot_q;
-  logic              [   EntryWidth-1:0]                                       release_entry_q;
-  logic              [LatchKeyWidth-1:0]                                       release_key_q;
-  logic              [    SlotWidth-1:0]                                       plain_slot;
-  logic              [LatchKeyWidth-1:0]                                       plain_key;
-  logic              [LatchKeyWidth-1:0]                                       count_key;
+  logic                                                                        release_valid;
+  logic              [    SlotWidth-1:0]                                       release_slot;
+  logic              [   EntryWidth-1:0]                                       release_entry;
+  logic              [LatchKeyWidth-1:0]                                       release_key;
   logic                                                                        handoff_valid;
   logic              [    SlotWidth-1:0]                                       handoff_slot;
   logic              [        Slots-1:0][      Entries-1:0]                    held;
@@ -202,15 +190,6 @@ module fx_update
 
   logic                                                                        fatal_q;
   logic              [  NumContexts-1:0]                                       pass_mask;
-
-  function automatic logic [SlotWidth-1:0] fx_slot_of(input logic [Slots-1:0] onehot);
-    logic [SlotWidth-1:0] index;
-    index = '0;
-    for (int s = 0; s < Slots; s++) begin
-      if (onehot[s]) index = SlotWidth'(s);
-    end
-    return index;
-  endfunction
 
   // Start
   assign busy_slot = ~free_slot;
@@ -324,7 +303,7 @@ module fx_update
       .slot_ports_start_slot        (start_slot),
       .slot_ports_busy              (busy_slot),
       .ports_slot_older             (older),
-      .slot_ports_want_try          (try_open),
+      .slot_ports_want_try          (want_try),
       .slot_ports_want_tree         (want_tree),
       .slot_ports_want_read         (want_read),
       .slot_ports_want_reserve      (want_reserve),
@@ -335,7 +314,7 @@ module fx_update
       .slot_ports_want_plain        (want_plain),
       .slot_ports_want_token        (want_token),
       .slot_ports_want_result       (want_result),
-      .ports_slot_grant_try         (try_pick),
+      .ports_slot_grant_try         (grant_try),
       .ports_slot_grant_tree        (grant_tree),
       .ports_slot_grant_read        (grant_read),
       .ports_slot_grant_reserve     (grant_reserve),
@@ -361,6 +340,18 @@ module fx_update
       .slot_ports_unreserve_part    (unreserve_part),
       .slot_ports_target            (target),
       .slot_ports_limbo_held        (limbo_held),
+      .slot_ports_try_entry         (slot_try_entry),
+      .slot_ports_try_key           (slot_try_key),
+      .slot_ports_plain_pick        (plain_pick),
+      .latch_ports_key              (latch_key),
+      .ports_latch_try_valid        (try_valid),
+      .ports_latch_try_slot         (try_slot),
+      .ports_latch_try_entry        (try_entry),
+      .ports_latch_try_key          (try_key),
+      .ports_latch_release_valid    (release_valid),
+      .ports_latch_release_slot     (release_slot),
+      .ports_latch_release_entry    (release_entry),
+      .ports_latch_release_key      (release_key),
       .mod_ports_req_valid          (mod_req_valid),
       .mod_ports_req_id             (mod_req_id),
       .ports_mod_req_taken          (mod_req_taken),
@@ -377,9 +368,6 @@ module fx_update
       .upd_cache_count_add_valid    (upd_cache_count_add_valid),
       .upd_cache_count_add          (upd_cache_count_add),
       .cache_upd_count_add_ready    (cache_upd_count_add_ready),
-      .ports_slot_count_accept      (count_accept),
-      .ports_slot_count_slot        (count_slot),
-      .ports_slot_count_entry       (count_entry),
       .ports_slot_count_busy        (count_busy),
       .upd_mem_reserve_valid        (upd_mem_reserve_valid),
       .upd_mem_reserve_count        (upd_mem_reserve_count),
@@ -394,75 +382,18 @@ module fx_update
       .disp_upd_result_ready        (disp_upd_result_ready)
   );
 
-  // Latch try
-  // Latch try register
-  //
-  // The oldest slot that wants a try is loaded here and tries in the next cycle, when the
-  // register is its grant. A slot in SlotNext already asks for the try of the level below,
-  // so a traversal loses no cycle. The slot in the register is not picked again.
-  assign grant_try = try_valid_q ? (Slots'(1) << try_slot_q) : '0;
-  assign try_open = want_try & ~grant_try;
-  assign try_pick_slot = fx_slot_of(try_pick);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      try_valid_q <= 1'b0;
-      try_slot_q  <= '0;
-      try_entry_q <= '0;
-      try_key_q   <= '0;
-    end else begin
-      try_valid_q <= try_pick != '0;
-      if (try_pick != '0) begin
-        try_slot_q  <= try_pick_slot;
-        try_entry_q <= slot_try_entry[try_pick_slot];
-        try_key_q   <= slot_try_key[try_pick_slot];
-      end
-    end
-  end
-
-  // Release port
-  assign plain_slot = fx_slot_of(grant_plain);
-  assign release_pick_valid = count_accept || (grant_plain != '0);
-  assign release_pick_slot = count_accept ? count_slot : plain_slot;
-  assign release_pick_entry = count_accept ? count_entry : plain_pick[plain_slot];
-
-  // The released key is read from the table at the pick, from the count-add register or from
-  // the plain grant, and travels with the release. The entry stays held until the release
-  // leaves the register, so the key cannot change in between.
-  assign count_key = latch_key[count_slot][count_entry];
-  assign plain_key = latch_key[plain_slot][plain_pick[plain_slot]];
-
-  // The release reaches the latch table a cycle after its grant, which keeps the slot
-  // arbitration out of the table's handoff path. A slot leaves its release state only
-  // after its last release has left this register.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid_q <= 1'b0;
-      release_slot_q  <= '0;
-      release_entry_q <= '0;
-      release_key_q   <= '0;
-    end else begin
-      release_valid_q <= release_pick_valid;
-      if (release_pick_valid) begin
-        release_slot_q  <= release_pick_slot;
-        release_entry_q <= release_pick_entry;
-        release_key_q   <= count_accept ? count_key : plain_key;
-      end
-    end
-  end
-
   fx_update_latch u_latch (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .slot_latch_try_valid    (try_valid_q),
-      .slot_latch_try_slot     (try_slot_q),
-      .slot_latch_try_entry    (try_entry_q),
-      .slot_latch_try_key      (try_key_q),
+      .slot_latch_try_valid    (try_valid),
+      .slot_latch_try_slot     (try_slot),
+      .slot_latch_try_entry    (try_entry),
+      .slot_latch_try_key      (try_key),
       .latch_slot_try_granted  (try_granted),
-      .slot_latch_release_valid(release_valid_q),
-      .slot_latch_release_slot (release_slot_q),
-      .slot_latch_release_entry(release_entry_q),
-      .slot_latch_release_key  (release_key_q),
+      .slot_latch_release_valid(release_valid),
+      .slot_latch_release_slot (release_slot),
+      .slot_latch_release_entry(release_entry),
+      .slot_latch_release_key  (release_key),
       .slot_latch_older        (older),
       .latch_slot_handoff_valid(handoff_valid),
       .latch_slot_handoff_slot (handoff_slot),

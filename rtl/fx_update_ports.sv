@@ -1,14 +1,17 @@
 // Shared ports of the update slots. Each port goes to the oldest slot that
 // wants it, by an age matrix written when a slot starts. The ports with a
 // ready (node requests, count-adds, results) go through registers, so a
-// request never changes while it waits.
+// request never changes while it waits, and so do the latch tries and
+// releases, which keeps the arbitration out of the latch table's paths.
 module fx_update_ports
   import fx_pkg::*;
+  import fx_update_pkg::*;
 #(
     localparam int unsigned Slots = NumUpdateSlots,
     localparam int unsigned SlotWidth = $clog2(NumUpdateSlots),
-    localparam int unsigned EntryWidth = 4,
-    localparam int unsigned KindWidth = 2
+    localparam int unsigned Entries = LatchEntries,
+    localparam int unsigned EntryWidth = LatchEntryWidth,
+    localparam int unsigned LatchKeyWidth = NodeIdWidth + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,21 +47,35 @@ module fx_update_ports
     output logic [Slots-1:0] ports_slot_grant_result,
 
     // Slot fields the ports carry
-    input logic [Slots-1:0][ CtxIdWidth-1:0]                    slot_ports_ctx,
-    input logic [Slots-1:0][  KindWidth-1:0]                    slot_ports_kind,
-    input logic [Slots-1:0][TreeIdWidth-1:0]                    slot_ports_tree,
-    input logic [Slots-1:0][   KeyWidth-1:0]                    slot_ports_key,
-    input logic [Slots-1:0][ ValueWidth-1:0]                    slot_ports_old_value,
-    input logic [Slots-1:0]                                     slot_ports_no_space,
-    input logic [Slots-1:0][NodeIdWidth-1:0]                    slot_ports_next_id,
-    input logic [Slots-1:0][  MaxHeight-1:0][  NodeIdWidth-1:0] slot_ports_path_id,
-    input logic [Slots-1:0][  MaxHeight-1:0][EntryIdxWidth-1:0] slot_ports_path_index,
-    input logic [Slots-1:0][ EntryWidth-1:0]                    slot_ports_count_pick,
-    input logic [Slots-1:0][HeightWidth-1:0]                    slot_ports_goal,
-    input logic [Slots-1:0][HeightWidth-1:0]                    slot_ports_node_held,
-    input logic [Slots-1:0]                                     slot_ports_unreserve_part,
-    input logic [Slots-1:0][HeightWidth-1:0]                    slot_ports_target,
-    input logic [Slots-1:0][HeightWidth-1:0]                    slot_ports_limbo_held,
+    input logic [Slots-1:0][     CtxIdWidth-1:0]                    slot_ports_ctx,
+    input logic [Slots-1:0][UpdateKindWidth-1:0]                    slot_ports_kind,
+    input logic [Slots-1:0][    TreeIdWidth-1:0]                    slot_ports_tree,
+    input logic [Slots-1:0][       KeyWidth-1:0]                    slot_ports_key,
+    input logic [Slots-1:0][     ValueWidth-1:0]                    slot_ports_old_value,
+    input logic [Slots-1:0]                                         slot_ports_no_space,
+    input logic [Slots-1:0][    NodeIdWidth-1:0]                    slot_ports_next_id,
+    input logic [Slots-1:0][      MaxHeight-1:0][  NodeIdWidth-1:0] slot_ports_path_id,
+    input logic [Slots-1:0][      MaxHeight-1:0][EntryIdxWidth-1:0] slot_ports_path_index,
+    input logic [Slots-1:0][     EntryWidth-1:0]                    slot_ports_count_pick,
+    input logic [Slots-1:0][    HeightWidth-1:0]                    slot_ports_goal,
+    input logic [Slots-1:0][    HeightWidth-1:0]                    slot_ports_node_held,
+    input logic [Slots-1:0]                                         slot_ports_unreserve_part,
+    input logic [Slots-1:0][    HeightWidth-1:0]                    slot_ports_target,
+    input logic [Slots-1:0][    HeightWidth-1:0]                    slot_ports_limbo_held,
+
+    // Latch tries and releases
+    input logic [Slots-1:0][EntryWidth-1:0] slot_ports_try_entry,
+    input logic [Slots-1:0][LatchKeyWidth-1:0] slot_ports_try_key,
+    input logic [Slots-1:0][EntryWidth-1:0] slot_ports_plain_pick,
+    input logic [Slots-1:0][Entries-1:0][LatchKeyWidth-1:0] latch_ports_key,
+    output logic ports_latch_try_valid,
+    output logic [SlotWidth-1:0] ports_latch_try_slot,
+    output logic [EntryWidth-1:0] ports_latch_try_entry,
+    output logic [LatchKeyWidth-1:0] ports_latch_try_key,
+    output logic ports_latch_release_valid,
+    output logic [SlotWidth-1:0] ports_latch_release_slot,
+    output logic [EntryWidth-1:0] ports_latch_release_entry,
+    output logic [LatchKeyWidth-1:0] ports_latch_release_key,
 
     // Structural engine reads
     input  logic                   mod_ports_req_valid,
@@ -80,13 +97,10 @@ module fx_update_ports
     input  logic         cache_upd_req_ready,
 
     // Count-adds
-    output logic                           upd_cache_count_add_valid,
-    output fx_count_add_t                  upd_cache_count_add,
-    input  logic                           cache_upd_count_add_ready,
-    output logic                           ports_slot_count_accept,
-    output logic          [ SlotWidth-1:0] ports_slot_count_slot,
-    output logic          [EntryWidth-1:0] ports_slot_count_entry,
-    output logic          [     Slots-1:0] ports_slot_count_busy,
+    output logic                      upd_cache_count_add_valid,
+    output fx_count_add_t             upd_cache_count_add,
+    input  logic                      cache_upd_count_add_ready,
+    output logic          [Slots-1:0] ports_slot_count_busy,
 
     // Reservations
     output logic                   upd_mem_reserve_valid,
@@ -104,44 +118,56 @@ module fx_update_ports
     input  logic       disp_upd_result_ready
 );
 
-  localparam logic [KindWidth-1:0] KindOverwrite = 2'd0;
-  localparam logic [KindWidth-1:0] KindInsert = 2'd1;
-  localparam logic [KindWidth-1:0] KindDelete = 2'd2;
+  logic          [        Slots-1:0][    Slots-1:0] older_q;
+  logic                                             req_valid_q;
+  fx_node_req_t                                     req_q;
+  logic                                             count_valid_q;
+  logic          [    SlotWidth-1:0]                count_slot_q;
+  logic          [   EntryWidth-1:0]                count_entry_q;
+  fx_count_add_t                                    count_add_q;
+  logic                                             result_valid_q;
+  fx_result_t                                       result_q;
+  logic          [              1:0]                tree_pipe_valid_q;
+  logic          [              1:0][SlotWidth-1:0] tree_pipe_slot_q;
+  logic                                             token_start_q;
+  logic          [    SlotWidth-1:0]                token_slot_q;
+  logic                                             reserve_valid_q;
+  logic          [    SlotWidth-1:0]                reserve_slot_q;
+  logic          [  NodeIdWidth-1:0]                reserve_count_q;
+  logic                                             unreserve_valid_q;
+  logic          [  NodeIdWidth-1:0]                unreserve_count_q;
 
-  logic          [     Slots-1:0][    Slots-1:0] older_q;
-  logic                                          req_valid_q;
-  fx_node_req_t                                  req_q;
-  logic                                          count_valid_q;
-  logic          [ SlotWidth-1:0]                count_slot_q;
-  logic          [EntryWidth-1:0]                count_entry_q;
-  fx_count_add_t                                 count_add_q;
-  logic                                          result_valid_q;
-  fx_result_t                                    result_q;
-  logic          [           1:0]                tree_pipe_valid_q;
-  logic          [           1:0][SlotWidth-1:0] tree_pipe_slot_q;
-  logic                                          token_start_q;
-  logic          [ SlotWidth-1:0]                token_slot_q;
-  logic                                          reserve_valid_q;
-  logic          [ SlotWidth-1:0]                reserve_slot_q;
-  logic          [NodeIdWidth-1:0]               reserve_count_q;
-  logic                                          unreserve_valid_q;
-  logic          [NodeIdWidth-1:0]               unreserve_count_q;
-
-  logic                                          req_load;
-  logic                                          count_accept;
-  logic                                          count_load;
-  logic                                          result_load;
-  logic          [ SlotWidth-1:0]                tree_slot;
-  logic          [ SlotWidth-1:0]                read_slot;
-  logic          [ SlotWidth-1:0]                count_slot;
-  logic          [EntryWidth-1:0]                count_level;
-  logic          [     Slots-1:0]                reserve_asked;
-  logic          [     Slots-1:0]                reserve_pick;
-  logic          [ SlotWidth-1:0]                reserve_slot;
-  logic          [ SlotWidth-1:0]                unreserve_slot;
-  logic          [ SlotWidth-1:0]                limbo_slot;
-  logic          [ SlotWidth-1:0]                limbo_return_slot;
-  logic          [ SlotWidth-1:0]                result_slot;
+  logic                                             req_load;
+  logic                                             count_accept;
+  logic                                             count_load;
+  logic                                             result_load;
+  logic          [    SlotWidth-1:0]                tree_slot;
+  logic          [    SlotWidth-1:0]                read_slot;
+  logic          [    SlotWidth-1:0]                count_slot;
+  logic          [   EntryWidth-1:0]                count_level;
+  logic          [        Slots-1:0]                reserve_asked;
+  logic          [        Slots-1:0]                reserve_pick;
+  logic          [    SlotWidth-1:0]                reserve_slot;
+  logic          [    SlotWidth-1:0]                unreserve_slot;
+  logic          [    SlotWidth-1:0]                limbo_slot;
+  logic          [    SlotWidth-1:0]                limbo_return_slot;
+  logic          [    SlotWidth-1:0]                result_slot;
+  logic          [        Slots-1:0]                try_asked;
+  logic          [        Slots-1:0]                try_pick;
+  logic          [    SlotWidth-1:0]                try_slot;
+  logic                                             try_valid_q;
+  logic          [    SlotWidth-1:0]                try_slot_q;
+  logic          [   EntryWidth-1:0]                try_entry_q;
+  logic          [LatchKeyWidth-1:0]                try_key_q;
+  logic                                             release_pick;
+  logic          [    SlotWidth-1:0]                plain_slot;
+  logic          [   EntryWidth-1:0]                plain_entry;
+  logic          [LatchKeyWidth-1:0]                plain_key;
+  logic          [LatchKeyWidth-1:0]                count_key;
+  logic                                             release_valid_q;
+  logic          [    SlotWidth-1:0]                release_slot_q;
+  logic          [   EntryWidth-1:0]                release_entry_q;
+  logic          [LatchKeyWidth-1:0]                release_key_q;
 
   // Oldest requester first
   function automatic logic [Slots-1:0] fx_oldest(input logic [Slots-1:0] want,
@@ -186,7 +212,9 @@ module fx_update_ports
   assign result_load = !result_valid_q || disp_upd_result_ready;
   assign ports_mod_req_taken = req_load && mod_ports_req_valid;
 
-  assign ports_slot_grant_try = fx_oldest(slot_ports_want_try, older_q);
+  assign try_asked = try_valid_q ? (Slots'(1) << try_slot_q) : '0;
+  assign try_pick = fx_oldest(slot_ports_want_try & ~try_asked, older_q);
+  assign ports_slot_grant_try = try_asked;
   assign ports_slot_grant_tree = fx_oldest(slot_ports_want_tree, older_q);
   assign ports_slot_grant_read = (req_load && !mod_ports_req_valid) ? fx_oldest(
       slot_ports_want_read, older_q
@@ -264,21 +292,80 @@ module fx_update_ports
       count_entry_q <= slot_ports_count_pick[count_slot];
       count_add_q.id <= slot_ports_path_id[count_slot][count_level];
       count_add_q.entry <= slot_ports_path_index[count_slot][count_level];
-      count_add_q.delta <= (slot_ports_kind[count_slot] == KindDelete) ? '1 : CountWidth'(1);
+      count_add_q.delta <= (slot_ports_kind[count_slot] == UpdateDelete) ? '1 : CountWidth'(1);
     end
   end
 
   assign upd_cache_count_add_valid = count_valid_q;
   assign upd_cache_count_add = count_add_q;
-  assign ports_slot_count_accept = count_accept;
-  assign ports_slot_count_slot = count_slot_q;
-  assign ports_slot_count_entry = count_entry_q;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       ports_slot_count_busy[s] = count_valid_q && (count_slot_q == SlotWidth'(s));
     end
   end
+
+  // Latch try register
+  //
+  // The oldest slot that wants a try is loaded here and tries in the next cycle, when the
+  // register is its grant. A slot in SlotNext already asks for the try of the level below,
+  // so a traversal loses no cycle. The slot in the register is not picked again.
+  assign try_slot = fx_slot_of(try_pick);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      try_valid_q <= 1'b0;
+      try_slot_q  <= '0;
+      try_entry_q <= '0;
+      try_key_q   <= '0;
+    end else begin
+      try_valid_q <= try_pick != '0;
+      if (try_pick != '0) begin
+        try_slot_q  <= try_slot;
+        try_entry_q <= slot_ports_try_entry[try_slot];
+        try_key_q   <= slot_ports_try_key[try_slot];
+      end
+    end
+  end
+
+  assign ports_latch_try_valid = try_valid_q;
+  assign ports_latch_try_slot = try_slot_q;
+  assign ports_latch_try_entry = try_entry_q;
+  assign ports_latch_try_key = try_key_q;
+
+  // Release register
+  //
+  // A count-add is released in the cycle its add is accepted, a plain release in any other
+  // cycle. The released key is read from the latch table at the pick and travels with the
+  // release. The entry stays held until the release has left this register, so the key
+  // cannot change in between. A slot leaves its release state only after its last release
+  // has left the register.
+  assign release_pick = count_accept || (ports_slot_grant_plain != '0);
+  assign plain_slot = fx_slot_of(ports_slot_grant_plain);
+  assign plain_entry = slot_ports_plain_pick[plain_slot];
+  assign plain_key = latch_ports_key[plain_slot][plain_entry];
+  assign count_key = latch_ports_key[count_slot_q][count_entry_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_slot_q  <= '0;
+      release_entry_q <= '0;
+      release_key_q   <= '0;
+    end else begin
+      release_valid_q <= release_pick;
+      if (release_pick) begin
+        release_slot_q  <= count_accept ? count_slot_q : plain_slot;
+        release_entry_q <= count_accept ? count_entry_q : plain_entry;
+        release_key_q   <= count_accept ? count_key : plain_key;
+      end
+    end
+  end
+
+  assign ports_latch_release_valid = release_valid_q;
+  assign ports_latch_release_slot  = release_slot_q;
+  assign ports_latch_release_entry = release_entry_q;
+  assign ports_latch_release_key   = release_key_q;
 
   // Node reservations from registers
   //
@@ -294,7 +381,7 @@ module fx_update_ports
     end else begin
       reserve_valid_q <= reserve_pick != '0;
       if (reserve_pick != '0) begin
-        reserve_slot_q  <= reserve_slot;
+        reserve_slot_q <= reserve_slot;
         reserve_count_q <= NodeIdWidth'(slot_ports_goal[reserve_slot] -
             slot_ports_node_held[reserve_slot]);
       end
@@ -337,9 +424,9 @@ module fx_update_ports
       result_q.ctx <= slot_ports_ctx[result_slot];
       result_q.status <= slot_ports_no_space[result_slot] ? StatusNoSpace : StatusOk;
       result_q.changed <= !slot_ports_no_space[result_slot];
-      result_q.replaced <= slot_ports_kind[result_slot] == KindOverwrite;
+      result_q.replaced <= slot_ports_kind[result_slot] == UpdateOverwrite;
       result_q.key <= slot_ports_no_space[result_slot] ? '0 : slot_ports_key[result_slot];
-      result_q.value <= (slot_ports_kind[result_slot] == KindInsert) ? '0 :
+      result_q.value <= (slot_ports_kind[result_slot] == UpdateInsert) ? '0 :
           slot_ports_old_value[result_slot];
     end
   end
