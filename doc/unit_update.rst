@@ -166,8 +166,7 @@ The model shows that this check never fails under latches. We keep it, and a
 failure releases every latch and starts again from the anchor.
 
 A ``RspRetry`` issues the read again, and a ``RspParked`` waits for the
-slot's wake bit. A wake with ``error`` stops the slot and raises
-``modify_read_error`` for one cycle.
+slot's wake bit. A wake with ``error`` is handled under Read errors below.
 
 Leaf edits
 ----------
@@ -268,6 +267,31 @@ NO_SPACE. If it fails while the pool is not quiet, the slot releases its
 latches and its reservation, leaves its pass and waits for a quiet pool
 before it starts again from the anchor.
 
+Read errors
+-----------
+
+A node read in pass two or in a modification that ends in a wake with
+``error`` halts the op where it stands, because its tree may be half
+changed. A slot that waits for a descent or leaf read goes to its halt
+state, and the structural engine, whose reads carry the requester of the
+slot it serves, goes to its own halt state and stops that slot with
+``mod_slot_read_error``. Either way ``upd_fe_fatal.modify_read_error`` is
+high for one cycle, one cycle after the wake. The front end turns it into
+the fatal status and interrupt and stops dispatch.
+
+After the halt the op writes no node, changes no tree table entry, applies
+no count-add, allocates and frees nothing and reports no result. Each level
+of a modification reads all its images before it writes any, so a halted
+modification stops between two levels and never inside one level's writes.
+The writes of the levels below, and the open ``begin_change``, stay as they
+are. The
+halted slot keeps its latches, its reservations and its pass bit, and a
+halted structural engine keeps the token, so no later structural change
+starts. Other slots go on as far as they can, which the interface
+specification allows for commands already in flight: a leaf edit that
+needs no latch of the halted op completes, and an op that waits for one of
+its latches waits until reset.
+
 Pass mask
 ---------
 
@@ -335,13 +359,21 @@ values with the reference.
    * - A merge that frees two nodes, a root split of another tree, then the
        same race on a third tree
      - The race on nodes that the pool has handed out again
-   * - A wake with ``error`` for a read in pass two
-     - One ``modify_read_error`` pulse
+   * - A root leaf of 30 keys on another tree, then a wake with ``error``
+       for the first read of an insert's pass two
+     - The halt of a slot in its descent
+   * - An insert into that full root, with a wake with ``error`` for the
+       first read of the structural engine
+     - The halt of the structural engine
 
 The test fails unless each structure step, a root split, a collapse, an
 emptied tree, a split at level 2 and leaf edits both from the visit and
 after a second read were reached, and unless every merge race collapsed its
-root. The bound checker asserts stable handshakes, latch exclusivity,
+root. Each read error must give exactly one ``modify_read_error`` pulse,
+and in the 2,000 cycles after it the engine, with only the halted ops in
+flight, must show no node write, tree table change, count-add, allocation,
+free or result. The halt after an edit read of the latched leaf is not
+injected on its own. The bound checker asserts stable handshakes, latch exclusivity,
 releases only of held latches, the count-add deltas and the NO_SPACE
 payload. It also asserts these rules of the structural engine and the
 slots:

@@ -118,7 +118,11 @@ module tb_fx_update;
   int unsigned          limbo_delay = 8;
   bit                   inject_error = 1'b0;
   bit                   error_injected = 1'b0;
+  bit                   inject_mod_error = 1'b0;
+  bit                   mod_error_injected = 1'b0;
   int unsigned          fatal_seen = 0;
+  bit                   halt_watch = 1'b0;
+  int unsigned          halt_activity = 0;
 
   // Coverage
   int unsigned          cov_step      [8];
@@ -231,6 +235,13 @@ module tb_fx_update;
         if (inject_error && !error_injected) begin
           rsp.outcome = RspParked;
           error_injected = 1'b1;
+          wake_due[slot] = cycle + 5 + $urandom_range(6);
+          wake_error_due[slot] = 1'b1;
+        end else if (inject_mod_error && !mod_error_injected && dut.mod_busy &&
+                     slot == RequesterUpdateBase + int'(dut.token_slot)) begin
+          // A read of the structural engine, which uses the requester of the slot it serves
+          rsp.outcome = RspParked;
+          mod_error_injected = 1'b1;
           wake_due[slot] = cycle + 5 + $urandom_range(6);
           wake_error_due[slot] = 1'b1;
         end else if (pick < park_pct) begin
@@ -376,6 +387,13 @@ module tb_fx_update;
       disp_upd_result_ready <= $urandom_range(99) < 90;
 
       if (upd_fe_fatal.modify_read_error) fatal_seen++;
+
+      // Anything the engine does for an op while a halt is watched
+      if (halt_watch && (upd_cache_write_valid || upd_cache_tree_update_valid ||
+          upd_cache_count_add_valid || upd_mem_alloc_valid || upd_mem_free_valid ||
+          upd_disp_result_valid)) begin
+        halt_activity++;
+      end
     end
   end
 
@@ -838,6 +856,18 @@ module tb_fx_update;
       end
     end
     while (op_queue.size() != 0 || ctx_busy != '0 || disp_upd_start_valid) @(posedge clk);
+    // Keep deleting until a merge or an emptied root has put a node in limbo
+    while (limbo_id.size() == 0 && ref_map[6].size() != 0) begin
+      logic [63:0] k;
+      int unsigned n;
+      n = 0;
+      void'(ref_map[6].first(k));
+      do begin
+        push(6, k, OpDelete);
+        n++;
+      end while (ref_map[6].next(k) && n < 30);
+      while (op_queue.size() != 0 || ctx_busy != '0 || disp_upd_start_valid) @(posedge clk);
+    end
     pool_steal(0);
     prior = cov_quiet_wait;
     if (limbo_id.size() == 0) begin
@@ -858,16 +888,58 @@ module tb_fx_update;
     pool_return();
   endtask
 
-  task automatic test_read_error();
+  // A read error stops the op where it stands. The fatal cause must pulse once, and the halted
+  // op, the only one in flight, must not write a node, change the tree table, apply a
+  // count-add, allocate, free or report afterwards.
+  task automatic expect_halt(string name, int unsigned pulses);
     int unsigned start;
-    inject_error = 1'b1;
-    push(0, 64'h55, OpInsert, 64'h1);
     start = cycle;
-    while (fatal_seen == 0 && cycle - start < 2000) @(posedge clk);
-    if (fatal_seen != 1) begin
-      $error("read error in pass two gave %0d fatal pulses", fatal_seen);
+    while (fatal_seen < pulses && cycle - start < 2000) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (fatal_seen != pulses) begin
+      $error("%s gave %0d fatal pulses in all, expected %0d", name, fatal_seen, pulses);
       errors++;
     end
+    halt_activity = 0;
+    halt_watch = 1'b1;
+    repeat (2000) @(posedge clk);
+    halt_watch = 1'b0;
+    if (halt_activity != 0) begin
+      $error("%s: the engine was active in %0d cycles after the halt", name, halt_activity);
+      errors++;
+    end
+    $display("[%0d] %s: %0d fatal pulses, %0d active cycles after the halt", cycle, name,
+             fatal_seen, halt_activity);
+  endtask
+
+  // A root leaf of 30 keys, so that one more insert needs the structural engine
+  task automatic build_full_root(int tree);
+    for (int i = 1; i <= NodeEntries; i++) push(tree, 64'(i * 16), OpInsert, 64'(i));
+    batch_check("full root leaf");
+    if (height_of(tree) != 1) begin
+      $error("tree %0d height %0d after %0d inserts", tree, height_of(tree), NodeEntries);
+      errors++;
+    end
+  endtask
+
+  task automatic test_read_error();
+    inject_error = 1'b1;
+    push(0, 64'h55, OpInsert, 64'h1);
+    expect_halt("read error in pass two", 1);
+  endtask
+
+  task automatic test_modify_read_error(int tree);
+    int unsigned start;
+    inject_mod_error = 1'b1;
+    push(tree, 64'h1000, OpInsert, 64'h2);
+    start = cycle;
+    while (!mod_error_injected && cycle - start < 4000) @(posedge clk);
+    if (!mod_error_injected) begin
+      $error("no read of the structural engine for the insert into the full root of tree %0d",
+             tree);
+      errors++;
+    end
+    expect_halt("read error in a modification", 2);
   endtask
 
   initial begin
@@ -905,7 +977,9 @@ module tb_fx_update;
     test_no_space();
     test_overwrite_race(16);
     test_race_after_reuse();
+    build_full_root(60);
     test_read_error();
+    test_modify_read_error(60);
 
     $display("steps: none %0d split %0d borrow left %0d right %0d merge left %0d right %0d new leaf %0d",
              cov_step[0], cov_step[1], cov_step[2], cov_step[3], cov_step[4], cov_step[5],
