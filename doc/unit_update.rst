@@ -151,6 +151,41 @@ A parked slot therefore continues two cycles after the release was picked,
 and a try that meets the release in cycle 1 is granted in that cycle, as a
 try on a free key would be.
 
+The table's ports are listed below. The engine's own ports are described
+in the microarchitecture document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``slot_latch_try_valid``, ``_slot``, ``_entry``, ``_key``
+     - in
+     - A try from the try register: slot, entry (0 anchor, 1 + level, 9
+       sibling) and 33-bit key
+   * - ``latch_slot_try_granted``
+     - out
+     - The try holds the latch at the end of this cycle, otherwise the slot
+       is parked
+   * - ``slot_latch_release_valid``, ``_slot``, ``_entry``, ``_key``
+     - in
+     - A release from the release register, with the key of the released
+       entry
+   * - ``slot_latch_older``
+     - in
+     - Age matrix of the slots, bit ``[t][s]`` set when slot ``t`` is older
+   * - ``latch_slot_handoff_valid``, ``latch_slot_handoff_slot``
+     - out
+     - The release goes to this parked slot
+   * - ``latch_slot_held``
+     - out
+     - Valid bit of every entry, for the release masks and the structural
+       engine
+   * - ``latch_slot_key``
+     - out
+     - Key of every entry, read by the release register
+
 Node reads
 ----------
 
@@ -300,6 +335,48 @@ slot serving context ``c`` until its last latch is released after the
 modification, so an overwrite keeps it until its leaf write is done. It is
 low while a slot waits for limbo entries or for a quiet pool.
 
+Size and timing
+---------------
+
+``make synth-update`` synthesizes the engine alone against the 2,500 ps
+clock, with the port delays of the Synthesis document (Constraints). On
+the tree that carries the released key with the release, it gave these
+figures per instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Registers
+     - Worst slack (ps)
+   * - ``g_slot[0]`` to ``g_slot[7]`` (``fx_update_slot``)
+     - 914 each
+     - 558.2 (the worst of the eight)
+   * - ``u_latch``
+     - 3,024
+     - 471.1
+   * - ``u_ports``
+     - 471
+     - 395.5
+   * - ``u_visit``
+     - 85
+     - 355.8
+   * - ``fx_update`` itself
+     - 1
+     - 549.7
+   * - ``u_modify``
+     - 13,431
+     - 762.0
+   * - ``u_edit`` with the datapath
+     - 79,458
+     - 134.8
+
+The engine holds 103,782 registers, 10,893 of them outside ``u_modify``
+and ``u_edit``. The worst latch path now starts at the release key
+register and ends at a key of the table. Before the key was carried, the
+same run gave the latch table 43.1 ps, through the 80-to-1 read of the
+released key. The whole design was not synthesized again with this change.
+
 What is serialized
 ------------------
 
@@ -374,7 +451,7 @@ and in the 2,000 cycles after it the engine, with only the halted ops in
 flight, must show no node write, tree table change, count-add, allocation,
 free or result. The halt after an edit read of the latched leaf is not
 injected on its own. The bound checker asserts stable handshakes, latch exclusivity,
-releases only of held latches, the count-add deltas and the NO_SPACE
+releases only of held latches and with the key of the released entry, the count-add deltas and the NO_SPACE
 payload. It also asserts these rules of the structural engine and the
 slots:
 
