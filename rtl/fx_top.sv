@@ -228,12 +228,14 @@ module fx_top
 
   // Traversal passes that keep freed nodes in limbo
   logic [NumContexts-1:0] search_mem_pass_active;
+  logic                   search_fe_tree_fault;
   logic [NumContexts-1:0] upd_mem_pass_active;
   logic [NumContexts-1:0] pass_active;
 
-  // Fatal causes of the memory unit and the update engine
+  // Fatal causes of the memory unit and both engines
   fx_fatal_t mem_fatal;
   fx_fatal_t upd_fe_fatal;
+  fx_fatal_t scan_fe_fatal;
 
   // Reset release
   fx_rst_sync u_rst_sync (
@@ -243,7 +245,7 @@ module fx_top
   );
 
   assign pass_active = search_mem_pass_active | upd_mem_pass_active;
-  assign mem_fe_fatal = mem_fatal | upd_fe_fatal;
+  assign mem_fe_fatal = mem_fatal | upd_fe_fatal | scan_fe_fatal;
 
   fx_frontend u_frontend (
     .clk                    (clk),
@@ -302,7 +304,8 @@ module fx_top
     .fe_mem_stack_write_valid(fe_mem_stack_write_valid),
     .fe_mem_stack_write     (fe_mem_stack_write),
     .mem_fe_fatal           (mem_fe_fatal),
-    .mem_fe_idle            (mem_fe_idle)
+    .mem_fe_idle            (mem_fe_idle),
+    .search_fe_tree_fault   (search_fe_tree_fault)
   );
 
   fx_dispatch u_dispatch (
@@ -359,7 +362,8 @@ module fx_top
     .cache_search_rsp             (cache_search_rsp),
     .cache_wake_valid             (cache_wake_valid),
     .cache_wake                   (cache_wake),
-    .search_mem_pass_active       (search_mem_pass_active)
+    .search_mem_pass_active       (search_mem_pass_active),
+    .search_fe_tree_fault         (search_fe_tree_fault)
   );
 
   fx_nodecache u_nodecache (
@@ -508,7 +512,8 @@ module fx_top
     .scan_mem_unreserve_count    (scan_mem_unreserve_count),
     .scan_mem_alloc_valid        (scan_mem_alloc_valid),
     .mem_scan_alloc_ready        (mem_scan_alloc_ready),
-    .mem_scan_alloc_id           (mem_scan_alloc_id)
+    .mem_scan_alloc_id           (mem_scan_alloc_id),
+    .scan_fe_fatal               (scan_fe_fatal)
   );
 
   fx_memory u_memory (

@@ -340,6 +340,33 @@ module fx_dispatch_formal
     ));
   endfunction
 
+  // Shapes that accepted ops can have: no class, one class on tree_a, or
+  // the set operation's reads of tree_a and tree_b and write of tree_out
+  function automatic logic access_legal(input access_t access);
+    return ((access.use_b == UseNone) && (access.use_out == UseNone) &&
+            (access.use_a inside {UseNone, UsePointRead, UsePointWrite, UseTreeRead})) ||
+        ((access.use_a == UseTreeRead) && (access.use_b == UseTreeRead) &&
+         (access.use_out == UseTreeWrite));
+  endfunction
+
+  function automatic logic hazard_legal(input fx_dispatch_pkg::fx_hazard_t hazard);
+    return ((hazard.class_b == ClassNone) && (hazard.class_out == ClassNone) &&
+            (hazard.class_a inside {ClassNone, ClassPointRead, ClassPointWrite, ClassTreeRead})) ||
+        ((hazard.class_a == ClassTreeRead) && (hazard.class_b == ClassTreeRead) &&
+         (hazard.class_out == ClassTreeWrite));
+  endfunction
+
+  logic hazards_legal;
+
+  always_comb begin
+    hazards_legal = 1'b1;
+    for (int i = 0; i < Contexts; i++) begin
+      if (u_dut.ctx_valid_q[i] && !hazard_legal(u_dut.hazard_table_q[i])) begin
+        hazards_legal = 1'b0;
+      end
+    end
+  end
+
   ctx_mask_t s1_onehot;
   ctx_mask_t s2_onehot;
   ctx_mask_t valid_flags;
@@ -375,25 +402,25 @@ module fx_dispatch_formal
   always_comb begin
     age_order = 1'b1;
     for (int i = 0; i < Contexts; i++) begin
-      if (u_dut.older_q[i][i]) begin
+      if (u_dut.older[i][i]) begin
         age_order = 1'b0;
       end
       for (int j = 0; j < Contexts; j++) begin
         if ((i != j) && valid_flags[i] && valid_flags[j] &&
-            (u_dut.older_q[i][j] == u_dut.older_q[j][i])) begin
+            (u_dut.older[i][j] == u_dut.older[j][i])) begin
           age_order = 1'b0;
         end
         for (int k = 0; k < Contexts; k++) begin
-          if (valid_flags[i] && valid_flags[j] && valid_flags[k] && u_dut.older_q[i][j] &&
-              u_dut.older_q[j][k] && !u_dut.older_q[i][k]) begin
+          if (valid_flags[i] && valid_flags[j] && valid_flags[k] && u_dut.older[i][j] &&
+              u_dut.older[j][k] && !u_dut.older[i][k]) begin
             age_order = 1'b0;
           end
         end
       end
-      if (s1_onehot[i] && ((valid_flags & ~s1_onehot & ~u_dut.older_q[i]) != '0)) begin
+      if (s1_onehot[i] && ((valid_flags & ~s1_onehot & ~u_dut.older[i]) != '0)) begin
         age_order = 1'b0;
       end
-      if (s2_onehot[i] && ((valid_flags & ~s1_onehot & ~s2_onehot & ~u_dut.older_q[i]) != '0)) begin
+      if (s2_onehot[i] && ((valid_flags & ~s1_onehot & ~s2_onehot & ~u_dut.older[i]) != '0)) begin
         age_order = 1'b0;
       end
     end
@@ -466,7 +493,16 @@ module fx_dispatch_formal
         upd_offer : assert (upd_wait_flags[u_dut.u_upd_start.offer_ctx_q]);
       end
 
+      // Entries of the contexts in use have the shapes of accepted ops
+      hazard_shape : assert (hazards_legal);
+
       // Tracked ops
+      if (older_valid_q) begin
+        older_shape : assert (access_legal(older_access_q));
+      end
+      if (younger_valid_q) begin
+        younger_shape : assert (access_legal(younger_access_q));
+      end
       if (older_valid_q) begin
         older_entry : assert (in_use_q[older_ctx_q] && entry_matches(older_access_q, older_ctx_q));
       end
@@ -598,7 +634,7 @@ module fx_dispatch_formal
       if (rst_n) begin
         row_in_use : assert ((u_dut.row_q[i] & ~in_use_q) == '0);
         row_holder : assert ((u_dut.row_q[i] & ~u_dut.ctx_hold_q) == '0);
-        row_older : assert ((u_dut.row_q[i] & ~u_dut.older_q[i]) == '0);
+        row_older : assert ((u_dut.row_q[i] & ~u_dut.older[i]) == '0);
       end
     end
   end

@@ -21,12 +21,16 @@ class fx_tests;
       "latency": begin fx_test_latency t = new(env); test = t; end
       "throughput_one_ring": begin fx_test_throughput t = new(env, 8'h01); test = t; end
       "throughput_eight_rings": begin fx_test_throughput t = new(env, 8'hff); test = t; end
+      "throughput_depth4_one_ring": begin fx_test_throughput t = new(env, 8'h01, 4); test = t; end
+      "throughput_depth4_eight_rings": begin fx_test_throughput t = new(env, 8'hff, 4); test = t; end
       "bandwidth": begin fx_test_bandwidth t = new(env); test = t; end
       "same_key": begin fx_test_same_key t = new(env); test = t; end
       "fatal": begin fx_test_fatal t = new(env); test = t; end
       "tree_swap": begin fx_test_tree_swap t = new(env); test = t; end
       "update_random": begin fx_test_update_random t = new(env); test = t; end
       "latency_mix": begin fx_test_latency_mix t = new(env); test = t; end
+      "latency_mix_one_tree": begin fx_test_latency_mix t = new(env, 1); test = t; end
+      "cache_port_saturation": begin fx_test_cache_port_saturation t = new(env); test = t; end
       "scan_set_random": begin fx_test_scan_set_random t = new(env); test = t; end
       "reclaim_long": begin fx_test_reclaim_long t = new(env); test = t; end
       "root_split_race": begin fx_test_root_split_race t = new(env); test = t; end
@@ -40,6 +44,16 @@ class fx_tests;
       "stack_thresholds": begin fx_test_stack_thresholds t = new(env); test = t; end
       "flush_restore": begin fx_test_flush_restore t = new(env); test = t; end
       "protocol_cases": begin fx_test_protocol_cases t = new(env); test = t; end
+      "reset_update": begin fx_test_reset_traffic t = new(env, fx_test_reset_traffic::ModeUpdate); test = t; end
+      "reset_scan": begin fx_test_reset_traffic t = new(env, fx_test_reset_traffic::ModeScan); test = t; end
+      "reset_set": begin fx_test_reset_traffic t = new(env, fx_test_reset_traffic::ModeSet); test = t; end
+      "fatal_modify": begin fx_test_fatal_modify t = new(env); test = t; end
+      "fatal_second_pass": begin fx_test_fatal_second_pass t = new(env); test = t; end
+      "fatal_split": begin fx_test_fatal_second_pass t = new(env, 1); test = t; end
+      "tree_fault": begin fx_test_tree_fault t = new(env); test = t; end
+      "set_error": begin fx_test_set_error t = new(env); test = t; end
+      "prefetch_error": begin fx_test_prefetch_error t = new(env); test = t; end
+      "set_error_build": begin fx_test_set_error_build t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
