@@ -18,13 +18,17 @@ followed as they stand there.
    * - File
      - Contents
    * - ``fx_update.sv``
-     - Slot instances, the latch try and release ports, the pass mask
+     - Slot and unit instances, the pass mask and the fatal pulse
    * - ``fx_update_slot.sv``
-     - State machine, path record and decisions of one slot
+     - State machine and registers of one slot
+   * - ``fx_update_slot_path.sv``
+     - Path record of one slot, its exact need and its sibling
+   * - ``fx_update_slot_decide.sv``
+     - Port wants, safety, reservation goal and latch try of one slot
    * - ``fx_update_ports.sv``
      - Slot age, arbitration of the shared ports, the tree read pipe, the
-       node request, count-add and result registers, reservations and the
-       structural engine token
+       node request, count-add and result registers, the latch try and
+       release registers, reservations and the structural engine token
    * - ``fx_update_latch.sv``
      - Latch table of ten entries per slot, parking and hand-off
    * - ``fx_update_visit.sv``
@@ -36,6 +40,7 @@ followed as they stand there.
 
 The file order for a build is ``fx_update_latch.sv``, ``fx_update_visit.sv``,
 ``fx_update_modify.sv``, ``fx_update_edit.sv``, ``fx_update_ports.sv``,
+``fx_update_slot_path.sv``, ``fx_update_slot_decide.sv``,
 ``fx_update_slot.sv`` and ``fx_update.sv``, after ``fx_pkg.sv``,
 ``fx_update_pkg.sv`` and the datapath files.
 
@@ -113,19 +118,90 @@ plain releases take the port in other cycles. A slot counts as releasing
 until its count-add has left the register, so it never moves on while the
 table still shows one of its latches.
 
+The released key is read from the table when the release is picked and is
+registered with the slot and entry. The entry stays held until the release
+has left the register, so the key cannot change in between. The table then
+compares that register with the parked keys and the try register only, and
+writes the key into the chosen slot's parked entry. A try on the released key
+needs no table lookup to take part in the choice, because the released entry
+is still held in that cycle. A release and its hand-off run as follows
+(cycle 0 is the cycle in which the cache accepts the count-add, or in which
+the plain release wins the port).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Release port
+     - Latch table
+   * - 0
+     - Pick the slot and entry, read the entry's key
+     - Unchanged
+   * - 1
+     - Slot, entry and key in the release register
+     - Compare the key with every parked key and the try, pick the oldest
+       waiter, raise ``latch_slot_handoff_valid`` for a parked one or grant
+       the try
+   * - 2
+     - Next release, if any
+     - Released entry clear, the waiter's entry held with the key. The
+       handed-off slot is in the state after its try.
+
+A parked slot therefore continues two cycles after the release was picked,
+and a try that meets the release in cycle 1 is granted in that cycle, as a
+try on a free key would be.
+
+The table's ports are listed below. The engine's own ports are described
+in the microarchitecture document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``slot_latch_try_valid``, ``_slot``, ``_entry``, ``_key``
+     - in
+     - A try from the try register: slot, entry (0 anchor, 1 + level, 9
+       sibling) and 33-bit key
+   * - ``latch_slot_try_granted``
+     - out
+     - The try holds the latch at the end of this cycle, otherwise the slot
+       is parked
+   * - ``slot_latch_release_valid``, ``_slot``, ``_entry``, ``_key``
+     - in
+     - A release from the release register, with the key of the released
+       entry
+   * - ``slot_latch_older``
+     - in
+     - Age matrix of the slots, bit ``[t][s]`` set when slot ``t`` is older
+   * - ``latch_slot_handoff_valid``, ``latch_slot_handoff_slot``
+     - out
+     - The release goes to this parked slot
+   * - ``latch_slot_held``
+     - out
+     - Valid bit of every entry, for the release masks and the structural
+       engine
+   * - ``latch_slot_key``
+     - out
+     - Key of every entry, read by the release register
+
 Node reads
 ----------
 
 Every node read of a descent is checked in the cycle after the response:
 tree id, level, dead flag, fences around the key and a fill of 1 to 30. The
 same stage compares the key with the 30 entries, picks the last entry at or
-below the key and registers its child, both neighbours' ids and the fill.
+below the key and registers its child, its sibling's id and the fill. The
+sibling is the left neighbour, or the right one when the entry is the
+first, which is the node that a borrow or merge at the level below takes.
+The slot keeps one sibling id per level, because only that one is ever
+latched.
 The model shows that this check never fails under latches. We keep it, and a
 failure releases every latch and starts again from the anchor.
 
 A ``RspRetry`` issues the read again, and a ``RspParked`` waits for the
-slot's wake bit. A wake with ``error`` stops the slot and raises
-``modify_read_error`` for one cycle.
+slot's wake bit. A wake with ``error`` is handled under Read errors below.
 
 Leaf edits
 ----------
@@ -226,6 +302,31 @@ NO_SPACE. If it fails while the pool is not quiet, the slot releases its
 latches and its reservation, leaves its pass and waits for a quiet pool
 before it starts again from the anchor.
 
+Read errors
+-----------
+
+A node read in pass two or in a modification that ends in a wake with
+``error`` halts the op where it stands, because its tree may be half
+changed. A slot that waits for a descent or leaf read goes to its halt
+state, and the structural engine, whose reads carry the requester of the
+slot it serves, goes to its own halt state and stops that slot with
+``mod_slot_read_error``. Either way ``upd_fe_fatal.modify_read_error`` is
+high for one cycle, one cycle after the wake. The front end turns it into
+the fatal status and interrupt and stops dispatch.
+
+After the halt the op writes no node, changes no tree table entry, applies
+no count-add, allocates and frees nothing and reports no result. Each level
+of a modification reads all its images before it writes any, so a halted
+modification stops between two levels and never inside one level's writes.
+The writes of the levels below, and the open ``begin_change``, stay as they
+are. The
+halted slot keeps its latches, its reservations and its pass bit, and a
+halted structural engine keeps the token, so no later structural change
+starts. Other slots go on as far as they can, which the interface
+specification allows for commands already in flight: a leaf edit that
+needs no latch of the halted op completes, and an op that waits for one of
+its latches waits until reset.
+
 Pass mask
 ---------
 
@@ -233,6 +334,48 @@ Bit ``c`` of ``upd_mem_pass_active`` is set from the tree table read of the
 slot serving context ``c`` until its last latch is released after the
 modification, so an overwrite keeps it until its leaf write is done. It is
 low while a slot waits for limbo entries or for a quiet pool.
+
+Size and timing
+---------------
+
+``make synth-update`` synthesizes the engine alone against the 2,500 ps
+clock, with the port delays of the Synthesis document (Constraints). On
+the tree that carries the released key with the release, it gave these
+figures per instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Registers
+     - Worst slack (ps)
+   * - ``g_slot[0]`` to ``g_slot[7]`` (``fx_update_slot``)
+     - 914 each
+     - 558.2 (the worst of the eight)
+   * - ``u_latch``
+     - 3,024
+     - 471.1
+   * - ``u_ports``
+     - 471
+     - 395.5
+   * - ``u_visit``
+     - 85
+     - 355.8
+   * - ``fx_update`` itself
+     - 1
+     - 549.7
+   * - ``u_modify``
+     - 13,431
+     - 762.0
+   * - ``u_edit`` with the datapath
+     - 79,458
+     - 134.8
+
+The engine holds 103,782 registers, 10,893 of them outside ``u_modify``
+and ``u_edit``. The worst latch path now starts at the release key
+register and ends at a key of the table. Before the key was carried, the
+same run gave the latch table 43.1 ps, through the 80-to-1 read of the
+released key. The whole design was not synthesized again with this change.
 
 What is serialized
 ------------------
@@ -293,14 +436,22 @@ values with the reference.
    * - A merge that frees two nodes, a root split of another tree, then the
        same race on a third tree
      - The race on nodes that the pool has handed out again
-   * - A wake with ``error`` for a read in pass two
-     - One ``modify_read_error`` pulse
+   * - A root leaf of 30 keys on another tree, then a wake with ``error``
+       for the first read of an insert's pass two
+     - The halt of a slot in its descent
+   * - An insert into that full root, with a wake with ``error`` for the
+       first read of the structural engine
+     - The halt of the structural engine
 
 The test fails unless each structure step, a root split, a collapse, an
 emptied tree, a split at level 2 and leaf edits both from the visit and
 after a second read were reached, and unless every merge race collapsed its
-root. The bound checker asserts stable handshakes, latch exclusivity,
-releases only of held latches, the count-add deltas and the NO_SPACE
+root. Each read error must give exactly one ``modify_read_error`` pulse,
+and in the 2,000 cycles after it the engine, with only the halted ops in
+flight, must show no node write, tree table change, count-add, allocation,
+free or result. The halt after an edit read of the latched leaf is not
+injected on its own. The bound checker asserts stable handshakes, latch exclusivity,
+releases only of held latches and with the key of the released entry, the count-add deltas and the NO_SPACE
 payload. It also asserts these rules of the structural engine and the
 slots:
 
