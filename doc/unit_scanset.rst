@@ -69,7 +69,8 @@ Ports
      - One beat of scan output.
    * - ``mem_scan_out_done_valid``, ``mem_scan_out_done_error``
      - level
-     - One write response per beat, in order.
+     - One write response per beat, in order. At most 127 beats may wait
+       for theirs (the memory unit keeps 16 open).
    * - ``scan_mem_node_valid``, ``mem_scan_node_ready``
      - ``fx_writeback_t``
      - One output node.
@@ -298,14 +299,27 @@ specification, under Set operations.
 Timing and size
 ---------------
 
-Synthesis of the unit alone at the slow corner meets the 2.5 ns clock with
-about 10 ps to spare by the layout estimate. The latest path is the trim
-compare of a scan's first leaf (a 64-bit compare into ``trim_below_q``),
-followed closely by the beat counter of the packer, which is why beats and
-write responses are counted one cycle after their handshakes. The plan walk
-registers each level's count before adding it for the same reason. The unit
-has about 25,200 registers, of which each stream holds about 7,900 for its
-two leaves and head, and one 256x256 macro for the level RAM.
+Synthesis of the unit alone at the slow corner (``make synth-scanset``)
+meets the 2.5 ns clock with 91 ps of worst setup slack, on a path from the
+builder's pending levels into a level's count, and the layout estimate
+leaves 116 ps. The trim compare of a scan's first leaf (a 64-bit compare into
+``trim_below_q``) used to be the latest path. The packer counts beats and
+write responses one cycle after their handshakes, and its count of open
+beats is 7 bits wide, because a 32-bit one was built as a ripple chain that
+missed the clock. The plan walk registers each level's count before adding
+it for the same reason.
+
+The unit has 25,196 registers, of which each stream holds 7,927 for its two
+leaves and head, and one 256x256 macro for the level RAM. Only the streams'
+leaf registers could shrink the count by much, and a leaf arrives from the
+cache whole in one cycle. Holding
+the two read-ahead leaves in a RAM would take a RAM as wide as a leaf, which
+the wrapper builds from 16 macros of 64x256 (about 24,900 square microns for
+two rows in use, several times the flops it replaces). A narrow RAM would
+need a staging register per stream for the arrival, which leaves the count
+where it is unless the current leaf moves into the RAM instead and is read
+two entries per row. That is a larger rework of the stream, and it is not
+done.
 
 Verification
 ------------

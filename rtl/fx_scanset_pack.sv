@@ -31,7 +31,8 @@ module fx_scanset_pack
 
   localparam int unsigned HalfBits = AxiDataWidth / 2;
   localparam int unsigned HalfStrb = AxiStrbWidth / 2;
-  localparam int unsigned OutstandingWidth = 32;
+  // The memory unit keeps at most 16 beats open, the checker asserts 127
+  localparam int unsigned OutstandingWidth = 7;
 
   // Beat being filled
   logic                                  fill_valid_q;

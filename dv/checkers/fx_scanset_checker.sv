@@ -205,6 +205,9 @@ module fx_scanset_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_scan_out_done_valid |-> (beats_q != '0) || out_fire);
 
+  out_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_q < 32'd128);
+
   out_drained_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_disp_result_valid |-> (beats_q == '0) && !scan_mem_out_valid);
