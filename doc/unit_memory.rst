@@ -123,14 +123,22 @@ forwarding needs one read per word and node writes run at the full W rate. A
 64 x 256 layout would need two reads per fill word and would leave the W
 channel at half rate while a node is being copied in.
 
-A write-back is taken into a 4096-bit staging register when an entry is free
-and the register is empty, and is copied into the RAM one row per cycle. The
-register takes nodes from two ports, ``cache_mem_wb`` and the set operations'
-``scan_mem_node``, and we alternate between them when both wait. Both are
-handled the same way from then on, so a miss on a node that a set operation
-wrote is forwarded and writes to one id stay in order whichever port they
-came from. The
-entry is then queued for its node write (ID ``56 + entry``). The RAM serves one
+A write-back is copied into the RAM straight from its port, one row per
+cycle, while the port holds it. Nodes come from two ports, ``cache_mem_wb``
+and the set operations' ``scan_mem_node``, and we alternate between them when
+both wait. A copy starts when an entry is free and no other copy runs, and
+sticks to its port and entry. The handshake follows in the cycle after the
+last row is written, so the port sees ``ready`` only from flops, and the node
+is taken whole, already in the RAM. The entry is claimed only at the
+handshake, and nothing else can claim a free entry, so the one chosen at the
+start is still free. A node therefore holds its port for at least nine
+cycles, and longer while W rows take the RAM. We gave up a 4096-bit staging
+register for this. It let the port go after one cycle, but a node still
+needed eight cycles of RAM writes before the next one could be staged, so
+the buffer's rate is the same. Both ports are handled the same way from the
+handshake on, so a miss on a node that a set operation wrote is forwarded
+and writes to one id stay in order whichever port they came from. The entry
+is then queued for its node write (ID ``56 + entry``). The RAM serves one
 access per cycle with this priority: W rows, copies, forward reads.
 
 Each entry keeps its node id, the node's byte address and five flags. The
@@ -328,7 +336,9 @@ Above 96 ids on chip we spill the 32 lowest as one 128-byte burst (ID 48,
 four beats) to ``FREE_LIST_BASE + 4 * spilled``, which is 128-byte aligned,
 so no burst crosses a 4 KiB page. The counters move when the AW is granted,
 and the W feeder reads the group two beats at a time, one cycle after the
-request, like a buffer row. Below 32 ids on chip, and once every open spill
+request, like a buffer row. Only the row number is registered, and the row
+is selected from the slots in the next cycle. This is safe because the slots
+of a group whose rows are unread take no push and no refill. Below 32 ids on chip, and once every open spill
 has its write response, we refill the group just below the window
 (``FREE_LIST_BASE + 128 * ((spilled - 1) / 32)``). A refill always reads the
 most recently spilled group, so waiting for every spill is the same as
@@ -384,12 +394,30 @@ Every control flop has an asynchronous active-low reset. ``m_axi_arvalid`` and
 and ``m_axi_rready`` and ``m_axi_bready`` are gated by a flop that is low in
 reset, so all five are low while ``rst_n`` is low.
 
+Timing and size
+---------------
+
+Synthesis of the unit alone at the slow corner (``make synth-memory``) gives
+15,947 registers and meets the 2.5 ns clock with 128 ps of worst setup slack,
+on the path from the scan engine's reserve count to its reservation register.
+The layout estimate leaves 138 ps. Of the registers, limbo holds 4,055, the
+free stack 4,290, the read side 2,979 (mostly the fill queue), the write side
+3,557 (mostly its data queues) and the write-back buffer 905 beside its two
+macros.
+
+Three choices keep the count down. The write-back buffer copies from its
+ports instead of staging a node (see above). The spill row is selected from
+the stack slots a cycle after the request instead of being registered. Limbo
+keeps 26 bits of each id, because ``POOL_SIZE`` is at most 2^26, and the
+checker asserts that every freed id is below 2^26.
+
 Verification
 ------------
 
 The checker ``fx_memory_checker`` is bound to ``fx_memory``. It checks
-stability of every AXI channel and of the fill, miss, fetch and invalidation
-handshakes, 4 KiB pages on AR, AW and fetch requests, burst lengths per ID
+stability of every AXI channel and of the fill, miss, fetch, write-back and
+invalidation handshakes (the buffer copies a write-back from its port before
+the handshake), 4 KiB pages on AR, AW and fetch requests, burst lengths per ID
 range, full strobes on every write but scan beats, aligned scan beat
 addresses, ``wlast`` against the AW lengths in order, one open read
 per node slot, bank order of fills, buffer occupancy of at most four, the

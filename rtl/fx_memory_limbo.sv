@@ -8,13 +8,18 @@ module fx_memory_limbo
 #(
     localparam int unsigned Entries = 64,
     localparam int unsigned EntryWidth = $clog2(Entries),
+    // POOL_SIZE is at most 2^26, so a freed id fits in 26 bits
+    localparam int unsigned StoredIdWidth = 26,
     localparam int unsigned OccupancyWidth = $clog2(Entries + 1)
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
     // Frees and reservations from the update engine
     input  logic                      upd_mem_free_valid,
+    // Ids above the pool limit never reach limbo, the checker asserts it
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [   NodeIdWidth-1:0] upd_mem_free_id,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                      mem_upd_free_ready,
     input  logic [   NumContexts-1:0] search_mem_pass_active,
     input  logic                      upd_mem_limbo_reserve_valid,
@@ -47,7 +52,7 @@ module fx_memory_limbo
   logic [Entries-1:0] entry_clean_q;
   logic [Entries-1:0] entry_parked_q;
   logic [NumContexts-1:0] entry_mask_q[Entries];
-  logic [NodeIdWidth-1:0] entry_id_q[Entries];
+  logic [StoredIdWidth-1:0] entry_id_q[Entries];
   logic [Entries-1:0] entry_quiet;
 
   // Counters
@@ -145,7 +150,7 @@ module fx_memory_limbo
   always_ff @(posedge clk) begin
     if (inval_load) begin
       inval_entry_q <= inval_pick;
-      inval_id_q <= entry_id_q[inval_pick];
+      inval_id_q <= NodeIdWidth'(entry_id_q[inval_pick]);
     end
   end
 
@@ -184,7 +189,7 @@ module fx_memory_limbo
   always_ff @(posedge clk) begin
     if (check_load) begin
       check_entry_q <= check_pick;
-      check_id_q <= entry_id_q[check_pick];
+      check_id_q <= NodeIdWidth'(entry_id_q[check_pick]);
     end
   end
 
@@ -258,7 +263,7 @@ module fx_memory_limbo
 
     always_ff @(posedge clk) begin
       if (alloc_here) begin
-        entry_id_q[entry] <= upd_mem_free_id;
+        entry_id_q[entry] <= upd_mem_free_id[StoredIdWidth-1:0];
       end
     end
   end

@@ -245,14 +245,22 @@ module fx_memory_stack
     end
   end
 
-  // Spill rows, two beats per read, one cycle after the request
+  // Spill rows, two beats per read, one cycle after the request. Only the
+  // row number is registered. The slots of a group whose rows are unread
+  // cannot take a push or a refill, so they still hold the ids a cycle later.
+  logic [PairIdxWidth-1:0] row_read_q;
+
   always_ff @(posedge clk) begin
     if (write_stack_row_valid) begin
-      for (int index = 0; index < PairIds; index++) begin
-        stack_write_row_data[index*NodeIdWidth+:NodeIdWidth] <= slot_q[{
-          write_stack_row, PairOffsetWidth'(index)
-        }];
-      end
+      row_read_q <= write_stack_row;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < PairIds; index++) begin
+      stack_write_row_data[index*NodeIdWidth+:NodeIdWidth] = slot_q[{
+        row_read_q, PairOffsetWidth'(index)
+      }];
     end
   end
 

@@ -1,8 +1,10 @@
 // Write-back buffer of four nodes. A dirty node from the cache or a node of a
-// set operation is taken into a staging register and copied into the buffer
-// RAM one 64-byte row per cycle, then queued for its AXI write in arrival order. A node write waits for the write
-// response of any older entry with the same id, and the newest entry of an id
-// serves cache misses until its own response arrives.
+// set operation is copied into the buffer RAM one 64-byte row per cycle
+// straight from its port, which holds it until the handshake that follows the
+// last row, and is then queued for its AXI write in arrival order. A node
+// write waits for the write response of any older entry with the same id, and
+// the newest entry of an id serves cache misses until its own response
+// arrives.
 module fx_memory_wbuf
   import fx_pkg::*;
 #(
@@ -74,20 +76,23 @@ module fx_memory_wbuf
   logic [Entries-1:0] done_vector;
   logic [EntryWidth-1:0] alloc_entry;
   logic alloc_any;
-  logic take_open;
   logic take_scan;
   logic wb_take;
   fx_writeback_t wb_in;
   logic prefer_scan_q;
 
-  // Staging and copy
-  logic stage_busy_q;
-  logic [EntryWidth-1:0] stage_entry_q;
-  logic [RowWidth-1:0] stage_row_q;
-  logic [NodeBits-1:0] stage_node_q;
+  // Copy from the port
+  logic copy_busy_q;
+  logic copy_scan_q;
+  logic copy_filled_q;
+  logic [EntryWidth-1:0] copy_entry_q;
+  logic [RowWidth-1:0] copy_row_q;
+  logic [BankBits-1:0] copy_data;
+  logic copy_start;
+  logic copy_start_scan;
   logic copy_go;
   logic copy_end;
-  logic stage_busy_en;
+  logic copy_busy_en;
 
   // Issue queue
   logic issue_push;
@@ -128,13 +133,15 @@ module fx_memory_wbuf
     end
   end
 
-  // Cache and scan engine alternate when both wait
-  assign take_open = !stage_busy_q && alloc_any;
-  assign mem_cache_wb_ready = take_open && (!scan_mem_node_valid || !prefer_scan_q);
-  assign mem_scan_node_ready = take_open && (!cache_mem_wb_valid || prefer_scan_q);
+  // Cache and scan engine alternate when both wait. The copy picks a port and
+  // an entry, and the handshake comes once every row is in the RAM.
+  assign copy_start = !copy_busy_q && alloc_any && (cache_mem_wb_valid || scan_mem_node_valid);
+  assign copy_start_scan = scan_mem_node_valid && (!cache_mem_wb_valid || prefer_scan_q);
+  assign mem_cache_wb_ready = copy_busy_q && copy_filled_q && !copy_scan_q;
+  assign mem_scan_node_ready = copy_busy_q && copy_filled_q && copy_scan_q;
   assign take_scan = scan_mem_node_valid && mem_scan_node_ready;
   assign wb_take = (cache_mem_wb_valid && mem_cache_wb_ready) || take_scan;
-  assign wb_in = take_scan ? scan_mem_node : cache_mem_wb;
+  assign wb_in = copy_scan_q ? scan_mem_node : cache_mem_wb;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,7 +173,7 @@ module fx_memory_wbuf
     end
     if (wb_take && (wb_in.id == miss_id)) begin
       wbuf_read_match_valid = 1'b1;
-      wbuf_read_match_entry = alloc_entry;
+      wbuf_read_match_entry = copy_entry_q;
     end
   end
 
@@ -186,12 +193,12 @@ module fx_memory_wbuf
         (read_wbuf_forward_valid && (read_wbuf_forward_entry == EntryWidth'(entry))) ||
         (forward_busy_q && (forward_entry_q == EntryWidth'(entry)));
     assign entry_release[entry] = entry_valid_q[entry] && entry_done_q[entry] && !entry_held[entry];
-    assign alloc_here = wb_take && (alloc_entry == EntryWidth'(entry));
+    assign alloc_here = wb_take && (copy_entry_q == EntryWidth'(entry));
     assign done_here = write_wbuf_done_valid && (write_wbuf_done_entry == EntryWidth'(entry));
 
     assign valid_en = alloc_here || entry_release[entry];
     assign newest_en = alloc_here || (wb_take && entry_same_wb[entry]);
-    assign filled_en = alloc_here || (copy_end && (stage_entry_q == EntryWidth'(entry)));
+    assign filled_en = alloc_here;
     assign done_en = alloc_here || done_here;
     assign blocker_en = alloc_here || write_wbuf_done_valid;
 
@@ -215,7 +222,7 @@ module fx_memory_wbuf
       if (!rst_n) begin
         entry_filled_q[entry] <= 1'b0;
       end else if (filled_en) begin
-        entry_filled_q[entry] <= !alloc_here;
+        entry_filled_q[entry] <= 1'b1;
       end
     end
 
@@ -265,42 +272,54 @@ module fx_memory_wbuf
       .sum    (wb_addr)
   );
 
-  // Staging register, shifted down one row per copy
-  assign stage_busy_en = wb_take || copy_end;
+  // Copy state. The entry stays free until the handshake, so nothing else
+  // can claim it meanwhile.
+  assign copy_busy_en = copy_start || wb_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_busy_q <= 1'b0;
-    end else if (stage_busy_en) begin
-      stage_busy_q <= wb_take;
+      copy_busy_q <= 1'b0;
+    end else if (copy_busy_en) begin
+      copy_busy_q <= copy_start;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_row_q <= '0;
+      copy_filled_q <= 1'b0;
+    end else if (copy_end || wb_take) begin
+      copy_filled_q <= copy_end;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_row_q <= '0;
     end else if (copy_go) begin
-      stage_row_q <= stage_row_q + RowWidth'(1);
+      copy_row_q <= copy_row_q + RowWidth'(1);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wb_take) begin
-      stage_entry_q <= alloc_entry;
+    if (copy_start) begin
+      copy_entry_q <= alloc_entry;
+      copy_scan_q  <= copy_start_scan;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (wb_take) begin
-      stage_node_q <= wb_in.node;
-    end else if (copy_go) begin
-      stage_node_q <= stage_node_q >> BankBits;
+  // Row of the held node
+  always_comb begin
+    copy_data = '0;
+    for (int row = 0; row < NumBanks; row++) begin
+      if (copy_row_q == RowWidth'(row)) begin
+        copy_data = wb_in.node[row*BankBits+:BankBits];
+      end
     end
   end
 
   // One RAM access per cycle: node write rows, then copies, then forwards
-  assign copy_go = stage_busy_q && !write_wbuf_row_valid;
-  assign copy_end = copy_go && (stage_row_q == '1);
+  assign copy_go = copy_busy_q && !copy_filled_q && !write_wbuf_row_valid;
+  assign copy_end = copy_go && (copy_row_q == '1);
   assign forward_read = forward_busy_q && entry_filled_q[forward_entry_q] && !forward_wait_q &&
       !forward_word_valid_q && !write_wbuf_row_valid && !copy_go;
 
@@ -311,7 +330,7 @@ module fx_memory_wbuf
     if (write_wbuf_row_valid) begin
       ram_addr = write_wbuf_row;
     end else if (copy_go) begin
-      ram_addr = {stage_entry_q, stage_row_q};
+      ram_addr = {copy_entry_q, copy_row_q};
     end else begin
       ram_addr = {forward_entry_q, forward_bank_q};
     end
@@ -325,7 +344,7 @@ module fx_memory_wbuf
       .ce   (ram_ce),
       .we   (ram_we),
       .addr ({1'b0, ram_addr}),
-      .wdata(stage_node_q[BankBits-1:0]),
+      .wdata(copy_data),
       .rdata(ram_rdata)
   );
 
@@ -346,7 +365,7 @@ module fx_memory_wbuf
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (issue_push),
-      .push_data(alloc_entry),
+      .push_data(copy_entry_q),
       .pop      (issue_pop),
       .head_data(issue_head),
       .empty    (issue_empty),
@@ -424,7 +443,7 @@ module fx_memory_wbuf
 
   assign mem_scan_node_idle = ((entry_valid_q & entry_scan_q & ~entry_done_q) == '0);
 
-  assign wbuf_idle = (entry_valid_q == '0) && !stage_busy_q && (issue_count == '0) &&
+  assign wbuf_idle = (entry_valid_q == '0) && !copy_busy_q && (issue_count == '0) &&
       !forward_busy_q;
 
 endmodule

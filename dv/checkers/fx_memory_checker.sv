@@ -36,6 +36,7 @@ module fx_memory_checker
     input fx_fill_t                            mem_cache_fill,
     input logic                                cache_mem_fill_ready,
     input logic                                cache_mem_wb_valid,
+    input fx_writeback_t                       cache_mem_wb,
     input logic                                mem_cache_wb_ready,
     input logic                                fe_mem_fetch_valid,
     input fx_fetch_req_t                       fe_mem_fetch,
@@ -187,9 +188,12 @@ module fx_memory_checker
       $stable(
       fe_mem_fetch
   ));
+  // The buffer copies a write-back from the port before the handshake
   assert_wb_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cache_mem_wb_valid && !mem_cache_wb_ready |=> cache_mem_wb_valid);
+      cache_mem_wb_valid && !mem_cache_wb_ready |=> cache_mem_wb_valid && $stable(
+      cache_mem_wb
+  ));
   assert_cpl_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_mem_cpl_valid && !mem_fe_cpl_ready |=> fe_mem_cpl_valid);
@@ -378,6 +382,10 @@ module fx_memory_checker
       upd_mem_free_valid && !mem_upd_free_ready |=> upd_mem_free_valid && $stable(
       upd_mem_free_id
   ));
+  // Limbo keeps 26 bits of an id, the pool holds at most 2^26 nodes
+  assert_free_in_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_free_valid |-> upd_mem_free_id < NodeIdWidth'(1 << 26));
   assert_unreserve_covered :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_mem_limbo_unreserve_valid |-> 8'(upd_mem_limbo_unreserve_count) +
@@ -481,6 +489,7 @@ bind fx_memory fx_memory_checker u_checker (
     .mem_cache_fill               (mem_cache_fill),
     .cache_mem_fill_ready         (cache_mem_fill_ready),
     .cache_mem_wb_valid           (cache_mem_wb_valid),
+    .cache_mem_wb                 (cache_mem_wb),
     .mem_cache_wb_ready           (mem_cache_wb_ready),
     .fe_mem_fetch_valid           (fe_mem_fetch_valid),
     .fe_mem_fetch                 (fe_mem_fetch),
