@@ -52,6 +52,10 @@ Components
    * - ``fx_env``, tests
      - ``fx_env.sv``, ``fx_tests.sv``
      - Reset, configuration, traffic, the final verdict
+   * - ``fx_perf_log``, target tests
+     - ``fx_perf_log.sv``, ``fx_tests_perf.sv``
+     - Command timelines and node port waits from ``fx_perf_monitor``, the
+       target tests and ``cache_port_saturation``
 
 Memory model
 ~~~~~~~~~~~~
@@ -83,7 +87,11 @@ The model checks on every burst:
   the block.
 
 Errors are injected as ``SLVERR`` for an address range and a transaction
-kind (node read, descriptor fetch, completion write, node write).
+kind (node read, descriptor fetch, completion write, node write), or for the
+n-th read of one node id. The model counts the reads of every node id, so a
+test can tell whether an error reached the read it was meant for. It also
+keeps the cycle of the last request of each kind, every node write with its
+cycle, and the transactions that each reset dropped.
 
 Ring agent
 ~~~~~~~~~~
@@ -130,6 +138,18 @@ value of ``tree_a`` on a tie. A non-empty output gives OUTPUT_NOT_EMPTY. An
 empty result leaves the output unchanged and its CSN where it was. Output
 trees are added to the trees the tree checker walks.
 
+Node read errors of scans and set operations are predicted by the serial
+merge of the interface specification (section Read errors in scans and set
+operations). The scoreboard takes the keys of each input from the model and
+the failing nodes from the builder's image. A failing node on the descent
+(to the leaf of the scan's first key, or down the leftmost path of a set
+operation input) makes the input unavailable from its first entry, and a
+failing leaf from its first entry, while a leaf left of a scan's start and
+an internal node off the descent are never read. The command must complete
+MEM_ERROR exactly when a step of the merge looks at an input where it is
+unavailable, with key and value 0 and unchanged CSNs, and must otherwise
+complete as if no error existed.
+
 NO_SPACE is predicted from what the test knows of the pool. By default the
 pool is large and NO_SPACE is a mismatch. A test can give the model the exact
 number of free nodes and the builder's image of a tree, and then an INSERT of
@@ -151,6 +171,9 @@ away:
   which the order check of the completion writes or the watchdog reports.
 - INVALID is reported exactly for the INVALID cases, with key, value and all
   CSNs zero.
+- Every command on a tree marked faulty (handed in against the rules) must
+  complete MEM_ERROR with key and value 0 and unchanged CSNs, and the model
+  leaves its trees alone.
 - ``csn_b`` and ``csn_out`` are zero outside set operations, and the CSNs of
   one ring on one tree never fall.
 
@@ -314,24 +337,41 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        rings at random offsets, 100 rounds, checked by ring order, CSN order
        and replay.
    * - ``latency``
-     - Idle SEARCH on a height-4 tree whose path was just read. Cycles from
-       the handshake of the last read beat of the descriptor to the first
-       cycle of ``m_axi_awvalid`` of its completion, worst of 50.
+     - Idle SEARCHes on a height-4 tree of 483 nodes that was read whole
+       before. Each key lies under the other child of the root than the key
+       before, so the descent starts at the root and reads four resident
+       nodes. Also times a second SEARCH of the same key, which starts from
+       the cached leaf.
    * - ``throughput_one_ring``, ``throughput_eight_rings``
      - 4,000 random SEARCHes on a height-3 tree whose leaves were all read
        before, from one ring or from eight, 128-entry rings. Cycles per
        completion between the 10th and 90th percentile of completion writes.
+   * - ``throughput_depth4_one_ring``, ``throughput_depth4_eight_rings``
+     - The same on the height-4 tree of ``latency``, every node read before.
+       Fails if any node is read from memory during the measured commands.
    * - ``latency_mix``
-     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, on trees
-       of heights 2 and 3 from all eight rings with 128-entry rings.
-       Each command is timed from the handshake of the last read beat of its
-       descriptor to the first cycle of ``m_axi_awvalid`` of its completion,
-       pairing the k-th descriptor of a ring with its k-th completion.
+     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, from all
+       eight rings with 128-entry rings, on four trees. Two have height 2 and
+       a full root of 30 children, so their first leaf split also splits the
+       root, and two have height 3 and up to four root children. The trees
+       are not read before, so the first commands miss in the node cache.
        ``+INSERT_PCT`` changes the mix for diagnosis.
+   * - ``latency_mix_one_tree``
+     - The same mix on one tree of height 2 with a full root, so every
+       INSERT meets the same anchor and root latches.
    * - ``bandwidth``
      - 3,000 random SEARCHes on a height-4 tree of more than 4,096 nodes,
        eight times the node cache, with 60-cycle read latency. Read beats per
        cycle over the middle of the run.
+   * - ``cache_port_saturation``
+     - Five rounds of 400 INSERTs of new keys spread over eight height-3
+       trees (rings 0 to 3), 60 long SCANs and set operations on four other
+       height-3 trees (rings 4 and 5) and 400 SEARCHes on a resident height-2
+       tree (rings 6 and 7). Fails if a request on the search pipeline's node
+       port waits more than 48 cycles from ``search_cache_req_valid`` to its
+       handshake (``+PORT_WAIT_BOUND`` changes the bound), or if the update
+       or scan port made no request. Results are checked by the scoreboard
+       and the tree checker as everywhere.
    * - ``scan_set_random``
      - Eight input trees (empty, one leaf, heights 2 and 3 with dense and
        sparse keys, a tree nested in another and one drawn from two others).
@@ -394,12 +434,103 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
    * - ``protocol_cases``
      - The two directed cases of the protocol model. ``+CASE=1`` or
        ``+CASE=2`` runs one of them.
+   * - ``reset_update``, ``reset_scan``, ``reset_set``
+     - Three rounds of a reset in the middle of INSERT and DELETE traffic on
+       unpinned trees at minimum and full fill (one of them larger than the
+       node cache, so dirty nodes keep going to memory), of SCAN traffic, or
+       of UNION, INTERSECT and DIFFERENCE traffic. The software side stops at
+       a moment when a node write (a scan output write for ``reset_scan``) is
+       outstanding and a command of the kind has no completion yet, and the
+       reset follows 0 to 3 cycles later if that still holds. A read of ``ID``
+       and a write of a ring register are then presented together in the
+       first cycle after the synchronized release, and each must be taken in
+       that cycle. A second reset while idle is followed by one of the two
+       alone.
+       Then every register and all 64 trees read as after reset, MIN and
+       SEARCH find nothing, fresh trees, a free stack of up to 40 ids in the
+       free-list region, ``BUMP`` and ``STACK_DEPTH`` are written as the
+       restore procedure does, and 1,500 commands run with the tree checker
+       and the pool balance. Fails unless a reset landed in the busy window.
+       Completions of the traffic that a reset cut are checked for ring order
+       and fields, but not replayed, because completions dropped by the reset
+       leave gaps in the CSNs.
+   * - ``fatal_modify``
+     - A DELETE empties a leaf to 14 entries in a minimum-fill tree that was
+       never read, so its modification reads a sibling for the first time,
+       and both siblings answer ``SLVERR``. The error must land on a sibling
+       read. Then ``STATUS.FATAL``, ``FATAL_CAUSE`` exactly bit 2, ``INT_STATUS``
+       bit 16 and ``irq``, no descriptor fetch from 16 cycles after the error
+       response, no write to a node of that tree afterwards, and nothing
+       posted later is fetched or completed, with no write of any kind once
+       the engine has settled. Lookups on another tree that were in flight
+       and complete are checked as usual. The failed DELETE is left out of the
+       replay, because the interface specification does not give its
+       completion, and the run prints what it did.
+   * - ``fatal_second_pass``
+     - An INSERT into a non-full leaf of an unpinned tree that was never read,
+       while the other rings run SEARCHes on a tree whose 24 leaves sit in the
+       cache sets of the INSERT's path. The second read of each node on the
+       path answers ``SLVERR``. Pass one reads each node once, so a second
+       read comes only from pass two after the node was evicted. Up to six
+       tries with longer read latency on fresh trees. Fails unless the error
+       was the second read of a path node, then checks the halt as
+       ``fatal_modify`` does.
+   * - ``fatal_split``
+     - As ``fatal_second_pass`` on trees with a full root over full leaves, so
+       the INSERT splits its leaf and the root, and only the leaf fails on its
+       second read. The ports do not show whether that read belongs to pass
+       two or to the modification, and both are fatal.
+   * - ``tree_fault``
+     - Three trees that break the hand-in rules: one handed in with the root
+       of another tree, one whose root entry points at a leaf instead of a
+       level-1 node, and one whose root has two children swapped, so their
+       fences do not match. SEARCH, PRED, SUCC, COUNT, INSERT and DELETE (and
+       MIN and MAX on the first) with keys whose path meets the fault, from
+       rings 0 to 3, must complete MEM_ERROR, while updates and lookups on
+       healthy trees run from rings 4 to 7. ``STATUS.TREE_FAULT`` must be
+       clear after healthy traffic, set afterwards, kept by a write of 0,
+       cleared by a write of 1 and set again by one more faulty command. No
+       node of the faulty trees or of the tree whose root was borrowed may
+       change.
+   * - ``set_error``
+     - Nine UNION, INTERSECT (of a tree with itself) and DIFFERENCE commands on
+       inputs of 450 keys, each with its first, a middle or its last leaf of
+       ``tree_a`` failing on every read, beside three healthy ones. All nine
+       fail in their first pass and must complete MEM_ERROR with their
+       outputs left empty and no halt, then the pool
+       balance, and the same commands without errors must succeed.
+   * - ``set_error_build``
+     - UNION, INTERSECT and DIFFERENCE, one at a time, on inputs of about
+       10,000 keys, larger than the node cache, with an error on the second
+       read of a middle leaf of ``tree_a``. The command must complete
+       MEM_ERROR and leave its output empty. When output nodes were written
+       before the error, the second pass had produced entries, so
+       ``STATUS.FATAL`` and ``FATAL_CAUSE`` bit 2 must follow. After a flush
+       the kept nodes (below ``BUMP``, on no tree and not on the free stack)
+       must number 1 to the largest well-formed tree of the inputs' keys, and
+       at most eight may lack the output's tree id. The recovery procedure of
+       the specification then resets the block, writes the tree table and
+       ``BUMP`` back and puts the kept ids on the free stack, the pool balance
+       must hold, and the same command without errors must succeed. Fails
+       unless an error reached a second pass after output nodes were
+       written.
+   * - ``prefetch_error``
+     - Every leaf of a tree past its third leaf fails, and so does every leaf
+       of a second tree past its second. Scans that stop in the third leaf
+       by an upper key below its last key or by ``max_count``, and INTERSECT
+       and DIFFERENCE of the second tree with a tree that holds keys of its
+       first two leaves only, must complete as if no error existed, although
+       the engine may read the next leaf ahead. Six scans whose upper key is
+       the last key of the third leaf must look at the fourth and complete
+       MEM_ERROR, and so must six scans into the failing leaves.
 
 Targets
 ~~~~~~~
 
-The target tests print their figure and fail when it is missed. The figures
-are those of the interface specification, section Latency and throughput.
+The target tests print their figure on a line that starts with ``LATENCY``,
+``THROUGHPUT``, ``BANDWIDTH`` or ``LATENCY_MIX``, and fail when it is missed.
+The figures are those of the interface specification, section Latency and
+throughput.
 
 .. list-table::
    :header-rows: 1
@@ -408,20 +539,106 @@ are those of the interface specification, section Latency and throughput.
      - Measure
      - Target
    * - ``latency``
-     - Worst idle SEARCH latency
+     - Worst idle SEARCH latency, four node reads from the root
      - at most 48 cycles
-   * - ``throughput_one_ring``
-     - Cycles per completion, one ring
+   * - ``throughput_one_ring``, ``throughput_depth4_one_ring``
+     - Cycles per completion, one ring, height 3 and height 4
      - at most 6
-   * - ``throughput_eight_rings``
-     - Cycles per completion, eight rings
+   * - ``throughput_eight_rings``, ``throughput_depth4_eight_rings``
+     - Cycles per completion, eight rings, height 3 and height 4
      - at most 6
-   * - ``latency_mix``
-     - Worst command latency, 70/30 SEARCH and INSERT
+   * - ``latency_mix``, ``latency_mix_one_tree``
+     - Worst command latency, 70/30 SEARCH and INSERT at full load
      - at most 600 cycles
    * - ``bandwidth``
      - Read beats per cycle
      - at least 0.70
+
+The idle latency runs from the handshake of the last read beat of the
+command's descriptor to the first cycle of ``m_axi_awvalid`` of its
+completion write, as the interface specification states. ``latency`` also
+checks that every timed command made exactly four node requests on
+``search_cache_req`` and got four hits, and that no node was read from
+memory, so the figure is that of a depth-four walk over resident nodes. A
+separate line (``LATENCY_PATH_HIT``) gives the figure of a SEARCH that starts
+at the cached leaf, which has no target.
+
+The 70/30 latency runs from the decode of the command to the first cycle of
+``m_axi_awvalid`` of its completion write. Decode is the handshake of the
+command on ``fe_disp_op``, which is also where it takes a context. At
+saturated rings the time from descriptor arrival also holds the wait in the
+descriptor pool for a free context, which grows with how far the front end
+fetches ahead and is not time in the engine. The log gives the figure from
+descriptor arrival on the next line for comparison.
+
+Full load means that all 32 contexts are in use. A context counts as in use
+from the cycle of its decode to the cycle of its retirement handshake. The
+measured window runs from the first cycle with all 32 in use to the last
+decode of the run, and only commands decoded inside it are timed. A run fails
+unless all 32 contexts are in use in at least 95% of the window's cycles,
+and unless a root split happened (tree heights from the tree table after the
+flush of the tree check).
+
+Performance monitor
+~~~~~~~~~~~~~~~~~~~
+
+``fx_perf_monitor`` is bound into ``fx_top`` and watches only the wires
+between the units and the manager port. It places each decoded command in
+the lowest free context, as the dispatcher does, and checks that every start
+names that context with the command's opcode, tree and key. Retirement
+frees the context of the ring's oldest command, and completion writes are
+paired with retirements in ring order. Each finished timeline goes to
+``fx_perf_log``, where the tests also match it against the command the
+testbench posted. The monitor runs only in the tests that switch it on.
+
+Both 70/30 runs print the phases of their ten slowest commands. The table
+gives the boundary of each phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Phase
+     - Ends at
+   * - ``pool``
+     - Descriptor arrival to the first cycle the front end offers the command
+     - ``fe_disp_op_valid`` with the command
+   * - ``ctx``
+     - Wait for a free context
+     - ``fe_disp_op`` handshake (decode)
+   * - ``hazard``
+     - Accept, compare and hazard wait in the dispatcher
+     - ``disp_search_start`` handshake
+   * - ``pass1``
+     - The SEARCH, or the lookup of an INSERT
+     - ``search_disp_result`` handshake
+   * - ``slot``
+     - Wait for an update slot
+     - ``disp_upd_start`` handshake
+   * - ``anchor``
+     - Anchor latch and tree table read
+     - first rise of the context's bit of ``upd_mem_pass_active``
+   * - ``pass2``
+     - Latched descent with its latch waits, leaf edit or structural
+       modification, latch releases
+     - last fall of that bit
+   * - ``report``
+     - Return of reservations and the result
+     - ``upd_disp_result`` handshake
+   * - ``retire``
+     - Wait behind older commands of the ring, and the retire stages
+     - ``disp_fe_retire`` handshake
+   * - ``cpl``
+     - Completion write issue
+     - first cycle of ``m_axi_awvalid`` with the ring's completion ID
+
+The descent and the modification of an INSERT are one column, because the
+update engine shows no per-context boundary between them on its interfaces.
+A SEARCH ends at ``pass1`` and has no update columns. The target's span is
+the sum of the columns from ``hazard`` to ``cpl``.
+
+``cache_port_saturation`` takes the wait of every request on the three node
+request ports from the first cycle of its valid to its handshake.
 
 Coverage
 ~~~~~~~~
@@ -478,12 +695,19 @@ Limits
 NO_SPACE is predicted exactly only in ``no_space`` and in the first part of
 ``protocol_cases``. Near pool exhaustion with commands in flight the
 testbench accepts either outcome and checks only that a failed command left
-no trace, through the replay, the tree checker and the pool balance. Node
-write errors, node read errors in an update's second pass and free-list
-errors are not tested. MEM_ERROR is predicted for SEARCH, whose node path is
-known exactly, and for scans whose pairs reach a failing output range. The
-scan buffer is checked once the engine is idle, not when the completion
-arrives.
+no trace, through the replay, the tree checker and the pool balance.
+
+Node write errors and free-list errors are not tested. A read error in an
+update's second pass is reached only through cache pressure on the sets of
+one INSERT's path, and the test fails when none of its tries lands there.
+The completion of the command whose read failed fatally is not checked,
+because the interface specification does not give it. MEM_ERROR from a node
+read error is predicted for SEARCH, whose node path is known exactly, and
+for scans and set operations on inputs that no update has changed since the
+builder wrote them, and a scan output write error for scans whose pairs
+reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
+not predicted. The scan buffer is checked once the engine is idle, not when the
+completion arrives.
 
 Planted faults
 --------------

@@ -15,6 +15,8 @@ rtl/fx_search_pkg.sv
 rtl/fx_search_arbiter.sv
 rtl/fx_search_compare.sv
 rtl/fx_search_select.sv
+rtl/fx_search_start.sv
+rtl/fx_search_publish.sv
 rtl/fx_search.sv
 rtl/fx_nodecache_fifo.sv
 rtl/fx_nodecache_data.sv
@@ -25,6 +27,9 @@ rtl/fx_nodecache_tree.sv
 rtl/fx_nodecache_hold.sv
 rtl/fx_nodecache_decide.sv
 rtl/fx_nodecache_port.sv
+rtl/fx_nodecache_slot.sv
+rtl/fx_nodecache_bank.sv
+rtl/fx_nodecache_queues.sv
 rtl/fx_nodecache.sv
 rtl/fx_memory_fifo.sv
 rtl/fx_memory_skid.sv

@@ -45,7 +45,8 @@ module fx_dispatch_checker
     input logic          [Contexts-1:0] ctx_writer_q,
     input logic          [Contexts-1:0] ctx_delete_q,
     input logic          [Contexts-1:0] row_q                   [Contexts],
-    input logic          [Contexts-1:0] older_q                 [Contexts],
+    input logic          [Contexts-1:0] older                   [Contexts],
+    input fx_dispatch_pkg::fx_hazard_t  hazard_table_q          [Contexts],
     input logic          [CtxWidth-1:0] alloc_ctx_s0,
     input logic          [CtxWidth-1:0] release_ctx_s3,
     input logic                         retire_sel_valid,
@@ -284,13 +285,27 @@ module fx_dispatch_checker
   a_retire_tag :
   assert property (retire_fire |-> disp_fe_retire.tag == tag_q[release_ctx_s3]);
 
+  // Entries in use have the shape of an accepted op: one class on tree_a, or
+  // the reads and the write of a set operation
+  function automatic logic hazard_legal(input fx_dispatch_pkg::fx_hazard_t hazard);
+    return ((hazard.class_b == ClassNone) && (hazard.class_out == ClassNone) &&
+            (hazard.class_a inside {ClassNone, ClassPointRead, ClassPointWrite, ClassTreeRead})) ||
+        ((hazard.class_a == ClassTreeRead) && (hazard.class_b == ClassTreeRead) &&
+         (hazard.class_out == ClassTreeWrite));
+  endfunction
+
+  for (genvar i = 0; i < Contexts; i++) begin : g_shape
+    a_hazard_shape :
+    assert property (ctx_valid_q[i] |-> hazard_legal(hazard_table_q[i]));
+  end
+
   // No row bit names a context without hazards, so every wait can be woken,
   // and a row names only older contexts, so the oldest holder never waits
   for (genvar i = 0; i < Contexts; i++) begin : g_row
     a_row_names_holder :
     assert property ((row_q[i] & ~ctx_hold_q) == '0);
     a_row_older :
-    assert property ((row_q[i] & ~older_q[i]) == '0);
+    assert property ((row_q[i] & ~older[i]) == '0);
     a_row_in_use :
     assert property ((row_q[i] != '0) |-> ctx_valid_q[i] && !ctx_started_q[i]);
   end
