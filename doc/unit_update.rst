@@ -197,8 +197,10 @@ sibling is the left neighbour, or the right one when the entry is the
 first, which is the node that a borrow or merge at the level below takes.
 The slot keeps one sibling id per level, because only that one is ever
 latched.
-The model shows that this check never fails under latches. We keep it, and a
-failure releases every latch and starts again from the anchor.
+The model shows that this check never fails under latches. We keep it
+because a tree handed in against the rules can still fail it. A failure
+releases every latch plainly and starts again from the anchor, and the 64th
+failure of one op ends it, as described under Tree faults below.
 
 A ``RspRetry`` issues the read again, and a ``RspParked`` waits for the
 slot's wake bit. A wake with ``error`` is handled under Read errors below.
@@ -301,6 +303,27 @@ then no count-add has been applied. If the reserve fails while
 NO_SPACE. If it fails while the pool is not quiet, the slot releases its
 latches and its reservation, leaves its pass and waits for a quiet pool
 before it starts again from the anchor.
+
+Tree faults
+-----------
+
+Each slot counts the failed node checks of its op in ``restarts_q``, which is
+cleared at the start and kept over every restart, including those after a
+quiet-pool or limbo wait. The failure that brings it to ``RestartLimit`` (64)
+ends the op. The slot releases its latches plainly, returns what is left of
+both reservations in the unreserve state, as after a NO_SPACE, and reports
+MEM_ERROR with key 0, value 0 and ``changed`` and ``replaced`` low. The count
+stays at 64 until the slot starts again, and that is how the result register
+tells a give-up apart. The register raises ``upd_fe_tree_fault`` for one
+cycle as it takes such a result, so every give-up gives exactly one pulse.
+The top level ORs it with the search pipeline's pulse into the front end,
+which sets ``STATUS.TREE_FAULT``.
+
+Nothing is undone. An insert of a new key or a delete may have released
+ancestors with a count-add in earlier descents, or in the last one above the
+failed node, and those counts stay. A restart adds them again, so on a
+broken tree an ancestor's counts can be off by up to 64. A healthy tree
+never fails the check and never sees this.
 
 Read errors
 -----------
@@ -436,6 +459,13 @@ values with the reference.
    * - A merge that frees two nodes, a root split of another tree, then the
        same race on a third tree
      - The race on nodes that the pool has handed out again
+   * - Two broken trees of height 2, one with a leaf of the wrong level
+       and one with the root's children swapped, with overwrites, inserts
+       and deletes on both among random ops on four healthy trees
+     - MEM_ERROR for exactly the ops whose path meets a broken node, one
+       ``upd_fe_tree_fault`` pulse and 64 reads of a broken node for each,
+       healthy results while they run, no latch or reservation left and no
+       broken node changed
    * - A root leaf of 30 keys on another tree, then a wake with ``error``
        for the first read of an insert's pass two
      - The halt of a slot in its descent
@@ -452,7 +482,7 @@ flight, must show no node write, tree table change, count-add, allocation,
 free or result. The halt after an edit read of the latched leaf is not
 injected on its own. The bound checker asserts stable handshakes, latch exclusivity,
 releases only of held latches and with the key of the released entry, the count-add deltas and the NO_SPACE
-payload. It also asserts these rules of the structural engine and the
+and MEM_ERROR payloads. It also asserts these rules of the structural engine and the
 slots:
 
 - When the structural engine takes its result from the datapath, every
@@ -461,10 +491,14 @@ slots:
   root.
 - No latch of the slot that owns the structural engine is released while
   the engine is busy.
+- No slot counts more than 64 failed node checks. A result is MEM_ERROR,
+  with a tree fault pulse, exactly when its slot has counted 64.
 - A slot parked on a latch waits on a key that a busy slot holds.
 - A free slot, a slot that reports its result and a slot that waits for
   limbo entries hold no latch.
 
 Each of the first and last rules was checked to fail on a copy of the RTL
 with the fault put in (the parent write of a collapse left out, and the
-sibling latch kept after a structural step).
+sibling latch kept after a structural step). The bound on failed node
+checks was checked the same way, with the give-up taken out of the slot,
+and the testbench's watchdog then stops the run as well.

@@ -229,6 +229,8 @@ module fx_top
   // Traversal passes that keep freed nodes in limbo
   logic [NumContexts-1:0] search_mem_pass_active;
   logic                   search_fe_tree_fault;
+  logic                   upd_fe_tree_fault;
+  logic                   engine_fe_tree_fault;
   logic [NumContexts-1:0] upd_mem_pass_active;
   logic [NumContexts-1:0] pass_active;
 
@@ -246,6 +248,7 @@ module fx_top
 
   assign pass_active = search_mem_pass_active | upd_mem_pass_active;
   assign mem_fe_fatal = mem_fatal | upd_fe_fatal | scan_fe_fatal;
+  assign engine_fe_tree_fault = search_fe_tree_fault | upd_fe_tree_fault;
 
   fx_frontend u_frontend (
     .clk                    (clk),
@@ -305,7 +308,7 @@ module fx_top
     .fe_mem_stack_write     (fe_mem_stack_write),
     .mem_fe_fatal           (mem_fe_fatal),
     .mem_fe_idle            (mem_fe_idle),
-    .search_fe_tree_fault   (search_fe_tree_fault)
+    .search_fe_tree_fault   (engine_fe_tree_fault)
   );
 
   fx_dispatch u_dispatch (
@@ -472,7 +475,8 @@ module fx_top
     .upd_mem_limbo_unreserve_valid(upd_mem_limbo_unreserve_valid),
     .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
     .upd_mem_pass_active          (upd_mem_pass_active),
-    .upd_fe_fatal                 (upd_fe_fatal)
+    .upd_fe_fatal                 (upd_fe_fatal),
+    .upd_fe_tree_fault            (upd_fe_tree_fault)
   );
 
   fx_scanset u_scanset (

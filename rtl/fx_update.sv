@@ -59,7 +59,8 @@ module fx_update
     output logic [            6:0] upd_mem_limbo_unreserve_count,
     output logic [NumContexts-1:0] upd_mem_pass_active,
 
-    output fx_fatal_t upd_fe_fatal
+    output fx_fatal_t upd_fe_fatal,
+    output logic      upd_fe_tree_fault
 );
 
   localparam int unsigned Slots = NumUpdateSlots;
@@ -202,6 +203,9 @@ module fx_update
     end
   end
 
+  // Failed node checks per slot
+  logic [Slots-1:0][RestartCountWidth-1:0] restarts;
+
   // Slots
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     fx_update_slot u_slot (
@@ -292,7 +296,8 @@ module fx_update
         .slot_path_index              (path_index[s]),
         .slot_path_fill               (path_fill[s]),
         .slot_sibling_id              (sibling_id[s]),
-        .slot_sibling_left            (sibling_left[s])
+        .slot_sibling_left            (sibling_left[s]),
+        .slot_restarts                (restarts[s])
     );
   end
 
@@ -379,7 +384,9 @@ module fx_update
       .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
       .upd_disp_result_valid        (upd_disp_result_valid),
       .upd_disp_result              (upd_disp_result),
-      .disp_upd_result_ready        (disp_upd_result_ready)
+      .slot_ports_restarts          (restarts),
+      .disp_upd_result_ready        (disp_upd_result_ready),
+      .upd_fe_tree_fault            (upd_fe_tree_fault)
   );
 
   fx_update_latch u_latch (

@@ -20,6 +20,9 @@ package fx_update_pkg;
   localparam int unsigned LatchEntryAnchor = 0;
   localparam int unsigned LatchEntrySibling = 9;
 
+  // Failed node checks of one second pass, up to and including the give-up
+  localparam int unsigned RestartCountWidth = $clog2(RestartLimit + 1);
+
   typedef enum logic [4:0] {
     SlotFree,
     SlotAnchorTry,

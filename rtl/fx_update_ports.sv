@@ -113,9 +113,11 @@ module fx_update_ports
     output logic [            6:0] upd_mem_limbo_unreserve_count,
 
     // Results
-    output logic       upd_disp_result_valid,
-    output fx_result_t upd_disp_result,
-    input  logic       disp_upd_result_ready
+    input  logic       [Slots-1:0][RestartCountWidth-1:0] slot_ports_restarts,
+    output logic                                          upd_disp_result_valid,
+    output fx_result_t                                    upd_disp_result,
+    input  logic                                          disp_upd_result_ready,
+    output logic                                          upd_fe_tree_fault
 );
 
   logic          [        Slots-1:0][    Slots-1:0] older_q;
@@ -127,6 +129,7 @@ module fx_update_ports
   fx_count_add_t                                    count_add_q;
   logic                                             result_valid_q;
   fx_result_t                                       result_q;
+  logic                                             tree_fault_q;
   logic          [              1:0]                tree_pipe_valid_q;
   logic          [              1:0][SlotWidth-1:0] tree_pipe_slot_q;
   logic                                             token_start_q;
@@ -152,6 +155,8 @@ module fx_update_ports
   logic          [    SlotWidth-1:0]                limbo_slot;
   logic          [    SlotWidth-1:0]                limbo_return_slot;
   logic          [    SlotWidth-1:0]                result_slot;
+  logic                                             result_fault;
+  logic                                             result_failed;
   logic          [        Slots-1:0]                try_asked;
   logic          [        Slots-1:0]                try_pick;
   logic          [    SlotWidth-1:0]                try_slot;
@@ -415,6 +420,9 @@ module fx_update_ports
   assign upd_mem_limbo_unreserve_count = 7'(slot_ports_limbo_held[limbo_return_slot]);
 
   // Results
+  assign result_fault = slot_ports_restarts[result_slot] == RestartCountWidth'(RestartLimit);
+  assign result_failed = result_fault || slot_ports_no_space[result_slot];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
@@ -422,17 +430,28 @@ module fx_update_ports
     end else if (result_load) begin
       result_valid_q <= ports_slot_grant_result != '0;
       result_q.ctx <= slot_ports_ctx[result_slot];
-      result_q.status <= slot_ports_no_space[result_slot] ? StatusNoSpace : StatusOk;
-      result_q.changed <= !slot_ports_no_space[result_slot];
-      result_q.replaced <= slot_ports_kind[result_slot] == UpdateOverwrite;
-      result_q.key <= slot_ports_no_space[result_slot] ? '0 : slot_ports_key[result_slot];
-      result_q.value <= (slot_ports_kind[result_slot] == UpdateInsert) ? '0 :
+      result_q.status <= result_fault ? StatusMemError :
+          slot_ports_no_space[result_slot] ? StatusNoSpace : StatusOk;
+      result_q.changed <= !result_failed;
+      result_q.replaced <= !result_fault && slot_ports_kind[result_slot] == UpdateOverwrite;
+      result_q.key <= result_failed ? '0 : slot_ports_key[result_slot];
+      result_q.value <= (result_fault || slot_ports_kind[result_slot] == UpdateInsert) ? '0 :
           slot_ports_old_value[result_slot];
+    end
+  end
+
+  // Tree fault pulse, once per give-up as its result enters the register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_fault_q <= 1'b0;
+    end else begin
+      tree_fault_q <= result_load && (ports_slot_grant_result != '0) && result_fault;
     end
   end
 
   assign upd_disp_result_valid = result_valid_q;
   assign upd_disp_result = result_q;
+  assign upd_fe_tree_fault = tree_fault_q;
 
   // Structural engine token
   always_ff @(posedge clk or negedge rst_n) begin

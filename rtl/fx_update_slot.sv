@@ -113,7 +113,10 @@ module fx_update_slot
     output logic [      MaxHeight-1:0][EntryIdxWidth-1:0] slot_path_index,
     output logic [      MaxHeight-1:0][    FillWidth-1:0] slot_path_fill,
     output logic [    NodeIdWidth-1:0]                    slot_sibling_id,
-    output logic                                          slot_sibling_left
+    output logic                                          slot_sibling_left,
+
+    // Failed node checks of the pass
+    output logic [RestartCountWidth-1:0] slot_restarts
 );
 
   localparam logic [Entries-1:0] LeafEntry = Entries'(1) << 1;
@@ -219,6 +222,9 @@ module fx_update_slot
       .decide_latch_try_key          (slot_latch_try_key)
   );
 
+  // Failed node checks, up to the restart limit
+  logic [RestartCountWidth-1:0] restarts_q;
+
   // Wakes of slots parked on a cache miss
   always_comb begin
     wake_error = cache_slot_wake && cache_slot_wake_error &&
@@ -244,6 +250,7 @@ module fx_update_slot
       node_held_q <= '0;
       limbo_held_q <= '0;
       no_space_q <= '0;
+      restarts_q <= '0;
       plain_q <= '0;
       count_q <= '0;
       pass_q <= '0;
@@ -262,6 +269,7 @@ module fx_update_slot
             node_held_q <= '0;
             limbo_held_q <= '0;
             no_space_q <= 1'b0;
+            restarts_q <= '0;
             state_q <= SlotAnchorTry;
           end
         end
@@ -322,9 +330,12 @@ module fx_update_slot
             unique case (visit_slot_outcome_s1)
               RspHit: begin
                 if (!visit_slot_ok_s1) begin
+                  // The failure that reaches the restart limit gives up with MEM_ERROR
+                  restarts_q <= restarts_q + RestartCountWidth'(1);
                   plain_q <= latch_slot_held;
                   count_q <= '0;
-                  after_q <= SlotAnchorTry;
+                  after_q <= (restarts_q == RestartCountWidth'(RestartLimit - 1)) ?
+                      SlotUnreserve : SlotAnchorTry;
                   state_q <= SlotRelease;
                 end else if (level_q == '0 && edit_slot_accepted) begin
                   // The leaf is safe, so the ancestors go while its edit is in the datapath
@@ -533,6 +544,7 @@ module fx_update_slot
   assign slot_value = value_q;
   assign slot_old_value = old_value_q;
   assign slot_no_space = no_space_q;
+  assign slot_restarts = restarts_q;
   assign slot_height = height_q;
   assign slot_level = level_q;
   assign slot_work_level = work_level_q;

@@ -31,6 +31,7 @@ module fx_update_checker
     input logic [NodeIdWidth-1:0] upd_mem_reserve_count,
     input logic            upd_mem_unreserve_valid,
     input logic [NodeIdWidth-1:0] upd_mem_unreserve_count,
+    input logic            upd_fe_tree_fault,
 
     input logic                          try_granted,
     input logic [NumUpdateSlots-1:0][9:0] held,
@@ -47,6 +48,9 @@ module fx_update_checker
     input logic [NumUpdateSlots-1:0]     free_slot,
     input logic [NumUpdateSlots-1:0]     want_limbo,
     input logic [NumUpdateSlots-1:0]     want_result,
+    input logic [NumUpdateSlots-1:0]     grant_result,
+    input logic [NumUpdateSlots-1:0][RestartCountWidth-1:0] restarts,
+    input logic                          result_load,
     input logic                          handoff_valid,
     input logic [2:0]                    handoff_slot,
     input logic [NodeIdWidth:0]          try_key,
@@ -147,6 +151,36 @@ module fx_update_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_disp_result_valid && upd_disp_result.status == StatusNoSpace |->
       upd_disp_result.key == '0 && upd_disp_result.value == '0 && !upd_disp_result.changed);
+
+  // Restarts of the second pass stop at the limit, and only a give-up reports MEM_ERROR
+  logic restarts_bounded;
+  logic result_give_up;
+
+  always_comb begin
+    restarts_bounded = 1'b1;
+    result_give_up = 1'b0;
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      if (restarts[s] > RestartCountWidth'(RestartLimit)) restarts_bounded = 1'b0;
+      if (grant_result[s] && restarts[s] == RestartCountWidth'(RestartLimit)) result_give_up = 1'b1;
+    end
+  end
+
+  a_restarts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) restarts_bounded);
+  a_give_up_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_load && grant_result != '0 |=> upd_disp_result_valid &&
+      (upd_fe_tree_fault == $past(result_give_up)) &&
+      ((upd_disp_result.status == StatusMemError) == $past(result_give_up)));
+  a_give_up_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_disp_result_valid && upd_disp_result.status == StatusMemError |->
+      upd_disp_result.key == '0 && upd_disp_result.value == '0 && !upd_disp_result.changed &&
+      !upd_disp_result.replaced);
+  a_tree_fault_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_fe_tree_fault |-> upd_disp_result_valid && upd_disp_result.status == StatusMemError &&
+      !$past(upd_disp_result_valid && !disp_upd_result_ready));
 
   // Structural writes of the result at the datapath output
   logic [UpdateImages-1:0] image_due;
@@ -278,6 +312,7 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .upd_mem_reserve_count      (upd_mem_reserve_count),
     .upd_mem_unreserve_valid    (upd_mem_unreserve_valid),
     .upd_mem_unreserve_count    (upd_mem_unreserve_count),
+    .upd_fe_tree_fault          (upd_fe_tree_fault),
     .try_granted                (try_granted),
     .held                       (held),
     .latch_key                  (u_latch.key_q),
@@ -292,6 +327,9 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .free_slot                  (free_slot),
     .want_limbo                 (want_limbo),
     .want_result                (want_result),
+    .grant_result               (grant_result),
+    .restarts                   (restarts),
+    .result_load                (u_ports.result_load),
     .handoff_valid              (handoff_valid),
     .handoff_slot               (handoff_slot),
     .try_key                    (try_key),

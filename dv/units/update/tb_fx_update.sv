@@ -55,6 +55,7 @@ module tb_fx_update;
   logic [            6:0] upd_mem_limbo_unreserve_count;
   logic [NumContexts-1:0] upd_mem_pass_active;
   fx_fatal_t              upd_fe_fatal;
+  logic                   upd_fe_tree_fault;
 
   fx_update dut (.*);
 
@@ -103,6 +104,7 @@ module tb_fx_update;
     logic        found;
     logic [63:0] old_value;
     int unsigned issued;
+    bit          fault;
   } flight_t;
 
   logic [63:0]          ref_map       [NumTrees][logic [63:0]];
@@ -123,6 +125,13 @@ module tb_fx_update;
   int unsigned          fatal_seen = 0;
   bit                   halt_watch = 1'b0;
   int unsigned          halt_activity = 0;
+
+  // Nodes that break the hand-in rules, and what the engine did about them
+  bit                   fault_node    [int unsigned];
+  int unsigned          fault_hits = 0;
+  int unsigned          fault_pulses = 0;
+  int unsigned          fault_results = 0;
+  int unsigned          fault_overlap = 0;
 
   // Coverage
   int unsigned          cov_step      [8];
@@ -258,6 +267,7 @@ module tb_fx_update;
             errors++;
           end else begin
             rsp.node = store[upd_cache_req.id];
+            if (fault_node.exists(upd_cache_req.id)) fault_hits++;
           end
         end
         rsp_pipe[0].valid <= 1'b1;
@@ -387,6 +397,7 @@ module tb_fx_update;
       disp_upd_result_ready <= $urandom_range(99) < 90;
 
       if (upd_fe_fatal.modify_read_error) fatal_seen++;
+      if (upd_fe_tree_fault) fault_pulses++;
 
       // Anything the engine does for an op while a halt is watched
       if (halt_watch && (upd_cache_write_valid || upd_cache_tree_update_valid ||
@@ -445,7 +456,8 @@ module tb_fx_update;
             start.op.value = op.value;
             start.found = found;
             start.old_value = found ? ref_map[op.tree][op.key] : '0;
-            flight[ctx] = '{op.tree, op.key, op.opcode, op.value, found, start.old_value, cycle};
+            flight[ctx] = '{op.tree, op.key, op.opcode, op.value, found, start.old_value, cycle,
+                            fault_node.num() != 0 && descent_fails(op.tree, op.key)};
             ctx_busy[ctx] = 1'b1;
             key_busy[key_name(op.tree, op.key)] = 1;
             disp_upd_start <= start;
@@ -468,7 +480,20 @@ module tb_fx_update;
         errors++;
       end else begin
         if (latency > max_latency) max_latency = latency;
-        if (f.opcode == OpInsert && upd_disp_result.status == StatusNoSpace) begin
+        if (!f.fault) begin
+          foreach (flight[c]) if (ctx_busy[c] && flight[c].fault) fault_overlap++;
+        end
+        if (f.fault) begin
+          fault_results++;
+          if (upd_disp_result.status != StatusMemError || upd_disp_result.key != '0 ||
+              upd_disp_result.value != '0 || upd_disp_result.changed ||
+              upd_disp_result.replaced) begin
+            $error("%0d:%0h on a broken path: status %0d key %0h value %0h changed %0b replaced %0b, expected MEM_ERROR",
+                   f.tree, f.key, upd_disp_result.status, upd_disp_result.key,
+                   upd_disp_result.value, upd_disp_result.changed, upd_disp_result.replaced);
+            errors++;
+          end
+        end else if (f.opcode == OpInsert && upd_disp_result.status == StatusNoSpace) begin
           no_space_count++;
           if (f.found || upd_disp_result.key != '0 || upd_disp_result.value != '0 ||
               upd_disp_result.changed || upd_disp_result.replaced) begin
@@ -512,6 +537,29 @@ module tb_fx_update;
       $fatal(1, "no result for %0d cycles with contexts %h in flight", Watchdog, ctx_busy);
     end
   end
+
+  // Node checks of a latched descent, from the node format rules: 1 when the
+  // path of the key meets a node of another tree, of the wrong level, dead, or
+  // whose fences do not hold the key
+  function automatic bit descent_fails(int tree, logic [63:0] key);
+    int unsigned id;
+    if (table_q[tree].height == 0) return 1'b0;
+    id = table_q[tree].root;
+    for (int level = int'(table_q[tree].height) - 1; level >= 0; level--) begin
+      fx_node_t n;
+      int pick;
+      n = store[id];
+      if (n.header.tree != TreeIdWidth'(tree) || int'(n.header.level) != level ||
+          n.header.flags.dead || (!n.header.flags.low_inf && key < n.header.low_fence) ||
+          (!n.header.flags.high_inf && key >= n.header.high_fence)) begin
+        return 1'b1;
+      end
+      pick = 0;
+      for (int i = 1; i < int'(n.header.fill); i++) if (n.entries[i].key <= key) pick = i;
+      id = n.entries[pick].value[NodeIdWidth-1:0];
+    end
+    return 1'b0;
+  endfunction
 
   // Tree walk
   int unsigned reach_count [int unsigned];
@@ -888,6 +936,120 @@ module tb_fx_update;
     pool_return();
   endtask
 
+  // Two trees that break the hand-in rules: on tree 50 the right leaf has the
+  // wrong level, on tree 51 the root's two children are swapped. Ops whose path
+  // meets a broken node must give up after RestartLimit failed checks with
+  // MEM_ERROR and one tree fault pulse each, while ops on healthy trees go on.
+  task automatic test_tree_fault();
+    fx_node_t    broken     [int unsigned];
+    fx_node_t    saved      [int unsigned];
+    fx_node_t    root;
+    int unsigned leaf;
+    int unsigned expected;
+    int unsigned healthy_inserts;
+    logic [63:0] child;
+    logic [63:0] key;
+
+    for (int i = 1; i <= 31; i++) begin
+      push(50, 64'(50000 + i * 10), OpInsert, 64'(i));
+      push(51, 64'(51000 + i * 10), OpInsert, 64'(i));
+    end
+    batch_check("trees to break");
+    if (height_of(50) != 2 || height_of(51) != 2) begin
+      $error("trees 50 and 51 of height %0d and %0d, expected 2", height_of(50), height_of(51));
+      errors++;
+    end
+
+    // Break both trees
+    root = store[table_q[50].root];
+    leaf = root.entries[1].value[NodeIdWidth-1:0];
+    saved[leaf] = store[leaf];
+    store[leaf].header.level = 1;
+    fault_node[leaf] = 1;
+    root = store[table_q[51].root];
+    saved[table_q[51].root] = root;
+    child = root.entries[0].value;
+    root.entries[0].value = root.entries[1].value;
+    root.entries[1].value = child;
+    store[table_q[51].root] = root;
+    fault_node[root.entries[0].value[NodeIdWidth-1:0]] = 1;
+    fault_node[root.entries[1].value[NodeIdWidth-1:0]] = 1;
+    foreach (saved[id]) broken[id] = store[id];
+    foreach (fault_node[id]) broken[id] = store[id];
+
+    // Overwrites, inserts and deletes on both trees among random ops on healthy trees.
+    // Tree 50 takes no delete and at most four new keys on its healthy leaf, so that
+    // leaf never needs its broken sibling.
+    fault_hits = 0;
+    fault_pulses = 0;
+    fault_results = 0;
+    fault_overlap = 0;
+    expected = 0;
+    healthy_inserts = 0;
+    for (int i = 1; i <= 31; i += 3) begin
+      key = 64'(50000 + i * 10);
+      if (descent_fails(50, key)) begin
+        push(50, key, OpDelete);
+        expected += 2;
+      end
+      push(50, key, OpInsert, 64'(i + 100));
+      key = key + 64'd5;
+      if (descent_fails(50, key)) begin
+        push(50, key, OpInsert, 64'(i + 200));
+        expected++;
+      end else if (healthy_inserts < 4) begin
+        push(50, key, OpInsert, 64'(i + 200));
+        healthy_inserts++;
+      end
+      key = 64'(51000 + i * 10) + ((i % 2 == 1) ? 64'd0 : 64'd5);
+      if (i % 2 == 1) push(51, key, OpDelete);
+      else push(51, key, OpInsert, 64'(i));
+      expected += descent_fails(51, key) ? 1 : 0;
+      for (int j = 0; j < 40; j++) begin
+        automatic int tree = 2 + $urandom_range(3);
+        key = 64'($urandom_range(1500));
+        if ($urandom_range(99) < 50) push(tree, key, OpInsert, {$urandom(), $urandom()});
+        else push(tree, key, OpDelete);
+      end
+    end
+    drain();
+
+    foreach (broken[id]) begin
+      if (store[id] !== broken[id]) begin
+        $error("node %0d of a broken tree was changed", id);
+        errors++;
+      end
+    end
+    if (fault_results == 0 || fault_results != expected) begin
+      $error("%0d ops gave up, expected %0d", fault_results, expected);
+      errors++;
+    end
+    if (fault_pulses != fault_results) begin
+      $error("%0d tree fault pulses for %0d ops that gave up", fault_pulses, fault_results);
+      errors++;
+    end
+    if (fault_hits != fault_results * RestartLimit) begin
+      $error("%0d reads of broken nodes, expected %0d for %0d ops", fault_hits,
+             fault_results * RestartLimit, fault_results);
+      errors++;
+    end
+    if (fault_overlap == 0) begin
+      $error("no op on a healthy tree finished while an op on a broken tree was in flight");
+      errors++;
+    end
+    if (dut.held != '0) begin
+      $error("latches held after the broken trees: %h", dut.held);
+      errors++;
+    end
+
+    // The trees are mended for the walk, which also checks that every reservation came back
+    foreach (saved[id]) store[id] = saved[id];
+    fault_node.delete();
+    check_trees();
+    $display("[%0d] broken trees: %0d ops gave up, %0d pulses, %0d broken reads, %0d healthy results meanwhile, %0d errors",
+             cycle, fault_results, fault_pulses, fault_hits, fault_overlap, errors);
+  endtask
+
   // A read error stops the op where it stands. The fatal cause must pulse once, and the halted
   // op, the only one in flight, must not write a node, change the tree table, apply a
   // count-add, allocate, free or report afterwards.
@@ -977,6 +1139,7 @@ module tb_fx_update;
     test_no_space();
     test_overwrite_race(16);
     test_race_after_reuse();
+    test_tree_fault();
     build_full_root(60);
     test_read_error();
     test_modify_read_error(60);
