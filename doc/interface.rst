@@ -678,8 +678,16 @@ Errors
    * - A descent that fails its node checks (tree id, level, dead flag,
        fences) 64 times in one pass, which only a tree that breaks the
        hand-in rules can cause
-     - That command completes MEM_ERROR without writing any node, and
-       ``STATUS.TREE_FAULT`` is set. Commands on other trees go on.
+     - That command completes MEM_ERROR and ``STATUS.TREE_FAULT`` is set.
+       Commands on other trees go on. No key, value, fence, link or fill
+       changes, the tree table is not written and no node is allocated or
+       freed. A lookup, a first pass or an overwrite writes no node at all.
+       An INSERT of a new key or a DELETE that gives up in its second pass
+       may already have added its +1 or -1 to internal nodes on its path,
+       to the subtree count and to the child count of the entry toward the
+       key, once for every descent that reached a node below them that the
+       change could not split or merge. On that tree those counts can
+       therefore be off by as much as 64.
 
 Read errors in scans and set operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
