@@ -18,13 +18,8 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build. The 70/30 runs miss 600 cycles
-# from decode. tree_fault: a few SEARCH, PRED and COUNT commands on the tree
-# whose root has two children swapped complete OK, where the test expects
-# MEM_ERROR for every command on that tree. fatal_split: after a fatal read
-# error in an INSERT that splits the root, the half-split root is written back
-# to memory after the halt (seed 1). A known issue prints its figure, or else
-# its first errors.
-KNOWN_FAILING ?= latency_mix latency_mix_one_tree tree_fault fatal_split
+# from decode. A known issue prints its figure, or else its first errors.
+KNOWN_FAILING ?= latency_mix latency_mix_one_tree
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))

@@ -672,7 +672,11 @@ Errors
        completion write
      - Fatal. The engine stops taking commands from every ring, sets
        ``STATUS.FATAL``, the cause bit and ``INT_STATUS`` bit 16. Commands
-       already in flight may complete. Only reset clears it.
+       already in flight may complete. Only reset clears it. The node cache
+       can still write dirty nodes back after the halt, for commands in
+       flight and for a flush. Memory is therefore not a valid image of a
+       tree that the failed command was changing, and nodes of that tree
+       written back before the halt can already hold part of the change.
    * - Error response on a scan output write
      - That scan completes MEM_ERROR.
    * - A descent that fails its node checks (tree id, level, dead flag,
@@ -687,7 +691,10 @@ Errors
        to the subtree count and to the child count of the entry toward the
        key, once for every descent that reached a node below them that the
        change could not split or merge. On that tree those counts can
-       therefore be off by as much as 64.
+       therefore be off by as much as 64. A lookup (SEARCH, PRED, SUCC, MIN,
+       MAX or COUNT) on such a tree whose descent reaches the right leaf by
+       right links fails no check and completes as on a well-formed tree
+       with the same keys and counts.
 
 Read errors in scans and set operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

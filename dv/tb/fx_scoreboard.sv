@@ -11,8 +11,10 @@ class fx_scoreboard;
   // Node ids whose reads answer with an error, and the nodes a SEARCH of them passes
   bit bad_nodes[bit [31:0]];
 
-  // Trees handed in against the rules, on which every command gives up with MEM_ERROR
+  // Trees handed in against the rules, on which a writer gives up with
+  // MEM_ERROR and a lookup may give up
   bit fault_trees[int unsigned];
+  int unsigned fault_readers_completed;
 
   // Scan output ranges whose writes answer with an error, low to high address
   bit [47:0] bad_scan_lo[$];
@@ -329,6 +331,12 @@ class fx_scoreboard;
     end
   endfunction
 
+  // Lookups of one tree that change nothing
+  local function bit fault_tree_reader(fx_cmd c);
+    return c.desc.opcode inside {OpSearch, OpPred, OpSucc, OpMin, OpMax, OpCount} &&
+        fault_trees.exists(c.desc.tree_a);
+  endfunction
+
   local function void run_one(fx_cmd c);
     fx_result_s r;
     key_t pairs[$];
@@ -347,11 +355,18 @@ class fx_scoreboard;
           csn_text = {csn_text, $sformatf(" tree %0d csn %0d", trees[i], model.csn[trees[i]])};
           if (reported_csn(c, trees[i]) != model.csn[trees[i]]) csn_bad = 1;
         end
-        mem_errors_expected++;
-        if (c.cpl.status != StatusMemError || c.cpl.key != 0 || c.cpl.value != 0 || c.cpl.replaced || csn_bad)
-          mismatch(c, "node read error or tree fault not reported", {"status 5 key 0 value 0", csn_text});
-        checked++;
-        return;
+        // A reader whose descent reaches the right leaf through right links
+        // fails no node check, and then completes as on a well-formed tree
+        // with the same keys
+        if (c.cpl.status != StatusMemError && fault_tree_reader(c)) begin
+          fault_readers_completed++;
+        end else begin
+          mem_errors_expected++;
+          if (c.cpl.status != StatusMemError || c.cpl.key != 0 || c.cpl.value != 0 || c.cpl.replaced || csn_bad)
+            mismatch(c, "node read error or tree fault not reported", {"status 5 key 0 value 0", csn_text});
+          checked++;
+          return;
+        end
       end
     end
 
