@@ -120,9 +120,12 @@ Global registers
    * - 0x00C
      - ``FATAL_CAUSE``
      - RO
-     - Bit 0 node write error. Bit 1 completion write error. Bit 2 node read
-       error in an update's second pass or modification. Cleared only by
-       reset.
+     - Bit 0 node write error, or an error on a spill write to the
+       free-list region. Bit 1 completion write error. Bit 2 node read error
+       in an update's second pass or modification, node read error in a set
+       operation's second pass after it allocated an output node (see
+       `Set operations`_), or an error on any beat of a refill read from the
+       free-list region. Cleared only by reset.
    * - 0x010
      - ``INT_STATUS``
      - RW1C
