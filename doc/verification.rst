@@ -724,5 +724,9 @@ and took the first operator of that list that applies to each line. A unit's
 rows were drawn and committed in the landing where its own tests first
 passed, before any run. One row of the node cache left the table because its
 line was gone after a rewrite, and a row drawn with the next seed took its
-place. Two rows are waived, each with its reason in the table.
+place. Later rewrites removed the lines of a datapath row (M21) and of a
+dispatcher row (M28, one of the two waived rows), and rows drawn for the same
+units took their places (M35 with seed 8, after seed 7 gave a line that
+another row already holds, and M34 with seed 7). One row is waived, with its
+reason in the table.
 ``make mutants`` runs them all.
