@@ -247,11 +247,11 @@ where it failed. The node cache document describes the design as built.
        pipeline stays oldest first, and the eviction guard stays as a second
        line of defence for a woken context that waits long.
      - The saturated phase of the unit test, which requires 200 search
-       accesses. The 70/30 target run (``make targets``, ``latency_mix``)
-       still misses 600 cycles after the change (worst 1,212 and 1,038
-       cycles on seeds 1 and 2, against 1,219 and 956 before), so the long
-       waits of the mix are not at the cache's ports and this finding stays
-       open.
+       accesses. The 70/30 target runs still miss 600 cycles after the
+       change. Measured from decode, ``make top-latency_mix`` gave 838 and
+       930 cycles on seeds 1 and 2 with the change against 839 and 918
+       before it, so the long waits of the mix are not at the cache's ports
+       and this finding stays open.
    * - The plan put fill words ahead of the write half of a count-add,
        alternated the two holding registers, put the second pass on the
        search port and had an example that could not happen.

@@ -221,9 +221,8 @@ descent. When a pulse arrives in the very cycle that a write of 1 to bit 4 is
 taken, the pulse wins and the bit stays set, because otherwise software would
 clear a fault it has never seen. A pulse one cycle after the clear sets the bit
 again, and one cycle before it is cleared with the rest.
-The top level ties ``search_fe_tree_fault`` low until the search pipeline's
-output is connected, so for now the bit is only ever set in the unit
-testbench.
+At the top level the input is the OR of the search pipeline's pulse and the
+update engine's pulse for a second pass that gives up.
 
 ``STATUS.IDLE`` is the front end holding no descriptor, reservation,
 outstanding fetch, command in flight or pending completion write, with
