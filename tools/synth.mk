@@ -40,7 +40,7 @@ SYNTH_WORDS = $(foreach f,$(SYNTH_LIBS),-lib $(f)) $(foreach f,$(SYNTH_LEFS),-le
 # A constraint that the tool could not apply (SDC-002) is only a warning to it,
 # so the run is failed here.
 synth_run = mkdir -p $(4) && rm -f $(4)/summary.txt && start=$$(date +%s) && \
-  if $(SYNTHESIS) $(SYNTH_SCRIPT) -top $(1) -list $(2) -sdc $(3) -out $(4) $(SYNTH_WORDS) $(5) > $(4)/synth.log 2>&1 \
+  if $(SYNTHESIS) $(SYNTH_SCRIPT) -top $(1) -list $(2) -sdc $(3) -out $(4) -stages $(4)/stages $(SYNTH_WORDS) $(5) > $(4)/synth.log 2>&1 \
      && test -s $(4)/summary.txt && ! grep -q 'SDC-002' $(4)/synth.log; then \
     echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(4)/summary.txt; \
     grep -h 'FLOW-04[0-2]' $(4)/synth.log; cat $(4)/summary.txt; \

@@ -1,12 +1,12 @@
 # Synthesis of one top at the slow corner, with per-unit timing figures
 
 proc usage {} {
-  puts stderr "usage: gatesyn tools/synth.tcl -top T -list F.f -sdc C.sdc -out DIR -lib L.. \[-lef L..\] \[-dont_use P..\] \[-param N=V..\] \[-threads N\] \[-effort E\] \[-memory_limit BITS\]"
+  puts stderr "usage: gatesyn tools/synth.tcl -top T -list F.f -sdc C.sdc -out DIR -lib L.. \[-lef L..\] \[-dont_use P..\] \[-param N=V..\] \[-threads N\] \[-effort E\] \[-memory_limit BITS\] \[-stages DIR\]"
   exit 2
 }
 
 # Arguments
-array set opt {top {} sdc {} out {} threads 8 effort medium memory_limit 4096}
+array set opt {top {} sdc {} out {} threads 8 effort medium memory_limit 4096 stages {}}
 set opt(list) {}
 set opt(lib) {}
 set opt(lef) {}
@@ -97,7 +97,12 @@ set_layout_estimate -figures {latency 0 hand_over 0 pin_trees 4 aim 0.95}
 read_sdc $opt(sdc)
 
 set start [clock seconds]
-synthesize -effort $opt(effort)
+# Inner stages guide the equivalence check of this netlist and of its layout
+set stage_words {}
+if {$opt(stages) ne {}} {
+  set stage_words [list -stages $opt(stages)]
+}
+synthesize -effort $opt(effort) {*}$stage_words
 set run_seconds [expr {[clock seconds] - $start}]
 
 # Whole-design reports
