@@ -36,11 +36,12 @@ SYNTH_WORDS = $(foreach f,$(SYNTH_LIBS),-lib $(f)) $(foreach f,$(SYNTH_LEFS),-le
   $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
   -memory_limit $(SYNTH_MEMORY_LIMIT)
 
-# synth_run: top, file list, constraints, build folder, extra words (-param N=V)
+# synth_run: top, file list, constraints, build folder, extra words (-param N=V),
+# and a non-empty sixth word to keep the inner stages for the equivalence check
 # A constraint that the tool could not apply (SDC-002) is only a warning to it,
 # so the run is failed here.
 synth_run = mkdir -p $(4) && rm -f $(4)/summary.txt && start=$$(date +%s) && \
-  if $(SYNTHESIS) $(SYNTH_SCRIPT) -top $(1) -list $(2) -sdc $(3) -out $(4) -stages $(4)/stages $(SYNTH_WORDS) $(5) > $(4)/synth.log 2>&1 \
+  if $(SYNTHESIS) $(SYNTH_SCRIPT) -top $(1) -list $(2) -sdc $(3) -out $(4) $(if $(6),-stages $(4)/stages) $(SYNTH_WORDS) $(5) > $(4)/synth.log 2>&1 \
      && test -s $(4)/summary.txt && ! grep -q 'SDC-002' $(4)/synth.log; then \
     echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(4)/summary.txt; \
     grep -h 'FLOW-04[0-2]' $(4)/synth.log; cat $(4)/summary.txt; \
