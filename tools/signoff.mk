@@ -1,0 +1,32 @@
+# Equivalence checks and netlist simulation
+EQUIV := eqcheck
+EQUIV_THREADS ?= 4
+EQUIV_WALL ?= 1800
+
+# Layout cells are read at the slow corner, and the macros last
+EQUIV_LIBS := $(filter-out %fakeram7_256x256.lib %fakeram7_64x256.lib %fakeregfile_32x46.lib \
+  %fakeregfile_64x64.lib %fakeregfile_128x64.lib,$(SYNTH_LIBS))
+EQUIV_MACRO_LIBS := $(filter-out $(EQUIV_LIBS),$(SYNTH_LIBS))
+EQUIV_LIB_LIST = $(subst ' ',', ',$(foreach f,$(EQUIV_LIBS) $(EQUIV_MACRO_LIBS),'$(f)'))
+
+# equiv_run: top, file list, netlist, stages folder, work folder
+# The checker refuses inputs in its working folder, so they go one folder below.
+# Only exit 0 is a proof.
+equiv_run = rm -rf $(5) && mkdir -p $(5)/in && \
+  $(SYNTHESIS) ref --top $(1) $(foreach f,$(EQUIV_MACRO_LIBS),--lib $(f)) -o $(5)/in/ref.v \
+    --findings $(5)/findings.txt $$(cat $(2)) > $(5)/ref.log 2>&1 && \
+  cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
+  sed -e "s|@TOP@|$(1)|g" -e "s|@LIBS@|$(EQUIV_LIB_LIST)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
+    -e "s|@WALL@|$(EQUIV_WALL)|" tools/equiv.yaml > $(5)/job.yaml && \
+  cd $(5) && $(EQUIV) --config job.yaml > equiv.log 2>&1; status=$$?; cd $(CURDIR); \
+  tail -5 $(5)/equiv.log; \
+  if [ $$status -eq 0 ]; then echo "equivalence of $(1) proved"; \
+  else echo "equivalence of $(1) FAILED (exit $$status), see $(5)/equiv.log"; exit 1; fi
+
+# Kit cell models for netlist simulation, timing checks off
+NETLIST_CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+NETLIST_SIM_WORDS := $(foreach f,$(NETLIST_CELL_MODELS),-v $(f)) -nospecify
+
+tools-check-signoff:
+	@command -v $(ROUTER) > /dev/null || { echo "missing tool: $(ROUTER)"; exit 1; }
+	@command -v $(EQUIV) > /dev/null || { echo "missing tool: $(EQUIV)"; exit 1; }
