@@ -7,7 +7,8 @@ EQUIV_WALL ?= 1800
 EQUIV_LIBS := $(filter-out %fakeram7_256x256.lib %fakeram7_64x256.lib %fakeregfile_32x46.lib \
   %fakeregfile_64x64.lib %fakeregfile_128x64.lib,$(SYNTH_LIBS))
 EQUIV_MACRO_LIBS := $(filter-out $(EQUIV_LIBS),$(SYNTH_LIBS))
-EQUIV_LIB_LIST = $(subst ' ',', ',$(foreach f,$(EQUIV_LIBS) $(EQUIV_MACRO_LIBS),'$(f)'))
+comma := ,
+EQUIV_LIB_LIST = $(subst ' ','$(comma) ',$(foreach f,$(EQUIV_LIBS) $(EQUIV_MACRO_LIBS),'$(f)'))
 
 # equiv_run: top, file list, netlist, stages folder, work folder
 # The checker refuses inputs in its working folder, so they go one folder below.
