@@ -2,6 +2,8 @@
 .DEFAULT_GOAL := all
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/signoff.mk
 
 BUILD := build
 SEEDS ?= 1 2 3
@@ -134,6 +136,56 @@ synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@$(call synth_run,fx_$*,$(RTL_LIST),$(SYNTH_SDC),$(BUILD)/synth/fx_$*)
 	@$(call synth_timing_check,$(BUILD)/synth/fx_$*)
+
+# Layout of each unit as its own top, smallest first, outside CI
+PNR_UNITS := dispatch frontend memory search scanset nodecache update
+PNR_CONFIG := syn/layout/config.mk
+RTL_FILES := $(shell cat $(RTL_LIST))
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+# A unit's netlist is made again when a source or the constraints change
+define pnr_netlist_rule
+$(BUILD)/synth/fx_$(1)/fx_$(1).v: $(RTL_FILES) $(SYNTH_SDC)
+	@$$(call synth_run,fx_$(1),$(RTL_LIST),$(SYNTH_SDC),$(BUILD)/synth/fx_$(1),,stages)
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_netlist_rule,$(unit))))
+
+.SECONDEXPANSION:
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $$(BUILD)/synth/fx_$$*/fx_$$*.v
+	@$(call pnr_run,fx_$*,$<,$(PNR_CONFIG),$(BUILD)/pnr/fx_$*)
+	@python3 syn/layout/report.py $(BUILD)/pnr/fx_$*
+
+# Each routed unit proved equal to its RTL, outside CI
+.PHONY: equiv $(addprefix equiv-,$(PNR_UNITS))
+
+equiv: $(addprefix equiv-,$(PNR_UNITS))
+
+$(addprefix equiv-,$(PNR_UNITS)): equiv-%:
+	@$(call equiv_run,fx_$*,$(RTL_LIST),$(BUILD)/pnr/fx_$*/results/asap7/fx_$*/base/6_final.v,$(BUILD)/synth/fx_$*/stages,$(BUILD)/equiv/fx_$*)
+
+# The whole-design netlist in the top-level testbench, outside CI. The bound
+# checkers look inside the units and cannot bind to a netlist, so they are left out.
+NETLIST := $(BUILD)/synth/fx_top/fx_top.v
+NETLIST_FILES := $(filter %_pkg.sv,$(RTL_FILES)) $(NETLIST) -f $(MACRO_LIST) $(NETLIST_SIM_WORDS)
+
+.PHONY: netlist-smoke netlist-reset
+
+$(NETLIST): $(RTL_FILES) $(SYNTH_SDC)
+	@$(call synth_run,fx_top,$(RTL_LIST),$(SYNTH_SDC),$(BUILD)/synth/fx_top)
+
+netlist-smoke: $(NETLIST)
+	@mkdir -p $(BUILD)/netlist
+	@log=$(BUILD)/netlist/smoke.log; \
+	$(call check_run,$(call sim_run,$(NETLIST_FILES) -f $(TB_LIST),tb_fx_top,1,+TEST=smoke,$$log),$$log,netlist smoke)
+
+# Every flop starts unknown, and the control outputs must be known after reset
+netlist-reset: $(NETLIST)
+	@mkdir -p $(BUILD)/netlist
+	@log=$(BUILD)/netlist/reset_x.log; \
+	$(call check_run,$(call sim_run,$(NETLIST_FILES) dv/netlist/tb_fx_reset_x.sv,tb_fx_reset_x,1,,$$log),$$log,netlist reset from unknown state)
 
 FORMAL_SPECS := $(wildcard formal/*.sby)
 

@@ -1,0 +1,29 @@
+# Layout of one unit of Forssa-IDX on ASAP7, from its synthesis netlist
+# The Makefile gives LAYOUT_UNIT (fx_frontend, ...) and LAYOUT_NETLIST.
+LAYOUT_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LAYOUT_UNIT)
+export DESIGN_NICKNAME = $(LAYOUT_UNIT)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)fx_layout.sdc
+
+# Macros of the RAM wrapper
+RAM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for the steps, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+
+# Per-corner slacks and routed nets after the final extraction
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff.tcl

@@ -1,0 +1,18 @@
+# Forssa-IDX layout constraints, ASAP7 units (ps)
+
+set clock_period 2500
+
+# Budget of the logic outside the block, on each side of a port
+set port_delay_max 500
+set port_delay_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Every input but the clock, the reset included, and every output. The paths
+# into asynchronous set and clear pins are timed as well, once the clock tree
+# and the reset's buffer tree are built.
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max $port_delay_max $inputs
+set_input_delay -clock clk -min $port_delay_min $inputs
+set_output_delay -clock clk -max $port_delay_max [all_outputs]
+set_output_delay -clock clk -min $port_delay_min [all_outputs]
