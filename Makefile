@@ -167,9 +167,11 @@ $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	@$(call equiv_run,fx_$*,$(RTL_LIST),$(BUILD)/pnr/fx_$*/results/asap7/fx_$*/base/6_final.v,$(BUILD)/synth/fx_$*/stages,$(BUILD)/equiv/fx_$*)
 
 # The whole-design netlist in the top-level testbench, outside CI. The bound
-# checkers look inside the units and cannot bind to a netlist, so they are left out.
+# checkers and the performance monitor read nets inside the units, which a
+# netlist does not keep, so they are left out.
 NETLIST := $(BUILD)/synth/fx_top/fx_top.v
 NETLIST_FILES := $(filter %_pkg.sv,$(RTL_FILES)) $(NETLIST) -f $(MACRO_LIST) $(NETLIST_SIM_WORDS)
+NETLIST_TB_FILES := $(filter-out %fx_perf_monitor.sv,$(shell cat $(TB_LIST)))
 
 .PHONY: netlist-smoke netlist-reset
 
@@ -179,7 +181,7 @@ $(NETLIST): $(RTL_FILES) $(SYNTH_SDC)
 netlist-smoke: $(NETLIST)
 	@mkdir -p $(BUILD)/netlist
 	@log=$(BUILD)/netlist/smoke.log; \
-	$(call check_run,$(call sim_run,$(NETLIST_FILES) -f $(TB_LIST),tb_fx_top,1,+TEST=smoke,$$log),$$log,netlist smoke)
+	$(call check_run,$(call sim_run,$(NETLIST_FILES) $(NETLIST_TB_FILES),tb_fx_top,1,+TEST=smoke,$$log),$$log,netlist smoke)
 
 # Every flop starts unknown, and the control outputs must be known after reset
 netlist-reset: $(NETLIST)
