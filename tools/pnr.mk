@@ -3,12 +3,16 @@ FLOW_HOME ?= /opt/orfs/flow
 ROUTER := laypnr
 PNR_THREADS ?= 4
 
+# The virtual clock of the port delays takes the arrival of the clock at the
+# registers as its latency, at every step (align_virtual_clocks -follow)
+PNR_WORDS := PNR_ALIGN_VIRTUAL_CLOCKS=1
+
 # pnr_run: unit, netlist, flow config, build folder
 # The flow's make is called once for the whole run, so every stage is redone.
 pnr_run = mkdir -p $(4) && \
   if $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(3)) \
        LAYOUT_UNIT=$(1) LAYOUT_NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(4)) \
-       OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) finish > $(4)/flow.log 2>&1; then \
+       OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) $(PNR_WORDS) finish > $(4)/flow.log 2>&1; then \
     echo "layout of $(1) finished"; \
   else \
     tail -30 $(4)/flow.log; echo "layout of $(1) failed, see $(4)/flow.log"; exit 1; \
