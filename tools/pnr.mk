@@ -4,8 +4,9 @@ ROUTER := laypnr
 PNR_THREADS ?= 4
 
 # The virtual clock of the port delays takes the arrival of the clock at the
-# registers as its latency, at every step (align_virtual_clocks -follow)
-PNR_WORDS := PNR_ALIGN_VIRTUAL_CLOCKS=1
+# registers as its latency, from the floorplan on. The flow variable
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 alone left it at zero (LPN-0034), so a hook sets it.
+PNR_WORDS := PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl)
 
 # pnr_run: unit, netlist, flow config, build folder
 # The flow's make is called once for the whole run, so every stage is redone.
