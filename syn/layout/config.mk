@@ -32,5 +32,9 @@ export PLACE_DENSITY ?= 0.60
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
+# Hold repair aims 20 ps past zero, because the final extraction moved some
+# register-to-output paths of fx_search below zero at the fast corner
+export HOLD_SLACK_MARGIN = 20
+
 # Per-corner slacks and routed nets after the final extraction
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff.tcl
