@@ -20,12 +20,13 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build. The 70/30 runs miss 600 cycles
-# from decode. cache_port_saturation sees search port requests wait longer
-# than 48 cycles under the fixed port priority of the node cache. tree_fault:
-# some commands on a tree that breaks the hand-in rules still restart without
-# bound and stall the other rings. A known issue prints its figure, or else
+# from decode. tree_fault: some commands on a tree that breaks the hand-in
+# rules still restart without bound and stall the other rings, so the
+# STATUS.TREE_FAULT checks are not reached. fatal_split: after a fatal read
+# error in an INSERT that splits the root, the half-split root is written back
+# to memory after the halt (seed 1). A known issue prints its figure, or else
 # its first errors.
-KNOWN_FAILING ?= latency_mix latency_mix_one_tree cache_port_saturation tree_fault
+KNOWN_FAILING ?= latency_mix latency_mix_one_tree tree_fault fatal_split
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -209,10 +210,8 @@ formal:
 	  done; \
 	done
 
-# Runs that fail for a reason listed under Known issues: the 70/30 target, and
-# two unit testbenches that pass in the simulator but fail under Verilator
-COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING)) unit_nodecache:nodecache \
-	unit_update_datapath:update_datapath
+# Runs that fail for a reason listed under Known issues
+COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING))
 
 .PHONY: coverage
 

@@ -27,6 +27,9 @@ rtl/fx_nodecache_tree.sv
 rtl/fx_nodecache_hold.sv
 rtl/fx_nodecache_decide.sv
 rtl/fx_nodecache_port.sv
+rtl/fx_nodecache_slot.sv
+rtl/fx_nodecache_bank.sv
+rtl/fx_nodecache_queues.sv
 rtl/fx_nodecache.sv
 rtl/fx_memory_fifo.sv
 rtl/fx_memory_skid.sv
@@ -45,9 +48,14 @@ rtl/fx_update_datapath_shape.sv
 rtl/fx_update_datapath.sv
 rtl/fx_update_latch.sv
 rtl/fx_update_visit.sv
+rtl/fx_update_modify_plan.sv
+rtl/fx_update_modify_tree.sv
+rtl/fx_update_modify_release.sv
 rtl/fx_update_modify.sv
 rtl/fx_update_edit.sv
 rtl/fx_update_ports.sv
+rtl/fx_update_slot_path.sv
+rtl/fx_update_slot_decide.sv
 rtl/fx_update_slot.sv
 rtl/fx_update.sv
 rtl/fx_scanset_pkg.sv

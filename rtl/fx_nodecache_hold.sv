@@ -31,13 +31,16 @@ module fx_nodecache_hold
     // Held operations
     output fx_count_add_t  count_q,
     output fx_node_write_t write_q,
-    output logic           count_parked_q,
-    output logic           write_parked_q,
+    output logic           releasing_s1,
     output logic           count_want,
     output logic           write_want,
     output logic           count_first_q
 );
 
+  logic [NodeIdWidth-1:0] write_id_q;
+  fx_node_t write_node_q;
+  logic count_parked_q;
+  logic write_parked_q;
   logic count_hold_q;
   logic write_hold_q;
   logic count_busy_q;
@@ -55,18 +58,32 @@ module fx_nodecache_hold
   assign count_take = upd_cache_count_add_valid && cache_upd_count_add_ready;
   assign write_take = upd_cache_write_valid && cache_upd_write_ready;
 
-  // Payloads
-  always_ff @(posedge clk) begin
-    if (count_take) begin
+  // Payloads. The count-add and the node id of the write are reset, because
+  // they feed the slot choice and the miss-slot compare before the first take.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (count_take) begin
       count_q <= upd_cache_count_add;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_id_q <= '0;
+    end else if (write_take) begin
+      write_id_q <= upd_cache_write.id;
     end
   end
 
   always_ff @(posedge clk) begin
     if (write_take) begin
-      write_q <= upd_cache_write;
+      write_node_q <= upd_cache_write.node;
     end
   end
+
+  assign write_q.id   = write_id_q;
+  assign write_q.node = write_node_q;
 
   // Count-add state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,9 +151,13 @@ module fx_nodecache_hold
     end
   end
 
+  // A last fill word that ends the park of either of them
+  assign releasing_s1 = fill_last_s1 && ((count_parked_q && (fill_mshr_s1 == count_mshr_q)) ||
+                                         (write_parked_q && (fill_mshr_s1 == write_mshr_q)));
+
   // The younger of the two waits while the older is parked on the same node,
   // or it could reach the line in the cycle after the install.
-  assign same_node  = (count_q.id == write_q.id);
+  assign same_node = (count_q.id == write_q.id);
   assign count_gate = !(write_hold_q && write_parked_q && !count_first_q && same_node);
   assign write_gate = !(count_hold_q && count_parked_q && count_first_q && same_node);
   assign count_want = count_hold_q && !count_parked_q && !count_busy_q && count_gate;

@@ -268,7 +268,7 @@ module fx_search
     shadow_issue_d.alt_level = shadow_access_q.alt_level;
     if ((issue_command.opcode == OpPred) ||
         ((issue_command.opcode == OpCount) && shadow_access_q.lower)) begin
-      shadow_issue_d.key = issue_command.op_key - KeyWidth'(1);
+      shadow_issue_d.key = fx_key_decrement(issue_command.op_key);
     end else if (issue_command.opcode == OpCount) begin
       shadow_issue_d.key = issue_command.upper_key;
     end else begin
@@ -343,9 +343,14 @@ module fx_search
     end
   end
 
-  assign tally_sum = ctx_data_q[tally_ctx_q].lower ?
-      ctx_data_q[tally_ctx_q].total - tally_amount_q :
-      ctx_data_q[tally_ctx_q].total + tally_amount_q;
+  // The second descent subtracts, as the complement of the complement's sum,
+  // so that one prefix adder serves both
+  logic [CountWidth-1:0] tally_flip;
+
+  assign tally_flip = {CountWidth{ctx_data_q[tally_ctx_q].lower}};
+  assign tally_sum = fx_count_add(
+      ctx_data_q[tally_ctx_q].total ^ tally_flip, tally_amount_q
+  ) ^ tally_flip;
 
   // Result register
   logic                        result_valid_q;

@@ -6,9 +6,14 @@ rtl/fx_update_datapath_count.sv
 rtl/fx_update_datapath.sv
 rtl/fx_update_latch.sv
 rtl/fx_update_visit.sv
+rtl/fx_update_modify_plan.sv
+rtl/fx_update_modify_tree.sv
+rtl/fx_update_modify_release.sv
 rtl/fx_update_modify.sv
 rtl/fx_update_edit.sv
 rtl/fx_update_ports.sv
+rtl/fx_update_slot_path.sv
+rtl/fx_update_slot_decide.sv
 rtl/fx_update_slot.sv
 rtl/fx_update.sv
 dv/checkers/fx_update_datapath_checker.sv
