@@ -33,7 +33,15 @@ every result matches a serial execution in commit-sequence order.
 - A 256 KiB node cache of eight banks read together, with pinning of the top
   two levels, 32 misses in flight, a per-tree cached path and count-adds.
 - Inserts and deletes with splits, borrows, merges, root split and collapse,
-  under node latches taken top-down in eight update slots.
+  under node latches taken top-down in eight update slots. Leaf edits take a
+  one-cycle path of their own, and structural changes share one node
+  datapath.
+- A bounded node request arbitration in the node cache: the update, scan and
+  search ports share the free slots in round robin, and no port waits more
+  than 36 cycles.
+- A descent that fails its node checks 64 times in one pass, which only a
+  tree that breaks the hand-in rules can cause, completes MEM_ERROR and sets
+  `STATUS.TREE_FAULT`.
 - Scans into host buffers and set operations that build their output tree on
   the right edge.
 - An AXI4 manager with interleaved read data, a four-node write-back buffer
@@ -59,74 +67,105 @@ The test command is `make ci` (CI calls it through `.ci/run`, which installs
 what it needs first). It runs lint, the elaboration check, every unit test
 and top-level test, the testbench self-test, a run from a random start state,
 the formal proofs, line and branch coverage, and the planted faults. `make
-model` runs the protocol models and `make synth` the synthesis, both outside
-CI.
+model` runs the protocol models, `make synth` the synthesis, and `make pnr`,
+`make equiv`, `make netlist-smoke` and `make netlist-reset` the layout and
+netlist sign-off (see `syn/README.rst`), all outside CI.
 
 ## Measured results
 
 Figures from the top-level testbench against the customer's targets, on
-seeds 1 and 2. Each names the make target that measured it.
+seeds 1 and 2. Each names the make target that measured it. The 70/30 figures
+are measured from decode (the command's handshake into the dispatcher) to the
+first cycle of its completion write, with all 32 contexts busy in at least
+95% of the measured window, as `doc/verification.rst` describes.
 
 | measure | target | measured | make target |
 | --- | --- | --- | --- |
-| idle SEARCH, resident tree of height four, last descriptor beat to completion write | at most 48 cycles | 22 cycles | `make top-latency` |
-| resident random SEARCH, 32 in flight, one ring | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_one_ring` |
+| idle SEARCH, height four from the root, four resident nodes, last descriptor beat to completion write | at most 48 cycles | 46 cycles | `make top-latency` |
+| the same from the cached leaf (one node, no target) | | 22 cycles | `make top-latency` |
+| resident random SEARCH, height three, 32 in flight, one ring | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_one_ring` |
 | the same from eight rings | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_eight_rings` |
+| the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.43 and 3.41 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
 | SEARCH on a tree over eight times the cache, 150 ns memory | at least 70% of read bandwidth | 100% | `make top-bandwidth` |
-| 70/30 SEARCH and INSERT at full load with splits | no command over 600 cycles | worst 1,219 and 956 cycles, mean 317 and 333 (missed) | `make top-latency_mix` |
+| 70/30 SEARCH and INSERT at full load with splits, four trees | no command over 600 cycles | worst 882 and 949 cycles, mean 189 and 197 (missed) | `make top-latency_mix` |
+| the same on one tree | no command over 600 cycles | worst 658 and 844 cycles, mean 254 and 252 (missed) | `make top-latency_mix_one_tree` |
 
 Other checks and their figures:
 
 | check | result | make target |
 | --- | --- | --- |
-| line and branch coverage of `rtl/`, target 90% | 99.3% of lines, 99.0% of branches | `make coverage` |
-| planted faults (32 one-line faults across the eight units, 18 in control logic) | 30 caught, 2 waived with their reasons | `make mutants` |
+| line and branch coverage of `rtl/`, target 90% | COVERAGE_FIGURE | `make coverage` |
+| planted faults (32 one-line faults across the eight units, 19 in control logic) | MUTANT_FIGURE | `make mutants` |
 | formal proofs of dispatch ordering, contexts freed once, latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
-| protocol models | no error | `make model` |
-| synthesis at the slow corner, 400 MHz | worst setup slack -57.7 ps (missed), 1,025,290 cells, 263,474 um2 | `make synth` |
+| node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 29 and 33 cycles | `make top-cache_port_saturation` |
+| synthesis at the slow corner, 400 MHz | worst setup slack -129.0 ps (missed), 723,637 cells, 140,095 registers (budget 150,000), 210,417 um2 | `make synth` |
+
+Registers and setup slack per unit in that `make synth` run:
+
+| instance | registers | cells | worst slack (ps) | failing endpoints |
+| --- | --- | --- | --- | --- |
+| `u_frontend` | 12,906 | 56,399 | -129.0 | 9 |
+| `u_dispatch` | 10,553 | 48,078 | -34.7 | 29 |
+| `u_search` | 17,978 | 84,657 | 23.2 | 0 |
+| `u_nodecache` | 28,840 | 174,552 | 100.2 | 0 |
+| `u_update` (budget 30,000) | 28,929 | 161,651 | -5.8 | 1 |
+| `u_scanset` | 25,196 | 98,486 | 191.3 | 0 |
+| `u_memory` | 15,691 | 64,297 | -50.7 | 4 |
 
 ## Known issues
 
 Each item is a line and its reason.
 
-- The 70/30 target is missed: the worst command takes 1,219 cycles against
-  600 (`make top-latency_mix`). The single node-access port of the
-  cache is close to full at this load, and searches queue behind inserts of
-  their own ring. Two rounds of changes brought the worst case down from
-  1,706 cycles.
-- Synthesis misses 400 MHz after two rounds of fixes (see `syn/README.rst`
-  for the figures of `make synth`). The remaining paths are in the update
-  engine's latch table (the release key compare and hand-off) and in the node
-  cache's fill guard.
-- Three unit testbenches pass in the simulator but fail when built with
-  Verilator for coverage (the dispatcher's retire-latency check, a node cache
-  progress bound and one borrow image of the update datapath). The cause is
-  not found yet, and their runs are left out of the coverage figures.
-- The formal proof of the dispatcher is bounded at 20 cycles after reset. Its
-  full proof did not close. The latch table has a full proof at three slots.
-- A set operation that meets a node read error in its building pass does not
-  give back the nodes it has already allocated and written.
-- A scan or intersection may complete MEM_ERROR for a read error on a
-  prefetched node that it turns out not to need.
-- A lookup on a tree that breaks the hand-in rules of the specification (for
-  example a root id that belongs to another tree) restarts without bound.
-- The search pipeline's cache port is served after the update and scan
-  engines. Its progress rests on the fill guard, which protects a filled line
-  for at most 256 cycles.
+- The 70/30 target is missed: the worst command takes 949 cycles on four
+  trees and 844 on one tree against 600 (`make top-latency_mix`,
+  `make top-latency_mix_one_tree`). On four trees the slow commands are the
+  first SEARCHes after a cold start, which wait for misses and wakes. On one
+  tree every INSERT holds the tree's anchor latch for about 20 cycles, so the
+  tree passes about one INSERT per 20 to 27 cycles, and INSERTs wait up to
+  400 cycles for an update slot and 300 for the anchor. The bounded node
+  cache arbitration did not move these figures, and earlier rounds brought
+  the worst case down from 1,706 cycles.
+- Synthesis of the whole design misses 400 MHz at -129.0 ps (`make synth`),
+  on paths that the unit runs, which all meet the clock, do not see: the
+  front end's fetch request (`issue_ring_q` to `request_q`), the dispatcher's
+  result lookup fed from the search pipeline's result register, the memory
+  unit's limbo reservation fed from the update slots' state, and one
+  datapath count sum. The latch table and fill guard paths of the earlier
+  runs are fixed.
+- The scan and set engine holds 25,196 registers. The whole design is within
+  its budget, but the read-ahead leaf registers were not moved behind the RAM
+  wrapper.
+- A scan checks no node header, so on a tree that breaks the hand-in rules it
+  may return wrong pairs or follow a cycle of right links without end.
+- A set operation that meets a node read error in its building pass after it
+  allocated a node halts the engine with a fatal error. The nodes it kept are
+  recovered by the restore procedure of the interface specification, not
+  given back by the engine.
+- After a fatal halt the node cache can still write dirty nodes back, so
+  memory is not a valid image of the tree that the failed command was
+  changing. The specification says so.
+- An update that gives up its second pass on a tree that breaks the hand-in
+  rules may leave the subtree counts on its path off by up to 64, as the
+  specification states. No test covers that count change.
+- The formal proof of the dispatcher is bounded at 20 cycles after reset. Two
+  attempts at an induction proof did not close (the next invariant needed is
+  written in `doc/formal.rst`). The latch table has a full proof at three
+  slots.
 - The protocol model covers three commands on a two-level tree and has no
-  liveness proof. The dispatcher's pipeline model was not rerun after the
-  start offers were registered.
-- The halt after a node read error in an update's second pass is checked in
-  the update engine's own test only, not at the top level.
-- A reset in the middle of update traffic is not tested at the top level.
-  The reset test resets during lookups and checks the first-cycle access
-  after it.
-- Two planted faults are waived, each with its reason in
-  `dv/mutants/mutants.tsv`.
-- `fx_nodecache.sv`, `fx_update_slot.sv` and `fx_update_modify.sv` run a
-  little past 600 lines, mostly declarations and port connections.
-- Area is high: the update datapath keeps about 74,000 flops so that it can
-  start a command every cycle, and the search pipeline keeps a copy of the
-  cached path per context.
-- Place and route, hold timing, equivalence checking of the netlist and a
-  gate-level simulation have not been run.
+  liveness proof. The dispatcher's pipeline model, rerun with the registered
+  start offer, took 4,375 s on two threads of a loaded machine (27 minutes of
+  processor time), past the five minutes that a model may take, and has not
+  been cut down yet.
+- Layout (`make pnr`) passes for the dispatcher, the front end, the memory
+  unit and the scan and set engine. The search pipeline misses hold at the
+  fast corner by 3.6 ps on six register-to-port paths, the node cache stopped
+  in global routing with clock skew from its macros, and the update engine
+  was not laid out. The equivalence check proved the five routed netlists
+  equal to their RTL (`make equiv`), but it was never seen to reject a
+  faulty netlist. The synthesized whole-design netlist passed the smoke test
+  and left reset with every control output known (`make netlist-smoke`,
+  `make netlist-reset`). These runs used the RTL before the last merges, and
+  no release is marked until layout passes. See `syn/README.rst`.
+- Area is high for the node count: 210,417 um2, of which the node cache's
+  macros take about half.
+
