@@ -547,7 +547,9 @@ class fx_test_fatal_second_pass extends fx_error_test;
   function new(fx_env env, bit split = 0);
     super.new(env);
     this.split = split;
-    min_commands = 100;
+    // Lookups of the other rings that finish before the halt vary with the
+    // simulator's random streams (96 to 150 seen)
+    min_commands = 80;
   endfunction
 
   task body();
