@@ -50,8 +50,8 @@ every result matches a serial execution in commit-sequence order.
 | `dv/` | unit testbenches, the top-level testbench, checkers, planted faults, test inputs |
 | `doc/` | specification, microarchitecture, design review, protocol model, verification plan |
 | `model/` | protocol models |
-| `syn/` | constraints and synthesis results |
-| `tools/` | the commands of the simulator and the synthesis tool, see `tools/README.rst` |
+| `syn/` | constraints, layout settings, synthesis and layout results |
+| `tools/` | the commands of the simulator, the synthesis tool, the router and the equivalence checker, see `tools/README.rst` |
 
 ## Running
 
@@ -60,7 +60,9 @@ what it needs first). It runs lint, the elaboration check, every unit test
 and top-level test, the testbench self-test, a run from a random start state,
 the formal proofs, line and branch coverage, and the planted faults. `make
 model` runs the protocol models and `make synth` the synthesis, both outside
-CI.
+CI. Also outside CI, `make -k pnr` lays out each unit, `make equiv` proves
+each routed unit equal to its RTL, and `make netlist-smoke` and `make
+netlist-reset` simulate the synthesized netlist (see `syn/README.rst`).
 
 ## Measured results
 
@@ -128,5 +130,8 @@ Each item is a line and its reason.
 - Area is high: the update datapath keeps about 74,000 flops so that it can
   start a command every cycle, and the search pipeline keeps a copy of the
   cached path per context.
-- Place and route, hold timing, equivalence checking of the netlist and a
-  gate-level simulation have not been run.
+- Six of the seven units have been laid out, and five of them meet every
+  criterion. `fx_search` misses hold by 3.6 ps on six paths to its output
+  ports, and the node cache's layout was stopped in global routing with a
+  wide clock skew (see `syn/README.rst`). The whole design has not been laid
+  out in one piece.
