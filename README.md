@@ -130,8 +130,8 @@ Each item is a line and its reason.
 - Area is high: the update datapath keeps about 74,000 flops so that it can
   start a command every cycle, and the search pipeline keeps a copy of the
   cached path per context.
-- Six of the seven units have been laid out, and five of them meet every
-  criterion. `fx_search` misses hold by 3.6 ps on six paths to its output
-  ports, and the node cache's layout was stopped in global routing with a
-  wide clock skew (see `syn/README.rst`). The whole design has not been laid
-  out in one piece.
+- Six of the seven units have been laid out and meet every layout criterion
+  at both corners, the memory and scan units on the tree before the last
+  merge. The node cache's layout was stopped in global routing with a wide
+  clock skew (see `syn/README.rst`). The whole design has not been laid out
+  in one piece, and its synthesis misses 400 MHz by up to 103.3 ps.
