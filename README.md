@@ -58,8 +58,8 @@ every result matches a serial execution in commit-sequence order.
 | `dv/` | unit testbenches, the top-level testbench, checkers, planted faults, test inputs |
 | `doc/` | specification, microarchitecture, design review, protocol model, verification plan |
 | `model/` | protocol models |
-| `syn/` | constraints and synthesis results |
-| `tools/` | the commands of the simulator and the synthesis tool, see `tools/README.rst` |
+| `syn/` | constraints, layout settings, synthesis and layout results |
+| `tools/` | the commands of the simulator, the synthesis tool, the router and the equivalence checker, see `tools/README.rst` |
 
 ## Running
 
@@ -156,16 +156,17 @@ Each item is a line and its reason.
   start offer, took 4,375 s on two threads of a loaded machine (27 minutes of
   processor time), past the five minutes that a model may take, and has not
   been cut down yet.
-- Layout (`make pnr`) passes for the dispatcher, the front end, the memory
-  unit and the scan and set engine. The search pipeline misses hold at the
-  fast corner by 3.6 ps on six register-to-port paths, the node cache stopped
-  in global routing with clock skew from its macros, and the update engine
-  was not laid out. The equivalence check proved the five routed netlists
-  equal to their RTL (`make equiv`), but it was never seen to reject a
-  faulty netlist. The synthesized whole-design netlist passed the smoke test
-  and left reset with every control output known (`make netlist-smoke`,
-  `make netlist-reset`). These runs used the RTL before the last merges, and
-  no release is marked until layout passes. See `syn/README.rst`.
+- Layout (`make pnr`) meets every criterion at both corners for six of the
+  seven units: the dispatcher, the front end, the search pipeline and the
+  update engine on the merged tree, and the memory unit and the scan and set
+  engine on the tree before the last merge. The node cache's layout was
+  stopped in global routing with a wide clock skew across its macros. The
+  whole design is laid out unit by unit, not in one piece. The equivalence
+  check proved five routed units equal to their RTL (`make equiv`); the
+  update engine's proof was undecided. The synthesized whole-design netlist
+  passed the smoke test and left reset with every control output known
+  (`make netlist-smoke`, `make netlist-reset`). No release is marked until
+  layout passes for every unit. See `syn/README.rst`.
 - Area is high for the node count: 210,417 um2, of which the node cache's
   macros take about half.
 
