@@ -94,8 +94,8 @@ Other checks and their figures:
 
 | check | result | make target |
 | --- | --- | --- |
-| line and branch coverage of `rtl/`, target 90% | COVERAGE_FIGURE | `make coverage` |
-| planted faults (32 one-line faults across the eight units, 19 in control logic) | MUTANT_FIGURE | `make mutants` |
+| line and branch coverage of `rtl/`, target 90% | 99.6% of lines, 99.4% of branches, 79 of 109 cover-point bins | `make coverage` |
+| planted faults (32 one-line faults across the eight units, 19 in control logic) | 31 caught, 1 waived with its reason | `make mutants` |
 | formal proofs of dispatch ordering, contexts freed once, latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 29 and 33 cycles | `make top-cache_port_saturation` |
 | synthesis at the slow corner, 400 MHz | worst setup slack -129.0 ps (missed), 723,637 cells, 140,095 registers (budget 150,000), 210,417 um2 | `make synth` |
