@@ -78,21 +78,21 @@ holds every pair, including pairs that cannot occur (an unknown opcode with
 OK, for example).
 
 Associative arrays in Verilator return nothing from ``next()`` and ``prev()``
-when the start key is absent. The search unit testbench uses them for its
-SUCC and PRED reference, so it reports false mismatches under Verilator.
+when the start key is absent. The search unit testbench therefore walks its
+reference map only from a key that is present, into a sorted list that its
+SUCC and PRED reference searches.
 
 Results
 -------
 
-Measured on 2026-12-20 at 10:04 UTC by ``dv/coverage/run.sh``, the script
+Measured on 2026-12-20 at 14:41 UTC by ``dv/coverage/run.sh``, the script
 behind ``make coverage``, with the Makefile's test lists, at commit
-``7aed3d8`` with two changes to the top-level testbench that Verilator needs (a post-increment inside ``?:`` in
-``fx_tree_builder.sv`` and a typedef inside a function in
-``fx_scoreboard.sv``, both rewritten with the same meaning). The unit
-testbenches of the dispatcher, the node cache, the search pipeline and the
-update datapath fail under Verilator and pass in the project's simulator, so
-their runs are not merged. The figures of those units come from the
-top-level tests alone.
+``cb4ec5d``. Every unit testbench now runs under Verilator and is merged. The
+two 70/30 target runs are known issues and are not merged. On that tree the
+``fatal_second_pass`` run also failed under Verilator, because it checked 96
+commands against a floor of 100 that the other simulator's random streams
+always cleared, so its run was not merged either and the target as a whole
+failed. The floor was lowered to 80 afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -101,43 +101,42 @@ top-level tests alone.
      - Lines
      - Branches
    * - frontend
-     - 558/559 (99.8%)
+     - 562/563 (99.8%)
      - 214/216 (99.1%)
    * - dispatch
-     - 289/289 (100.0%)
-     - 106/106 (100.0%)
+     - 299/299 (100.0%)
+     - 108/108 (100.0%)
    * - search
-     - 448/454 (98.7%)
-     - 121/126 (96.0%)
+     - 488/493 (99.0%)
+     - 137/139 (98.6%)
    * - nodecache
-     - 746/756 (98.7%)
-     - 262/267 (98.1%)
+     - 801/801 (100.0%)
+     - 282/282 (100.0%)
    * - memory
-     - 594/594 (100.0%)
-     - 250/251 (99.6%)
+     - 602/602 (100.0%)
+     - 252/253 (99.6%)
    * - update_datapath
-     - 370/372 (99.5%)
-     - 106/106 (100.0%)
+     - 404/404 (100.0%)
+     - 116/116 (100.0%)
    * - update
-     - 841/851 (98.8%)
-     - 382/387 (98.7%)
+     - 899/905 (99.3%)
+     - 405/409 (99.0%)
    * - scanset
-     - 780/786 (99.2%)
-     - 301/303 (99.3%)
+     - 790/796 (99.2%)
+     - 305/307 (99.3%)
    * - shared (top, package, RAM wrappers, reset synchronizer)
-     - 19/19 (100.0%)
+     - 21/21 (100.0%)
      - 10/10 (100.0%)
    * - Total
-     - 4645/4680 (99.3%)
-     - 1752/1772 (98.9%)
+     - 4866/4884 (99.6%)
+     - 1829/1840 (99.4%)
 
-Both totals meet the 90% target. The target as a whole still failed on that
-tree, because four unit runs failed. Of the 109 covergroup bins, 69 were hit.
-The 40 that were not are all in the cross of opcode and status. Most of them
+Both totals meet the 90% target. Of the 109 covergroup bins, 79 were hit.
+The 30 that were not are all in the cross of opcode and status. Most of them
 cannot occur (NO_SPACE for a lookup, OUTPUT_NOT_EMPTY outside the set
 operations, any status but INVALID for an unknown opcode), and the rest are
-MEM_ERROR, NOT_FOUND and NO_SPACE for the lookups, INSERT, DELETE, SCAN and
-set operations that no test provokes.
+NOT_FOUND and NO_SPACE for scans and set operations and a few statuses of
+INSERT and DELETE that no test provokes.
 
 The largest areas that were not reached:
 
