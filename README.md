@@ -132,6 +132,7 @@ Each item is a line and its reason.
   cached path per context.
 - Six of the seven units have been laid out and meet every layout criterion
   at both corners, the memory and scan units on the tree before the last
-  merge. The node cache's layout was stopped in global routing with a wide
-  clock skew (see `syn/README.rst`). The whole design has not been laid out
+  merge. The node cache routes cleanly and meets setup, but with a wide clock
+  skew 119 paths miss hold at the fast corner by up to 116.1 ps (see
+  `syn/README.rst`). The whole design has not been laid out
   in one piece, and its synthesis misses 400 MHz by up to 103.3 ps.
