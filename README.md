@@ -159,8 +159,10 @@ Each item is a line and its reason.
 - Layout (`make pnr`) meets every criterion at both corners for six of the
   seven units: the dispatcher, the front end, the search pipeline and the
   update engine on the merged tree, and the memory unit and the scan and set
-  engine on the tree before the last merge. The node cache's layout was
-  stopped in global routing with a wide clock skew across its macros. The
+  engine on the tree before the last merge. The node cache routes with no
+  DRC violation but misses hold at the fast corner by up to 116.1 ps on 119
+  paths, most from a register straight to an output port, after a clock tree
+  whose arrival spreads from 286 to 509 ps across its macros. The
   whole design is laid out unit by unit, not in one piece. The equivalence
   check proved five routed units equal to their RTL (`make equiv`); the
   update engine's proof was undecided. The synthesized whole-design netlist
