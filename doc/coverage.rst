@@ -85,14 +85,14 @@ SUCC and PRED reference searches.
 Results
 -------
 
-Measured on 2026-12-20 at 14:41 UTC by ``dv/coverage/run.sh``, the script
+Measured on 2026-12-20 at 15:00 UTC by ``dv/coverage/run.sh``, the script
 behind ``make coverage``, with the Makefile's test lists, at commit
-``cb4ec5d``. Every unit testbench now runs under Verilator and is merged. The
-two 70/30 target runs are known issues and are not merged. On that tree the
-``fatal_second_pass`` run also failed under Verilator, because it checked 96
-commands against a floor of 100 that the other simulator's random streams
-always cleared, so its run was not merged either and the target as a whole
-failed. The floor was lowered to 80 afterwards.
+``85b5786``. Every unit testbench now runs under Verilator and is merged. The
+two 70/30 target runs are known issues and are not merged. The run before it
+(``cb4ec5d``, same figures) failed the target because the
+``fatal_second_pass`` run checked 96 commands under Verilator against a floor
+of 100 that the other simulator's random streams always cleared. The floor is
+now 80.
 
 .. list-table::
    :header-rows: 1
