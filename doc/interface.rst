@@ -115,8 +115,9 @@ Global registers
        ``FATAL``. Bit 2 ``FLUSH_BUSY``. Bit 3 ``REG_REJECT``: sticky, set when
        a write that needs ``IDLE`` arrived while not idle, cleared by writing 1
        to it. Bit 4 ``TREE_FAULT``: sticky, set when a command gave up its
-       descent after 64 failed node checks in one pass, cleared by writing 1
-       to it. Bits 3 and 4 are the only writable bits of this register.
+       descent after 64 failed node checks in one pass or a SCAN or set
+       operation completed MEM_ERROR at a node that failed its checks,
+       cleared by writing 1 to it. Bits 3 and 4 are the only writable bits of this register.
    * - 0x00C
      - ``FATAL_CAUSE``
      - RO
@@ -698,6 +699,12 @@ Errors
        MAX or COUNT) on such a tree whose descent reaches the right leaf by
        right links fails no check and completes as on a well-formed tree
        with the same keys and counts.
+   * - A node of a SCAN or set operation input that fails its checks, which
+       only a tree that breaks the hand-in rules can cause
+     - Handled as an error response on the read of that node, as `Read
+       errors in scans and set operations`_ defines, and ``STATUS.TREE_FAULT``
+       is set when the command completes MEM_ERROR because of it. No retry
+       is made.
 
 Read errors in scans and set operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -708,6 +715,11 @@ read from the root down to the leaf that holds ``key`` and then along the
 right links. For a set operation each input is all pairs of its tree, read
 from the root down the leftmost path and then along the right links. The
 engine may read one leaf of each input ahead of what it needs.
+
+At an internal node a SCAN's descent takes entry ``i``, where entry ``i+1``
+is the first entry whose key is above ``key``, or the last entry (``fill -
+1``) when there is none. A set operation takes entry 0. A leaf with the
+plus-infinity flag ends its input, whatever its right link holds.
 
 A failed read of one of these nodes makes the input unavailable from the
 first entry in or after that node (position 0 for a node above the first
@@ -738,6 +750,60 @@ above 20, so a failure of that leaf is reported. With ``max_count`` reached
 at that pair instead, the same failure is not reported. A set operation runs
 the merge twice (see `Set operations`_), and an error in the second run can
 halt the engine.
+
+Every node read for an input is checked, and a node that fails any check is
+handled exactly as a node whose read got an error response. The checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Nodes
+   * - The tree id (bits 5:0 of byte 27) is the input's tree.
+     - every node
+   * - The level (bits 2:0 of byte 24) is ``height - 1`` at the root, one
+       less at each step down, and 0 along the right links.
+     - every node
+   * - The dead flag is clear and the fill is 1 to 30.
+     - every node
+   * - The low fence is below the high fence, unless the high fence is plus
+       infinity.
+     - every node
+   * - The start key lies within the fences. It is ``key`` for a SCAN and
+       minus infinity for a set operation, which only a low fence of minus
+       infinity holds.
+     - the root, the nodes of the descent and the leaf it reaches
+   * - The minus-infinity flag is clear and the low fence equals the high
+       fence of the leaf before.
+     - every leaf reached by a right link
+
+A leaf without the plus-infinity flag whose right link is none makes its
+input unavailable after its last entry, as a failed read of the next leaf
+would.
+
+The entries of a leaf that passes these checks are checked in order. Entry
+0 must not lie below the low fence, each later entry must lie above the
+entry before it, and every entry must lie below the high fence unless that
+is plus infinity. The first entry that fails makes the input unavailable
+from the first of its entries at or after that entry's position in the
+leaf. For example, a SCAN from ``key`` 10 whose first leaf holds 12, 5 and
+20 writes 12, and its input is unavailable from the position where 20
+stands. The same leaf holding 5, 3 and 20 makes the input unavailable at
+position 0.
+
+When the step that looks at an unavailable input (and so completes the
+command MEM_ERROR) finds that any input it looks at was made unavailable by
+a failed check, ``STATUS.TREE_FAULT`` is set. Because the dispatcher keeps
+writers off the inputs, both passes of a set operation read the same nodes
+along the same path and the checks give the same results, so a failed check
+that the result depends on ends the first pass with MEM_ERROR and nothing
+changes. Only an input that links to a node of no tree, which the hand-in
+rules forbid, can fail a check in the second pass alone, because the second
+pass may allocate that node and write it as part of the output. Such a
+failure is handled as a read error in the second pass (see `Set
+operations`_), so it can halt the engine, and ``STATUS.TREE_FAULT`` is set.
+The checks make every SCAN and set operation end. Fences strictly increase
+along the right links that pass, so no leaf is reached twice.
 
 Reset
 -----
