@@ -59,7 +59,8 @@ module fx_scanset
     input  logic                   mem_scan_alloc_ready,
     input  logic [NodeIdWidth-1:0] mem_scan_alloc_id,
 
-    output fx_fatal_t scan_fe_fatal
+    output fx_fatal_t scan_fe_fatal,
+    output logic      scan_fe_tree_fault
 );
 
   localparam int unsigned TreeReadDelay = 2;
@@ -150,11 +151,14 @@ module fx_scanset
   logic                                                stream_start;
   logic                                                fetch_stop;
   logic              [NumStreams-1:0]                  stream_room;
+  logic              [NumStreams-1:0]                  leaf_data_valid;
   logic              [NumStreams-1:0]                  leaf_valid;
+  logic              [ FillWidth-1:0]                  leaf_fill;
   fx_scanset_leaf_t                                    leaf;
   logic                                                leaf_skip;
   logic              [NumStreams-1:0]                  fetch_done;
   logic              [NumStreams-1:0]                  fetch_error;
+  logic              [NumStreams-1:0]                  fetch_fault;
   logic                                                fetch_quiet;
   logic              [NumStreams-1:0]                  head_valid;
   fx_entry_t         [NumStreams-1:0]                  head;
@@ -166,10 +170,12 @@ module fx_scanset
   logic                                                merge_out_ready;
   logic                                                merge_done;
   logic                                                merge_error_q;
+  logic                                                merge_fault_q;
   fx_scanset_merge_e                                   merge_mode;
   logic              [NumStreams-1:0]                  stream_enable;
   logic              [NumStreams-1:0][NodeIdWidth-1:0] stream_root;
   logic              [NumStreams-1:0][HeightWidth-1:0] stream_height;
+  logic              [NumStreams-1:0][TreeIdWidth-1:0] stream_tree;
 
   always_comb begin
     unique case (op_q.opcode)
@@ -181,6 +187,7 @@ module fx_scanset
     stream_enable = {set_op_q, 1'b1};
     stream_root   = {root_q[1], root_q[0]};
     stream_height = {height_q[1], height_q[0]};
+    stream_tree   = {op_q.tree_b, op_q.tree_a};
   end
 
   fx_scanset_fetch u_fetch (
@@ -190,6 +197,7 @@ module fx_scanset
       .start_enable        (stream_enable),
       .start_root          (stream_root),
       .start_height        (stream_height),
+      .start_tree          (stream_tree),
       .start_key_mode      (!set_op_q),
       .start_key           (op_q.key),
       .stop                (fetch_stop),
@@ -201,31 +209,36 @@ module fx_scanset
       .cache_wake_valid    (cache_wake_valid),
       .cache_wake          (cache_wake),
       .stream_room         (stream_room),
-      .leaf_valid          (leaf_valid),
+      .leaf_data_valid     (leaf_data_valid),
       .leaf                (leaf),
+      .leaf_valid          (leaf_valid),
+      .leaf_fill           (leaf_fill),
       .leaf_skip           (leaf_skip),
       .fetch_done          (fetch_done),
       .fetch_error         (fetch_error),
+      .fetch_fault         (fetch_fault),
       .fetch_quiet         (fetch_quiet)
   );
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     fx_scanset_stream u_stream (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .start_valid(stream_start),
-        .start_key  (op_q.key),
-        .leaf_valid (leaf_valid[s]),
-        .leaf       (leaf),
-        .leaf_skip  (leaf_skip),
-        .fetch_done (fetch_done[s]),
-        .fetch_error(fetch_error[s]),
-        .pop        (pop[s]),
-        .head_valid (head_valid[s]),
-        .head_q     (head[s]),
-        .ended      (stream_ended[s]),
-        .failed     (stream_failed[s]),
-        .room       (stream_room[s])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .start_valid    (stream_start),
+        .start_key      (op_q.key),
+        .leaf_data_valid(leaf_data_valid[s]),
+        .leaf           (leaf),
+        .leaf_valid     (leaf_valid[s]),
+        .leaf_fill      (leaf_fill),
+        .leaf_skip      (leaf_skip),
+        .fetch_done     (fetch_done[s]),
+        .fetch_error    (fetch_error[s]),
+        .pop            (pop[s]),
+        .head_valid     (head_valid[s]),
+        .head_q         (head[s]),
+        .ended          (stream_ended[s]),
+        .failed         (stream_failed[s]),
+        .room           (stream_room[s])
     );
   end
 
@@ -240,12 +253,14 @@ module fx_scanset
       .head           (head),
       .ended          (stream_ended),
       .failed         (stream_failed),
+      .fault          (fetch_fault),
       .pop            (pop),
       .out_valid_q    (merge_out_valid_q),
       .out_q          (merge_out_q),
       .out_ready      (merge_out_ready),
       .merge_done     (merge_done),
-      .merge_error_q  (merge_error_q)
+      .merge_error_q  (merge_error_q),
+      .merge_fault_q  (merge_fault_q)
   );
 
   // Scan output
@@ -364,6 +379,8 @@ module fx_scanset
   logic unreserve_needed;
   logic fatal_d;
   logic fatal_q;
+  logic fault_d;
+  logic fault_q;
 
   assign set_invalid = (disp_scan_start.tree_out == disp_scan_start.tree_a) ||
       (disp_scan_start.tree_out == disp_scan_start.tree_b);
@@ -389,6 +406,7 @@ module fx_scanset
     scan_mem_unreserve_valid     = 1'b0;
     scan_cache_tree_update_valid = 1'b0;
     fatal_d                      = 1'b0;
+    fault_d                      = 1'b0;
 
     unique case (state_q)
       CtlIdle: begin
@@ -458,6 +476,7 @@ module fx_scanset
           result_load = 1'b1;
           if (merge_error_q || pack_error_q) begin
             result_d.status = StatusMemError;
+            fault_d = merge_fault_q;
           end else begin
             result_d.status = StatusOk;
             result_d.key = (pack_count_q == '0) ? '0 : pack_last_key_q;
@@ -477,6 +496,7 @@ module fx_scanset
           if (merge_error_q) begin
             result_load = 1'b1;
             result_d.status = StatusMemError;
+            fault_d = merge_fault_q;
             state_d = CtlResult;
           end else if (count_zero) begin
             result_load = 1'b1;
@@ -535,6 +555,7 @@ module fx_scanset
           build_abort = 1'b1;
           scan_mem_unreserve_valid = unreserve_needed;
           fatal_d = build_alloc_count_q != '0;
+          fault_d = merge_fault_q;
           result_load = 1'b1;
           result_d.status = StatusMemError;
           state_d = CtlResult;
@@ -555,10 +576,14 @@ module fx_scanset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fatal_q <= 1'b0;
+      fault_q <= 1'b0;
     end else begin
       fatal_q <= fatal_d;
+      fault_q <= fault_d;
     end
   end
+
+  assign scan_fe_tree_fault = fault_q;
 
   always_comb begin
     scan_fe_fatal = '0;

@@ -3,6 +3,8 @@
 // right links, keeping one leaf fetched ahead of the one being consumed. The
 // streams share one request register to the cache and use requester ids 48
 // and 49, so a response or wake finds its stream from the requester alone.
+// Every node is checked against the tree rules in the cycle after it arrives,
+// and a failed check ends the stream as a read error of that node would.
 module fx_scanset_fetch
   import fx_pkg::*;
   import fx_scanset_pkg::*;
@@ -14,6 +16,7 @@ module fx_scanset_fetch
     input logic [NumStreams-1:0]                  start_enable,
     input logic [NumStreams-1:0][NodeIdWidth-1:0] start_root,
     input logic [NumStreams-1:0][HeightWidth-1:0] start_height,
+    input logic [NumStreams-1:0][TreeIdWidth-1:0] start_tree,
     input logic                                   start_key_mode,
     input logic [  KeyWidth-1:0]                  start_key,
     input logic                                   stop,
@@ -27,11 +30,14 @@ module fx_scanset_fetch
     input  fx_wake_t     cache_wake,
 
     input  logic             [NumStreams-1:0] stream_room,
-    output logic             [NumStreams-1:0] leaf_valid,
+    output logic             [NumStreams-1:0] leaf_data_valid,
     output fx_scanset_leaf_t                  leaf,
+    output logic             [NumStreams-1:0] leaf_valid,
+    output logic             [ FillWidth-1:0] leaf_fill,
     output logic                              leaf_skip,
     output logic             [NumStreams-1:0] fetch_done,
     output logic             [NumStreams-1:0] fetch_error,
+    output logic             [NumStreams-1:0] fetch_fault,
     output logic                              fetch_quiet
 );
 
@@ -48,6 +54,10 @@ module fx_scanset_fetch
   logic              [ NumStreams-1:0] first_d;
   logic              [ NumStreams-1:0] error_q;
   logic              [ NumStreams-1:0] error_d;
+  logic              [ NumStreams-1:0] fault_q;
+  logic              [ NumStreams-1:0] fault_d;
+  logic              [TreeIdWidth-1:0] tree_q       [NumStreams];
+  logic              [   KeyWidth-1:0] fence_q      [NumStreams];
   logic              [ NumStreams-1:0] stop_q;
   logic              [ NumStreams-1:0] stop_d;
   logic                                key_mode_q;
@@ -113,10 +123,11 @@ module fx_scanset_fetch
   logic            [StreamWidth-1:0] rsp_stream;
   logic                              rsp_internal;
   logic            [NodeEntries-1:0] rsp_take;
-  // Only the requester, outcome, fill, right link and entries are used
+  // The count and the padding bytes are not checked
   /* verilator lint_off UNUSEDSIGNAL */
   fx_node_header_t                   rsp_header;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                              rsp_leaf;
 
   assign rsp_stream = cache_scan_rsp.requester[StreamWidth-1:0];
   assign rsp_hit = cache_scan_rsp_valid && (cache_scan_rsp.outcome == RspHit);
@@ -170,14 +181,90 @@ module fx_scanset_fetch
     end
   end
 
-  // Leaf delivery straight from the response
+  // Node checks on the response
+  logic                   header_ok;
+  logic                   fence_ok;
+  logic [NodeEntries-1:0] entry_bad;
+
   always_comb begin
-    leaf.fill = cache_scan_rsp.node.header.fill;
+    logic low_ok;
+    logic high_ok;
+    logic start_ok;
+    logic chain_ok;
+
+    low_ok = rsp_header.flags.low_inf || (rsp_header.low_fence <= key_q);
+    high_ok = rsp_header.flags.high_inf || (key_q < rsp_header.high_fence);
+    start_ok = key_mode_q ? (low_ok && high_ok) : rsp_header.flags.low_inf;
+    chain_ok = !rsp_header.flags.low_inf && (rsp_header.low_fence == fence_q[rsp_stream]);
+    fence_ok = rsp_header.flags.high_inf || (rsp_header.low_fence < rsp_header.high_fence);
+    header_ok = (rsp_header.tree == tree_q[rsp_stream]) &&
+        (rsp_header.level == level_q[rsp_stream]) && !rsp_header.flags.dead &&
+        (rsp_header.fill != '0) && (rsp_header.fill <= FillWidth'(NodeEntries)) &&
+        (first_q[rsp_stream] ? start_ok : chain_ok);
+
+    // An entry below the low fence past entry 0 also breaks the order
+    for (int i = 0; i < NodeEntries; i++) begin
+      entry_bad[i] = !rsp_header.flags.high_inf &&
+          (cache_scan_rsp.node.entries[i].key >= rsp_header.high_fence);
+      if (i == 0) begin
+        entry_bad[i] = entry_bad[i] || (!rsp_header.flags.low_inf &&
+            (cache_scan_rsp.node.entries[i].key < rsp_header.low_fence));
+      end else begin
+        entry_bad[i] = entry_bad[i] ||
+            (cache_scan_rsp.node.entries[i].key <= cache_scan_rsp.node.entries[i-1].key);
+      end
+    end
+  end
+
+  // Check results, one cycle after the response
+  logic                   check_ok_q;
+  logic [NodeEntries-1:0] check_bad_q;
+  logic [  FillWidth-1:0] check_fill_q;
+  logic                   check_last_q;
+  logic [StreamWidth-1:0] check_stream_q;
+  logic [  FillWidth-1:0] check_good;
+  logic                   check_broken;
+
+  always_ff @(posedge clk) begin
+    if (rsp_hit) begin
+      check_ok_q     <= header_ok && fence_ok;
+      check_bad_q    <= entry_bad;
+      check_fill_q   <= rsp_header.fill;
+      check_last_q   <= rsp_header.flags.high_inf;
+      check_stream_q <= rsp_stream;
+    end
+  end
+
+  // Entries before the first bad one, none after a failed header
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    check_good = check_fill_q;
+    for (int i = 0; i < NodeEntries; i++) begin
+      if (!found && check_bad_q[i] && (FillWidth'(i) < check_fill_q)) begin
+        found = 1'b1;
+        check_good = FillWidth'(i);
+      end
+    end
+    if (!check_ok_q) begin
+      check_good = '0;
+    end
+    check_broken = !check_ok_q || found;
+  end
+
+  // Leaf entries go to the stream on the response and its fill follows with
+  // the check result a cycle later
+  assign rsp_leaf = rsp_hit && !rsp_internal;
+
+  always_comb begin
+    leaf.fill = '0;
     leaf.entries = cache_scan_rsp.node.entries;
-    leaf_skip = key_mode_q && first_q[rsp_stream];
+    leaf_fill = check_good;
+    leaf_skip = key_mode_q && first_q[check_stream_q];
     for (int s = 0; s < NumStreams; s++) begin
-      leaf_valid[s] = rsp_hit && !rsp_internal && (rsp_stream == StreamWidth'(s)) &&
+      leaf_data_valid[s] = rsp_leaf && (rsp_stream == StreamWidth'(s)) &&
           (state_q[s] == FetchIssued) && !stop_q[s];
+      leaf_valid[s] = (state_q[s] == FetchCheck) && !stop_q[s];
     end
   end
 
@@ -190,11 +277,13 @@ module fx_scanset_fetch
       chain_d[s] = chain_q[s];
       first_d[s] = first_q[s];
       error_d[s] = error_q[s];
+      fault_d[s] = fault_q[s];
       stop_d[s]  = stop_q[s] || stop;
 
       if (start_valid) begin
         stop_d[s]  = 1'b0;
         error_d[s] = 1'b0;
+        fault_d[s] = 1'b0;
         first_d[s] = 1'b1;
         id_d[s]    = start_root[s];
         level_d[s] = LevelWidth'(start_height[s] - HeightWidth'(1));
@@ -226,8 +315,7 @@ module fx_scanset_fetch
               end else if (rsp_internal) begin
                 state_d[s] = FetchSelect;
               end else begin
-                state_d[s] = FetchChain;
-                first_d[s] = 1'b0;
+                state_d[s] = FetchCheck;
                 chain_d[s] = rsp_header.right;
               end
             end
@@ -236,16 +324,35 @@ module fx_scanset_fetch
             if (stop_q[s]) begin
               state_d[s] = FetchIdle;
             end else if (select_valid_q && (select_stream_q == StreamWidth'(s))) begin
-              state_d[s] = FetchWant;
-              id_d[s]    = select_child;
-              level_d[s] = level_q[s] - LevelWidth'(1);
+              if (!check_ok_q) begin
+                state_d[s] = FetchDone;
+                error_d[s] = 1'b1;
+                fault_d[s] = 1'b1;
+              end else begin
+                state_d[s] = FetchWant;
+                id_d[s]    = select_child;
+                level_d[s] = level_q[s] - LevelWidth'(1);
+              end
+            end
+          end
+          // A leaf without the plus-infinity flag must have a right link
+          FetchCheck: begin
+            first_d[s] = 1'b0;
+            if (stop_q[s]) begin
+              state_d[s] = FetchIdle;
+            end else if (check_broken || (!check_last_q && (chain_q[s] == NodeNone))) begin
+              state_d[s] = FetchDone;
+              error_d[s] = 1'b1;
+              fault_d[s] = 1'b1;
+            end else if (check_last_q) begin
+              state_d[s] = FetchDone;
+            end else begin
+              state_d[s] = FetchChain;
             end
           end
           FetchChain: begin
             if (stop_q[s]) begin
               state_d[s] = FetchIdle;
-            end else if (chain_q[s] == NodeNone) begin
-              state_d[s] = FetchDone;
             end else if (stream_room[s]) begin
               state_d[s] = FetchWant;
               id_d[s]    = chain_q[s];
@@ -278,6 +385,7 @@ module fx_scanset_fetch
       end
       first_q    <= '0;
       error_q    <= '0;
+      fault_q    <= '0;
       stop_q     <= '0;
       key_mode_q <= 1'b0;
     end else begin
@@ -286,6 +394,7 @@ module fx_scanset_fetch
       end
       first_q <= first_d;
       error_q <= error_d;
+      fault_q <= fault_d;
       stop_q  <= stop_d;
       if (start_valid) begin
         key_mode_q <= start_key_mode;
@@ -304,12 +413,25 @@ module fx_scanset_fetch
     end
   end
 
+  // High fence of the last leaf, for the low fence of the next one
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (start_valid) begin
+        tree_q[s] <= start_tree[s];
+      end
+      if (leaf_data_valid[s]) begin
+        fence_q[s] <= rsp_header.high_fence;
+      end
+    end
+  end
+
   // Status
   always_comb begin
     fetch_quiet = !req_valid_q;
     for (int s = 0; s < NumStreams; s++) begin
       fetch_done[s]  = (state_q[s] == FetchDone) && !error_q[s];
       fetch_error[s] = error_q[s];
+      fetch_fault[s] = fault_q[s];
       if ((state_q[s] != FetchIdle) && (state_q[s] != FetchDone)) begin
         fetch_quiet = 1'b0;
       end

@@ -3,7 +3,9 @@
 // which entry goes to the output register. A scan uses stream 0 alone and
 // stops at the upper key or the maximum count. A failed stream ends the merge
 // with an error only when the step needs its head, so a read error on a
-// leaf that the result does not depend on is never reported.
+// leaf that the result does not depend on is never reported. The error waits
+// until every head the step needs has arrived, ended or failed, so whether a
+// failed node check is among its causes does not depend on timing.
 module fx_scanset_merge
   import fx_pkg::*;
   import fx_scanset_pkg::*;
@@ -20,13 +22,15 @@ module fx_scanset_merge
     input  fx_entry_t [NumStreams-1:0] head,
     input  logic      [NumStreams-1:0] ended,
     input  logic      [NumStreams-1:0] failed,
+    input  logic      [NumStreams-1:0] fault,
     output logic      [NumStreams-1:0] pop,
 
     output logic      out_valid_q,
     output fx_entry_t out_q,
     input  logic      out_ready,
     output logic      merge_done,
-    output logic      merge_error_q
+    output logic      merge_error_q,
+    output logic      merge_fault_q
 );
 
   fx_scanset_merge_e                   mode_q;
@@ -46,6 +50,8 @@ module fx_scanset_merge
   logic                                a_less;
   logic                                a_equal;
   logic                                a_above;
+  logic              [ NumStreams-1:0] used;
+  logic              [ NumStreams-1:0] pending;
 
   assign out_free = !out_valid_q || out_ready;
   assign a_valid = head_valid[0];
@@ -55,6 +61,8 @@ module fx_scanset_merge
   assign a_less = head[0].key < head[1].key;
   assign a_equal = head[0].key == head[1].key;
   assign a_above = head[0].key > upper_q;
+  assign used = (mode_q == MergeScan) ? 2'b01 : 2'b11;
+  assign pending = used & ~head_valid & ~ended & ~failed;
 
   // Step decision
   always_comb begin
@@ -111,7 +119,7 @@ module fx_scanset_merge
       // A step that cannot finish waits for every head that is neither
       // present nor ended, and a failed one will never come
       if (!finish && (failed != '0)) begin
-        error = 1'b1;
+        error = pending == '0;
         emit  = 1'b0;
         pop   = '0;
       end
@@ -122,11 +130,13 @@ module fx_scanset_merge
     if (!rst_n) begin
       finished_q    <= 1'b1;
       merge_error_q <= 1'b0;
+      merge_fault_q <= 1'b0;
       out_valid_q   <= 1'b0;
       mode_q        <= MergeScan;
     end else if (start_valid) begin
       finished_q    <= 1'b0;
       merge_error_q <= 1'b0;
+      merge_fault_q <= 1'b0;
       out_valid_q   <= 1'b0;
       mode_q        <= start_mode;
     end else begin
@@ -135,6 +145,7 @@ module fx_scanset_merge
       end
       if (error) begin
         merge_error_q <= 1'b1;
+        merge_fault_q <= |(failed & fault);
       end
       if (out_free) begin
         out_valid_q <= emit;

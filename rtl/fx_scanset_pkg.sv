@@ -36,7 +36,8 @@ package fx_scanset_pkg;
     FetchSelect = 3'd3,
     FetchParked = 3'd4,
     FetchChain  = 3'd5,
-    FetchDone   = 3'd6
+    FetchDone   = 3'd6,
+    FetchCheck  = 3'd7
   } fx_scanset_fetch_e;
 
   // Entries of one leaf as a stream keeps them

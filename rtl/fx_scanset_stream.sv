@@ -4,6 +4,8 @@
 // trimmed to the keys at or above the lower key in two steps, a parallel
 // compare and then a one-hot select of the first remaining entry. A read
 // error shows only once every leaf delivered before it has been consumed.
+// A leaf's entries are written when it arrives and its checked fill a cycle
+// later, and only then does the leaf count as held.
 module fx_scanset_stream
   import fx_pkg::*;
   import fx_scanset_pkg::*;
@@ -14,11 +16,16 @@ module fx_scanset_stream
     input logic                start_valid,
     input logic [KeyWidth-1:0] start_key,
 
-    input logic             leaf_valid,
-    input fx_scanset_leaf_t leaf,
-    input logic             leaf_skip,
-    input logic             fetch_done,
-    input logic             fetch_error,
+    input logic                             leaf_data_valid,
+    // The fill comes separately on leaf_fill
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fx_scanset_leaf_t                 leaf,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                             leaf_valid,
+    input logic             [FillWidth-1:0] leaf_fill,
+    input logic                             leaf_skip,
+    input logic                             fetch_done,
+    input logic                             fetch_error,
 
     input  logic      pop,
     output logic      head_valid,
@@ -35,6 +42,7 @@ module fx_scanset_stream
   fx_scanset_leaf_t                     ahead_q;
   logic                                 ahead_valid_q;
   logic             [     KeyWidth-1:0] key_q;
+  logic                                 arrival_ahead_q;
 
   // Trim of the first leaf
   logic                                 trim_compare_q;
@@ -54,8 +62,8 @@ module fx_scanset_stream
   assign head_valid   = current_valid_q && !trim_compare_q && !trim_select_q;
   assign index_next   = index_q + EntryIdxWidth'(1);
   assign advance_more = FillWidth'(index_next) < current_q.fill;
-  assign load_arrival = leaf_valid && !current_valid_q && !ahead_valid_q;
-  assign store_ahead  = leaf_valid && !load_arrival;
+  assign load_arrival = leaf_valid && !arrival_ahead_q;
+  assign store_ahead  = leaf_valid && arrival_ahead_q;
   assign load_ahead   = !current_valid_q && ahead_valid_q;
   assign room         = !ahead_valid_q;
   assign ended        = fetch_done && !current_valid_q && !ahead_valid_q;
@@ -95,6 +103,7 @@ module fx_scanset_stream
       ahead_valid_q   <= 1'b0;
       trim_compare_q  <= 1'b0;
       trim_select_q   <= 1'b0;
+      arrival_ahead_q <= 1'b0;
     end else if (start_valid) begin
       current_valid_q <= 1'b0;
       ahead_valid_q   <= 1'b0;
@@ -102,9 +111,15 @@ module fx_scanset_stream
       trim_select_q   <= 1'b0;
     end else begin
       trim_compare_q <= load_arrival && leaf_skip;
-      trim_select_q  <= trim_compare_q;
+
+      // No other leaf is held ahead or in flight when one arrives, so it
+      // goes to the current register exactly when that one is empty
+      if (leaf_data_valid) begin
+        arrival_ahead_q <= current_valid_q;
+      end
+      trim_select_q <= trim_compare_q;
       if (load_arrival) begin
-        current_valid_q <= leaf.fill != '0;
+        current_valid_q <= leaf_fill != '0;
       end else if (load_ahead) begin
         current_valid_q <= ahead_q.fill != '0;
       end else if (trim_select_q) begin
@@ -124,13 +139,22 @@ module fx_scanset_stream
     if (start_valid) begin
       key_q <= start_key;
     end
-    if (load_arrival) begin
-      current_q <= leaf;
+
+    if (leaf_data_valid && !current_valid_q) begin
+      current_q.entries <= leaf.entries;
     end else if (load_ahead) begin
-      current_q <= ahead_q;
+      current_q.entries <= ahead_q.entries;
+    end
+    if (load_arrival) begin
+      current_q.fill <= leaf_fill;
+    end else if (load_ahead) begin
+      current_q.fill <= ahead_q.fill;
+    end
+    if (leaf_data_valid && current_valid_q) begin
+      ahead_q.entries <= leaf.entries;
     end
     if (store_ahead) begin
-      ahead_q <= leaf;
+      ahead_q.fill <= leaf_fill;
     end
     if (trim_compare_q) begin
       for (int i = 0; i < NodeEntries; i++) begin
@@ -142,7 +166,7 @@ module fx_scanset_stream
   // Head register
   always_ff @(posedge clk) begin
     if (load_arrival) begin
-      head_q  <= leaf.entries[0];
+      head_q  <= current_q.entries[0];
       index_q <= '0;
     end else if (load_ahead) begin
       head_q  <= ahead_q.entries[0];

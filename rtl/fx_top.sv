@@ -231,6 +231,7 @@ module fx_top
   logic                   search_fe_tree_fault;
   logic                   upd_fe_tree_fault;
   logic                   engine_fe_tree_fault;
+  logic                   scan_fe_tree_fault;
   logic [NumContexts-1:0] upd_mem_pass_active;
   logic [NumContexts-1:0] pass_active;
 
@@ -248,7 +249,7 @@ module fx_top
 
   assign pass_active = search_mem_pass_active | upd_mem_pass_active;
   assign mem_fe_fatal = mem_fatal | upd_fe_fatal | scan_fe_fatal;
-  assign engine_fe_tree_fault = search_fe_tree_fault | upd_fe_tree_fault;
+  assign engine_fe_tree_fault = search_fe_tree_fault | upd_fe_tree_fault | scan_fe_tree_fault;
 
   fx_frontend u_frontend (
     .clk                    (clk),
@@ -517,7 +518,8 @@ module fx_top
     .scan_mem_alloc_valid        (scan_mem_alloc_valid),
     .mem_scan_alloc_ready        (mem_scan_alloc_ready),
     .mem_scan_alloc_id           (mem_scan_alloc_id),
-    .scan_fe_fatal               (scan_fe_fatal)
+    .scan_fe_fatal               (scan_fe_fatal),
+    .scan_fe_tree_fault          (scan_fe_tree_fault)
   );
 
   fx_memory u_memory (

@@ -43,14 +43,20 @@ module fx_scanset_checker
     input logic                              scan_mem_alloc_valid,
     input logic                              mem_scan_alloc_ready,
     input logic                              fatal,
+    input logic                              tree_fault,
 
     input fx_scanset_ctl_e                     ctl_state_q,
     input logic                                set_op_q,
     input logic              [TreeIdWidth-1:0] tree_out_q,
+    input logic              [ NumStreams-1:0] leaf_data_valid,
     input logic              [ NumStreams-1:0] leaf_valid,
+    input logic              [  FillWidth-1:0] leaf_fill,
     input logic              [ NumStreams-1:0] fetch_error,
+    input logic              [ NumStreams-1:0] fetch_fault,
     input logic              [ NumStreams-1:0] stream_failed,
     input logic                                merge_error_q,
+    input logic                                merge_fault_q,
+    input fx_entry_t         [ NumStreams-1:0] head,
     input logic              [ NumStreams-1:0] current_valid_q,
     input logic              [ NumStreams-1:0] ahead_valid_q,
     input logic              [ NumStreams-1:0] head_valid,
@@ -185,6 +191,121 @@ module fx_scanset_checker
 
   pop_head_a :
   assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
+
+  // Node checks: the checked fill follows the entries by one cycle, a failed
+  // check is a kind of read error, and the tree fault comes only with a
+  // MEM_ERROR result whose failed stream ended in a check
+  for (genvar s = 0; s < NumStreams; s++) begin : g_check
+    leaf_fill_after_data_a :
+    assert property (@(posedge clk) disable iff (!rst_n) leaf_valid[s] |-> $past(
+        leaf_data_valid[s]
+    ));
+
+    fault_is_error_a :
+    assert property (@(posedge clk) disable iff (!rst_n) fetch_fault[s] |-> fetch_error[s]);
+  end
+
+  leaf_fill_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leaf_valid != '0) |-> leaf_fill <= FillWidth'(NodeEntries));
+
+  merge_fault_cause_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      merge_fault_q
+  ) |-> $rose(
+      merge_error_q
+  ) && $past(
+      (stream_failed & fetch_fault) != '0
+  ));
+
+  tree_fault_result_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_fault |-> scan_disp_result_valid && (scan_disp_result.status == StatusMemError) &&
+      $past(
+      merge_fault_q
+  ));
+
+  result_tree_fault_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      scan_disp_result_valid
+  ) && (scan_disp_result.status == StatusMemError) && $past(
+      merge_error_q && merge_fault_q
+  ) |-> tree_fault);
+
+  // Each stream pops strictly increasing keys, whatever the tree holds
+  logic [NumStreams-1:0]               pop_prev_valid_q;
+  logic [NumStreams-1:0][KeyWidth-1:0] pop_prev_key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_prev_valid_q <= '0;
+    end else if (stream_start) begin
+      pop_prev_valid_q <= '0;
+    end else begin
+      pop_prev_valid_q <= pop_prev_valid_q | pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (pop[s]) begin
+        pop_prev_key_q[s] <= head[s].key;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_pop
+    pop_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop[s] && pop_prev_valid_q[s] |-> head[s].key > pop_prev_key_q[s]);
+  end
+
+  // The high fences of the leaves a stream accepts strictly increase, so a
+  // right-link cycle can never be followed twice round
+  logic [NumStreams-1:0]               leaf_seen_q;
+  logic [NumStreams-1:0]               leaf_top_q;
+  logic [NumStreams-1:0][KeyWidth-1:0] leaf_high_q;
+  logic                                arrival_top_q;
+  logic [  KeyWidth-1:0]               arrival_high_q;
+
+  always_ff @(posedge clk) begin
+    if (leaf_data_valid != '0) begin
+      arrival_top_q  <= cache_scan_rsp.node.header.flags.high_inf;
+      arrival_high_q <= cache_scan_rsp.node.header.high_fence;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_seen_q <= '0;
+      leaf_top_q  <= '0;
+    end else if (stream_start) begin
+      leaf_seen_q <= '0;
+      leaf_top_q  <= '0;
+    end else begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if (leaf_valid[s] && (leaf_fill != '0)) begin
+          leaf_seen_q[s] <= 1'b1;
+          leaf_top_q[s]  <= arrival_top_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (leaf_valid[s] && (leaf_fill != '0)) begin
+        leaf_high_q[s] <= arrival_high_q;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_chain
+    chain_rise_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        leaf_valid[s] && (leaf_fill != '0) && leaf_seen_q[s] |->
+        !leaf_top_q[s] && (arrival_top_q || (arrival_high_q > leaf_high_q[s])));
+  end
 
   // Scan output
   out_hold_a :
@@ -358,13 +479,19 @@ bind fx_scanset fx_scanset_checker u_fx_scanset_checker (
     .scan_mem_alloc_valid(scan_mem_alloc_valid),
     .mem_scan_alloc_ready(mem_scan_alloc_ready),
     .fatal(scan_fe_fatal.modify_read_error),
+    .tree_fault(scan_fe_tree_fault),
     .ctl_state_q(state_q),
     .set_op_q(set_op_q),
     .tree_out_q(op_q.tree_out),
+    .leaf_data_valid(leaf_data_valid),
     .leaf_valid(leaf_valid),
+    .leaf_fill(leaf_fill),
     .fetch_error(fetch_error),
+    .fetch_fault(fetch_fault),
     .stream_failed(stream_failed),
     .merge_error_q(merge_error_q),
+    .merge_fault_q(merge_fault_q),
+    .head(head),
     .current_valid_q({g_stream[1].u_stream.current_valid_q, g_stream[0].u_stream.current_valid_q}),
     .ahead_valid_q({g_stream[1].u_stream.ahead_valid_q, g_stream[0].u_stream.ahead_valid_q}),
     .head_valid(head_valid),
