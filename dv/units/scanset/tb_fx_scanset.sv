@@ -54,6 +54,7 @@ module tb_fx_scanset;
   logic                   mem_scan_alloc_ready;
   logic [NodeIdWidth-1:0] mem_scan_alloc_id;
   fx_fatal_t              scan_fe_fatal;
+  logic                   scan_fe_tree_fault;
 
   fx_scanset u_dut (
       .clk                         (clk),
@@ -93,7 +94,8 @@ module tb_fx_scanset;
       .scan_mem_alloc_valid        (scan_mem_alloc_valid),
       .mem_scan_alloc_ready        (mem_scan_alloc_ready),
       .mem_scan_alloc_id           (mem_scan_alloc_id),
-      .scan_fe_fatal               (scan_fe_fatal)
+      .scan_fe_fatal               (scan_fe_fatal),
+      .scan_fe_tree_fault          (scan_fe_tree_fault)
   );
 
   initial clk = 1'b0;
@@ -533,6 +535,11 @@ module tb_fx_scanset;
   int unsigned     next_alloc_id = AllocBase;
 
   int unsigned     fatal_pulses = 0;
+  int unsigned     fault_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && scan_fe_tree_fault) fault_pulses++;
+  end
 
   assign mem_scan_reserve_ok = scan_mem_reserve_count <= alloc_available;
 
@@ -665,55 +672,142 @@ module tb_fx_scanset;
     end
   endfunction
 
-  // Keys a stream can deliver from lo on, and how many of them come before
-  // the first failing node it reads
-  function automatic void stream_model(int unsigned tree, key_t lo, ref key_t keys[$],
-                                       output bit failed, output int unsigned fail_at);
-    int unsigned path[$];
-    int unsigned chain[$];
+  // Node checks of the interface specification, for the node reached at
+  // level on the descent (first) or along the right links
+  function automatic bit node_checks_pass(fx_node_t n, int unsigned tree, int unsigned level, bit first,
+                                          bit key_mode, key_t lo, key_t prev_high);
+    bit ok;
+    ok = (n.header.tree == tree) && (n.header.level == level) && !n.header.flags.dead &&
+        (n.header.fill >= 1) && (n.header.fill <= NodeEntries) &&
+        (n.header.flags.high_inf || (n.header.low_fence < n.header.high_fence));
+    if (first && key_mode) begin
+      ok &= (n.header.flags.low_inf || (n.header.low_fence <= lo)) &&
+          (n.header.flags.high_inf || (lo < n.header.high_fence));
+    end else if (first) begin
+      ok &= n.header.flags.low_inf;
+    end else begin
+      ok &= !n.header.flags.low_inf && (n.header.low_fence == prev_high);
+    end
+    return ok;
+  endfunction
+
+  // Entries a stream can deliver from lo on (all of them for a set
+  // operation), and how many come before the input becomes unavailable,
+  // through a failed read or a failed node check (fault)
+  function automatic void stream_model(int unsigned tree, key_t lo, bit key_mode, ref key_t keys[$],
+                                       ref value_t vals[$], output bit failed, output int unsigned fail_at,
+                                       output bit fault);
+    int unsigned id = tree_root[tree];
+    int unsigned level;
+    bit first = 1;
+    key_t prev_high = 0;
+    int unsigned steps = 0;
     keys.delete();
+    vals.delete();
     failed = 0;
     fail_at = 0;
+    fault = 0;
     if (tree_height[tree] == 0) return;
-    scan_path(tree, lo, path);
-    for (int i = 0; i + 1 < path.size(); i++) if (bad_node.exists(path[i])) failed = 1;
-    leaf_chain(tree, lo, chain);
-    foreach (chain[c]) begin
-      fx_node_t n = node_mem[chain[c]];
-      if (!failed && bad_node.exists(chain[c])) begin
-        failed  = 1;
+    level = tree_height[tree] - 1;
+    forever begin
+      fx_node_t n;
+      int unsigned good;
+      if (bad_node.exists(id)) begin
+        failed = 1;
         fail_at = keys.size();
+        return;
       end
-      for (int e = 0; e < n.header.fill; e++) if (n.entries[e].key >= lo) keys.push_back(n.entries[e].key);
+      if (!node_mem.exists(id)) $fatal(1, "model reached unknown node %0d", id);
+      n = node_mem[id];
+      if (!node_checks_pass(n, tree, level, first, key_mode, lo, prev_high)) begin
+        failed = 1;
+        fault = 1;
+        fail_at = keys.size();
+        return;
+      end
+
+      // Descent: the entry before the first key above lo
+      if (level != 0) begin
+        int unsigned pick = 0;
+        for (int i = 1; i < n.header.fill; i++) begin
+          if (key_mode && (n.entries[i].key <= lo)) pick = i;
+          else break;
+        end
+        id = n.entries[pick].value[NodeIdWidth-1:0];
+        level--;
+        continue;
+      end
+
+      // Leaf entries up to the first one out of order or outside the fences
+      good = n.header.fill;
+      for (int e = 0; e < n.header.fill; e++) begin
+        key_t k = n.entries[e].key;
+        bit bad = !n.header.flags.high_inf && (k >= n.header.high_fence);
+        if (e == 0) bad |= !n.header.flags.low_inf && (k < n.header.low_fence);
+        else bad |= k <= n.entries[e-1].key;
+        if (bad) begin
+          good = e;
+          break;
+        end
+      end
+      for (int e = 0; e < good; e++) begin
+        if (!key_mode || (n.entries[e].key >= lo)) begin
+          keys.push_back(n.entries[e].key);
+          vals.push_back(n.entries[e].value);
+        end
+      end
+      if (good < n.header.fill || (!n.header.flags.high_inf && (n.header.right == NodeNone))) begin
+        failed = 1;
+        fault = 1;
+        fail_at = keys.size();
+        return;
+      end
+      if (n.header.flags.high_inf) return;
+      prev_high = n.header.high_fence;
+      first = 0;
+      id = n.header.right;
+      if (++steps > 100000) $fatal(1, "model walk of tree %0d does not end", tree);
     end
   endfunction
 
   // The merge of the specification on key lists: 1 if some step needs an
   // entry at or past a failure, with the entries produced before that step
   function automatic bit merge_model(int unsigned op, int unsigned a, int unsigned b, key_t lo, key_t hi,
-                                     longint unsigned max_count, output int unsigned produced);
+                                     longint unsigned max_count, output int unsigned produced,
+                                     output bit fault, ref key_t out_keys[$], ref value_t out_vals[$]);
     key_t ka[$];
     key_t kb[$];
+    value_t va[$];
+    value_t vb[$];
     bit fa;
     bit fb;
+    bit fault_a;
+    bit fault_b;
     int unsigned at_a;
     int unsigned at_b;
     int unsigned i = 0;
     int unsigned j = 0;
     produced = 0;
-    stream_model(a, lo, ka, fa, at_a);
-    if (op != OpScan) stream_model(b, 0, kb, fb, at_b);
+    fault = 0;
+    out_keys.delete();
+    out_vals.delete();
+    stream_model(a, lo, op == OpScan, ka, va, fa, at_a, fault_a);
+    if (op != OpScan) stream_model(b, 0, 0, kb, vb, fb, at_b, fault_b);
     else fb = 0;
     forever begin
       bit a_fail = fa && (i >= at_a);
       bit b_fail = fb && (j >= at_b);
       bit a_end = !a_fail && (i == ka.size());
       bit b_end = !b_fail && (j == kb.size());
+      // A failing step looks at both inputs of a set operation
+      fault = (a_fail && fault_a) || (b_fail && fault_b);
       case (op)
         OpScan: begin
           if (produced == max_count || a_end) return 0;
           if (a_fail) return 1;
           if (ka[i] > hi) return 0;
+          out_keys.push_back(ka[i]);
+          out_vals.push_back(va[i]);
           produced++;
           i++;
         end
@@ -721,9 +815,13 @@ module tb_fx_scanset;
           if (a_end && b_end) return 0;
           if (a_fail || b_fail) return 1;
           if (!a_end && (b_end || ka[i] <= kb[j])) begin
+            out_keys.push_back(ka[i]);
+            out_vals.push_back(va[i]);
             if (!b_end && ka[i] == kb[j]) j++;
             i++;
           end else begin
+            out_keys.push_back(kb[j]);
+            out_vals.push_back(vb[j]);
             j++;
           end
           produced++;
@@ -732,6 +830,8 @@ module tb_fx_scanset;
           if (a_end || b_end) return 0;
           if (a_fail || b_fail) return 1;
           if (ka[i] == kb[j]) begin
+            out_keys.push_back(ka[i]);
+            out_vals.push_back(va[i]);
             produced++;
             i++;
             j++;
@@ -745,6 +845,8 @@ module tb_fx_scanset;
           if (a_end) return 0;
           if (a_fail || b_fail) return 1;
           if (b_end || ka[i] < kb[j]) begin
+            out_keys.push_back(ka[i]);
+            out_vals.push_back(va[i]);
             produced++;
             i++;
           end else begin
@@ -910,6 +1012,7 @@ module tb_fx_scanset;
     alloc_ids.delete();
     out_errors_sent = 0;
     fatal_pulses = 0;
+    fault_pulses = 0;
     out_beats = 0;
     host_bytes.delete();
     bad_hits = 0;
@@ -933,6 +1036,20 @@ module tb_fx_scanset;
   // ---------------------------------------------------------------------------
   // SCAN
   // ---------------------------------------------------------------------------
+  // Outcomes of operations on trees that break the rules, per kind of damage
+  localparam int unsigned DamageKinds = 9;
+  bit          model_expect = 0;
+  int unsigned damage_kind = 0;
+  int unsigned damage_faults[DamageKinds];
+  int unsigned damage_clean[DamageKinds];
+  int unsigned damage_read_errors = 0;
+
+  function automatic void check_outcome(bit must_fail, bit fault);
+    if (must_fail && fault) damage_faults[damage_kind]++;
+    else if (must_fail) damage_read_errors++;
+    else damage_clean[damage_kind]++;
+  endfunction
+
   int unsigned scan_errors_expected = 0;
   int unsigned scan_errors_ignored = 0;
 
@@ -946,8 +1063,11 @@ module tb_fx_scanset;
     value_t expect_vals[$];
     int unsigned path[$];
     bit must_fail = 0;
+    bit expect_fault = 0;
     int unsigned produced;
     int unsigned updates_before = tree_updates;
+    key_t model_keys[$];
+    value_t model_vals[$];
 
     s.tree_a = tree;
     s.key = lo;
@@ -995,9 +1115,23 @@ module tb_fx_scanset;
           pick--;
         end
       end
-      must_fail = merge_model(OpScan, tree, 0, lo, hi, max_count, produced);
+      must_fail = merge_model(OpScan, tree, 0, lo, hi, max_count, produced, expect_fault, model_keys,
+                              model_vals);
       bad_armed = 1;
     end
+
+    // On a tree that breaks the rules the model's walk gives the pairs
+    if (model_expect && bad_mode == 0) begin
+      expect_keys.delete();
+      expect_vals.delete();
+      if (lo <= hi) begin
+        must_fail = merge_model(OpScan, tree, 0, lo, hi, max_count, produced, expect_fault, model_keys,
+                                model_vals);
+        expect_keys = model_keys;
+        expect_vals = model_vals;
+      end
+    end
+    expect_fault = must_fail && expect_fault;
 
     issue(s, r);
     bad_armed = 0;
@@ -1006,6 +1140,9 @@ module tb_fx_scanset;
 
     if (out_errors_sent != 0) must_fail = 1;
     if (fatal_pulses != 0) fail("scan raised a fatal cause");
+    if (fault_pulses != expect_fault)
+      fail($sformatf("scan raised %0d tree faults, expected %0d", fault_pulses, expect_fault));
+    if (model_expect) check_outcome(must_fail, expect_fault);
     if (must_fail) begin
       if (r.status != StatusMemError || r.key != 0 || r.value != 0)
         fail($sformatf("scan expected MEM_ERROR, got status %0d key %h value %0d", r.status, r.key, r.value));
@@ -1076,13 +1213,28 @@ module tb_fx_scanset;
     logic [HeightWidth-1:0] out_height = tree_height[out];
     int unsigned updates_before = tree_updates;
     bit must_fail = 0;
+    bit expect_fault = 0;
     bit late = 0;
     int unsigned produced = 0;
+    key_t model_keys[$];
+    value_t model_vals[$];
 
     s.tree_a = a;
     s.tree_b = b;
     s.tree_out = out;
     set_result(opcode, a, b, keys, vals);
+
+    // On a tree that breaks the rules the model's merge gives the result,
+    // and a failure shows in the counting pass
+    if (model_expect && bad_mode == 0) begin
+      bit fails = merge_model(opcode, a, b, 0, KeyMax, 0, produced, expect_fault, model_keys, model_vals);
+      keys = model_keys;
+      vals = model_vals;
+      if (out != a && out != b && tree_height[out] == 0) begin
+        must_fail = fails;
+        expect_fault = fails && expect_fault;
+      end
+    end
     expect_nodes = output_nodes(keys.size(), expect_height);
     if (out == a || out == b) expect_status = StatusInvalid;
     else if (tree_height[out] != 0) expect_status = StatusOutputNotEmpty;
@@ -1131,7 +1283,8 @@ module tb_fx_scanset;
       if (late && keys.size() == 0) begin
         must_fail = 0;
       end else begin
-        must_fail = merge_model(opcode, a, b, 0, KeyMax, 0, produced);
+        must_fail = merge_model(opcode, a, b, 0, KeyMax, 0, produced, expect_fault, model_keys, model_vals);
+        expect_fault = must_fail && expect_fault;
       end
       if (late) bad_arm_on_reserve = 1;
       else bad_armed = 1;
@@ -1141,6 +1294,9 @@ module tb_fx_scanset;
     bad_armed = 0;
     bad_arm_on_reserve = 0;
     if (!must_fail && bad_hits != 0) set_errors_ignored++;
+    if (fault_pulses != expect_fault)
+      fail($sformatf("set op raised %0d tree faults, expected %0d", fault_pulses, expect_fault));
+    if (model_expect) check_outcome(must_fail, expect_fault);
 
     if (must_fail) begin
       if (r.status != StatusMemError || r.key != 0 || r.value != 0 || r.changed)
@@ -1230,6 +1386,143 @@ module tb_fx_scanset;
       default: max_count = 32'hffff_ffff;
     endcase
     run_scan(tree, lo, hi, max_count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Trees that break the rules
+  // ---------------------------------------------------------------------------
+  // Every node of a tree, level by level from the root
+  function automatic void tree_nodes(int unsigned tree, ref int unsigned ids[$]);
+    int unsigned path[$];
+    ids.delete();
+    scan_path(tree, 0, path);
+    foreach (path[i]) begin
+      int unsigned id = path[i];
+      while (id != NodeNone) begin
+        ids.push_back(id);
+        id = node_mem[id].header.right;
+      end
+    end
+  endfunction
+
+  function automatic int unsigned pick_id(ref int unsigned ids[$]);
+    return ids[$urandom_range(ids.size() - 1)];
+  endfunction
+
+  // Damage of one kind to one node of the tree: 0 a right link back to this
+  // or an earlier leaf, 1 another tree's id or leaf, 2 a wrong level, 3 the
+  // dead flag, 4 a broken fence chain, 5 keys out of order or outside the
+  // fences, 6 fill 0, 7 fill above 30, 8 a missing right link or a low fence
+  // not below the high fence
+  function automatic void damage(int unsigned kind, int unsigned other, ref int unsigned nodes[$],
+                                 ref int unsigned leaves[$], ref int unsigned other_leaves[$],
+                                 ref fx_node_t saved[int unsigned]);
+    int unsigned k;
+    int unsigned id;
+    fx_node_t n;
+
+    k = $urandom_range(leaves.size() - 1);
+    if ($urandom_range(3) == 0) k = leaves.size() - 1;
+    id = (kind inside {0, 4, 5, 8} || $urandom_range(2) != 0) ? leaves[k] : pick_id(nodes);
+    if (!saved.exists(id)) saved[id] = node_mem[id];
+    n = node_mem[id];
+    case (kind)
+      0: begin
+        n.header.right = leaves[$urandom_range(k)];
+        if (n.header.flags.high_inf && $urandom_range(1)) n.header.flags.high_inf = 1'b0;
+      end
+      1: begin
+        if ($urandom_range(1)) begin
+          n.header.tree = other;
+        end else begin
+          n = node_mem[leaves[k]];
+          id = leaves[k];
+          if (!saved.exists(id)) saved[id] = n;
+          n.header.right = other_leaves[$urandom_range(other_leaves.size() - 1)];
+          n.header.flags.high_inf = 1'b0;
+        end
+      end
+      2: n.header.level = n.header.level ^ LevelWidth'(1 + $urandom_range(6));
+      3: n.header.flags.dead = 1'b1;
+      4: begin
+        case ($urandom_range(3))
+          0: n.header.low_fence = n.header.low_fence + 1;
+          1: n.header.low_fence = n.header.low_fence - 1;
+          2: n.header.flags.low_inf = !n.header.flags.low_inf;
+          default: begin
+            n.header.high_fence = n.header.high_fence + 1 + $urandom_range(3);
+            n.header.flags.high_inf = 1'b0;
+          end
+        endcase
+      end
+      5: begin
+        int unsigned e = $urandom_range(n.header.fill - 1);
+        case ($urandom_range(3))
+          0: begin
+            if (e + 1 < n.header.fill) begin
+              fx_entry_t t = n.entries[e];
+              n.entries[e] = n.entries[e+1];
+              n.entries[e+1] = t;
+            end else if (e > 0) begin
+              n.entries[e].key = n.entries[e-1].key;
+            end else begin
+              n.entries[0].key = n.header.low_fence - 1;
+              n.header.flags.low_inf = 1'b0;
+              n.header.low_fence = n.header.low_fence | 1;
+              n.entries[0].key = n.header.low_fence - 1;
+            end
+          end
+          1: if (e > 0) n.entries[e].key = n.entries[e-1].key;
+             else n.entries[0].key = n.entries[n.header.fill-1].key + 1;
+          2: begin
+            n.header.flags.high_inf = 1'b0;
+            n.header.high_fence = n.entries[e].key;
+          end
+          default: n.entries[e].key = n.entries[e].key ^ (64'h1 << $urandom_range(63));
+        endcase
+      end
+      6: n.header.fill = 0;
+      7: n.header.fill = NodeEntries + 1 + $urandom_range(255 - NodeEntries - 1);
+      default: begin
+        if ($urandom_range(1)) begin
+          n.header.right = NodeNone;
+          n.header.flags.high_inf = 1'b0;
+          if (n.header.high_fence == KeyMax) n.header.high_fence = KeyMax - 1;
+        end else begin
+          n.header.flags.high_inf = 1'b0;
+          n.header.high_fence = n.header.low_fence - $urandom_range(1);
+        end
+      end
+    endcase
+    node_mem[id] = n;
+  endfunction
+
+  task automatic damaged_tree_ops(int unsigned kind, int unsigned tree, int unsigned other);
+    fx_node_t saved[int unsigned];
+    int unsigned nodes[$];
+    int unsigned leaves[$];
+    int unsigned other_leaves[$];
+    key_t lo;
+
+    // Node lists come from the intact trees, because a damaged chain can loop
+    tree_nodes(tree, nodes);
+    leaf_chain(tree, 0, leaves);
+    leaf_chain(other, 0, other_leaves);
+    damage_kind = kind;
+    damage(kind, other, nodes, leaves, other_leaves, saved);
+    if ($urandom_range(1)) damage(kind, other, nodes, leaves, other_leaves, saved);
+    model_expect = 1;
+    run_scan(tree, 0, KeyMax, 32'hffff_ffff);
+    lo = some_key(tree) + $urandom_range(1);
+    run_scan(tree, lo, KeyMax, 1 + $urandom_range(60));
+    run_scan(tree, 0, some_key(tree), 32'hffff_ffff);
+    run_set(OpUnion, tree, other, fresh_output());
+    run_set(OpIntersect, other, tree, fresh_output());
+    run_set(OpDifference, tree, other, fresh_output());
+    run_set(OpDifference, other, tree, fresh_output());
+    if ($urandom_range(3) == 0) run_set(OpUnion, tree, tree, fresh_output());
+    model_expect = 0;
+    foreach (saved[id]) node_mem[id] = saved[id];
   endtask
 
   int unsigned out_next = FirstOutputTree;
@@ -1383,6 +1676,21 @@ module tb_fx_scanset;
       run_set(OpUnion, 3, 5, fresh_output(), 1000000, 4, build_error_points[i]);
     end
 
+    // Node checks on damaged input trees, each put back afterwards
+    begin
+      automatic int unsigned damaged[6] = '{1, 2, 3, 5, 8, 11};
+      automatic int unsigned others[4] = '{2, 5, 6, 8};
+      for (int round = 0; round < 3; round++) begin
+        for (int unsigned kind = 0; kind < DamageKinds; kind++) begin
+          automatic int unsigned t = damaged[$urandom_range(5)];
+          automatic int unsigned o = others[$urandom_range(3)];
+          if (o == t) o = (t == 5) ? 6 : 5;
+          set_traffic((round + kind) % 3);
+          damaged_tree_ops(kind, t, o);
+        end
+      end
+    end
+
     // Random mix
     for (int i = 0; i < random_ops; i++) begin
       automatic int unsigned kind = $urandom_range(99);
@@ -1427,6 +1735,17 @@ module tb_fx_scanset;
              kept_ops, clean_aborts);
     $display("read errors on nodes not needed: scans %0d, set operations %0d (scans needing one %0d)",
              scan_errors_ignored, set_errors_ignored, scan_errors_expected);
+    begin
+      automatic bit every_kind = 1;
+      automatic int unsigned clean = 0;
+      for (int unsigned kind = 0; kind < DamageKinds; kind++) begin
+        $display("damage kind %0d: %0d tree faults, %0d completed without needing the node", kind,
+                 damage_faults[kind], damage_clean[kind]);
+        if (damage_faults[kind] == 0) every_kind = 0;
+        clean += damage_clean[kind];
+      end
+      if (!every_kind || clean == 0) fail("some kind of damage never led to a tree fault, or none was passed by");
+    end
     if (errors == 0 && completed >= MinOps && ops_by_status[StatusNoSpace] != 0 &&
         output_heights[1] != 0 && output_heights[2] != 0 && output_heights[3] != 0 &&
         ops_by_status[StatusInvalid] != 0 && ops_by_status[StatusOutputNotEmpty] != 0 &&
