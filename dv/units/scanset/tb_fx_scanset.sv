@@ -1039,6 +1039,7 @@ module tb_fx_scanset;
   // Outcomes of operations on trees that break the rules, per kind of damage
   localparam int unsigned DamageKinds = 9;
   bit          model_expect = 0;
+  bit          preset_bad   [int unsigned];
   int unsigned damage_kind = 0;
   int unsigned damage_faults[DamageKinds];
   int unsigned damage_clean[DamageKinds];
@@ -1197,7 +1198,8 @@ module tb_fx_scanset;
   // bad_mode: 0 none, 1 leftmost path of A in pass one, 2 the same armed at the
   // reservation, 3 a node of A or B, 4 leaf bad_leaf of A (the root of A when
   // negative) armed at the reservation, 5 leaf bad_leaf of B in pass one, 6
-  // the leaf of B after the one that holds the last key of A, in pass one
+  // the leaf of B after the one that holds the last key of A, in pass one, 7
+  // the nodes of preset_bad in pass one
   task automatic run_set(int unsigned opcode, int unsigned a, int unsigned b, int unsigned out,
                          int unsigned available = 1000000, int unsigned bad_mode = 0,
                          int bad_leaf = -1);
@@ -1226,8 +1228,10 @@ module tb_fx_scanset;
 
     // On a tree that breaks the rules the model's merge gives the result,
     // and a failure shows in the counting pass
-    if (model_expect && bad_mode == 0) begin
-      bit fails = merge_model(opcode, a, b, 0, KeyMax, 0, produced, expect_fault, model_keys, model_vals);
+    if (model_expect && (bad_mode == 0 || bad_mode == 7)) begin
+      bit fails;
+      bad_node = preset_bad;
+      fails = merge_model(opcode, a, b, 0, KeyMax, 0, produced, expect_fault, model_keys, model_vals);
       keys = model_keys;
       vals = model_vals;
       if (out != a && out != b && tree_height[out] == 0) begin
@@ -1247,7 +1251,10 @@ module tb_fx_scanset;
     bad_node.delete();
     bad_armed = 0;
     bad_arm_on_reserve = 0;
-    if (bad_mode != 0 && expect_status == StatusOk && tree_height[a] != 0) begin
+    if (bad_mode == 7) begin
+      bad_node = preset_bad;
+      bad_armed = 1;
+    end else if (bad_mode != 0 && expect_status == StatusOk && tree_height[a] != 0) begin
       if (bad_mode == 4) begin
         int unsigned chain[$];
         leaf_chain(a, 0, chain);
@@ -1525,6 +1532,26 @@ module tb_fx_scanset;
     foreach (saved[id]) node_mem[id] = saved[id];
   endtask
 
+  // A failed check on one input beside a read error on the other, both
+  // early in the counting pass: whether the tree fault is set must not
+  // depend on which of them shows first
+  task automatic fault_beside_read_error(int unsigned tree, int unsigned other);
+    int unsigned leaves[$];
+    fx_node_t saved;
+    leaf_chain(tree, 0, leaves);
+    saved = node_mem[leaves[0]];
+    node_mem[leaves[0]].header.flags.dead = 1'b1;
+    preset_bad.delete();
+    preset_bad[tree_root[other]] = 1;
+    damage_kind = 3;
+    model_expect = 1;
+    run_set(OpUnion, tree, other, fresh_output(), 1000000, 7);
+    run_set(OpIntersect, other, tree, fresh_output(), 1000000, 7);
+    model_expect = 0;
+    preset_bad.delete();
+    node_mem[leaves[0]] = saved;
+  endtask
+
   int unsigned out_next = FirstOutputTree;
   function automatic int unsigned fresh_output();
     int unsigned t = out_next;
@@ -1688,6 +1715,10 @@ module tb_fx_scanset;
           set_traffic((round + kind) % 3);
           damaged_tree_ops(kind, t, o);
         end
+      end
+      for (int i = 0; i < 8; i++) begin
+        set_traffic(i % 3);
+        fault_beside_read_error((i % 2) ? 3 : 11, (i % 4 < 2) ? 8 : 5);
       end
     end
 
