@@ -20,7 +20,7 @@ The unit is split into these files, listed in compile order:
      - Sizes, leaf record and the state encodings
    * - ``fx_scanset_fetch.sv``
      - Request register to the cache, descent and right-link walk of both
-       streams, wake handling
+       streams, node checks, wake handling
    * - ``fx_scanset_stream.sv``
      - Current and prefetched leaf of one stream, head register, trim of a
        scan's first leaf
@@ -90,6 +90,11 @@ Ports
      - ``fx_fatal_t``
      - ``modify_read_error`` for one cycle when a second pass that has
        allocated nodes ends in a read error.
+   * - ``scan_fe_tree_fault``
+     - level
+     - One cycle with a MEM_ERROR result whose failing merge step needed an
+       input that ended in a failed node check. The top level ORs it into
+       ``STATUS.TREE_FAULT``.
 
 Streams
 -------
@@ -116,6 +121,44 @@ parallel with the compare. At the end of a leaf the prefetched leaf moves in
 one cycle. The first leaf of a scan can hold keys below ``key``, so the
 stream compares all of them in one cycle and selects the first remaining
 entry in the next, instead of popping them one by one.
+
+Node checks
+-----------
+
+Every node a stream reads is checked as the interface specification lists
+under "Read errors in scans and set operations". The stream keeps its tree
+id, the level it expects and, along the right links, the high fence of the
+leaf before, so the header checks need no more than that and the node. In
+the response cycle the fetch also compares every key with its neighbour
+and with the high fence, and entry 0 with the low fence (60 compares of 64
+bits). The compares and the header result are registered, so no path runs
+from a compare into the leaf registers.
+
+A leaf therefore reaches the stream in two steps. Its entries are written
+into the current or prefetch register in the response cycle, and the next
+cycle brings the checked fill, which is the number of entries before the
+first bad one, or 0 after a failed header. Only then does the leaf count as
+held. A stream has a single leaf in flight and its prefetch register is
+empty when that leaf arrives, so the entries can go to the current
+register exactly when it is empty, and ``arrival_ahead_q`` remembers which
+register took them. The one-cycle delay only costs a bubble when a leaf
+arrives just as the current one runs out.
+
+A failed check ends the stream's fetching exactly like a wake with
+``error``, and ``fault`` remembers the cause. The entries before a bad
+entry are still handed out, and a scan's trim works on them as usual. Keys
+that the stream hands out strictly increase, because keys within a leaf do,
+a leaf's keys lie within its fences and the fences chain. A leaf with
+``high_inf`` ends the stream whatever its right link holds, and a leaf
+without it and with no right link fails the stream once its entries are
+used. The high fences of the leaves a stream accepts strictly increase, so
+a right-link cycle is cut at the first leaf that comes round again, and
+every stream ends.
+
+For example, with leaves A, B and C, where C's right link points back to
+A, the stream reads A, B and C, then A again. A's low fence is minus
+infinity or at least below C's high fence, so the chain check fails and
+the stream fails after C's entries.
 
 Both leaf registers of a stream are 3,848 bits (30 entries and the fill) and
 sit in flops. A shared RAM for the four of them would need 16 macros of
@@ -159,7 +202,13 @@ the next one.
 A read error is reported only for a node that the result depends on. A
 failed stream raises ``failed`` once it has nothing left, and the merge turns
 that into ``merge_error_q`` in a step that can neither finish nor go on
-without the failed stream's head. The step can finish without it, for
+without the failed stream's head. The merge waits until every head that the
+step uses is present, ended or failed before it raises the error, and sets
+``merge_fault_q`` when any failed one ended in a node check. Without that
+wait, a read error on one input could end the merge before the other
+input's failed check shows, and whether the tree fault is reported would
+depend on timing. The wait also lets an intersection finish cleanly when
+the other input ends in that step. The step can finish without it, for
 example an intersection whose other input has ended, or a scan whose head
 already lies above ``upper_key``. The error then stays unreported, even
 though the failed leaf was read ahead. Every step of the merge waits for
@@ -279,8 +328,14 @@ value and ``changed`` set.
 Errors
 ------
 
-A node read error that the merge needs (see Merge) in the first pass
-completes MEM_ERROR once the streams are quiet. In the second pass the builder finishes the step it is in, the engine
+A node read error or failed node check that the merge needs (see Merge) in
+the first pass completes MEM_ERROR once the streams are quiet. With a failed
+check among its causes, ``scan_fe_tree_fault`` comes with the result. The
+checks depend only on the nodes and the path to them, and the inputs do not
+change between the passes, so a failed check that the result needs always
+ends the first pass. The second pass can only meet one when an input links
+to a node that the pass itself allocates and writes, which the hand-in
+rules forbid, and that case is handled like a read error below. In the second pass the builder finishes the step it is in, the engine
 returns the reserved nodes that were not allocated, and completes MEM_ERROR
 without publishing. If the builder had allocated any node by then, the engine
 also pulses ``scan_fe_fatal.modify_read_error`` with the result, which halts
@@ -300,17 +355,24 @@ Timing and size
 ---------------
 
 Synthesis of the unit alone at the slow corner (``make synth-scanset``)
-meets the 2.5 ns clock with 91 ps of worst setup slack, on a path from the
-builder's pending levels into a level's count, and the layout estimate
-leaves 116 ps. The trim compare of a scan's first leaf (a 64-bit compare into
+meets the 2.5 ns clock with 219 ps of worst setup slack, on a path from the
+builder's allocation count to the unreserve count port. The fetch's worst
+path, from the node response into the child compare, has 386 ps, so the
+node checks beside it are not the limit. Before the node checks the same
+run gave 91 ps on a path inside the builder, which did not change, so the
+difference is run to run variation of synthesis. The layout of the unit
+has not been redone since the checks were added. The trim compare of a scan's first leaf (a 64-bit compare into
 ``trim_below_q``) used to be the latest path. The packer counts beats and
 write responses one cycle after their handshakes, and its count of open
 beats is 7 bits wide, because a 32-bit one was built as a ripple chain that
 missed the clock. The plan walk registers each level's count before adding
 it for the same reason.
 
-The unit has 25,196 registers, of which each stream holds 7,927 for its two
-leaves and head, and one 256x256 macro for the level RAM. Only the streams'
+The unit has 25,383 registers (``make synth-scanset``), of which each stream
+holds 7,928 for its two leaves and head, and one 256x256 macro for the
+level RAM. The node checks added 187 registers, most of them the two
+streams' last high fences and the registered compares, and about 10,000
+cells, most of them the fetch's compares. Only the streams'
 leaf registers could shrink the count by much, and a leaf arrives from the
 cache whole in one cycle. Holding
 the two read-ahead leaves in a RAM would take a RAM as wide as a leaf, which
@@ -333,7 +395,14 @@ the reservation, and that the root is published only with the node port idle
 and every reserved node allocated. It also checks that the fatal pulse comes
 exactly with the MEM_ERROR result of a second pass that allocated nodes,
 that a failed stream receives no further leaf, raises ``failed`` only while
-empty, and that the merge's error flag rises only with a failed stream.
+empty, and that the merge's error flag rises only with a failed stream. For
+the node checks it asserts that a leaf's checked fill follows its entries
+by one cycle and never exceeds 30, that each stream pops strictly
+increasing keys, that the high fences of the leaves a stream accepts
+strictly increase and none follows a leaf with ``high_inf``, that the
+fault flag rises only with a failed stream that ended in a check, and that
+``scan_fe_tree_fault`` comes exactly with a MEM_ERROR result whose merge
+fault flag is set.
 
 The unit testbench builds its own trees (heights 0 to 4, fills of 15 to 30
 below the root, exact counts, fences anywhere between neighbouring keys) and
@@ -367,3 +436,21 @@ nodes were kept than the output needs, that one fatal pulse came if and only
 if a node was kept, that nodes were kept exactly when the model's merge
 produced an entry before the error, and that every written kept node carries ``tree_out`` and
 a level of the output. The run fails unless both outcomes occurred.
+
+The testbench's stream model walks a tree as the interface specification
+defines, with the node checks, the order and fence checks of the entries
+and the end at ``high_inf``, and its merge model gives the result entries
+and whether a failed check is among the causes of a MEM_ERROR. Every
+operation compares the ``scan_fe_tree_fault`` pulses with it. A damage
+part changes one or two nodes of an input tree in one of nine ways: a right
+link back to the same or an earlier leaf, another tree's id or leaf, a
+wrong level, the dead flag, a broken fence chain, keys out of order or
+outside the fences, a fill of 0, a fill above 30, and a missing right link
+or a low fence not below the high fence. It then runs three scans and four
+or five set operations on that tree and restores it. Scans and set
+operations on damaged trees take their expected pairs from the model, and
+a set operation that fails must keep no node and raise no fatal pulse. A
+further part fails a check on the first leaf of one input together with a
+read error on the other input's root, so the tree fault must be reported
+whichever failure shows first. The run fails unless every kind of damage
+led to a tree fault and some operation completed past the damage.
