@@ -136,8 +136,7 @@ Cases of the second reading
        fresh latch-free descent, and its limbo bit stays set until the leaf
        is written. Pass one hands no node id to the overwrite. The protocol
        model fails without this rule and passes with it.
-     - Protocol model (``make model``) and top-level ``protocol_cases``,
-       which fails at present (see the known issues in the README).
+     - Protocol model (``make model``) and top-level ``protocol_cases``.
    * - Two rings whose completion rings are full each fetch 16 descriptors
        and take all 32 shared entries. A third ring, whose result the first
        two rings' software waits for, can no longer fetch, so the hang is

@@ -284,7 +284,10 @@ The completion ring holds ``2^CQ_SIZE`` entries and all of them can be used.
 The engine writes entry ``CQ_TAIL`` and advances it. Entry ``i`` carries the
 phase of the pass in which it was written: 1 on the first pass after the ring
 is enabled, 0 on the second, and so on. Software finds new entries by their
-phase and returns slots by writing ``CQ_HEAD``. The engine starts a command
+phase and returns slots by writing ``CQ_HEAD``. A write returns every written
+entry before the new head, and a head equal to ``CQ_TAIL`` returns every
+written entry, even on a full ring. Software therefore writes ``CQ_HEAD``
+only after it has read the entries that the write returns. The engine starts a command
 only when it holds a free completion slot for it, which it reserves, so
 retirement never waits for completion ring space. A full completion ring
 stalls only its own ring.
@@ -464,6 +467,16 @@ enforces:
 A tree with height 0 is empty and its root is none. Trees handed in through
 ``TREE_CMD`` must obey these rules, must lie inside the pool and must use node
 ids below ``BUMP`` that are not on the free stack.
+
+The node cache keeps nodes across commands and does not see what software
+writes to the pool. Node ids that software gives the engine, in a tree it
+hands in or on the free stack it sets up (``STACK_DEPTH`` and the free-list
+region), must therefore not have been read or written by the engine since
+the last reset. Ids that software moved ``BUMP`` past without the engine
+allocating them meet this, and so does every id right after a reset. To give
+the engine a node that it has held before, for example to hand in a changed
+copy of a tree, software keeps its trees across a reset as `Reset`_
+describes and gives the node after the reset.
 
 Commands
 --------
