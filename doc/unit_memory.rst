@@ -257,10 +257,23 @@ reservation of its engine.
        ``STACK_DEPTH`` minus the reservations of both engines, clamped at
        zero
 
-The available count is a register moved by reserves, unreserves and pushes,
-so the update engine's reserve costs one 32-bit compare. The scan engine's
-reserve is compared against the 33-bit sum of both counts when the update
-engine's succeeds, so the two together never take more than is available.
+The reserve counts come from registers in both engines, but the scan
+engine's unreserve count is a subtraction in that engine, and the grants
+depend on our own compares. None of them would reach the counters in time in
+the cycle they arrive, so the granted amounts of both engines and the scan
+engine's unreserve are registered first and added to the counters in the next
+cycle. The available count, the reservations of each engine and the answers
+of that next cycle are the registers corrected by these pending amounts, so
+every answer is the same as if the counters had moved at once. The update
+engine's unreserve comes from a register and moves the counters in its own
+cycle.
+
+Each reserve compare is the sign of one sum of the available register, the
+pending amounts and the requested count (or both counts), with the counts
+added last so that they pass the fewest gates. The update engine's reserve is
+checked against the available count and the scan engine's against what the
+update engine's reserve of the cycle leaves, so the two together never take
+more than is available. A count of zero always fits.
 The stack pops one id per cycle, so both engines cannot allocate in one cycle,
 and the update engine has priority. An update allocates only a few ids, so
 the scan engine is held back only briefly.
@@ -269,10 +282,13 @@ For example, with 100 ids available, a reserve of 60 by the update engine and
 of 50 by the scan engine in the same cycle gives ok to the update engine only.
 A reserve of 30 and 10 would give ok to both and leave 60. After a register write or a pool size
 change it is recomputed in the next cycle. Reserves are refused in the cycle
-of the change and the one after it, and allocations in the cycle after it.
-These changes happen only while the engine is idle, so no update engine
-request is refused in practice. A ``BUMP`` above the pool size is a
-configuration error, and the clamp only keeps the count from wrapping.
+of the change and the one after it, and allocations in the cycle after it, so
+no grant is pending when the recount runs. These changes happen only while
+the engine is idle, so no update engine request is refused in practice. A
+``BUMP`` above the pool size is a configuration error, and the clamp only
+keeps the count from wrapping. The recount is stored unclamped and the clamp
+is applied to the corrected count, so a scan engine unreserve in the cycle of
+the recount still counts as it did before the change.
 
 Limbo
 -----
@@ -300,6 +316,14 @@ We keep a reservation count and a room register equal to 64 minus occupancy
 minus reservations. A reserve compares its count with the room only, and a
 free turns one reservation into one occupied entry, so it never waits on
 reclaim. ``LIMBO_COUNT`` reads the occupancy.
+
+The update engine's limbo reserve and unreserve arrive late in the cycle,
+because they are chosen among its slots in the same cycle. The granted and
+returned amounts are therefore registered as they come and reach both
+counters in the next cycle. Until then the room and the reservation count
+seen by a reserve, by the free handshake and by the checker are the registers
+corrected by the pending amounts, so the answers are those of counters that
+moved at once.
 
 Free stack
 ----------
@@ -383,7 +407,9 @@ seven-bit counters. The front end holds at most 32 descriptors, the cache has
 can be open, so at most 65 reads and 59 writes can be open.
 
 ``mem_upd_pool_quiet`` is high when neither engine holds a node reservation
-and limbo is empty. Limbo reservations do not count. It is built from flops.
+and limbo is empty. Limbo reservations do not count. It is built from
+registers only, through the sums of the pending grants and unreserves, with
+no path from an input.
 
 Reset clears the limbo, the on-chip stack and every allocator counter. To keep
 the free stack across a reset, software flushes first and then writes
@@ -425,7 +451,8 @@ available count never above 2^26 (it would wrap if it went negative) and open
 transaction bounds. On the bus it checks that a refill (AR with ID 48) starts
 only with no spill open and no other refill open, and a spill only with no
 refill open. Inside the unit it checks limbo occupancy of at most 64,
-reservations plus occupancy of at most 64, the room register, at most 128
+reservations plus occupancy of at most 64, the room, no pending grant in
+the cycle of a recount, at most 128
 ids on chip and 128 slots in use, a ``STACK_DEPTH`` write only with no refill
 or spill open, and an empty limbo and no open spill when a flush ends. It also
 checks the update engine's side: a held free and an unreserve that does not

@@ -1,9 +1,10 @@
 // Node allocator for the update and scan engines. Never-used ids come from the
 // bump pointer while it is below the pool size, and after that from the top of
-// the free stack. The available count is kept as a register and moved by
-// reserves, unreserves and ids that reach the stack, so a reserve is answered
-// in the cycle it arrives. A bump or depth write or a pool size change
-// recomputes it in the following cycle, during which reserves are refused.
+// the free stack. Reserves are answered in the cycle they arrive, but the grants
+// and the scan engine's unreserves reach the counters a cycle later, and every
+// answer uses the counters corrected by those pending changes. A bump or depth
+// write or a pool size change recomputes the available count in the following
+// cycle, during which reserves are refused.
 module fx_memory_alloc
   import fx_pkg::*;
 (
@@ -40,20 +41,19 @@ module fx_memory_alloc
     input  logic             [            6:0] limbo_count
 );
 
-  localparam int unsigned WideWidth = NodeIdWidth + 3;
+  // Signed, wide enough for the available count less both reserve counts
+  localparam int unsigned WideWidth = NodeIdWidth + 4;
 
   logic [NodeIdWidth-1:0] pool_size_q;
   logic [NodeIdWidth-1:0] bump_q;
   logic [NodeIdWidth-1:0] upd_reserved_q;
   logic [NodeIdWidth-1:0] scan_reserved_q;
-  logic [NodeIdWidth-1:0] available_q;
+  logic [WideWidth-1:0] available_q;
   logic resync_q;
   logic pool_size_change;
   logic resync_start;
   logic reserve_open;
   logic reserve_any;
-  logic unreserve_any;
-  logic [NodeIdWidth:0] reserve_both;
   logic upd_alloc_take;
   logic scan_alloc_take;
   logic alloc_take;
@@ -69,6 +69,27 @@ module fx_memory_alloc
   logic [NodeIdWidth-1:0] scan_unreserve_amount;
   logic [WideWidth-1:0] recount;
   logic [NodeIdWidth-1:0] available_step;
+
+  // Changes of the last cycle
+  logic [NodeIdWidth-1:0] upd_grant_q;
+  logic [NodeIdWidth-1:0] scan_grant_q;
+  logic [NodeIdWidth-1:0] scan_return_q;
+  logic change_pending_q;
+  logic change_en;
+
+  // Counts of this cycle
+  logic [NodeIdWidth-1:0] upd_reserved;
+  logic [NodeIdWidth-1:0] scan_reserved;
+  logic [WideWidth-1:0] available_sum;
+  logic [NodeIdWidth-1:0] available;
+
+  // Reserve compares
+  logic [WideWidth-1:0] upd_left;
+  logic [WideWidth-1:0] scan_left;
+  logic [WideWidth-1:0] both_left;
+  logic upd_fits;
+  logic scan_fits;
+  logic both_fit;
 
   // Configuration changes
   assign pool_size_change = (cfg_pool_size != pool_size_q);
@@ -90,30 +111,125 @@ module fx_memory_alloc
     end
   end
 
-  // Reserve. Both engines can be served in one cycle. The scan engine's count is then
-  // checked against the sum, which is one bit wider so it cannot wrap.
+  // Reserve. Each compare is the sign of the available count less the request, summed with
+  // the requests last. A count of zero always fits, also while the count is clamped at zero.
+  // Both engines can be served in one cycle, and the scan engine's request is then checked
+  // against what the update engine's leaves.
+  fx_memory_sum #(
+      .Width(WideWidth),
+      .Count(6)
+  ) u_upd_left (
+      .operand(
+      '{
+          available_q,
+          WideWidth'(scan_return_q),
+          ~WideWidth'(upd_grant_q),
+          ~WideWidth'(scan_grant_q),
+          WideWidth'(3),
+          ~WideWidth'(upd_mem_reserve_count)
+      }
+      ),
+      .sum(upd_left)
+  );
+
+  fx_memory_sum #(
+      .Width(WideWidth),
+      .Count(6)
+  ) u_scan_left (
+      .operand(
+      '{
+          available_q,
+          WideWidth'(scan_return_q),
+          ~WideWidth'(upd_grant_q),
+          ~WideWidth'(scan_grant_q),
+          WideWidth'(3),
+          ~WideWidth'(scan_mem_reserve_count)
+      }
+      ),
+      .sum(scan_left)
+  );
+
+  fx_memory_sum #(
+      .Width(WideWidth),
+      .Count(7)
+  ) u_both_left (
+      .operand(
+      '{
+          available_q,
+          WideWidth'(scan_return_q),
+          ~WideWidth'(upd_grant_q),
+          ~WideWidth'(scan_grant_q),
+          WideWidth'(4),
+          ~WideWidth'(upd_mem_reserve_count),
+          ~WideWidth'(scan_mem_reserve_count)
+      }
+      ),
+      .sum(both_left)
+  );
+
   assign reserve_open = !resync_q && !resync_start;
-  assign reserve_both = {1'b0, upd_mem_reserve_count} + {1'b0, scan_mem_reserve_count};
-  assign mem_upd_reserve_ok = upd_mem_reserve_valid && reserve_open &&
-      (upd_mem_reserve_count <= available_q);
+  assign upd_fits = !upd_left[WideWidth-1] || (upd_mem_reserve_count == '0);
+  assign scan_fits = !scan_left[WideWidth-1] || (scan_mem_reserve_count == '0);
+  assign both_fit = !both_left[WideWidth-1] ||
+      ((upd_mem_reserve_count == '0) && (scan_mem_reserve_count == '0));
+  assign mem_upd_reserve_ok = upd_mem_reserve_valid && reserve_open && upd_fits;
   assign mem_scan_reserve_ok = scan_mem_reserve_valid && reserve_open &&
-      (mem_upd_reserve_ok ? (reserve_both <= {1'b0, available_q}) :
-      (scan_mem_reserve_count <= available_q));
+      (mem_upd_reserve_ok ? both_fit : scan_fits);
   assign upd_reserve_amount = mem_upd_reserve_ok ? upd_mem_reserve_count : '0;
   assign scan_reserve_amount = mem_scan_reserve_ok ? scan_mem_reserve_count : '0;
   assign upd_unreserve_amount = upd_mem_unreserve_valid ? upd_mem_unreserve_count : '0;
   assign scan_unreserve_amount = scan_mem_unreserve_valid ? scan_mem_unreserve_count : '0;
   assign reserve_any = mem_upd_reserve_ok || mem_scan_reserve_ok;
-  assign unreserve_any = upd_mem_unreserve_valid || scan_mem_unreserve_valid;
+
+  // The grants hang on the compares and the scan engine's unreserve count on a subtraction in
+  // that engine, so all three are registered before they meet a sum. The update engine's
+  // unreserve comes from a register and goes to the counters in its own cycle.
+  assign change_en = upd_mem_reserve_valid || scan_mem_reserve_valid || scan_mem_unreserve_valid ||
+      change_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_grant_q <= '0;
+      scan_grant_q <= '0;
+      scan_return_q <= '0;
+      change_pending_q <= 1'b0;
+    end else if (change_en) begin
+      upd_grant_q <= upd_reserve_amount;
+      scan_grant_q <= scan_reserve_amount;
+      scan_return_q <= scan_unreserve_amount;
+      change_pending_q <= reserve_any || scan_mem_unreserve_valid;
+    end
+  end
+
+  // Reservations of each engine as of this cycle
+  fx_memory_sum #(
+      .Width(NodeIdWidth),
+      .Count(2)
+  ) u_upd_reserved (
+      .operand('{upd_reserved_q, upd_grant_q}),
+      .sum    (upd_reserved)
+  );
+
+  fx_memory_sum #(
+      .Width(NodeIdWidth),
+      .Count(4)
+  ) u_scan_reserved (
+      .operand('{scan_reserved_q, scan_grant_q, ~scan_return_q, NodeIdWidth'(1)}),
+      .sum    (scan_reserved)
+  );
+
+  assign alloc_reserve_none = (upd_reserved == '0) && (scan_reserved == '0);
 
   // Allocate, never-used ids first. The stack pops one id per cycle, so the update engine
   // has priority and the scan engine is not ready in a cycle where the update engine takes.
+  // Neither part of the update engine's reservations can be negative, so the sum is zero
+  // exactly when both are.
   assign from_bump = (bump_q < pool_size_q);
   assign alloc_base_ready = (from_bump || stack_alloc_pop_ready) && !resync_q;
-  assign mem_upd_alloc_ready = alloc_base_ready && (upd_reserved_q != '0);
+  assign mem_upd_alloc_ready = alloc_base_ready && ((upd_reserved_q != '0) || (upd_grant_q != '0));
   assign mem_upd_alloc_id = from_bump ? bump_q : stack_alloc_pop_id;
   assign upd_alloc_take = upd_mem_alloc_valid && mem_upd_alloc_ready;
-  assign mem_scan_alloc_ready = alloc_base_ready && (scan_reserved_q != '0) && !upd_alloc_take;
+  assign mem_scan_alloc_ready = alloc_base_ready && (scan_reserved != '0) && !upd_alloc_take;
   assign mem_scan_alloc_id = mem_upd_alloc_id;
   assign scan_alloc_take = scan_mem_alloc_valid && mem_scan_alloc_ready;
   assign alloc_take = upd_alloc_take || scan_alloc_take;
@@ -130,25 +246,24 @@ module fx_memory_alloc
     end
   end
 
-  // Reservations of each engine
-  assign upd_reserved_en  = mem_upd_reserve_ok || upd_mem_unreserve_valid || upd_alloc_take;
-  assign scan_reserved_en = mem_scan_reserve_ok || scan_mem_unreserve_valid || scan_alloc_take;
+  // Reservation registers
+  assign upd_reserved_en  = change_pending_q || upd_mem_unreserve_valid || upd_alloc_take;
+  assign scan_reserved_en = change_pending_q || scan_alloc_take;
 
-  // The reserve amounts depend on the compares with the available count, so they go last
   logic [NodeIdWidth-1:0] upd_reserved_next;
   logic [NodeIdWidth-1:0] scan_reserved_next;
 
   fx_memory_sum #(
       .Width(NodeIdWidth),
       .Count(5)
-  ) u_upd_reserved (
+  ) u_upd_reserved_next (
       .operand(
       '{
           upd_reserved_q,
+          upd_grant_q,
           NodeIdWidth'(2),
-          ~NodeIdWidth'(upd_alloc_take),
           ~upd_unreserve_amount,
-          upd_reserve_amount
+          ~NodeIdWidth'(upd_alloc_take)
       }
       ),
       .sum(upd_reserved_next)
@@ -157,14 +272,14 @@ module fx_memory_alloc
   fx_memory_sum #(
       .Width(NodeIdWidth),
       .Count(5)
-  ) u_scan_reserved (
+  ) u_scan_reserved_next (
       .operand(
       '{
           scan_reserved_q,
+          scan_grant_q,
+          ~scan_return_q,
           NodeIdWidth'(2),
-          ~NodeIdWidth'(scan_alloc_take),
-          ~scan_unreserve_amount,
-          scan_reserve_amount
+          ~NodeIdWidth'(scan_alloc_take)
       }
       ),
       .sum(scan_reserved_next)
@@ -186,12 +301,31 @@ module fx_memory_alloc
     end
   end
 
-  assign alloc_reserve_none = (upd_reserved_q == '0) && (scan_reserved_q == '0);
+  // Available count as of this cycle, clamped at zero when a recount went negative
+  fx_memory_sum #(
+      .Width(WideWidth),
+      .Count(5)
+  ) u_available (
+      .operand(
+      '{
+          available_q,
+          WideWidth'(scan_return_q),
+          ~WideWidth'(upd_grant_q),
+          ~WideWidth'(scan_grant_q),
+          WideWidth'(2)
+      }
+      ),
+      .sum(available_sum)
+  );
 
-  // Available count, clamped at zero when a bump write passes the pool size. An allocation
-  // moves the bump or the depth and the reservations together, so it leaves the count alone.
-  // Both sums take the registers first and the engines' counts last. Each subtrahend is
-  // added inverted, and the constant operand holds their plus ones and the pushed id.
+  assign available = available_sum[WideWidth-1] ? '0 : available_sum[NodeIdWidth-1:0];
+
+  // The recount is negative when a bump write passes the pool size, and it is stored as it is,
+  // so that the scan engine's unreserve of the same cycle still counts before the clamp.
+  // Reserves are refused in the cycle before a recount, so no grant is pending in it.
+  // An allocation moves the bump or the depth and the reservations together, so it leaves
+  // the count alone. Each subtrahend is added inverted, and the constant operand holds their
+  // plus ones and the pushed id.
   fx_memory_sum #(
       .Width(WideWidth),
       .Count(8)
@@ -204,8 +338,8 @@ module fx_memory_alloc
           ~WideWidth'(upd_reserved_q),
           ~WideWidth'(scan_reserved_q),
           WideWidth'(3'd3 + 3'(stack_push)),
-          WideWidth'(upd_unreserve_amount),
-          WideWidth'(scan_unreserve_amount)
+          WideWidth'(scan_return_q),
+          WideWidth'(upd_unreserve_amount)
       }
       ),
       .sum(recount)
@@ -213,36 +347,24 @@ module fx_memory_alloc
 
   fx_memory_sum #(
       .Width(NodeIdWidth),
-      .Count(6)
+      .Count(3)
   ) u_available_step (
-      .operand(
-      '{
-          available_q,
-          NodeIdWidth'(2'd2 + 2'(stack_push)),
-          upd_unreserve_amount,
-          scan_unreserve_amount,
-          ~upd_reserve_amount,
-          ~scan_reserve_amount
-      }
-      ),
-      .sum(available_step)
+      .operand('{available, NodeIdWidth'(stack_push), upd_unreserve_amount}),
+      .sum    (available_step)
   );
-  assign available_en = resync_q || reserve_any || unreserve_any || stack_push;
+
+  assign available_en = resync_q || change_pending_q || upd_mem_unreserve_valid || stack_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       available_q <= '0;
     end else if (available_en) begin
-      if (resync_q) begin
-        available_q <= recount[WideWidth-1] ? '0 : recount[NodeIdWidth-1:0];
-      end else begin
-        available_q <= available_step;
-      end
+      available_q <= resync_q ? recount : WideWidth'(available_step);
     end
   end
 
   assign mem_fe_alloc_status.bump = bump_q;
-  assign mem_fe_alloc_status.available = available_q;
+  assign mem_fe_alloc_status.available = available;
   assign mem_fe_alloc_status.stack_depth = stack_depth;
   assign mem_fe_alloc_status.limbo_count = limbo_count;
 

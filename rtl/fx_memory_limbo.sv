@@ -3,6 +3,8 @@
 // when that context's pass ends. Once the set is empty we ask the cache to
 // drop the line, and once that is done and no write-back of the id is left in
 // the buffer, the id goes onto the free stack. One id leaves per cycle.
+// Limbo reserves and unreserves are registered as they come and reach the
+// counters a cycle later, and the answers use the counters plus those changes.
 module fx_memory_limbo
   import fx_pkg::*;
 #(
@@ -65,6 +67,14 @@ module fx_memory_limbo
   logic [OccupancyWidth-1:0] reserve_amount;
   logic [OccupancyWidth-1:0] unreserve_amount;
 
+  // Reservation changes of the last cycle
+  logic [OccupancyWidth-1:0] reserve_amount_q;
+  logic [OccupancyWidth-1:0] unreserve_amount_q;
+  logic change_pending_q;
+  logic change_en;
+  logic [OccupancyWidth-1:0] reserved;
+  logic [OccupancyWidth-1:0] room;
+
   // Free
   logic free_take;
   logic free_any;
@@ -107,14 +117,35 @@ module fx_memory_limbo
   end
 
   // Every free spends a reservation, and reservations never exceed the empty entries
-  assign mem_upd_free_ready = (reserved_q != '0) && free_any;
+  assign mem_upd_free_ready = (reserved != '0) && free_any;
   assign free_take = upd_mem_free_valid && mem_upd_free_ready;
 
   // Reservations against the empty entries
   assign mem_upd_limbo_reserve_ok = upd_mem_limbo_reserve_valid &&
-      (upd_mem_limbo_reserve_count <= room_q);
+      (upd_mem_limbo_reserve_count <= room);
   assign reserve_amount = mem_upd_limbo_reserve_ok ? upd_mem_limbo_reserve_count : '0;
   assign unreserve_amount = upd_mem_limbo_unreserve_valid ? upd_mem_limbo_unreserve_count : '0;
+
+  // The update engine's requests arrive late in the cycle, so only the granted amounts are
+  // registered here. The counters take them in the next cycle, and until then the reserved
+  // count and the room are the registers corrected by the pending amounts.
+  assign change_en = upd_mem_limbo_reserve_valid || upd_mem_limbo_unreserve_valid ||
+      change_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_amount_q   <= '0;
+      unreserve_amount_q <= '0;
+      change_pending_q   <= 1'b0;
+    end else if (change_en) begin
+      reserve_amount_q   <= reserve_amount;
+      unreserve_amount_q <= unreserve_amount;
+      change_pending_q   <= mem_upd_limbo_reserve_ok || upd_mem_limbo_unreserve_valid;
+    end
+  end
+
+  assign reserved = reserved_q + reserve_amount_q - unreserve_amount_q;
+  assign room = room_q - reserve_amount_q + unreserve_amount_q;
 
   // Invalidation candidates, one register in front of the cache
   for (genvar entry = 0; entry < Entries; entry++) begin : g_ready
@@ -279,24 +310,24 @@ module fx_memory_limbo
     end
   end
 
-  assign reserved_en = mem_upd_limbo_reserve_ok || upd_mem_limbo_unreserve_valid || free_take;
+  assign reserved_en = change_pending_q || free_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved_q <= '0;
     end else if (reserved_en) begin
-      reserved_q <= reserved_q + reserve_amount - unreserve_amount - OccupancyWidth'(free_take);
+      reserved_q <= reserved - OccupancyWidth'(free_take);
     end
   end
 
-  // Room is empty entries less reservations, kept as a register for the reserve compare
-  assign room_en = mem_upd_limbo_reserve_ok || upd_mem_limbo_unreserve_valid || check_release;
+  // Room is empty entries less reservations
+  assign room_en = change_pending_q || check_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q <= OccupancyWidth'(Entries);
     end else if (room_en) begin
-      room_q <= room_q - reserve_amount + unreserve_amount + OccupancyWidth'(check_release);
+      room_q <= room + OccupancyWidth'(check_release);
     end
   end
 

@@ -78,7 +78,10 @@ module fx_memory_checker
     input logic                                scan_mem_alloc_valid,
     input logic                                mem_scan_alloc_ready,
     input logic             [ NodeIdWidth-1:0] mem_scan_alloc_id,
-    input logic             [ NodeIdWidth-1:0] scan_reserved
+    input logic             [ NodeIdWidth-1:0] scan_reserved,
+    input logic                                alloc_resync,
+    input logic             [ NodeIdWidth-1:0] alloc_upd_grant,
+    input logic             [ NodeIdWidth-1:0] alloc_scan_grant
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -451,6 +454,10 @@ module fx_memory_checker
   assert_available :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_fe_alloc_status.available <= NodeIdWidth'(MaxPoolSize));
+  // The recount leaves out the grants of the last cycle
+  assert_recount_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_resync |-> (alloc_upd_grant == '0) && (alloc_scan_grant == '0));
 
 endmodule
 
@@ -509,8 +516,8 @@ bind fx_memory fx_memory_checker u_checker (
     .mem_cache_inval_id           (mem_cache_inval_id),
     .cache_mem_inval_ready        (cache_mem_inval_ready),
     .limbo_occupancy              (u_limbo.occupancy_q),
-    .limbo_reserved               (u_limbo.reserved_q),
-    .limbo_room                   (u_limbo.room_q),
+    .limbo_reserved               (u_limbo.reserved),
+    .limbo_room                   (u_limbo.room),
     .stack_on_chip                (u_stack.on_chip_q),
     .stack_usage                  (u_stack.usage),
     .stack_refill_count           (u_stack.refill_count_q),
@@ -531,5 +538,8 @@ bind fx_memory fx_memory_checker u_checker (
     .scan_mem_alloc_valid         (scan_mem_alloc_valid),
     .mem_scan_alloc_ready         (mem_scan_alloc_ready),
     .mem_scan_alloc_id            (mem_scan_alloc_id),
-    .scan_reserved                (u_alloc.scan_reserved_q)
+    .scan_reserved                (u_alloc.scan_reserved),
+    .alloc_resync                 (u_alloc.resync_q),
+    .alloc_upd_grant              (u_alloc.upd_grant_q),
+    .alloc_scan_grant             (u_alloc.scan_grant_q)
 );
