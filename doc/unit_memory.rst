@@ -81,9 +81,11 @@ These ports come on top of those in the microarchitecture document.
 Reads
 -----
 
-A miss is registered in a miss stage together with its node address and the
-result of a compare against the write-back buffer. The address and every
-other wide sum of the unit (write-back addresses, the free-list region
+A miss is registered in a miss stage together with its node id and the
+result of a compare against the write-back buffer. The node address
+(``POOL_BASE + 512 * id``) is summed from the stage, because the id comes
+from the head of the cache's miss queue late in the cycle. The address and
+every other wide sum of the unit (write-back addresses, the free-list region
 addresses, the spilled count, the reservations and the available count) go
 through ``fx_memory_sum``. Synthesis builds a plain ``+`` as a ripple chain,
 which left these paths with 1 to 130 ps of the cycle. The helper folds the
@@ -274,6 +276,14 @@ added last so that they pass the fewest gates. The update engine's reserve is
 checked against the available count and the scan engine's against what the
 update engine's reserve of the cycle leaves, so the two together never take
 more than is available. A count of zero always fits.
+
+Allocation readiness and ``mem_upd_pool_quiet`` need to know whether an
+engine's reservations are zero, and the allocation ready goes on to the stack
+pop in the same cycle. For the update engine both the register and the
+pending grant must be zero. For the scan engine the register plus the grant
+must equal the pending unreserve, and we test that without a carry chain: a
+sum ``a + b`` equals ``c`` exactly when every bit of ``a ^ b ^ c`` equals the
+carry that the bit below would pass on, ``(a & b) | ((a ^ b) & ~c)``.
 The stack pops one id per cycle, so both engines cannot allocate in one cycle,
 and the update engine has priority. An update allocates only a few ids, so
 the scan engine is held back only briefly.

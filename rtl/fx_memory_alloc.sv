@@ -78,8 +78,8 @@ module fx_memory_alloc
   logic change_en;
 
   // Counts of this cycle
-  logic [NodeIdWidth-1:0] upd_reserved;
-  logic [NodeIdWidth-1:0] scan_reserved;
+  logic upd_reserved_none;
+  logic scan_reserved_none;
   logic [WideWidth-1:0] available_sum;
   logic [NodeIdWidth-1:0] available;
 
@@ -90,6 +90,17 @@ module fx_memory_alloc
   logic upd_fits;
   logic scan_fits;
   logic both_fit;
+
+  // Whether first + second equals third modulo 2^n. Each bit of the three XORed must equal the
+  // carry that the sum would need from the bit below, which needs no carry chain.
+  function automatic logic sum_equals(input logic [NodeIdWidth-1:0] first,
+                                      input logic [NodeIdWidth-1:0] second,
+                                      input logic [NodeIdWidth-1:0] third);
+    localparam int unsigned Top = NodeIdWidth - 2;
+    logic [Top:0] carry;
+    carry = (first[Top:0] & second[Top:0]) | ((first[Top:0] ^ second[Top:0]) & ~third[Top:0]);
+    return (first ^ second ^ third) == {carry, 1'b0};
+  endfunction
 
   // Configuration changes
   assign pool_size_change = (cfg_pool_size != pool_size_q);
@@ -201,35 +212,22 @@ module fx_memory_alloc
     end
   end
 
-  // Reservations of each engine as of this cycle
-  fx_memory_sum #(
-      .Width(NodeIdWidth),
-      .Count(2)
-  ) u_upd_reserved (
-      .operand('{upd_reserved_q, upd_grant_q}),
-      .sum    (upd_reserved)
-  );
-
-  fx_memory_sum #(
-      .Width(NodeIdWidth),
-      .Count(4)
-  ) u_scan_reserved (
-      .operand('{scan_reserved_q, scan_grant_q, ~scan_return_q, NodeIdWidth'(1)}),
-      .sum    (scan_reserved)
-  );
-
-  assign alloc_reserve_none = (upd_reserved == '0) && (scan_reserved == '0);
+  // Reservations of each engine as of this cycle, tested for zero without a carry chain
+  // because the test sits in front of the stack pop. The scan engine's reservations are the
+  // register plus its grant less its unreserve, so they are zero exactly when the first two
+  // sum to the third.
+  assign upd_reserved_none = (upd_reserved_q == '0) && (upd_grant_q == '0);
+  assign scan_reserved_none = sum_equals(scan_reserved_q, scan_grant_q, scan_return_q);
+  assign alloc_reserve_none = upd_reserved_none && scan_reserved_none;
 
   // Allocate, never-used ids first. The stack pops one id per cycle, so the update engine
   // has priority and the scan engine is not ready in a cycle where the update engine takes.
-  // Neither part of the update engine's reservations can be negative, so the sum is zero
-  // exactly when both are.
   assign from_bump = (bump_q < pool_size_q);
   assign alloc_base_ready = (from_bump || stack_alloc_pop_ready) && !resync_q;
-  assign mem_upd_alloc_ready = alloc_base_ready && ((upd_reserved_q != '0) || (upd_grant_q != '0));
+  assign mem_upd_alloc_ready = alloc_base_ready && !upd_reserved_none;
   assign mem_upd_alloc_id = from_bump ? bump_q : stack_alloc_pop_id;
   assign upd_alloc_take = upd_mem_alloc_valid && mem_upd_alloc_ready;
-  assign mem_scan_alloc_ready = alloc_base_ready && (scan_reserved != '0) && !upd_alloc_take;
+  assign mem_scan_alloc_ready = alloc_base_ready && !scan_reserved_none && !upd_alloc_take;
   assign mem_scan_alloc_id = mem_upd_alloc_id;
   assign scan_alloc_take = scan_mem_alloc_valid && mem_scan_alloc_ready;
   assign alloc_take = upd_alloc_take || scan_alloc_take;

@@ -80,7 +80,7 @@ module fx_memory_read
   // Miss stage
   logic miss_valid_s1;
   logic [MshrIdxWidth-1:0] miss_mshr_s1;
-  logic [AxiAddrWidth-1:0] miss_addr_s1;
+  logic [NodeIdWidth-1:0] miss_id_s1;
   logic miss_forward_s1;
   logic [EntryWidth-1:0] miss_entry_s1;
   logic miss_take;
@@ -157,7 +157,7 @@ module fx_memory_read
   always_ff @(posedge clk) begin
     if (miss_take) begin
       miss_mshr_s1 <= cache_mem_miss.mshr;
-      miss_addr_s1 <= miss_addr;
+      miss_id_s1 <= cache_mem_miss.id;
       miss_forward_s1 <= wbuf_read_match_valid;
       miss_entry_s1 <= wbuf_read_match_entry;
     end
@@ -167,7 +167,7 @@ module fx_memory_read
       .Width(AxiAddrWidth),
       .Count(2)
   ) u_miss_addr (
-      .operand('{cfg_pool_base, AxiAddrWidth'({cache_mem_miss.id, 9'd0})}),
+      .operand('{cfg_pool_base, AxiAddrWidth'({miss_id_s1, 9'd0})}),
       .sum    (miss_addr)
   );
 
@@ -207,7 +207,7 @@ module fx_memory_read
       ar_in.len  = fe_mem_fetch.len;
     end else begin
       ar_in.id   = AxiIdNodeBase | AxiIdWidth'(miss_mshr_s1);
-      ar_in.addr = miss_addr_s1;
+      ar_in.addr = miss_addr;
       ar_in.len  = NodeLen;
     end
   end

@@ -78,10 +78,11 @@ module fx_memory_checker
     input logic                                scan_mem_alloc_valid,
     input logic                                mem_scan_alloc_ready,
     input logic             [ NodeIdWidth-1:0] mem_scan_alloc_id,
-    input logic             [ NodeIdWidth-1:0] scan_reserved,
+    input logic             [ NodeIdWidth-1:0] scan_reserved_base,
     input logic                                alloc_resync,
     input logic             [ NodeIdWidth-1:0] alloc_upd_grant,
-    input logic             [ NodeIdWidth-1:0] alloc_scan_grant
+    input logic             [ NodeIdWidth-1:0] alloc_scan_grant,
+    input logic             [ NodeIdWidth-1:0] alloc_scan_return
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -93,6 +94,7 @@ module fx_memory_checker
   localparam logic [AxiLenWidth-1:0] FreeListLen = AxiLenWidth'(3);
   localparam int unsigned ScanOpenMax = 16;
 
+  logic [NodeIdWidth-1:0] scan_reserved;
   logic ar_take;
   logic aw_take;
   logic w_take;
@@ -433,6 +435,9 @@ module fx_memory_checker
   assert_scan_open :
   assert property (@(posedge clk) disable iff (!rst_n) scan_out_open_q <= 5'(ScanOpenMax));
 
+  // Scan reservations of this cycle, with the grant and unreserve still pending
+  assign scan_reserved = scan_reserved_base + alloc_scan_grant - alloc_scan_return;
+
   // One id per cycle across both engines
   assert_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) !(upd_alloc_take && scan_alloc_take));
@@ -538,8 +543,9 @@ bind fx_memory fx_memory_checker u_checker (
     .scan_mem_alloc_valid         (scan_mem_alloc_valid),
     .mem_scan_alloc_ready         (mem_scan_alloc_ready),
     .mem_scan_alloc_id            (mem_scan_alloc_id),
-    .scan_reserved                (u_alloc.scan_reserved),
+    .scan_reserved_base           (u_alloc.scan_reserved_q),
     .alloc_resync                 (u_alloc.resync_q),
     .alloc_upd_grant              (u_alloc.upd_grant_q),
-    .alloc_scan_grant             (u_alloc.scan_grant_q)
+    .alloc_scan_grant             (u_alloc.scan_grant_q),
+    .alloc_scan_return            (u_alloc.scan_return_q)
 );
