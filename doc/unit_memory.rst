@@ -434,12 +434,20 @@ Timing and size
 ---------------
 
 Synthesis of the unit alone at the slow corner (``make synth-memory``) gives
-15,947 registers and meets the 2.5 ns clock with 128 ps of worst setup slack,
-on the path from the scan engine's reserve count to its reservation register.
-The layout estimate leaves 138 ps. Of the registers, limbo holds 4,055, the
-free stack 4,290, the read side 2,979 (mostly the fill queue), the write side
-3,557 (mostly its data queues) and the write-back buffer 905 beside its two
-macros.
+16,047 registers and meets the 2.5 ns clock with 204 ps of worst setup slack,
+on the path from the pending scan unreserve through the reserve compare to
+``mem_scan_reserve_ok``. Of the registers, limbo holds 4,070, the free stack
+4,290, the read side 2,963 (mostly the fill queue), the write side 3,557
+(mostly its data queues), the allocator 262 and the write-back buffer 905
+beside its two macros. The unit has not been laid out again since the
+pending reservation registers were added.
+
+In ``make synth`` of the whole design the unit's worst path has 169 ps, from
+a pending grant to the available count. The paths from the update engine's
+slots into the limbo counters and from the scan engine's plan and build
+counts into the available count, which missed the clock before these
+registers were added, are no longer among the thousand worst endpoints of
+that run (229 ps and less).
 
 Three choices keep the count down. The write-back buffer copies from its
 ports instead of staging a node (see above). The spill row is selected from
