@@ -78,7 +78,11 @@ module fx_memory_checker
     input logic                                scan_mem_alloc_valid,
     input logic                                mem_scan_alloc_ready,
     input logic             [ NodeIdWidth-1:0] mem_scan_alloc_id,
-    input logic             [ NodeIdWidth-1:0] scan_reserved
+    input logic             [ NodeIdWidth-1:0] scan_reserved_base,
+    input logic                                alloc_resync,
+    input logic             [ NodeIdWidth-1:0] alloc_upd_grant,
+    input logic             [ NodeIdWidth-1:0] alloc_scan_grant,
+    input logic             [ NodeIdWidth-1:0] alloc_scan_return
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -90,6 +94,7 @@ module fx_memory_checker
   localparam logic [AxiLenWidth-1:0] FreeListLen = AxiLenWidth'(3);
   localparam int unsigned ScanOpenMax = 16;
 
+  logic [NodeIdWidth-1:0] scan_reserved;
   logic ar_take;
   logic aw_take;
   logic w_take;
@@ -430,6 +435,9 @@ module fx_memory_checker
   assert_scan_open :
   assert property (@(posedge clk) disable iff (!rst_n) scan_out_open_q <= 5'(ScanOpenMax));
 
+  // Scan reservations of this cycle, with the grant and unreserve still pending
+  assign scan_reserved = scan_reserved_base + alloc_scan_grant - alloc_scan_return;
+
   // One id per cycle across both engines
   assert_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) !(upd_alloc_take && scan_alloc_take));
@@ -451,6 +459,10 @@ module fx_memory_checker
   assert_available :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_fe_alloc_status.available <= NodeIdWidth'(MaxPoolSize));
+  // The recount leaves out the grants of the last cycle
+  assert_recount_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_resync |-> (alloc_upd_grant == '0) && (alloc_scan_grant == '0));
 
 endmodule
 
@@ -509,8 +521,8 @@ bind fx_memory fx_memory_checker u_checker (
     .mem_cache_inval_id           (mem_cache_inval_id),
     .cache_mem_inval_ready        (cache_mem_inval_ready),
     .limbo_occupancy              (u_limbo.occupancy_q),
-    .limbo_reserved               (u_limbo.reserved_q),
-    .limbo_room                   (u_limbo.room_q),
+    .limbo_reserved               (u_limbo.reserved),
+    .limbo_room                   (u_limbo.room),
     .stack_on_chip                (u_stack.on_chip_q),
     .stack_usage                  (u_stack.usage),
     .stack_refill_count           (u_stack.refill_count_q),
@@ -531,5 +543,9 @@ bind fx_memory fx_memory_checker u_checker (
     .scan_mem_alloc_valid         (scan_mem_alloc_valid),
     .mem_scan_alloc_ready         (mem_scan_alloc_ready),
     .mem_scan_alloc_id            (mem_scan_alloc_id),
-    .scan_reserved                (u_alloc.scan_reserved_q)
+    .scan_reserved_base           (u_alloc.scan_reserved_q),
+    .alloc_resync                 (u_alloc.resync_q),
+    .alloc_upd_grant              (u_alloc.upd_grant_q),
+    .alloc_scan_grant             (u_alloc.scan_grant_q),
+    .alloc_scan_return            (u_alloc.scan_return_q)
 );
