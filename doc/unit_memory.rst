@@ -197,7 +197,11 @@ They take turns in a fixed rotation (completion, node, scan), and the one
 after the last served goes first. A stack spill, when one waits, goes ahead
 of all three, and so does a refill on AR. Both are rare. A completion taken while the slice is empty is on
 ``m_axi_awvalid`` in the next cycle. Its data waits in a four-entry queue
-until its AW handshake. A scan beat is one 32-byte write (ID 49, ``awlen``
+until its AW handshake. Completions are the one kind of write with no bound
+of its own, because software can return completion slots before their write
+responses arrive, so we take a completion only while fewer than 64 writes
+are open. The open-write count has seven bits and would otherwise wrap under
+slow write responses. A scan beat is one 32-byte write (ID 49, ``awlen``
 0) at the beat's aligned address, and its data and strobes wait in a queue of
 their own, also four entries. We take a scan beat only while fewer than 16
 are open between their handshake and their response, which bounds the open

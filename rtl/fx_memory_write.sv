@@ -79,6 +79,7 @@ module fx_memory_write
   localparam int unsigned BeatDepth = 2;
   localparam int unsigned BeatCountWidth = $clog2(BeatDepth + 1);
   localparam int unsigned OutstandingWidth = 7;
+  localparam int unsigned CplOpenMax = 64;
   localparam logic [AxiLenWidth-1:0] NodeLen = AxiLenWidth'(BeatsPerNode - 1);
   localparam logic [AxiLenWidth-1:0] SpillLen = AxiLenWidth'(3);
   localparam logic [BankIdxWidth-1:0] SpillLastRow = BankIdxWidth'(1);
@@ -193,7 +194,10 @@ module fx_memory_write
   logic unused_bresp;
 
   // AW arbitration, spills first and then a rotation over the other three
-  assign cpl_space = (cpl_count < CplCountWidth'(CplDepth));
+  // Completions are the only writes without a bound of their own, so they
+  // stop at 64 open writes to keep the open-write count from wrapping
+  assign cpl_space = (cpl_count < CplCountWidth'(CplDepth)) &&
+      (outstanding_q < OutstandingWidth'(CplOpenMax));
   assign cpl_want = fe_mem_cpl_valid && cpl_space;
   assign scan_space = (scan_count < ScanCountWidth'(ScanDepth)) &&
       (scan_open_q < ScanOpenWidth'(ScanOpenMax));

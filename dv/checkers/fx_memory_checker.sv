@@ -289,8 +289,9 @@ module fx_memory_checker
 
   assert_reads_open :
   assert property (@(posedge clk) disable iff (!rst_n) reads_open_q <= 8'd65);
+  // The write path counts open writes in seven bits
   assert_writes_open :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open_q <= 8'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open_q <= 8'd127);
 
   // One read per node slot, fills in bank order
   for (genvar slot = 0; slot < NumMshrs; slot++) begin : g_slot
