@@ -27,7 +27,8 @@ Normal operation
 ----------------
 
 A doorbell write moves ``SQ_TAIL``. Every cycle the fetch block works out,
-for each ring, the largest burst it may issue now. The burst is bounded by
+for each ring, the largest burst it may issue now and that burst's address
+(the ring's base plus its fetch pointer). The burst is bounded by
 the posted descriptors, the ring's wrap, the next 4 KiB boundary, 16
 descriptors, the ring's limit of 16 pool entries and the free pool space. The
 next cycle one ring is chosen round robin, its fetch pointer moves on and the

@@ -109,6 +109,8 @@ module fx_frontend_cpl
     logic                    wrap;
     logic [   SlotWidth-1:0] unread;
     logic [   SlotWidth-1:0] consumed;
+    logic [   SlotWidth-1:0] used_kept;
+    logic [   SlotWidth-1:0] used_taken;
 
     assign advance = retire_fire && (retire_ring == RingIdWidth'(ring));
     assign reserve = decode_pop_valid && (decode_pop_ring == RingIdWidth'(ring));
@@ -121,6 +123,11 @@ module fx_frontend_cpl
     // equal to the tail therefore returns every written entry.
     assign unread = SlotWidth'((tail_q[ring] - csr_cq_head[ring]) & ring_mask);
     assign consumed = csr_cq_head_write[ring] ? (written_q[ring] - unread) : '0;
+
+    // The reservation comes late from the decode select, so it only picks
+    // between two sums worked out without it.
+    assign used_kept = used_q[ring] - consumed;
+    assign used_taken = used_kept + SlotWidth'(1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -143,7 +150,7 @@ module fx_frontend_cpl
         used_q[ring] <= '0;
         written_q[ring] <= '0;
       end else if (reserve || advance || csr_cq_head_write[ring]) begin
-        used_q[ring] <= used_q[ring] + SlotWidth'(reserve) - consumed;
+        used_q[ring] <= reserve ? used_taken : used_kept;
         written_q[ring] <= written_q[ring] + SlotWidth'(advance) - consumed;
       end
     end

@@ -95,11 +95,12 @@ module fx_frontend_fetch
   // Fetch issue
   logic          [       NumRings-1:0] candidate_q;
   logic          [EntryCountWidth-1:0] candidate_len_q     [NumRings];
+  logic          [    SqBaseWidth-1:0] candidate_addr_q    [NumRings];
   logic          [    RingIdWidth-1:0] issue_rr_q;
   logic                                issue_valid_q;
   logic          [    RingIdWidth-1:0] issue_ring_q;
   logic          [EntryCountWidth-1:0] issue_len_q;
-  logic          [   RingIdxWidth-1:0] issue_ptr_q;
+  logic          [    SqBaseWidth-1:0] issue_addr_q;
   logic                                request_valid_q;
   fx_fetch_req_t                       request_q;
 
@@ -208,6 +209,7 @@ module fx_frontend_fetch
     logic [EntryCountWidth-1:0] ring_room;
     logic [      SharedWidth:0] pool_room;
     logic [EntryCountWidth-1:0] length;
+    logic [    SqBaseWidth-1:0] address;
     logic                       allowed;
 
     assign ring_slots = (RingIdxWidth + 1)'(1) << csr_sq_log2[ring];
@@ -227,6 +229,7 @@ module fx_frontend_fetch
         minimum(
             minimum(saturate(to_page), ring_room), saturate((RingIdxWidth + 1)'(pool_room)))
     );
+    assign address = csr_sq_base[ring] + SqBaseWidth'(fetch_ptr_q[ring]);
     assign allowed = csr_ring_enable[ring] && csr_ring_size_ok[ring] && !fetch_error_q[ring] &&
         !drop_q[ring] && !csr_ring_restart[ring];
 
@@ -234,9 +237,11 @@ module fx_frontend_fetch
       if (!rst_n) begin
         candidate_q[ring] <= 1'b0;
         candidate_len_q[ring] <= '0;
+        candidate_addr_q[ring] <= '0;
       end else begin
         candidate_q[ring] <= allowed && (length != '0);
         candidate_len_q[ring] <= length;
+        candidate_addr_q[ring] <= address;
       end
     end
 
@@ -244,7 +249,10 @@ module fx_frontend_fetch
   end
 
   // Issue choice. A new burst waits until the previous one has left, so the
-  // candidates it uses were computed after the last issue took effect.
+  // candidates it uses were computed after the last issue took effect. The
+  // burst address is summed with the candidate and only moves through
+  // registers from here, because the base select and the add no longer fit
+  // in the request cycle.
   assign issue_fire = csr_ctrl_enable && !csr_fatal && !issue_valid_q && !request_valid_q &&
       (|issue_request);
   assign issue_ring = round_robin(issue_request, issue_rr_q);
@@ -254,12 +262,12 @@ module fx_frontend_fetch
       issue_rr_q   <= '0;
       issue_ring_q <= '0;
       issue_len_q  <= '0;
-      issue_ptr_q  <= '0;
+      issue_addr_q <= '0;
     end else if (issue_fire) begin
       issue_rr_q   <= issue_ring + RingIdWidth'(1);
       issue_ring_q <= issue_ring;
       issue_len_q  <= candidate_len_q[issue_ring];
-      issue_ptr_q  <= fetch_ptr_q[issue_ring];
+      issue_addr_q <= candidate_addr_q[issue_ring];
     end
   end
 
@@ -285,7 +293,7 @@ module fx_frontend_fetch
       request_q <= '0;
     end else if (issue_valid_q) begin
       request_q.ring <= issue_ring_q;
-      request_q.addr <= {csr_sq_base[issue_ring_q] + SqBaseWidth'(issue_ptr_q), 6'd0};
+      request_q.addr <= {issue_addr_q, 6'd0};
       request_q.len  <= AxiLenWidth'({issue_len_q, 1'b0} - 1);
     end
   end
