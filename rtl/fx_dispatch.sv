@@ -300,8 +300,7 @@ module fx_dispatch
   assign first_ready_next = hold_next & ~started_next & row_empty_next;
   assign search_candidate_next = first_ready_next & ~ctx_scan_q;
   assign scan_candidate_next = first_ready_next & ctx_scan_q;
-  assign upd_candidate_next = (ctx_upd_wait_q | upd_wait_set) & ~upd_start_onehot &
-      ~release_onehot_s3;
+  assign upd_candidate_next = ctx_upd_wait_q & ~upd_start_onehot & ~release_onehot_s3;
 
   // The op in the compare stage, if it will enter the row write stage ready
   assign ready_s1 = s1_valid_q && (s1_hazard_q.class_a != ClassNone) &&
@@ -391,13 +390,10 @@ module fx_dispatch
       .start_onehot     (upd_start_onehot)
   );
 
-  // Lookup results for the update port. The update offer can be read in the
-  // cycle that its lookup result is written, when the RAM still returns the
-  // old entry, so that result is forwarded.
+  // Lookup results for the update port. An update candidate comes only from
+  // the registered wait flags, so the search result never reaches the offer
+  // choice and the lookup RAM is read at least a cycle after its write.
   fx_lookup_t lookup_write;
-  fx_lookup_t lookup_rdata;
-  fx_lookup_t lookup_forward_q;
-  logic lookup_forward_valid_q;
   fx_lookup_t upd_lookup;
 
   assign lookup_write = '{
@@ -412,28 +408,12 @@ module fx_dispatch
       .clk  (clk),
       .re   (upd_offer_read),
       .raddr(upd_offer_ctx_next),
-      .rdata(lookup_rdata),
+      .rdata(upd_lookup),
       .we   (search_disp_result_valid),
       .waddr(search_result_ctx),
       .wdata(lookup_write)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_forward_valid_q <= 1'b0;
-    end else if (upd_offer_read) begin
-      lookup_forward_valid_q <= search_disp_result_valid &&
-          (search_result_ctx == upd_offer_ctx_next);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (upd_offer_read) begin
-      lookup_forward_q <= lookup_write;
-    end
-  end
-
-  assign upd_lookup = lookup_forward_valid_q ? lookup_forward_q : lookup_rdata;
 
   // Start payloads
   assign disp_search_start = start_of(
