@@ -112,7 +112,7 @@ and ``old_value`` 9.
 The hazards of an INSERT or DELETE are held from the row write to
 retirement, across both passes, so no conflicting op can start between the
 lookup and the update. Starts are oldest first on each port, and an update
-start is offered two cycles after its lookup result.
+start is offered one cycle after its lookup result.
 
 .. list-table::
    :header-rows: 1
@@ -194,18 +194,14 @@ row. Its row will be empty when it is empty now, when the row write of this
 cycle gives it an empty vector, or when it holds only the context that
 retires in this cycle. The bypass is likewise taken one stage earlier, from
 the op in the compare stage whose conflicts with the next cycle's hazard
-holders are empty.
+holders are empty. On the update port a lookup result of this cycle makes
+its context a candidate of the next cycle.
 
-The update port is the exception. Its candidates are the registered wait
-flags of this cycle, so a lookup result makes its context a candidate only
-in the cycle after it arrives. We give up that cycle on purpose, because the
-search result would otherwise run through the oldest-candidate choice into
-the lookup RAM's read address, and that path crossed the border from the
-search pipeline and missed the clock in the whole design. As a side effect
-the lookup RAM is always read after its write, so no forwarding is needed.
-For example, an INSERT whose lookup result arrives in cycle T is a candidate
-in T+1, reads the lookup RAM then, and is offered in T+2 with the ``found``
-and value of that result.
+The update offer can read the lookup RAM in the very cycle that the lookup
+result is written, and the RAM then returns the old entry. That result is
+therefore kept in a register beside the RAM and used instead of the read
+data. For example, an INSERT whose lookup result arrives in cycle T is read
+in T and offered in T+1 with the ``found`` and value of that result.
 
 Retirement
 ----------

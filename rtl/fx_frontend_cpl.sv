@@ -59,6 +59,7 @@ module fx_frontend_cpl
   fx_cpl_write_t                    out_q;
   fx_cpl_t                          entry;
   logic          [ RingIdWidth-1:0] retire_ring;
+  logic          [ CqBaseWidth-1:0] tail_addr   [NumRings];
 
   assign fe_disp_retire_ready = !out_valid_q || mem_fe_cpl_ready;
   assign retire_fire = disp_fe_retire_valid && fe_disp_retire_ready;
@@ -87,12 +88,14 @@ module fx_frontend_cpl
     end
   end
 
+  // Every ring's tail address is summed from registers, and the retiring ring
+  // only selects one, because the ring arrives late from the dispatcher.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_q <= '0;
     end else if (retire_fire) begin
       out_q.ring <= retire_ring;
-      out_q.addr <= {csr_cq_base[retire_ring] + CqBaseWidth'(tail_q[retire_ring]), 5'd0};
+      out_q.addr <= {tail_addr[retire_ring], 5'd0};
       out_q.data <= entry;
     end
   end
@@ -118,6 +121,7 @@ module fx_frontend_cpl
     assign capacity = SlotWidth'(1) << csr_cq_log2[ring];
     assign ring_mask = RingIdxWidth'(capacity - SlotWidth'(1));
     assign wrap = tail_q[ring] == ring_mask;
+    assign tail_addr[ring] = csr_cq_base[ring] + CqBaseWidth'(tail_q[ring]);
 
     // Software has read every written entry before the new head. A head
     // equal to the tail therefore returns every written entry.

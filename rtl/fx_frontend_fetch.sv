@@ -86,6 +86,9 @@ module fx_frontend_fetch
   logic          [  QueuePtrWidth-1:0] queue_commit_q      [NumRings];
   logic          [  QueuePtrWidth-1:0] queue_read_q        [NumRings];
   logic          [     EntryWidth-1:0] head_entry_q        [NumRings];
+  logic          [  NumResultRegs-1:0] head_read_mask_q    [NumRings];
+  logic          [       NumRings-1:0] head_result_write_q;
+  logic          [ ResultIdxWidth-1:0] head_result_index_q [NumRings];
 
   // Pool
   logic          [DescPoolEntries-1:0] free_q;
@@ -452,32 +455,43 @@ module fx_frontend_fetch
       end
     end
 
-    // Head entry register, so that the pop frees its entry through one index.
-    // An entry written into the slot that becomes the head is taken directly.
+    // Head registers, so that the pop frees its entry through one index and
+    // decode sees the head's fields without a queue read in front of its ring
+    // choice. An entry written into the slot that becomes the head is taken
+    // directly.
     logic [QueuePtrWidth-2:0] head_slot_next;
+    logic                     head_from_beat;
 
     assign head_slot_next = queue_read_q[ring][QueuePtrWidth-2:0] + (QueuePtrWidth - 1)'(pop_here);
+    assign head_from_beat = second_here &&
+        (queue_write_q[ring][QueuePtrWidth-2:0] == head_slot_next);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_entry_q[ring] <= '0;
+        head_read_mask_q[ring] <= '0;
+        head_result_write_q[ring] <= 1'b0;
+        head_result_index_q[ring] <= '0;
       end else if (pop_here || second_here) begin
-        if (second_here && (queue_write_q[ring][QueuePtrWidth-2:0] == head_slot_next)) begin
+        if (head_from_beat) begin
           head_entry_q[ring] <= current_entry_q[ring];
+          head_read_mask_q[ring] <= beat_read_mask;
+          head_result_write_q[ring] <= beat_desc.flags.result_write;
+          head_result_index_q[ring] <= beat_desc.flags.result_index;
         end else begin
           head_entry_q[ring] <= queue_entry_q[ring][head_slot_next];
+          head_read_mask_q[ring] <= queue_read_mask_q[ring][head_slot_next];
+          head_result_write_q[ring] <= queue_result_write_q[ring][head_slot_next];
+          head_result_index_q[ring] <= queue_result_index_q[ring][head_slot_next];
         end
       end
     end
 
     assign fetch_head_valid[ring] = queue_read_q[ring] != queue_commit_q[ring];
     assign fetch_head_entry[ring] = head_entry_q[ring];
-    assign fetch_head_read_mask[ring] =
-        queue_read_mask_q[ring][queue_read_q[ring][QueuePtrWidth-2:0]];
-    assign fetch_head_result_write[ring] =
-        queue_result_write_q[ring][queue_read_q[ring][QueuePtrWidth-2:0]];
-    assign fetch_head_result_index[ring] =
-        queue_result_index_q[ring][queue_read_q[ring][QueuePtrWidth-2:0]];
+    assign fetch_head_read_mask[ring] = head_read_mask_q[ring];
+    assign fetch_head_result_write[ring] = head_result_write_q[ring];
+    assign fetch_head_result_index[ring] = head_result_index_q[ring];
 
     assign fetch_sq_head[ring] = sq_head_q[ring];
     assign fetch_ring_count[ring] = count_q[ring];
