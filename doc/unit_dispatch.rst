@@ -6,9 +6,10 @@ between them, starts ops on the search pipeline, the update engine or the scan
 engine once their hazards have cleared, and retires them in ring order, which
 is where commit sequence numbers (CSNs) are assigned. The tables that the
 hazard compare reads every cycle (hazard entries and keys) are built from
-flops, together with the small fields of the retire record. The rest of each
-op and the results sit in one-read one-write RAMs (``fx_ram_1r1w``), which
-the wrapper builds from 32x46 register file macros.
+flops, together with the small fields of the retire record and the lookup
+results of INSERT and DELETE. The rest of each op and the results sit in
+one-read one-write RAMs (``fx_ram_1r1w``), which the wrapper builds from
+32x46 register file macros.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +169,7 @@ Tables
      - start payloads
    * - Lookup results (``found``, value)
      - 32 x 65
-     - RAM wrapper, built from flops
+     - flops
      - update start
    * - Results, one per engine
      - 32 x 134
@@ -197,11 +198,15 @@ the op in the compare stage whose conflicts with the next cycle's hazard
 holders are empty. On the update port a lookup result of this cycle makes
 its context a candidate of the next cycle.
 
-The update offer can read the lookup RAM in the very cycle that the lookup
-result is written, and the RAM then returns the old entry. That result is
-therefore kept in a register beside the RAM and used instead of the read
-data. For example, an INSERT whose lookup result arrives in cycle T is read
-in T and offered in T+1 with the ``found`` and value of that result.
+The lookup results are not read with the offer. They sit in flops and are
+selected by the registered offer, as the op tables are. A lookup result of
+cycle T is written at the end of T, the same edge that registers an offer
+chosen from it, so the offer of T+1 already sees the new entry and no
+forwarding is needed. We moved the read there because a read with the
+offer put the search result, through the oldest-candidate choice, in front
+of the read address, and that path crossed the border and missed the clock
+in the whole design. For example, an INSERT whose lookup result arrives in
+cycle T is offered in T+1 with the ``found`` and value of that result.
 
 Retirement
 ----------

@@ -300,7 +300,8 @@ module fx_dispatch
   assign first_ready_next = hold_next & ~started_next & row_empty_next;
   assign search_candidate_next = first_ready_next & ~ctx_scan_q;
   assign scan_candidate_next = first_ready_next & ctx_scan_q;
-  assign upd_candidate_next = ctx_upd_wait_q & ~upd_start_onehot & ~release_onehot_s3;
+  assign upd_candidate_next = (ctx_upd_wait_q | upd_wait_set) & ~upd_start_onehot &
+      ~release_onehot_s3;
 
   // The op in the compare stage, if it will enter the row write stage ready
   assign ready_s1 = s1_valid_q && (s1_hazard_q.class_a != ClassNone) &&
@@ -313,11 +314,11 @@ module fx_dispatch
   fx_op_data_t search_start_data;
   fx_op_data_t scan_start_data;
   fx_op_data_t upd_start_data;
-  logic upd_offer_read;
-  ctx_id_t upd_offer_ctx_next;
   fx_op_data_t data_accept_s0;
 
   /* verilator lint_off UNUSEDSIGNAL */
+  logic upd_offer_read;
+  ctx_id_t upd_offer_ctx_next;
   logic search_offer_read;
   logic scan_offer_read;
   ctx_id_t search_offer_ctx_next;
@@ -390,30 +391,23 @@ module fx_dispatch
       .start_onehot     (upd_start_onehot)
   );
 
-  // Lookup results for the update port. An update candidate comes only from
-  // the registered wait flags, so the search result never reaches the offer
-  // choice and the lookup RAM is read at least a cycle after its write.
-  fx_lookup_t lookup_write;
+  // Lookup results for the update port, read with the registered offer like
+  // the other op tables. A RAM read with the offer would put the search
+  // result, through the oldest-candidate choice, in front of the read
+  // address, and that path misses the clock across the border.
+  fx_lookup_t lookup_table_q[Contexts];
   fx_lookup_t upd_lookup;
 
-  assign lookup_write = '{
+  always_ff @(posedge clk) begin
+    if (search_disp_result_valid) begin
+      lookup_table_q[search_result_ctx] <= '{
           found: search_disp_result.status == StatusOk,
           value: search_disp_result.value
       };
+    end
+  end
 
-  fx_ram_1r1w #(
-      .Depth(Contexts),
-      .Width($bits(fx_lookup_t))
-  ) u_lookup (
-      .clk  (clk),
-      .re   (upd_offer_read),
-      .raddr(upd_offer_ctx_next),
-      .rdata(upd_lookup),
-      .we   (search_disp_result_valid),
-      .waddr(search_result_ctx),
-      .wdata(lookup_write)
-  );
-
+  assign upd_lookup = lookup_table_q[upd_start_ctx];
 
   // Start payloads
   assign disp_search_start = start_of(

@@ -400,7 +400,7 @@ module tb_fx_dispatch;
     op.invalid = 1'b0;
     send_alone(op);
     check_cycles("insert lookup start", last_start_cycle - last_accept_cycle, 2);
-    check_cycles("update start", last_upd_start_cycle - last_result_cycle, 2);
+    check_cycles("update start", last_upd_start_cycle - last_result_cycle, 1);
     check_cycles("update retire", last_retire_valid_rise - last_upd_result_cycle, 3);
     $display("latency: insert lookup start %0d, update start %0d, retire %0d cycles",
              last_start_cycle - last_accept_cycle, last_upd_start_cycle - last_result_cycle,
