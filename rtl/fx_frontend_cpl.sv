@@ -59,7 +59,7 @@ module fx_frontend_cpl
   fx_cpl_write_t                    out_q;
   fx_cpl_t                          entry;
   logic          [ RingIdWidth-1:0] retire_ring;
-  logic          [ CqBaseWidth-1:0] tail_addr   [NumRings];
+  logic          [ CqBaseWidth-1:0] tail_addr_q [NumRings];
 
   assign fe_disp_retire_ready = !out_valid_q || mem_fe_cpl_ready;
   assign retire_fire = disp_fe_retire_valid && fe_disp_retire_ready;
@@ -88,14 +88,12 @@ module fx_frontend_cpl
     end
   end
 
-  // Every ring's tail address is summed from registers, and the retiring ring
-  // only selects one, because the ring arrives late from the dispatcher.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_q <= '0;
     end else if (retire_fire) begin
       out_q.ring <= retire_ring;
-      out_q.addr <= {tail_addr[retire_ring], 5'd0};
+      out_q.addr <= {tail_addr_q[retire_ring], 5'd0};
       out_q.data <= entry;
     end
   end
@@ -121,7 +119,6 @@ module fx_frontend_cpl
     assign capacity = SlotWidth'(1) << csr_cq_log2[ring];
     assign ring_mask = RingIdxWidth'(capacity - SlotWidth'(1));
     assign wrap = tail_q[ring] == ring_mask;
-    assign tail_addr[ring] = csr_cq_base[ring] + CqBaseWidth'(tail_q[ring]);
 
     // Software has read every written entry before the new head. A head
     // equal to the tail therefore returns every written entry.
@@ -143,6 +140,20 @@ module fx_frontend_cpl
       end else if (advance) begin
         tail_q[ring]  <= wrap ? '0 : (tail_q[ring] + RingIdxWidth'(1));
         phase_q[ring] <= phase_q[ring] ^ wrap;
+      end
+    end
+
+    // Address of the tail entry, kept beside the tail because the retiring
+    // ring arrives too late to select a base ahead of the add. The base is
+    // taken at the enable and at the wrap, which is enough because it may
+    // change only while the ring is disabled.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_addr_q[ring] <= '0;
+      end else if (csr_ring_restart[ring]) begin
+        tail_addr_q[ring] <= csr_cq_base[ring];
+      end else if (advance) begin
+        tail_addr_q[ring] <= wrap ? csr_cq_base[ring] : (tail_addr_q[ring] + CqBaseWidth'(1));
       end
     end
 
