@@ -47,8 +47,10 @@ Decode works in two stages. In the select stage a ring is eligible when its
 oldest committed descriptor has a completion slot and reads no result
 register that an older command of the same ring still owes. One eligible
 ring is chosen round robin, the slot is reserved, the pool entry is read and
-freed (each ring's head entry is kept in a register that follows the read
-pointer, so the free takes one index after the ring choice), and the owed count of the register the command writes goes up. The
+freed, and the owed count of the register the command writes goes up. Each
+ring's head entry, read mask and result register are kept in registers that
+follow the read pointer, so the free takes one index after the ring choice
+and the eligibility check reads no queue. The
 owed count rises at select rather than at the dispatcher handshake, so a
 younger command one stage behind still sees it. In the compose stage the key
 is built and the command is checked, and the result goes into a three-entry
@@ -61,9 +63,14 @@ a fetch beat writes the pool.
 At the retire handshake the completion block writes the result register when
 ``result_write`` is set, builds the completion entry with the ring's phase and
 puts it in the output register with the address of the ring's ``CQ_TAIL``
-slot. The slot address is the ring's ``CQ_BASE`` plus ``CQ_TAIL`` times 32,
-added at the handshake. The add takes the place of a 43-bit address register
-per ring, which saves 344 flops and fits in the cycle. The write
+slot. The slot address is the ring's ``CQ_BASE`` plus ``CQ_TAIL`` times 32.
+Each ring keeps it in a register beside ``CQ_TAIL``, so the handshake only
+selects a register. The register is loaded with ``CQ_BASE`` when the ring is
+enabled and when the tail wraps, and counts up with the tail otherwise, which
+is enough because the base may change only while the ring is disabled. An
+add at the handshake would put the select by the retiring ring, which comes
+from the dispatcher's output register, ahead of a 59-bit add, and that does
+not fit in the cycle. The write
 response from the memory unit sets the ring's completion interrupt bit and
 ends the command.
 
