@@ -29,7 +29,7 @@ TB_LIST := dv/tb/tb.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module fx_top rtl/lint.vlt
 MUTANT_UNITS ?= $(UNIT_TESTS)
 
-.PHONY: all ci lint test elab units selftest top targets random-state model mutants \
+.PHONY: all ci lint test elab units selftest top targets random-state model model-faults mutants \
 	$(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS))
 
 all: lint test elab
@@ -100,18 +100,18 @@ random-state:
 
 test: units selftest top targets random-state
 
-# Protocol models, outside CI
+# Protocol models, outside CI. Each run is meant to finish within five
+# minutes on MODEL_THREADS threads.
+MODEL_THREADS ?= 2
 model:
-	@mkdir -p $(BUILD)/model
-	@for spec in model/*.m; do \
-	  name=$$(basename $$spec .m); \
-	  rumur --output $(BUILD)/model/$$name.c $$spec && \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
-	  $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; \
-	  status=$$?; tail -5 $(BUILD)/model/$$name.log; \
-	  if [ $$status -ne 0 ]; then echo "model $$name FAILED"; exit 1; fi; \
-	  echo "model $$name passed"; \
-	done
+	@python3 model/run.py --build $(BUILD)/model --threads $(MODEL_THREADS)
+
+model-%:
+	@python3 model/run.py --build $(BUILD)/model --threads $(MODEL_THREADS) --only $*
+
+# Planted faults of the pipeline model, each in a copy of the model
+model-faults:
+	@python3 model/faults.py --build $(BUILD)/model/faults
 
 # Planted faults of the units whose own tests pass
 mutants:

@@ -1,21 +1,20 @@
 -- Cycle-level model of the dispatcher pipeline: hazard compare, matrix row write, release and replay
 
+-- Sizes of the run. make model runs this file as it stands and once more
+-- with three contexts and two keys.
 const
   NumContexts: 4;
   NumRings: 2;
-  NumKeys: 2;
-
-  -- Row write masked with the contexts still holding hazards
-  MaskRowWrite: true;
-  -- Op in the row write stage compared with the op in the compare stage
-  BypassCompare: true;
+  NumKeys: 1;
 
 type
   ctx_t: scalarset(NumContexts);
-  ring_t: 0..NumRings-1;
-  key_t: 0..NumKeys-1;
+  ring_t: scalarset(NumRings);
+  key_t: scalarset(NumKeys);
   slot_t: 0..NumContexts-1;
   count_t: 0..NumContexts;
+  rank_t: 0..NumRings-1;
+  ring_count_t: 0..NumRings;
   class_t: enum { PointRead, PointWrite, TreeRead, TreeWrite };
   ctx_set_t: array [ctx_t] of boolean;
 
@@ -70,7 +69,7 @@ var
   in_op_ring: ring_t;
   in_result_valid: boolean;
   in_result_ctx: ctx_t;
-  in_retire_ring: ring_t;
+  in_select_rank: rank_t;
   in_retire_ready: boolean;
   in_start_ready: boolean;
 
@@ -108,6 +107,49 @@ begin
   return ctx_valid[c] & ctx_started[c] & !ctx_done[c];
 end;
 
+-- The oldest op of ring r has finished and the select stage can take it
+function can_select(r: ring_t; output_free: boolean): boolean;
+begin
+  return ring_queue[r].count > 0 & ctx_done[ring_queue[r].entries[0]]
+    & (!select_stage.valid | output_free);
+end;
+
+-- Rings that can retire and whose oldest op is older than that of ring r
+function select_rank(r: ring_t; output_free: boolean): ring_count_t;
+var
+  rank: ring_count_t;
+begin
+  rank := 0;
+  for s: ring_t do
+    if s != r & can_select(s, output_free)
+      & older[ring_queue[r].entries[0]][ring_queue[s].entries[0]] then
+      rank := rank + 1;
+    endif;
+  endfor;
+  return rank;
+end;
+
+function select_choices(output_free: boolean): ring_count_t;
+var
+  count: ring_count_t;
+begin
+  count := 0;
+  for r: ring_t do
+    if can_select(r, output_free) then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- Each set of inputs is offered once. A ready input that is not read is held
+-- low, and rank 0 alone stands for no select.
+function inputs_distinct(retire_ready: boolean; start_ready: boolean; rank: rank_t): boolean;
+begin
+  return (output_stage.valid | !retire_ready) & (offer.valid | !start_ready)
+    & (rank = 0 | rank < select_choices(!output_stage.valid | retire_ready));
+end;
+
 -- One clock cycle on the inputs held in the in_ variables
 procedure clock_cycle();
 var
@@ -127,8 +169,8 @@ var
   offer_ctx_next: ctx_t;
   candidate: ctx_set_t;
   oldest: boolean;
-  head_ready: boolean;
   select_load: boolean;
+  select_ring: ring_t;
   output_free: boolean;
   head: ctx_t;
 begin
@@ -155,7 +197,7 @@ begin
     for c: ctx_t do
       compare_conflict[c] := ctx_hold[c] & ctx_conflicts(compare_stage.ctx, c);
     endfor;
-    if BypassCompare & write_stage.valid then
+    if write_stage.valid then
       if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then
         compare_conflict[write_stage.ctx] := true;
       endif;
@@ -165,11 +207,7 @@ begin
   -- Row write stage
   if write_stage.valid then
     for c: ctx_t do
-      if MaskRowWrite then
-        row_next[c] := write_stage.conflict[c] & ctx_hold[c] & !(release & release_ctx = c);
-      else
-        row_next[c] := write_stage.conflict[c];
-      endif;
+      row_next[c] := write_stage.conflict[c] & ctx_hold[c] & !(release & release_ctx = c);
     endfor;
   endif;
 
@@ -223,18 +261,17 @@ begin
     endif;
   endif;
 
-  -- Retire select
+  -- Retire select. The round robin becomes a free choice among the rings
+  -- that can retire, named by the age rank of their oldest ops.
   output_free := !output_stage.valid | in_retire_ready;
   select_load := false;
-  if ring_queue[in_retire_ring].count > 0 then
-    head := ring_queue[in_retire_ring].entries[0];
-    head_ready := ctx_done[head];
-  else
-    head_ready := false;
-  endif;
-  if head_ready & (!select_stage.valid | output_free) then
-    select_load := true;
-  endif;
+  for r: ring_t do
+    if can_select(r, output_free) & select_rank(r, output_free) = in_select_rank then
+      select_load := true;
+      select_ring := r;
+      head := ring_queue[r].entries[0];
+    endif;
+  endfor;
 
   -- Release checks
   if release then
@@ -288,12 +325,12 @@ begin
     select_stage.valid := true;
     select_stage.ctx := head;
     for s: slot_t do
-      if s + 1 < ring_queue[in_retire_ring].count then
-        ring_queue[in_retire_ring].entries[s] := ring_queue[in_retire_ring].entries[s + 1];
+      if s + 1 < ring_queue[select_ring].count then
+        ring_queue[select_ring].entries[s] := ring_queue[select_ring].entries[s + 1];
       endif;
     endfor;
-    undefine ring_queue[in_retire_ring].entries[ring_queue[in_retire_ring].count - 1];
-    ring_queue[in_retire_ring].count := ring_queue[in_retire_ring].count - 1;
+    undefine ring_queue[select_ring].entries[ring_queue[select_ring].count - 1];
+    ring_queue[select_ring].count := ring_queue[select_ring].count - 1;
   elsif output_free then
     select_stage.valid := false;
     undefine select_stage.ctx;
@@ -355,7 +392,7 @@ begin
   undefine in_op_ring;
   undefine in_result_valid;
   undefine in_result_ctx;
-  undefine in_retire_ring;
+  undefine in_select_rank;
   undefine in_retire_ready;
   undefine in_start_ready;
 end;
@@ -393,74 +430,114 @@ begin
   clear_inputs();
 end;
 
+-- Inputs of one cycle
+procedure point_op(write: boolean; key: key_t; ring: ring_t);
+begin
+  in_op_valid := true;
+  in_op_class := write ? PointWrite : PointRead;
+  in_op_key := key;
+  in_op_ring := ring;
+end;
+
+procedure tree_op(write: boolean; ring: ring_t);
+begin
+  in_op_valid := true;
+  in_op_class := write ? TreeWrite : TreeRead;
+  in_op_ring := ring;
+end;
+
+procedure no_op();
+begin
+  in_op_valid := false;
+end;
+
+procedure result(c: ctx_t);
+begin
+  in_result_valid := true;
+  in_result_ctx := c;
+end;
+
+procedure no_result();
+begin
+  in_result_valid := false;
+end;
+
+procedure cycle(retire_ready: boolean; start_ready: boolean; rank: rank_t);
+begin
+  in_retire_ready := retire_ready;
+  in_start_ready := start_ready;
+  in_select_rank := rank;
+  clock_cycle();
+  clear_inputs();
+end;
+
 -- The front end, the engine and the retire port are free inputs. Free
 -- contexts hold no data, so taking the lowest one loses no behaviour under
 -- the context symmetry.
-ruleset retire_ring: ring_t; retire_ready: boolean; start_ready: boolean do
+ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
 
-  ruleset op_class: class_t; op_key: key_t; op_ring: ring_t do
-    ruleset result_ctx: ctx_t do
-      rule "op and result"
-        free_context() & (is_key_class(op_class) | op_key = 0) & running(result_ctx)
+  ruleset write: boolean; key: key_t; ring: ring_t do
+    ruleset c: ctx_t do
+      rule "point op and result"
+        inputs_distinct(retire_ready, start_ready, rank) & free_context() & running(c)
       ==>
       begin
-        in_op_valid := true;
-        in_op_class := op_class;
-        in_op_key := op_key;
-        in_op_ring := op_ring;
-        in_result_valid := true;
-        in_result_ctx := result_ctx;
-        in_retire_ring := retire_ring;
-        in_retire_ready := retire_ready;
-        in_start_ready := start_ready;
-        clock_cycle();
-        clear_inputs();
+        point_op(write, key, ring);
+        result(c);
+        cycle(retire_ready, start_ready, rank);
       end;
     end;
 
-    rule "op"
-      free_context() & (is_key_class(op_class) | op_key = 0)
+    rule "point op"
+      inputs_distinct(retire_ready, start_ready, rank) & free_context()
     ==>
     begin
-      in_op_valid := true;
-      in_op_class := op_class;
-      in_op_key := op_key;
-      in_op_ring := op_ring;
-      in_result_valid := false;
-      in_retire_ring := retire_ring;
-      in_retire_ready := retire_ready;
-      in_start_ready := start_ready;
-      clock_cycle();
-      clear_inputs();
+      point_op(write, key, ring);
+      no_result();
+      cycle(retire_ready, start_ready, rank);
     end;
   end;
 
-  ruleset result_ctx: ctx_t do
+  ruleset write: boolean; ring: ring_t do
+    ruleset c: ctx_t do
+      rule "tree op and result"
+        inputs_distinct(retire_ready, start_ready, rank) & free_context() & running(c)
+      ==>
+      begin
+        tree_op(write, ring);
+        result(c);
+        cycle(retire_ready, start_ready, rank);
+      end;
+    end;
+
+    rule "tree op"
+      inputs_distinct(retire_ready, start_ready, rank) & free_context()
+    ==>
+    begin
+      tree_op(write, ring);
+      no_result();
+      cycle(retire_ready, start_ready, rank);
+    end;
+  end;
+
+  ruleset c: ctx_t do
     rule "result"
-      running(result_ctx)
+      inputs_distinct(retire_ready, start_ready, rank) & running(c)
     ==>
     begin
-      in_op_valid := false;
-      in_result_valid := true;
-      in_result_ctx := result_ctx;
-      in_retire_ring := retire_ring;
-      in_retire_ready := retire_ready;
-      in_start_ready := start_ready;
-      clock_cycle();
-      clear_inputs();
+      no_op();
+      result(c);
+      cycle(retire_ready, start_ready, rank);
     end;
   end;
 
-  rule "idle" true
+  rule "idle"
+    inputs_distinct(retire_ready, start_ready, rank)
   ==>
   begin
-    in_op_valid := false;
-    in_result_valid := false;
-    in_retire_ring := retire_ring;
-    in_retire_ready := retire_ready;
-    in_start_ready := start_ready;
-    clock_cycle();
-    clear_inputs();
+    no_op();
+    no_result();
+    cycle(retire_ready, start_ready, rank);
   end;
 end;
 
@@ -498,12 +575,13 @@ invariant "conflicting ops never run together"
     (i != j & running(i) & running(j)) -> !ctx_conflicts(i, j)
   endforall endforall;
 
--- The oldest op in the matrix is never held back by its row
+-- The oldest op that waits is never held back by its row, and some op is
+-- offered to the engine
 invariant "oldest op can proceed"
   forall i: ctx_t do
     (ctx_hold[i] & !ctx_started[i]
       & forall d: ctx_t do !(ctx_valid[d] & older[i][d]) endforall)
-      -> row_empty(i)
+      -> (row_empty(i) & offer.valid)
   endforall;
 
 -- A waiting op knows every older conflicting op that still holds hazards

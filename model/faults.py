@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Plant faults in copies of the dispatcher pipeline model and check that rumur reports each one."""
+
+import argparse
+import sys
+from pathlib import Path
+
+from run import build_and_run, set_constants
+
+MODEL = "model/fx_dispatch_pipe.m"
+
+# Name, text replaced in the copy, its replacement, and the report expected
+FAULTS = [
+    (
+        "ring_push_lost",
+        "    ring_queue[in_op_ring].count := ring_queue[in_op_ring].count + 1;\n",
+        "",
+        'invariant "context accounting" failed',
+    ),
+    (
+        "context_taken_twice",
+        "      if !found & !ctx_valid[c] then",
+        "      if !ctx_hold[c] then",
+        'invariant "ring queue entries distinct" failed',
+    ),
+    (
+        "row_write_unmasked",
+        "      row_next[c] := write_stage.conflict[c] & ctx_hold[c] & !(release & release_ctx = c);",
+        "      row_next[c] := write_stage.conflict[c];",
+        'invariant "no row bit names a free context" failed',
+    ),
+    (
+        "tree_read_one_sided",
+        "  if ctx_class[a] = TreeRead then\n    return ctx_class[b] = PointWrite;",
+        "  if ctx_class[a] = TreeRead then\n    return false;",
+        'invariant "conflicting ops never run together" failed',
+    ),
+    (
+        "candidate_misses_release",
+        "      row_empty_next := forall d: ctx_t do !row[c][d] | (release & release_ctx = d) endforall;",
+        "      row_empty_next := forall d: ctx_t do !row[c][d] endforall;",
+        'invariant "oldest op can proceed" failed',
+    ),
+    (
+        "no_row_write_bypass",
+        "    if write_stage.valid then\n      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then",
+        "    if false then\n      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then",
+        'invariant "every older conflict is recorded" failed',
+    ),
+    (
+        "candidate_misses_start",
+        "    started_next := ctx_started[c] | (start_fire & offer.ctx = c);",
+        "    started_next := ctx_started[c];",
+        'invariant "offer stays startable" failed',
+    ),
+    (
+        "select_before_result",
+        "  return ring_queue[r].count > 0 & ctx_done[ring_queue[r].entries[0]]",
+        "  return ring_queue[r].count > 0",
+        "context retired before its result",
+    ),
+    (
+        "start_never_fires",
+        "  start_fire := offer.valid & in_start_ready;",
+        "  start_fire := false;",
+        "deadlock",
+    ),
+]
+
+
+def plant(text, old, new):
+    if text.count(old) != 1:
+        raise SystemExit("fault text found %d times: %r" % (text.count(old), old))
+    return text.replace(old, new)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/model/faults")
+    # One thread keeps the search breadth first, so the report is the same on every run
+    parser.add_argument("--threads", type=int, default=1)
+    args = parser.parse_args()
+
+    model = set_constants(Path(MODEL).read_text(), {})
+    missed = []
+    for name, old, new, expected in FAULTS:
+        copy = plant(model, old, new)
+        passed, states, seconds, output = build_and_run(name, copy, Path(args.build), args.threads)
+        caught = not passed and expected in output
+        print("fault %s: %s after %s states, %.0f s, %s"
+              % (name, expected,
+                 "{:,}".format(states) if states is not None else "unknown",
+                 seconds, "reported" if caught else "NOT REPORTED"))
+        if not caught:
+            errors = [line for line in output.splitlines() if "failed" in line or "rror" in line]
+            print("\n".join(errors[:5]))
+            missed.append(name)
+
+    sys.exit(1 if missed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+"""Build and run the Murphi models with rumur, one run per entry of RUNS."""
+
+import argparse
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+# Run name, model file and the constants changed for the run
+RUNS = [
+    ("fx_protocol", "model/fx_protocol.m", {}),
+    ("fx_dispatch_pipe", "model/fx_dispatch_pipe.m", {}),
+    ("fx_dispatch_pipe_keys", "model/fx_dispatch_pipe.m", {"NumContexts": 3, "NumKeys": 2}),
+]
+
+CFLAGS = ["-O2", "-mcx16"]
+
+
+def set_constants(text, constants):
+    for name, value in constants.items():
+        pattern = re.compile(r"^(\s*%s:\s*)\d+;" % re.escape(name), re.MULTILINE)
+        text, count = pattern.subn(r"\g<1>%d;" % value, text)
+        if count != 1:
+            raise SystemExit("constant %s found %d times" % (name, count))
+    return text
+
+
+def build_and_run(name, text, folder, threads):
+    """Write, generate, compile and run one model. Returns (passed, states, seconds, log)."""
+    folder.mkdir(parents=True, exist_ok=True)
+    spec = folder / (name + ".m")
+    source = folder / (name + ".c")
+    binary = folder / name
+    log = folder / (name + ".log")
+    spec.write_text(text)
+
+    # Verifier generation and build. Packed states only save memory, which
+    # these models do not need.
+    subprocess.run(["rumur", "--threads", str(threads), "--pack-state", "off",
+                    "--output", str(source), str(spec)], check=True)
+    subprocess.run(["cc", *CFLAGS, "-o", str(binary), str(source), "-lpthread"], check=True)
+
+    start = time.monotonic()
+    with open(log, "w") as out:
+        status = subprocess.run([str(binary)], stdout=out, stderr=subprocess.STDOUT).returncode
+    seconds = time.monotonic() - start
+
+    output = log.read_text()
+    match = re.search(r"(\d+) states, (\d+) rules fired", output)
+    states = int(match.group(1)) if match else None
+    passed = status == 0 and "No error found." in output and states is not None
+    return passed, states, seconds, output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/model")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--only", help="run name")
+    args = parser.parse_args()
+
+    runs = [run for run in RUNS if args.only in (None, run[0])]
+    if not runs:
+        raise SystemExit("no model run named %s" % args.only)
+
+    failed = []
+    for name, path, constants in runs:
+        text = set_constants(Path(path).read_text(), constants)
+        passed, states, seconds, output = build_and_run(name, text, Path(args.build), args.threads)
+        sizes = ", ".join("%s %d" % item for item in constants.items())
+        print("model %s%s: %s states, %.0f s wall on %d threads, %s"
+              % (name, " (%s)" % sizes if sizes else "",
+                 "{:,}".format(states) if states is not None else "unknown",
+                 seconds, args.threads, "passed" if passed else "FAILED"))
+        if not passed:
+            print("\n".join(output.splitlines()[-40:]))
+            failed.append(name)
+
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
