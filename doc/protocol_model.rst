@@ -13,15 +13,20 @@ expect the message (a latch handed to a context that is not parked on it, a
 release of a latch the context does not hold, a write into a freed node) is an
 error.
 
-The model is run with rumur, and the generated C is compiled with
-``-O2 -mcx16``::
+The model is run with rumur on two threads, and the generated C is compiled
+with ``-O2 -mcx16``::
 
-  rumur --output build/model/fx_protocol.c model/fx_protocol.m
+  rumur --threads 2 --pack-state off --output build/model/fx_protocol.c build/model/fx_protocol.m
   cc -O2 -mcx16 -o build/model/fx_protocol build/model/fx_protocol.c -lpthread
   build/model/fx_protocol
 
-``make model`` runs these steps for every model. The model needs no rumur
-options beyond the defaults.
+``make model`` runs these steps for every run of every model through
+``model/run.py``. It copies each model into the build folder with the
+constants of its run and prints the states, wall time, peak memory and result
+of each run. ``make model-NAME`` runs one of them (``make model-fx_protocol``,
+for example), and ``MODEL_THREADS`` sets the thread count. Unpacked states
+cost only memory, which these models have to spare. A run is meant to finish
+within five minutes.
 
 Size of the model
 -----------------
@@ -235,10 +240,14 @@ Results
      - States
      - Time
      - Result
-   * - ``model/fx_protocol.m`` as built
+   * - ``model/fx_protocol.m`` as built, ``make model`` on two threads
      - 5,378,875
-     - 225 s on 8 threads, shared machine (106 s on a quieter run of the
-       same state space)
+     - 456 s on a machine at a load average of about 30 on eight cores
+     - no error
+   * - the same on eight threads, by hand
+     - 5,378,875
+     - 225 s on a shared machine (106 s on a quieter run of the same state
+       space)
      - no error
    * - overwrite rule as first planned
      - 1,793,405
@@ -248,6 +257,9 @@ Results
      - 1,186,687
      - 101 s
      - NO_SPACE while the pool could hold the insert
+
+On two threads the run takes longer than the five minutes that a model may
+take, and the model has not been cut down yet.
 
 The two earlier rules are reproduced by setting ``OVERWRITE_REFIND`` or
 ``NO_SPACE_RETRY`` to ``false`` at the top of the model. The runs of the
@@ -264,46 +276,215 @@ A second model, ``model/fx_dispatch_pipe.m``, is cycle-level rather than
 message-level. It follows the dispatcher's hazard pipeline cycle by cycle:
 the compare stage with its bypass, the masked row write, the dependency and
 age matrices, the registered start offer and the two retire stages. Its
-contents, size and properties are described with the dispatcher's design. The
+contents and properties are described with the dispatcher's design. The
 start offer is registered as in the RTL. It is chosen from the state of the
 next cycle, held while the engine refuses it, and the engine's start ready is
 a free input in every cycle.
 
-``make model`` builds and runs every model with rumur's default thread count.
-For the runs below the same commands were given by hand with ``--threads 2``,
-because the machine was shared at a load average of about 90 on eight cores.
-``model/fx_protocol.m`` was not run again. The offer and the free start ready
-take the state space from 955,391 states, as the model stood before, to about
-1.5 million.
+Every rule of the model is one clock cycle with one set of inputs: an op from
+the front end or none, a result for a running context or none, the start
+ready, the retire ready and the ring that the select stage takes. The model
+checks these invariants after every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Meaning
+   * - context accounting
+     - A context in use is in a ring list or a retire stage. A free context
+       holds no hazards and is in no pipeline stage or offer.
+   * - ring queue entries distinct
+     - No context is listed twice in the ring lists.
+   * - no row bit names a free context
+     - Every row bit names an older context that holds hazards.
+   * - conflicting ops never run together
+     - No two running ops conflict.
+   * - oldest op can proceed
+     - The oldest op that holds hazards and has not started has an empty
+       row, and an offer is made.
+   * - every older conflict is recorded
+     - A waiting op has a row bit for every older conflicting op that holds
+       hazards.
+   * - offer stays startable
+     - The offer names an op that has not started and either holds hazards
+       with an empty row or is in the row write stage.
+
+Assertions in the cycle check the start (a free context, a second start, an
+older conflicting op not yet retired) and the release (a free context, an op
+without its result, an older op of the same ring). rumur also reports a
+deadlock, a state whose every cycle leads back to itself.
+
+The "oldest op can proceed" invariant asks for an offer as well as an empty
+row. The row part alone follows from the accounting and row-bit invariants,
+and rumur reports only the first invariant that fails, in the order of the
+table, so no fault could ever be reported by the row part. With the offer
+added it also checks that the next-state candidates of the offer logic are
+exact.
+
+Runs
+~~~~
+
+The model as it stood with four contexts, two keys and plain ranges for rings
+and keys explored 1,502,975 states in 4,375 s on two threads of a loaded
+machine, run by hand with ``--threads 2``. We cut it down in two ways.
+
+First, the same behaviour is reached with far less work per state. Rings and
+keys are symmetric types like the contexts, because the design only compares
+them for equality. Every distinct set of inputs is offered once: a ready
+input that the cycle does not read is held low, a tree op carries no key, and
+the select stage takes a ring whenever one can retire, as the round robin
+does. The ring is chosen by the age rank of its oldest op, so the choice
+needs no ring id. The verifier keeps its states unpacked, which costs memory
+the model does not need. With these changes four contexts and two keys came
+to 539,627 states in 244 s on two threads of the loaded machine. That run was
+made by hand with the options that ``make model`` gives, and it is too close
+to the limit.
+
+Second, the model runs twice at smaller sizes. ``make model`` generates each
+run from the same file, setting the constants at the top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Contexts
+     - Rings
+     - Keys
+     - Classes
+   * - ``fx_dispatch_pipe``
+     - 4
+     - 2
+     - 1
+     - all four
+   * - ``fx_dispatch_pipe_keys``
+     - 3
+     - 2
+     - 2
+     - all four
+
+Requests collide in both runs. With one key every point write conflicts with
+every point op, so four contexts give chains of waiters, rows with two or
+three bits and a waiter whose holders retire out of order from two rings. The
+run with two keys adds point ops that do not conflict, so two writers of
+different keys can run together while a tree op waits on both.
+
+What the cut-down runs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Four contexts with two keys. A state that needs four ops in flight and two
+  point ops of different keys among them (for example two writers of
+  different keys held while two more ops are in the compare and row write
+  stages) is in neither run.
+- A select stage that stalls while a ring can retire. The RTL loads the
+  select stage whenever a ring's oldest op has finished and the stage can
+  take it, so the model does the same. Stalls still come from the retire
+  ready through the output register.
+- The round robin pointer. Any ring that can retire may be taken, which
+  covers every arbitration order.
+- The order in which the allocator picks a free context, as explained after
+  the table of deliberate faults.
+
+The model also leaves out what its description with the dispatcher's design
+lists: one start port, no INVALID ops, no second pass, no CSNs and results
+without data.
+
+Results
+~~~~~~~
+
+The figures below are from one run of ``time make model`` on two threads,
+while the machine ran at a load average of about 30 on eight cores. The
+whole target, with the protocol model and the generation and compilation of
+every verifier, took 8 min 52 s.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - States
-     - Time
+     - Wall time
      - Result
-   * - ``model/fx_dispatch_pipe.m`` as built
-     - 1,502,975
-     - 4,375 s on two threads, 27 minutes of processor time
+   * - ``fx_dispatch_pipe``
+     - 124,689
+     - 34 s
      - no error
-   * - the same with ``BypassCompare`` set to ``false``
-     - 7,605
-     - 20 s on one thread
-     - invariant "every older conflict is recorded" fails
-   * - the same with ``MaskRowWrite`` set to ``false``
-     - 347,855
-     - 218 s on two threads
-     - invariant "no row bit names a free context" fails
+   * - ``fx_dispatch_pipe_keys``
+     - 23,906
+     - 6 s
+     - no error
 
-Without the bypass, rumur finds a trace of four ops on ring 0 with the
-engine refusing every start: a SEARCH of key 0, an INSERT of key 0 and two
-more SEARCH ops of key 0. The INSERT is compared while the first SEARCH is in
-the row write stage, which the compare does not see, so the INSERT holds
-hazards with no bit for the older SEARCH in its row. Without the row write
-mask, rumur finds a trace of seven cycles. A SEARCH of key 0 on ring 1 and
-two on ring 0 are taken, the ring 1 SEARCH finishes, and an INSERT of key 0
-follows on ring 0. The ring 1 SEARCH retires in the cycle of the INSERT's row
-write, and the unmasked write sets its bit again after the column clear, so
-the INSERT's row names a free context.
+Deliberate faults
+~~~~~~~~~~~~~~~~~
 
+Each fault below was planted in a copy of the model by ``make model-faults``,
+which changes one line of the model text in the build folder and checks that
+rumur reports the expected error. The copies have the size of the
+``fx_dispatch_pipe`` run and run on one thread, so the search is breadth
+first and the report is the same every time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Change in the copy
+     - Reported
+     - States explored
+   * - ``ring_push_lost``
+     - The ring list's count is not raised when an op is taken.
+     - invariant "context accounting"
+     - 1
+   * - ``context_taken_twice``
+     - The op is taken into the last context that holds no hazards, which
+       can be one still in the compare stage.
+     - invariant "ring queue entries distinct"
+     - 5
+   * - ``row_write_unmasked``
+     - The compare vector is written into the row without the mask.
+     - invariant "no row bit names a free context"
+     - 81,521
+   * - ``tree_read_one_sided``
+     - A new tree read does not conflict with an older point write.
+     - invariant "conflicting ops never run together"
+     - 4,360
+   * - ``candidate_misses_release``
+     - The next-state candidates ignore the column that the retire
+       handshake of this cycle clears.
+     - invariant "oldest op can proceed"
+     - 85,860
+   * - ``no_row_write_bypass``
+     - The op in the compare stage is not compared with the op in the row
+       write stage.
+     - invariant "every older conflict is recorded"
+     - 1,499
+   * - ``candidate_misses_start``
+     - The next-state candidates ignore the start of this cycle.
+     - invariant "offer stays startable"
+     - 42
+   * - ``select_before_result``
+     - The select stage takes a ring's oldest op before its result.
+     - assertion "context retired before its result"
+     - 691
+   * - ``start_never_fires``
+     - The start handshake never completes.
+     - deadlock
+     - 9,357
+
+Every fault is reported, each by the check it was planted for. The states
+are those explored when the error was found, and no run took more than 20 s.
+
+A first try at the second fault took the lowest context without hazards
+instead of the last one, and rumur found no error. Under the context symmetry
+the verifier stores each state with the free contexts sorted ahead of those
+in use, so the lowest such context is always a free one. The model therefore
+checks that a free context is taken, not how the allocator picks it.
+
+Without the bypass, rumur finds a trace of four ops on one ring with the
+engine refusing every start: a SEARCH, an INSERT of the same key and two
+more SEARCH ops. The INSERT is compared while the first SEARCH is in the row
+write stage, which the compare does not see, so the INSERT holds hazards with
+no bit for the older SEARCH in its row. Without the row write mask, rumur
+finds a trace of seven cycles. Three SEARCH ops of one key are taken on one
+ring, the first starts and finishes, and an INSERT of the key follows. The
+first SEARCH retires in the cycle of the INSERT's row write, and the unmasked
+write sets its bit again after the column clear, so the INSERT's row names a
+free context.

@@ -85,12 +85,13 @@ def main():
     missed = []
     for name, old, new, expected in FAULTS:
         copy = plant(model, old, new)
-        passed, states, seconds, output = build_and_run(name, copy, Path(args.build), args.threads)
+        passed, states, seconds, _, output = build_and_run(name, copy, Path(args.build), args.threads)
         caught = not passed and expected in output
         print("fault %s: %s after %s states, %.0f s, %s"
               % (name, expected,
                  "{:,}".format(states) if states is not None else "unknown",
-                 seconds, "reported" if caught else "NOT REPORTED"))
+                 seconds, "reported" if caught else "NOT REPORTED"),
+              flush=True)
         if not caught:
             errors = [line for line in output.splitlines() if "failed" in line or "rror" in line]
             print("\n".join(errors[:5]))

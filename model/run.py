@@ -2,6 +2,7 @@
 """Build and run the Murphi models with rumur, one run per entry of RUNS."""
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -28,7 +29,10 @@ def set_constants(text, constants):
 
 
 def build_and_run(name, text, folder, threads):
-    """Write, generate, compile and run one model. Returns (passed, states, seconds, log)."""
+    """Write, generate, compile and run one model.
+
+    Returns whether it passed, its states, wall seconds, peak memory in MB and its output.
+    """
     folder.mkdir(parents=True, exist_ok=True)
     spec = folder / (name + ".m")
     source = folder / (name + ".c")
@@ -44,14 +48,17 @@ def build_and_run(name, text, folder, threads):
 
     start = time.monotonic()
     with open(log, "w") as out:
-        status = subprocess.run([str(binary)], stdout=out, stderr=subprocess.STDOUT).returncode
+        process = subprocess.Popen([str(binary)], stdout=out, stderr=subprocess.STDOUT)
+        _, wait_status, usage = os.wait4(process.pid, 0)
     seconds = time.monotonic() - start
+    status = os.waitstatus_to_exitcode(wait_status)
+    megabytes = usage.ru_maxrss / 1024
 
     output = log.read_text()
     match = re.search(r"(\d+) states, (\d+) rules fired", output)
     states = int(match.group(1)) if match else None
     passed = status == 0 and "No error found." in output and states is not None
-    return passed, states, seconds, output
+    return passed, states, seconds, megabytes, output
 
 
 def main():
@@ -68,12 +75,14 @@ def main():
     failed = []
     for name, path, constants in runs:
         text = set_constants(Path(path).read_text(), constants)
-        passed, states, seconds, output = build_and_run(name, text, Path(args.build), args.threads)
+        passed, states, seconds, megabytes, output = build_and_run(
+            name, text, Path(args.build), args.threads)
         sizes = ", ".join("%s %d" % item for item in constants.items())
-        print("model %s%s: %s states, %.0f s wall on %d threads, %s"
+        print("model %s%s: %s states, %.0f s wall on %d threads, %.0f MB, %s"
               % (name, " (%s)" % sizes if sizes else "",
                  "{:,}".format(states) if states is not None else "unknown",
-                 seconds, args.threads, "passed" if passed else "FAILED"))
+                 seconds, args.threads, megabytes, "passed" if passed else "FAILED"),
+              flush=True)
         if not passed:
             print("\n".join(output.splitlines()[-40:]))
             failed.append(name)
