@@ -341,8 +341,8 @@ to 539,627 states in 244 s on two threads of the loaded machine. That run was
 made by hand with the options that ``make model`` gives, and it is too close
 to the limit.
 
-Second, the model runs twice at smaller sizes. ``make model`` generates each
-run from the same file, setting the constants at the top.
+Second, the model runs three times at smaller sizes. ``make model``
+generates each run from the same file, setting the constants at the top.
 
 .. list-table::
    :header-rows: 1
@@ -362,20 +362,27 @@ run from the same file, setting the constants at the top.
      - 2
      - 2
      - all four
+   * - ``fx_dispatch_pipe_points``
+     - 4
+     - 2
+     - 2
+     - point read and point write
 
-Requests collide in both runs. With one key every point write conflicts with
+Requests collide in every run. With one key every point write conflicts with
 every point op, so four contexts give chains of waiters, rows with two or
 three bits and a waiter whose holders retire out of order from two rings. The
-run with two keys adds point ops that do not conflict, so two writers of
-different keys can run together while a tree op waits on both.
+runs with two keys add point ops that do not conflict. At three contexts two
+writers of different keys can run together while a tree op waits on both,
+and at four contexts two such writers can hold hazards while two more ops
+are in the compare and row write stages.
 
 What the cut-down runs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Four contexts with two keys. A state that needs four ops in flight and two
-  point ops of different keys among them (for example two writers of
-  different keys held while two more ops are in the compare and row write
-  stages) is in neither run.
+- Four contexts with two keys and tree ops together. A state that needs four
+  ops in flight, two point ops of different keys and a tree op among them
+  (for example a tree read that waits on two writers of different keys while
+  two more ops are in the compare and row write stages) is in no run.
 - A select stage that stalls while a ring can retire. The RTL loads the
   select stage whenever a ring's oldest op has finished and the stage can
   take it, so the model does the same. Stalls still come from the retire

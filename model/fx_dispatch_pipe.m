@@ -1,11 +1,13 @@
 -- Cycle-level model of the dispatcher pipeline: hazard compare, matrix row write, release and replay
 
--- Sizes of the run. make model runs this file as it stands and once more
--- with three contexts and two keys.
+-- Sizes of the run. make model runs this file as it stands, with three
+-- contexts and two keys, and with two keys and no tree ops.
 const
   NumContexts: 4;
   NumRings: 2;
   NumKeys: 1;
+  -- Tree ops taken from the front end, 1 or 0
+  TreeOps: 1;
 
 type
   ctx_t: scalarset(NumContexts);
@@ -501,7 +503,8 @@ ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
   ruleset write: boolean; ring: ring_t do
     ruleset c: ctx_t do
       rule "tree op and result"
-        inputs_distinct(retire_ready, start_ready, rank) & free_context() & running(c)
+        TreeOps = 1 & inputs_distinct(retire_ready, start_ready, rank) & free_context()
+          & running(c)
       ==>
       begin
         tree_op(write, ring);
@@ -511,7 +514,7 @@ ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
     end;
 
     rule "tree op"
-      inputs_distinct(retire_ready, start_ready, rank) & free_context()
+      TreeOps = 1 & inputs_distinct(retire_ready, start_ready, rank) & free_context()
     ==>
     begin
       tree_op(write, ring);

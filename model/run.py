@@ -14,6 +14,7 @@ RUNS = [
     ("fx_protocol", "model/fx_protocol.m", {}),
     ("fx_dispatch_pipe", "model/fx_dispatch_pipe.m", {}),
     ("fx_dispatch_pipe_keys", "model/fx_dispatch_pipe.m", {"NumContexts": 3, "NumKeys": 2}),
+    ("fx_dispatch_pipe_points", "model/fx_dispatch_pipe.m", {"NumKeys": 2, "TreeOps": 0}),
 ]
 
 CFLAGS = ["-O2", "-mcx16"]
