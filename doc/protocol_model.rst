@@ -242,7 +242,8 @@ Results
      - Result
    * - ``model/fx_protocol.m`` as built, ``make model`` on two threads
      - 5,378,875
-     - 456 s on a machine at a load average of about 30 on eight cores
+     - 363 s on a machine at a load average of about 30 on eight cores, peak
+       memory 685 MB (456 s in an earlier run of the same target)
      - no error
    * - the same on eight threads, by hand
      - 5,378,875
@@ -259,7 +260,12 @@ Results
      - NO_SPACE while the pool could hold the insert
 
 On two threads the run takes longer than the five minutes that a model may
-take, and the model has not been cut down yet.
+take, and the model has not been cut down yet. A split of the seven start
+trees into two runs (trees 0 to 3 and 4 to 6) was tried by hand on one thread
+each. The runs explored 2,544,522 and 3,128,038 states in 542 s and 603 s,
+and the first one failed, because rumur counts a cover point that a run does
+not reach as an error and the reservation that fails at a safe node is only
+reached from the later trees.
 
 The two earlier rules are reproduced by setting ``OVERWRITE_REFIND`` or
 ``NO_SPACE_RETRY`` to ``false`` at the top of the model. The runs of the
@@ -402,7 +408,7 @@ Results
 The figures below are from one run of ``time make model`` on two threads,
 while the machine ran at a load average of about 30 on eight cores. The
 whole target, with the protocol model and the generation and compilation of
-every verifier, took 8 min 52 s.
+every verifier, took 7 min 40 s.
 
 .. list-table::
    :header-rows: 1
@@ -410,14 +416,22 @@ every verifier, took 8 min 52 s.
    * - Run
      - States
      - Wall time
+     - Peak memory
      - Result
    * - ``fx_dispatch_pipe``
      - 124,689
-     - 34 s
+     - 22 s
+     - 14 MB
      - no error
    * - ``fx_dispatch_pipe_keys``
      - 23,906
-     - 6 s
+     - 4 s
+     - 14 MB
+     - no error
+   * - ``fx_dispatch_pipe_points``
+     - 177,883
+     - 35 s
+     - 15 MB
      - no error
 
 Deliberate faults
@@ -477,7 +491,7 @@ first and the report is the same every time.
      - 9,357
 
 Every fault is reported, each by the check it was planted for. The states
-are those explored when the error was found, and no run took more than 20 s.
+are those explored when the error was found, and no run took more than 15 s.
 
 A first try at the second fault took the lowest context without hazards
 instead of the last one, and rumur found no error. Under the context symmetry
