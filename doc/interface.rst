@@ -106,7 +106,9 @@ Global registers
        1 ``FLUSH``: writing 1 starts a flush (ignored unless ``STATUS.IDLE``),
        reads 1 while the flush runs. A flush writes every dirty node back to
        the pool and spills the on-chip part of the free stack to the
-       free-list region. Reset value 0.
+       free-list region. While ``STATUS.FLUSH_BUSY`` is set the engine keeps
+       fetching descriptors but starts no command, so commands posted
+       during a flush start once it has ended. Reset value 0.
    * - 0x008
      - ``STATUS``
      - RO

@@ -60,6 +60,13 @@ them. The select stage only fires
 when the queue and the stage behind it have room, and never in a cycle where
 a fetch beat writes the pool.
 
+The select stage also stops while a flush runs (the flush busy that
+``CTRL.FLUSH`` reads), and fetching goes on. We do this because the free
+stack refuses pops until limbo is empty, and a DELETE started in the flush
+can put a node into limbo that only an INSERT's pass lets out, while that
+INSERT waits for a pop. A flush starts only while the engine is idle, so the
+queue to the dispatcher is empty when the gate closes.
+
 At the retire handshake the completion block writes the result register when
 ``result_write`` is set, builds the completion entry with the ring's phase and
 puts it in the output register with the address of the ring's ``CQ_TAIL``
@@ -281,7 +288,8 @@ bursts have an even beat count of at most 32, are 64-byte aligned and stay
 inside one 4 KiB page. A retirement that writes a result register finds that
 register owed. The pool holds at most 32 entries, at most 16 per ring and at
 most 16 shared. Each ring's reserved completion slots stay within
-``2^CQ_SIZE`` and cover its written entries.
+``2^CQ_SIZE`` and cover its written entries. No command is offered to the
+dispatcher while a flush runs.
 
 Verification
 ------------

@@ -524,6 +524,13 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        the engine may read the next leaf ahead. Six scans whose upper key is
        the last key of the third leaf must look at the fourth and complete
        MEM_ERROR, and so must six scans into the failing leaves.
+   * - ``flush_traffic``
+     - A pool with no never-used ids, ids put on the free stack by merges,
+       then four flushes whose write responses are held back 600 to 1,500
+       cycles, each followed at once by 40 DELETEs that merge leaves and 40
+       INSERTs of new keys. No completion may be written while
+       ``FLUSH_BUSY`` reads 1, every command must complete, and the trees
+       and the pool balance must hold after each round.
 
 Targets
 ~~~~~~~

@@ -85,6 +85,7 @@ module fx_frontend
   // Register block outputs
   logic                       csr_ctrl_enable;
   logic                       csr_fatal;
+  logic                       csr_flush_busy;
   logic [       NumRings-1:0] csr_ring_enable;
   logic [       NumRings-1:0] csr_ring_restart;
   logic [       NumRings-1:0] csr_sq_size_ok;
@@ -161,6 +162,7 @@ module fx_frontend
       .irq                      (irq),
       .csr_ctrl_enable          (csr_ctrl_enable),
       .csr_fatal                (csr_fatal),
+      .csr_flush_busy           (csr_flush_busy),
       .frontend_busy            (frontend_busy),
       .csr_ring_enable          (csr_ring_enable),
       .csr_ring_restart         (csr_ring_restart),
@@ -241,6 +243,7 @@ module fx_frontend
       .rst_n                  (rst_n),
       .csr_ctrl_enable        (csr_ctrl_enable),
       .csr_fatal              (csr_fatal),
+      .csr_flush_busy         (csr_flush_busy),
       .fetch_head_valid       (fetch_head_valid),
       .fetch_head_entry       (fetch_head_entry),
       .fetch_head_read_mask   (fetch_head_read_mask),

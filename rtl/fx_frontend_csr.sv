@@ -40,6 +40,7 @@ module fx_frontend_csr
     // Global control
     output logic csr_ctrl_enable,
     output logic csr_fatal,
+    output logic csr_flush_busy,
     input  logic frontend_busy,
 
     // Ring configuration
@@ -564,6 +565,7 @@ module fx_frontend_csr
   assign csr_cq_head_write = cq_head_write_q;
   assign csr_ctrl_enable = ctrl_enable_q;
   assign csr_fatal = |fatal_cause_q;
+  assign csr_flush_busy = flush_busy;
 
   // Read data
   assign read_ring_window = (s_axil_araddr[11:10] == 2'b00) && (s_axil_araddr[9:8] != 2'b00) &&

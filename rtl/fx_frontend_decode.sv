@@ -17,6 +17,7 @@ module fx_frontend_decode
 
     input logic csr_ctrl_enable,
     input logic csr_fatal,
+    input logic csr_flush_busy,
 
     // Ring heads
     input  logic [      NumRings-1:0] fetch_head_valid,
@@ -165,7 +166,11 @@ module fx_frontend_decode
         !(|(fetch_head_read_mask[ring] & owed_any[ring]));
   end
 
-  assign select_go = csr_ctrl_enable && !csr_fatal && !fetch_pool_write_busy &&
+  // No command starts while a flush runs. The free stack refuses pops until
+  // limbo is empty, so an insert started in a flush could wait on a node
+  // that a delete started in the same flush holds in limbo. The flush starts
+  // only while idle, so nothing is in the queue behind this gate.
+  assign select_go = csr_ctrl_enable && !csr_fatal && !csr_flush_busy && !fetch_pool_write_busy &&
       ((QueueCountWidth + 1)'(queue_count_q) + (QueueCountWidth + 1)'(compose_valid_q) <
        (QueueCountWidth + 1)'(QueueDepth));
   assign select_ring = round_robin(eligible, select_rr_q);

@@ -51,7 +51,8 @@ module fx_frontend_checker
   input logic [       NumRings-1:0] cq_size_ok,
   input logic                       tree_fault,
   input logic [                2:0] decode_queue_write,
-  input logic [                2:0] decode_queue_read
+  input logic [                2:0] decode_queue_read,
+  input logic                       flush_busy
 );
 
   localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
@@ -144,6 +145,10 @@ module fx_frontend_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    $onehot(decode_queue_write) && $onehot(decode_queue_read));
 
+  // Nothing goes to the dispatcher while a flush runs
+  a_flush_no_op :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_busy |-> !fe_disp_op_valid);
+
   // Pool occupancy
   logic [$clog2(DescPoolEntries + 1)-1:0] pool_total;
   logic [$clog2(DescPoolEntries + 1)-1:0] pool_shared;
@@ -225,5 +230,6 @@ bind fx_frontend fx_frontend_checker u_checker (
   .cq_size_ok          (csr_cq_size_ok),
   .tree_fault          (u_csr.tree_fault_q),
   .decode_queue_write  (u_decode.queue_write_q),
-  .decode_queue_read   (u_decode.queue_read_q)
+  .decode_queue_read   (u_decode.queue_read_q),
+  .flush_busy          (csr_flush_busy)
 );

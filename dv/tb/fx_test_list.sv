@@ -54,6 +54,7 @@ class fx_tests;
       "set_error": begin fx_test_set_error t = new(env); test = t; end
       "prefetch_error": begin fx_test_prefetch_error t = new(env); test = t; end
       "set_error_build": begin fx_test_set_error_build t = new(env); test = t; end
+      "flush_traffic": begin fx_test_flush_traffic t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
