@@ -265,8 +265,11 @@ Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 * n``.
      - RW
      - Bit 0 ``ENABLE``. A 0 to 1 transition sets ``SQ_HEAD``, ``SQ_TAIL``,
        ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1 and clears the ring's
-       fetch error. Base and size registers must be written only while the
-       ring is disabled and ``RING_STATUS.ACTIVE`` is 0.
+       fetch error. Descriptors of a fetch still outstanding at the
+       transition are discarded as they arrive, and the ring fetches again
+       from slot 0 only after all of them have arrived. Base and size
+       registers must be written only while the ring is disabled and
+       ``RING_STATUS.ACTIVE`` is 0.
    * - 0x2C
      - ``RING_STATUS``
      - RO

@@ -182,7 +182,13 @@ transition of its enable and after the discarded beats have all arrived.
 A 0 to 1 transition of ``RING_CTRL.ENABLE`` clears ``SQ_TAIL`` and
 ``CQ_HEAD`` at the write and, one cycle later, the fetch pointer, ``SQ_HEAD``,
 ``CQ_TAIL``, the phase (to 1), the fetch error and the ring's four result
-registers. ``RING_CTRL.ENABLE`` gates only fetching. Descriptors already
+registers. That restart pulse also treats every fetch of the ring issued
+before it as an error does, without setting ``FETCH_ERROR``: its taken
+entries are freed, its reservations dropped, and its beats, including one
+in the cycle of the pulse, are discarded until all have arrived. Only then
+does the ring fetch again, from slot 0. Without this, late beats of the old
+ring would be committed as the first slots of the restarted ring, which are
+then fetched again, and two commands would complete twice. ``RING_CTRL.ENABLE`` gates only fetching. Descriptors already
 fetched still decode and complete, so ``RING_STATUS.ACTIVE`` falls once a
 disabled ring has drained. ``CTRL.ENABLE`` gates fetching and decode for all
 rings.
@@ -289,7 +295,8 @@ inside one 4 KiB page. A retirement that writes a result register finds that
 register owed. The pool holds at most 32 entries, at most 16 per ring and at
 most 16 shared. Each ring's reserved completion slots stay within
 ``2^CQ_SIZE`` and cover its written entries. No command is offered to the
-dispatcher while a flush runs.
+dispatcher while a flush runs, and a restart of a ring that is still owed
+beats leaves it dropping them.
 
 Verification
 ------------
@@ -319,6 +326,8 @@ later keys from them. Each seed runs these parts in order:
   or equal to an input, with a tree fault pulse in about one cycle in 500
   and ``TREE_FAULT`` checked afterwards
 - a fetch error on one ring while another keeps running, then re-enable
+- a restart of one ring while a fetch of six descriptors is outstanding,
+  then five new descriptors that must each complete once
 - interrupt status against the responses sent, and the ``irq`` level
 - a fatal cause, after which no fetch or command may appear
 

@@ -531,6 +531,12 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        INSERTs of new keys. No completion may be written while
        ``FLUSH_BUSY`` reads 1, every command must complete, and the trees
        and the pool balance must hold after each round.
+   * - ``ring_reenable``
+     - Three rounds of two SEARCHes on ring 0 whose descriptor fetch is held
+       400 cycles, a disable and enable of the ring 200 cycles in, and two
+       to four new lookups posted from slot 0. Exactly the new commands must
+       complete, each once, with ``SQ_HEAD`` and ``CQ_TAIL`` at their count
+       and no fetch error.
 
 Targets
 ~~~~~~~

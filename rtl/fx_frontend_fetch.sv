@@ -124,6 +124,9 @@ module fx_frontend_fetch
   // Pop
   logic          [     EntryWidth-1:0] pop_entry;
 
+  // Entries given back by an error or a restart
+  logic          [DescPoolEntries-1:0] release_mask;
+
   function automatic logic [RingIdWidth-1:0] round_robin(input logic [NumRings-1:0] request,
                                                          input logic [RingIdWidth-1:0] start);
     round_robin = start;
@@ -144,12 +147,13 @@ module fx_frontend_fetch
     minimum = (left < right) ? left : right;
   endfunction
 
-  // Incoming beats
-  assign beat_desc   = fx_desc_t'({mem_fe_fetch_beat.data, mem_fe_fetch_beat.data});
-  assign beat_ring   = mem_fe_fetch_beat.ring;
-  assign beat_take   = mem_fe_fetch_beat_valid && !drop_q[beat_ring];
-  assign beat_error  = beat_take && mem_fe_fetch_beat.error;
-  assign beat_first  = beat_take && !mem_fe_fetch_beat.error && !beat_second_q[beat_ring];
+  // Incoming beats. A beat in the cycle of its ring's restart belongs to a
+  // fetch issued before it and is dropped like every later beat of that fetch.
+  assign beat_desc = fx_desc_t'({mem_fe_fetch_beat.data, mem_fe_fetch_beat.data});
+  assign beat_ring = mem_fe_fetch_beat.ring;
+  assign beat_take = mem_fe_fetch_beat_valid && !drop_q[beat_ring] && !csr_ring_restart[beat_ring];
+  assign beat_error = beat_take && mem_fe_fetch_beat.error;
+  assign beat_first = beat_take && !mem_fe_fetch_beat.error && !beat_second_q[beat_ring];
   assign beat_second = beat_take && !mem_fe_fetch_beat.error && beat_second_q[beat_ring];
   assign beat_commit = beat_second && mem_fe_fetch_beat.last;
 
@@ -174,14 +178,22 @@ module fx_frontend_fetch
 
   assign pop_entry = head_entry_q[decode_pop_ring];
 
+  always_comb begin
+    release_mask = beat_error ? uncommitted_q[beat_ring] : '0;
+    for (int ring = 0; ring < NumRings; ring++) begin
+      if (csr_ring_restart[ring]) begin
+        release_mask = release_mask | uncommitted_q[ring];
+      end
+    end
+  end
+
   // Free map
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_q <= '1;
-    end else if (beat_first || beat_error || decode_pop_valid) begin
+    end else if (beat_first || (|release_mask) || decode_pop_valid) begin
       free_q <= (free_q & ~((beat_first ? DescPoolEntries'(1) : '0) << free_entry)) |
-          (decode_pop_valid ? (DescPoolEntries'(1) << pop_entry) : '0) |
-          (beat_error ? uncommitted_q[beat_ring] : '0);
+          (decode_pop_valid ? (DescPoolEntries'(1) << pop_entry) : '0) | release_mask;
     end
   end
 
@@ -307,6 +319,8 @@ module fx_frontend_fetch
   // Per-ring state
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring
     logic                       issue_here;
+    logic                       restart_here;
+    logic                       abandon_here;
     logic                       pop_here;
     logic                       beat_here;
     logic                       error_here;
@@ -319,6 +333,8 @@ module fx_frontend_fetch
     logic [ BeatCountWidth-1:0] beats_next;
 
     assign issue_here = issue_fire && (issue_ring == RingIdWidth'(ring));
+    assign restart_here = csr_ring_restart[ring];
+    assign abandon_here = error_here || restart_here;
     assign pop_here = decode_pop_valid && (decode_pop_ring == RingIdWidth'(ring));
     assign beat_here = mem_fe_fetch_beat_valid && (beat_ring == RingIdWidth'(ring));
     assign error_here = beat_error && (beat_ring == RingIdWidth'(ring));
@@ -361,13 +377,14 @@ module fx_frontend_fetch
       end
     end
 
-    // After an error, every beat still owed to this ring is dropped.
+    // After an error or a restart, every beat still owed to this ring is
+    // dropped, and the ring issues again only once they have all arrived.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         drop_q[ring] <= 1'b0;
         beats_pending_q[ring] <= '0;
-      end else if (issue_here || beat_here) begin
-        drop_q[ring] <= (drop_q[ring] || error_here) && (beats_next != '0);
+      end else if (issue_here || beat_here || restart_here) begin
+        drop_q[ring] <= (drop_q[ring] || abandon_here) && (beats_next != '0);
         beats_pending_q[ring] <= beats_next;
       end
     end
@@ -377,7 +394,7 @@ module fx_frontend_fetch
       if (!rst_n) begin
         count_q[ring] <= '0;
         outstanding_q[ring] <= '0;
-      end else if (error_here) begin
+      end else if (abandon_here) begin
         count_q[ring] <= count_q[ring] - outstanding_q[ring] - EntryCountWidth'(pop_here);
         outstanding_q[ring] <= '0;
       end else if (issue_here || pop_here || commit_here) begin
@@ -393,7 +410,7 @@ module fx_frontend_fetch
       if (!rst_n) begin
         beat_second_q[ring]   <= 1'b0;
         current_entry_q[ring] <= '0;
-      end else if (first_here || second_here || error_here) begin
+      end else if (first_here || second_here || abandon_here) begin
         beat_second_q[ring] <= first_here;
         if (first_here) begin
           current_entry_q[ring] <= free_entry;
@@ -404,8 +421,8 @@ module fx_frontend_fetch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         uncommitted_q[ring] <= '0;
-      end else if (first_here || commit_here || error_here) begin
-        uncommitted_q[ring] <= (commit_here || error_here) ? '0 :
+      end else if (first_here || commit_here || abandon_here) begin
+        uncommitted_q[ring] <= (commit_here || abandon_here) ? '0 :
             (uncommitted_q[ring] | (DescPoolEntries'(1) << free_entry));
       end
     end
@@ -432,7 +449,7 @@ module fx_frontend_fetch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_write_q[ring] <= '0;
-      end else if (error_here) begin
+      end else if (abandon_here) begin
         queue_write_q[ring] <= queue_commit_q[ring];
       end else if (second_here) begin
         queue_write_q[ring] <= queue_write_q[ring] + QueuePtrWidth'(1);

@@ -4,7 +4,8 @@ module fx_frontend_checker
 #(
   localparam int unsigned EntryCountWidth = $clog2(DescPerRingMax + 1),
   localparam int unsigned OwedWidth = CtxIdWidth + 2,
-  localparam int unsigned SlotWidth = RingSizeLog2Max + 1
+  localparam int unsigned SlotWidth = RingSizeLog2Max + 1,
+  localparam int unsigned BeatCountWidth = $clog2(DescPerRingMax * BeatsPerDesc + 1)
 ) (
   input logic clk,
   input logic rst_n,
@@ -52,7 +53,10 @@ module fx_frontend_checker
   input logic                       tree_fault,
   input logic [                2:0] decode_queue_write,
   input logic [                2:0] decode_queue_read,
-  input logic                       flush_busy
+  input logic                       flush_busy,
+  input logic [       NumRings-1:0] ring_restart,
+  input logic [       NumRings-1:0] fetch_drop,
+  input logic [ BeatCountWidth-1:0] beats_pending [NumRings]
 );
 
   localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
@@ -186,6 +190,11 @@ module fx_frontend_checker
                      cq_size_ok[ring] |-> cq_used[ring] <= capacity);
     a_cq_written :
     assert property (@(posedge clk) disable iff (!rst_n) cq_written[ring] <= cq_used[ring]);
+
+    // Beats owed at a restart are dropped
+    a_restart_drop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ring_restart[ring] |=> fetch_drop[ring] || (beats_pending[ring] == '0));
   end
 
 endmodule
@@ -231,5 +240,8 @@ bind fx_frontend fx_frontend_checker u_checker (
   .tree_fault          (u_csr.tree_fault_q),
   .decode_queue_write  (u_decode.queue_write_q),
   .decode_queue_read   (u_decode.queue_read_q),
-  .flush_busy          (csr_flush_busy)
+  .flush_busy          (csr_flush_busy),
+  .ring_restart        (csr_ring_restart),
+  .fetch_drop          (u_fetch.drop_q),
+  .beats_pending       (u_fetch.beats_pending_q)
 );

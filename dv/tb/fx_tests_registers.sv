@@ -81,3 +81,75 @@ class fx_test_flush_traffic extends fx_update_test;
     min_commands = pushed;
   endtask
 endclass
+
+// A ring disabled and enabled again while a descriptor fetch of it is
+// outstanding. The late beats belong to the old ring and must be dropped,
+// so that the commands posted after the restart complete exactly once.
+class fx_test_ring_reenable extends fx_update_test;
+  function new(fx_env env);
+    super.new(env);
+    min_commands = 6;
+  endfunction
+
+  // Restart without touching base or size, which the ring keeps
+  task restart(fx_ring_agent agent);
+    agent.configuring = 1;
+    agent.posted.delete();
+    agent.posted_count = 0;
+    agent.consumed = 0;
+    agent.released = 0;
+    agent.written = 0;
+    env.mem.clear_range(agent.cq_base, 32 * agent.cq_entries());
+    env.mem.cpl_writes[agent.ring].delete();
+    env.drv.write(fx_regs::ring(agent.ring, fx_regs::RingCtrl), 0);
+    env.drv.write(fx_regs::ring(agent.ring, fx_regs::RingCtrl), 1);
+    env.sb.reset_ring(agent.ring);
+    agent.configuring = 0;
+  endtask
+
+  task body();
+    fx_ring_agent agent = env.agents[0];
+    bit [31:0] data;
+    env.builder.root_children_max = 3;
+    env.build(5, 3);
+    env.hand_in_built();
+    agent.sq_log = 3;
+    agent.cq_log = 3;
+    env.enable_rings(8'h01);
+
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned fetches;
+      int unsigned fresh = 2 + round;
+
+      // Descriptors whose fetch is still on its way at the restart
+      env.mem.read_latency = 400;
+      env.mem.read_jitter = 0;
+      fetches = env.mem.fetch_reads;
+      agent.push(env.lookup(5, OpSearch));
+      agent.push(env.lookup(5, OpSearch));
+      env.cycles(200);
+      if (env.mem.fetch_reads == fetches) $fatal(1, "round %0d: no fetch issued before the restart", round);
+      env.expect_reg(fx_regs::ring(0, fx_regs::RingStatus), 2, 3, "ring 0 ACTIVE before the restart");
+      env.expect_reg(fx_regs::ring(0, fx_regs::SqHead), 0, '1, "SQ_HEAD before the restart");
+      restart(agent);
+      env.mem.read_latency = 4;
+      env.mem.read_jitter = 3;
+
+      // The old fetch's slots are posted again with other commands
+      for (int i = 0; i < fresh; i++) agent.push(env.lookup(5));
+      env.wait_agents(20000);
+      env.wait_idle();
+      env.cycles(100);
+      if (agent.written != fresh)
+        fx_report::error($sformatf("round %0d: %0d completions written after the restart, %0d posted", round,
+                                   agent.written, fresh));
+      env.expect_reg(fx_regs::ring(0, fx_regs::SqHead), fresh, '1, "SQ_HEAD after the restart");
+      env.expect_reg(fx_regs::ring(0, fx_regs::CqTail), fresh, '1, "CQ_TAIL after the restart");
+      env.expect_reg(fx_regs::ring(0, fx_regs::RingStatus), 0, 3, "ring 0 at rest");
+      env.read_reg(fx_regs::IntStatus, data);
+      if (data[8]) fx_report::error("fetch error interrupt after a restart");
+      env.sb.replay();
+      restart(agent);
+    end
+  endtask
+endclass

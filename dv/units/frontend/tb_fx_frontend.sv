@@ -677,6 +677,39 @@ module tb_fx_frontend;
     check_rings();
   endtask
 
+  // A restart while a fetch of the ring is outstanding. The late beats are
+  // dropped, so the model expects only the descriptors posted after it.
+  task automatic restart_test();
+    int ring = $urandom_range(NumRings - 1, 0);
+    bit [47:0] sq_base = 48'h0006_6000_0000 + 48'(ring * 64);
+    bit [47:0] cq_base = 48'h0006_9000_0000;
+    int unsigned requests;
+    int unsigned start;
+    memory.latency_min = 300;
+    memory.latency_max = 300;
+    memory.fetch_ready_pct = 100;
+    software.configure(ring, 4, 3, sq_base, cq_base);
+    requests = memory.fetch_requests[ring];
+    software.post(ring, 6);
+    start = vif.cycle;
+    while (memory.fetch_requests[ring] == requests && vif.cycle - start < 1000) idle_cycles(1);
+    idle_cycles(20);
+    if (memory.beats[ring].size() == 0) fail("no beats owed at the restart");
+    lite.expect_read(ring_reg(ring, RingStatus), 2, "RING_STATUS active before the restart");
+    lite.write(ring_reg(ring, RingCtrl), 0);
+    for (int slot = 0; slot < 8; slot++) memory.mem[cq_base+48'(32*slot)] = '0;
+    model.restart(ring);
+    software.consumed[ring] = 0;
+    lite.write(ring_reg(ring, RingCtrl), 1);
+    memory.latency_min = 5;
+    memory.latency_max = 40;
+    memory.fetch_ready_pct = 80;
+    software.post(ring, 5);
+    drain();
+    if (model.cpl_written[ring] != 5) fail($sformatf("%0d completions after the restart, 5 posted", model.cpl_written[ring]));
+    check_rings();
+  endtask
+
   // A fatal cause halts fetch and decode
   task automatic fatal_test();
     int unsigned fetches;
@@ -716,6 +749,7 @@ module tb_fx_frontend;
     blocked_rings_test();
     traffic_test(min_ops);
     fetch_error_test();
+    restart_test();
     check_interrupts();
     fatal_test();
 
