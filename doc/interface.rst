@@ -142,15 +142,20 @@ Global registers
      - ``POOL_BASE_LO``
      - RW
      - Bits 31:9 of the node pool base address. Bits 8:0 read as zero.
+       Writes are taken only while ``STATUS.IDLE``, otherwise they set
+       ``REG_REJECT``.
    * - 0x024
      - ``POOL_BASE_HI``
      - RW
      - Bits 47:32 of the node pool base address in bits 15:0.
+       Writes are taken only while ``STATUS.IDLE``, otherwise they set
+       ``REG_REJECT``.
    * - 0x028
      - ``POOL_SIZE``
      - RW
      - Number of nodes in the pool, at most 2^26. Node ``i`` lives at
-       ``POOL_BASE + 512 * i``.
+       ``POOL_BASE + 512 * i``. Writes are taken only while ``STATUS.IDLE``,
+       otherwise they set ``REG_REJECT``.
    * - 0x02C
      - ``BUMP``
      - RW
@@ -175,10 +180,13 @@ Global registers
      - ``FREE_LIST_BASE_LO``
      - RW
      - Bits 31:7 of the free-list region base. Bits 6:0 read as zero.
+       Writes are taken only while ``STATUS.IDLE``, otherwise they set
+       ``REG_REJECT``.
    * - 0x040
      - ``FREE_LIST_BASE_HI``
      - RW
-     - Bits 47:32 in bits 15:0.
+     - Bits 47:32 in bits 15:0. Writes are taken only while ``STATUS.IDLE``,
+       otherwise they set ``REG_REJECT``.
    * - 0x060
      - ``TREE_SEL``
      - RW

@@ -221,6 +221,12 @@ left open there and are fixed as follows:
      - Bits 11:0 are stored and used modulo the ring size.
    * - ``POOL_SIZE``
      - All 32 bits are stored.
+   * - ``POOL_BASE_LO``, ``POOL_BASE_HI``, ``POOL_SIZE``,
+       ``FREE_LIST_BASE_LO``, ``FREE_LIST_BASE_HI``
+     - Taken only while idle, like ``BUMP``, ``STACK_DEPTH`` and
+       ``TREE_CMD``. A write with any byte strobed while busy sets
+       ``REG_REJECT``. The memory unit reads the pool base at every request
+       and a changed ``POOL_SIZE`` stops its reservations for two cycles.
    * - ``TREE_SEL``
      - Bits 5:0.
    * - ``TREE_ROOT``, ``TREE_INFO`` staging
@@ -295,8 +301,9 @@ inside one 4 KiB page. A retirement that writes a result register finds that
 register owed. The pool holds at most 32 entries, at most 16 per ring and at
 most 16 shared. Each ring's reserved completion slots stay within
 ``2^CQ_SIZE`` and cover its written entries. No command is offered to the
-dispatcher while a flush runs, and a restart of a ring that is still owed
-beats leaves it dropping them.
+dispatcher while a flush runs, the pool configuration does not change in a
+cycle after one where the engine was busy, and a restart of a ring that is
+still owed beats leaves it dropping them.
 
 Verification
 ------------
@@ -313,7 +320,8 @@ later keys from them. Each seed runs these parts in order:
 - reset, with an access offered during reset and taken in the first cycle
   after release
 - the register map, byte strobes, unmapped offsets, tree registers, bump,
-  flush and ``REG_REJECT``
+  flush and ``REG_REJECT``, with each pool and free-list register written
+  while busy and kept
 - ``TREE_FAULT`` set, sticky, cleared by a write of 1, left alone by a clear
   of ``REG_REJECT`` and the reverse, and a pulse one cycle before, in and one
   cycle after the cycle of its clear

@@ -8,7 +8,8 @@ array. Software is played by one ring agent per ring, which writes
 descriptors into ring memory, rings the doorbell, picks up completions by
 their phase bit and hands completion slots back through ``CQ_HEAD``. Trees are
 written into the node pool by a tree builder and handed in through the tree
-table registers while the engine is idle. Expected results come only from a
+table registers while the engine is idle, and the pool and free-list
+registers are written only then as well. Expected results come only from a
 transaction-level reference model, so no value is taken from the design.
 
 The testbench is written in plain SystemVerilog classes (no UVM) and lives in
@@ -537,6 +538,13 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        to four new lookups posted from slot 0. Exactly the new commands must
        complete, each once, with ``SQ_HEAD`` and ``CQ_TAIL`` at their count
        and no fetch error.
+   * - ``pool_write_busy``
+     - With a node read held for 3,000 cycles, writes of the five pool and
+       free-list registers must set ``REG_REJECT`` and change nothing. Then
+       ten rounds of set operations, INSERTs and lookups while ``POOL_SIZE``
+       is written again and again. Each write must be either rejected with
+       the old value kept or taken, at least one must be rejected, and no
+       command may complete NO_SPACE.
 
 Targets
 ~~~~~~~

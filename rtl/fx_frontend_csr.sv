@@ -276,6 +276,7 @@ module fx_frontend_csr
   logic write_stack;
   logic write_tree_cmd;
   logic write_flush;
+  logic write_pool;
   logic reject_set;
   logic reject_clear;
 
@@ -285,7 +286,11 @@ module fx_frontend_csr
       s_axil_wdata[0];
   assign write_flush = write_global && (s_axil_awaddr == AddrCtrl) && s_axil_wstrb[0] &&
       s_axil_wdata[1];
-  assign reject_set = (write_bump || write_stack || write_tree_cmd) && !engine_idle;
+  assign write_pool = write_global && (|s_axil_wstrb) &&
+      ((s_axil_awaddr == AddrPoolBaseLo) || (s_axil_awaddr == AddrPoolBaseHi) ||
+       (s_axil_awaddr == AddrPoolSize) || (s_axil_awaddr == AddrFreeListBaseLo) ||
+       (s_axil_awaddr == AddrFreeListBaseHi));
+  assign reject_set = (write_bump || write_stack || write_tree_cmd || write_pool) && !engine_idle;
   assign reject_clear = write_global && (s_axil_awaddr == AddrStatus) && s_axil_wstrb[0] &&
       s_axil_wdata[3];
 
@@ -379,7 +384,8 @@ module fx_frontend_csr
 
   assign irq = |(int_status_q & int_enable_q);
 
-  // Pool and free-list configuration
+  // Pool and free-list configuration. The memory unit reads these at every
+  // request, so a write is taken only while the engine is idle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_base_lo_q <= '0;
@@ -387,7 +393,7 @@ module fx_frontend_csr
       pool_size_q <= '0;
       free_list_lo_q <= '0;
       free_list_hi_q <= '0;
-    end else if (write_global) begin
+    end else if (write_pool && engine_idle) begin
       unique case (s_axil_awaddr)
         AddrPoolBaseLo: begin
           pool_base_lo_q <= (pool_base_lo_q & ~write_mask[31:9]) | (s_axil_wdata[31:9] & write_mask[31:9]);

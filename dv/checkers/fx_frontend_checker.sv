@@ -53,7 +53,9 @@ module fx_frontend_checker
   input logic                       tree_fault,
   input logic [                2:0] decode_queue_write,
   input logic [                2:0] decode_queue_read,
+  input logic                       engine_idle,
   input logic                       flush_busy,
+  input fx_cfg_t                    cfg,
   input logic [       NumRings-1:0] ring_restart,
   input logic [       NumRings-1:0] fetch_drop,
   input logic [ BeatCountWidth-1:0] beats_pending [NumRings]
@@ -153,6 +155,10 @@ module fx_frontend_checker
   a_flush_no_op :
   assert property (@(posedge clk) disable iff (!rst_n) flush_busy |-> !fe_disp_op_valid);
 
+  // Pool configuration changes only while idle
+  a_cfg_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !engine_idle |=> $stable(cfg));
+
   // Pool occupancy
   logic [$clog2(DescPoolEntries + 1)-1:0] pool_total;
   logic [$clog2(DescPoolEntries + 1)-1:0] pool_shared;
@@ -240,7 +246,9 @@ bind fx_frontend fx_frontend_checker u_checker (
   .tree_fault          (u_csr.tree_fault_q),
   .decode_queue_write  (u_decode.queue_write_q),
   .decode_queue_read   (u_decode.queue_read_q),
+  .engine_idle         (u_csr.engine_idle),
   .flush_busy          (csr_flush_busy),
+  .cfg                 (fe_cfg),
   .ring_restart        (csr_ring_restart),
   .fetch_drop          (u_fetch.drop_q),
   .beats_pending       (u_fetch.beats_pending_q)

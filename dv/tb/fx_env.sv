@@ -71,21 +71,28 @@ class fx_env;
     configure();
   endtask
 
-  // Global registers that software sets once
+  // Global registers that software sets once. The pool and free-list
+  // registers take writes only while the engine is idle.
   task configure();
+    wait_idle();
     drv.write(fx_regs::PoolBaseLo, fx_layout::PoolBase[31:0]);
     drv.write(fx_regs::PoolBaseHi, fx_layout::PoolBase[47:32]);
     drv.write(fx_regs::PoolSize, pool_size);
     drv.write(fx_regs::FreeListBaseLo, fx_layout::FreeListBase[31:0]);
     drv.write(fx_regs::FreeListBaseHi, fx_layout::FreeListBase[47:32]);
     drv.write(fx_regs::IntEnable, int_enable);
+    expect_reg(fx_regs::PoolBaseLo, fx_layout::PoolBase[31:0], 32'hffff_fe00, "POOL_BASE_LO configured");
+    expect_reg(fx_regs::PoolSize, pool_size, '1, "POOL_SIZE configured");
+    expect_reg(fx_regs::FreeListBaseLo, fx_layout::FreeListBase[31:0], 32'hffff_ff80, "FREE_LIST_BASE_LO configured");
   endtask
 
   task set_pool_size(longint unsigned nodes);
     pool_size = nodes;
     mem.pool_nodes = nodes;
     tree_check.pool_nodes = nodes;
+    wait_idle();
     drv.write(fx_regs::PoolSize, nodes);
+    expect_reg(fx_regs::PoolSize, nodes, '1, "POOL_SIZE taken while idle");
   endtask
 
   function void use_tree(int unsigned tree);

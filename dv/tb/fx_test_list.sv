@@ -56,6 +56,7 @@ class fx_tests;
       "set_error_build": begin fx_test_set_error_build t = new(env); test = t; end
       "flush_traffic": begin fx_test_flush_traffic t = new(env); test = t; end
       "ring_reenable": begin fx_test_ring_reenable t = new(env); test = t; end
+      "pool_write_busy": begin fx_test_pool_write_busy t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();

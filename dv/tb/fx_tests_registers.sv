@@ -153,3 +153,106 @@ class fx_test_ring_reenable extends fx_update_test;
     end
   endtask
 endclass
+
+// Pool and free-list registers written while commands run. A write that
+// arrives while the engine is busy sets REG_REJECT and changes nothing, so
+// no command sees a changed pool and none completes NO_SPACE.
+class fx_test_pool_write_busy extends fx_update_test;
+  function new(fx_env env);
+    super.new(env);
+    min_commands = 600;
+  endfunction
+
+  // One write, then the register must hold the new value or, if rejected, the old one
+  task write_checked(bit [11:0] addr, bit [31:0] value, bit [31:0] mask, string name,
+                     ref longint unsigned rejected, ref longint unsigned taken);
+    bit [31:0] old_value, status;
+    env.read_reg(addr, old_value);
+    env.drv.write(addr, value);
+    env.read_reg(fx_regs::Status, status);
+    if (status[3]) begin
+      rejected++;
+      env.expect_reg(addr, old_value, mask, $sformatf("%s kept after a rejected write", name));
+      env.drv.write(fx_regs::Status, 32'h8);
+    end else begin
+      taken++;
+      env.expect_reg(addr, value, mask, $sformatf("%s after a write that was taken", name));
+    end
+  endtask
+
+  task body();
+    int unsigned trees[$] = '{1, 2};
+    int unsigned pushed = 0;
+    longint unsigned rejected = 0;
+    longint unsigned taken = 0;
+    bit [31:0] data;
+    env.builder.root_children_max = 3;
+    env.build(1, 2);
+    env.build(2, 2);
+    env.hand_in_built();
+    env.enable_rings();
+
+    // Each register rejected while a slow node read holds a command in flight
+    env.mem.read_latency = 3000;
+    env.mem.read_jitter = 0;
+    traffic(2, 8'h01, trees);
+    env.cycles(200);
+    env.expect_reg(fx_regs::Status, 0, 32'h9, "STATUS busy, no reject yet");
+    begin
+      bit [11:0] addrs[5] = '{fx_regs::PoolBaseLo, fx_regs::PoolBaseHi, fx_regs::PoolSize,
+                               fx_regs::FreeListBaseLo, fx_regs::FreeListBaseHi};
+      bit [31:0] masks[5] = '{32'hffff_fe00, 32'h0000_ffff, '1, 32'hffff_ff80, 32'h0000_ffff};
+      string names[5] = '{"POOL_BASE_LO", "POOL_BASE_HI", "POOL_SIZE", "FREE_LIST_BASE_LO",
+                          "FREE_LIST_BASE_HI"};
+      foreach (addrs[i]) begin
+        env.read_reg(addrs[i], data);
+        env.drv.write(addrs[i], ~data);
+        env.expect_reg(fx_regs::Status, 32'h8, 32'h9, $sformatf("REG_REJECT after a %s write while busy", names[i]));
+        env.expect_reg(addrs[i], data, masks[i], $sformatf("%s kept", names[i]));
+        env.drv.write(fx_regs::Status, 32'h8);
+        env.expect_reg(fx_regs::Status, 0, 32'h8, "REG_REJECT cleared");
+      end
+    end
+    env.mem.read_latency = 4;
+    env.mem.read_jitter = 3;
+    settle();
+
+    // POOL_SIZE moved between two values far above need while set operations and inserts run
+    for (int round = 0; round < 10; round++) begin
+      bit done = 0;
+      for (int i = 0; i < 60; i++) begin
+        int unsigned pick = $urandom_range(9);
+        if (pick < 3) post_any(set_cmd(OpUnion, 1, 2, 30 + $urandom_range(20)));
+        else if (pick < 8) post_any(insert_new($urandom_range(2, 1)));
+        else post_any(env.lookup($urandom_range(2, 1)));
+        pushed++;
+      end
+      fork
+        begin
+          env.wait_agents();
+          done = 1;
+        end
+        while (!done) begin
+          write_checked(fx_regs::PoolSize, fx_layout::PoolNodes - 1 - $urandom_range(1), '1, "POOL_SIZE",
+                        rejected, taken);
+          env.cycles($urandom_range(6));
+        end
+      join
+      env.set_pool_size(fx_layout::PoolNodes);
+      settle();
+
+      // Outputs emptied for the next round
+      for (int t = 30; t <= 50; t++)
+        foreach (env.key_list[t][k]) begin
+          post_any(cmd(OpDelete, t, env.key_list[t][k]));
+          pushed++;
+        end
+      settle();
+    end
+    $display("POOL_SIZE writes under traffic: %0d rejected, %0d taken", rejected, taken);
+    if (rejected == 0) fx_report::error("no POOL_SIZE write arrived while the engine was busy");
+    if (env.sb.status_count[StatusNoSpace] != 0)
+      fx_report::error($sformatf("%0d commands completed NO_SPACE", env.sb.status_count[StatusNoSpace]));
+    min_commands = pushed;
+  endtask
+endclass

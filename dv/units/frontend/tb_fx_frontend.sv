@@ -328,6 +328,37 @@ module tb_fx_frontend;
     idle_cycles(2);
     if (tree_writes != 1 || bump_writes != 1 || flush_starts != 1) fail("write taken while busy");
     lite.expect_read(RegStatus, 32'h8, "REG_REJECT");
+    lite.write(RegStatus, 32'h8);
+
+    // Pool and free-list registers keep their values when written while busy
+    begin
+      bit [11:0] pool_regs[5] = '{
+          RegPoolBaseLo,
+          RegPoolBaseHi,
+          RegPoolSize,
+          RegFreeListBaseLo,
+          RegFreeListBaseHi
+      };
+      bit [31:0] pool_values[5] = '{
+          32'hffaa_fe00,
+          32'h0000_abcd,
+          32'h0400_0000,
+          32'h1234_5680,
+          32'h0000_0042
+      };
+      foreach (pool_regs[i]) begin
+        lite.write(pool_regs[i], 32'h0000_0200);
+        lite.expect_read(RegStatus, 32'h8, "REG_REJECT after a pool register write");
+        lite.expect_read(pool_regs[i], pool_values[i], "pool register kept while busy");
+        lite.write(RegStatus, 32'h8);
+      end
+      if (vif.fe_cfg.pool_base !== 48'habcd_ffaa_fe00 || vif.fe_cfg.pool_size !== 32'h0400_0000 ||
+          vif.fe_cfg.free_list_base !== 48'h0042_1234_5680) begin
+        fail($sformatf("fe_cfg changed by writes while busy: %h", vif.fe_cfg));
+      end
+    end
+    lite.write(RegTreeCmd, 32'h1);
+    lite.expect_read(RegStatus, 32'h8, "REG_REJECT");
     dispatcher.force_busy = 0;
     idle_cycles(2);
     lite.expect_read(RegStatus, 32'h9, "REG_REJECT sticky");
