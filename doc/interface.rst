@@ -275,9 +275,13 @@ Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 * n``.
        ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1 and clears the ring's
        fetch error. Descriptors of a fetch still outstanding at the
        transition are discarded as they arrive, and the ring fetches again
-       from slot 0 only after all of them have arrived. Base and size
-       registers must be written only while the ring is disabled and
-       ``RING_STATUS.ACTIVE`` is 0.
+       from slot 0 only after all of them have arrived. Commands fetched
+       before the transition are not discarded, and their completions would
+       be written into the restarted completion ring. A ring must therefore
+       not be enabled again while commands fetched from it are in flight,
+       and software that cannot tell waits for ``RING_STATUS.ACTIVE`` to
+       read 0. Base and size registers must be written only while the ring
+       is disabled and ``RING_STATUS.ACTIVE`` is 0.
    * - 0x2C
      - ``RING_STATUS``
      - RO
