@@ -106,7 +106,9 @@ Global registers
        1 ``FLUSH``: writing 1 starts a flush (ignored unless ``STATUS.IDLE``),
        reads 1 while the flush runs. A flush writes every dirty node back to
        the pool and spills the on-chip part of the free stack to the
-       free-list region. Reset value 0.
+       free-list region. While ``STATUS.FLUSH_BUSY`` is set the engine keeps
+       fetching descriptors but starts no command, so commands posted
+       during a flush start once it has ended. Reset value 0.
    * - 0x008
      - ``STATUS``
      - RO
@@ -140,15 +142,20 @@ Global registers
      - ``POOL_BASE_LO``
      - RW
      - Bits 31:9 of the node pool base address. Bits 8:0 read as zero.
+       Writes are taken only while ``STATUS.IDLE``, otherwise they set
+       ``REG_REJECT``.
    * - 0x024
      - ``POOL_BASE_HI``
      - RW
      - Bits 47:32 of the node pool base address in bits 15:0.
+       Writes are taken only while ``STATUS.IDLE``, otherwise they set
+       ``REG_REJECT``.
    * - 0x028
      - ``POOL_SIZE``
      - RW
      - Number of nodes in the pool, at most 2^26. Node ``i`` lives at
-       ``POOL_BASE + 512 * i``.
+       ``POOL_BASE + 512 * i``. Writes are taken only while ``STATUS.IDLE``,
+       otherwise they set ``REG_REJECT``.
    * - 0x02C
      - ``BUMP``
      - RW
@@ -173,10 +180,13 @@ Global registers
      - ``FREE_LIST_BASE_LO``
      - RW
      - Bits 31:7 of the free-list region base. Bits 6:0 read as zero.
+       Writes are taken only while ``STATUS.IDLE``, otherwise they set
+       ``REG_REJECT``.
    * - 0x040
      - ``FREE_LIST_BASE_HI``
      - RW
-     - Bits 47:32 in bits 15:0.
+     - Bits 47:32 in bits 15:0. Writes are taken only while ``STATUS.IDLE``,
+       otherwise they set ``REG_REJECT``.
    * - 0x060
      - ``TREE_SEL``
      - RW
@@ -263,8 +273,15 @@ Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 * n``.
      - RW
      - Bit 0 ``ENABLE``. A 0 to 1 transition sets ``SQ_HEAD``, ``SQ_TAIL``,
        ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1 and clears the ring's
-       fetch error. Base and size registers must be written only while the
-       ring is disabled and ``RING_STATUS.ACTIVE`` is 0.
+       fetch error. Descriptors of a fetch still outstanding at the
+       transition are discarded as they arrive, and the ring fetches again
+       from slot 0 only after all of them have arrived. Commands fetched
+       before the transition are not discarded, and their completions would
+       be written into the restarted completion ring. A ring must therefore
+       not be enabled again while commands fetched from it are in flight,
+       and software that cannot tell waits for ``RING_STATUS.ACTIVE`` to
+       read 0. Base and size registers must be written only while the ring
+       is disabled and ``RING_STATUS.ACTIVE`` is 0.
    * - 0x2C
      - ``RING_STATUS``
      - RO
