@@ -1,69 +1,117 @@
 #!/usr/bin/env python3
-"""Plant faults in copies of the dispatcher pipeline model and check that rumur reports each one."""
+"""Plant faults in copies of the Murphi models and check that rumur reports each one."""
 
 import argparse
 import sys
 from pathlib import Path
 
-from run import build_and_run, set_constants
+from run import RUNS, build_and_run, set_constants
 
-MODEL = "model/fx_dispatch_pipe.m"
-
-# Name, text replaced in the copy, its replacement, and the report expected
+# Name, the run whose model and sizes the copy takes, the (text, replacement)
+# pairs planted in the copy, and the report expected
 FAULTS = [
     (
         "ring_push_lost",
-        "    ring_queue[in_op_ring].count := ring_queue[in_op_ring].count + 1;\n",
-        "",
+        "fx_dispatch_pipe",
+        [(
+            "    ring_queue[in_op_ring].count := ring_queue[in_op_ring].count + 1;\n",
+            "",
+        )],
         'invariant "context accounting" failed',
     ),
     (
         "context_taken_twice",
-        "      if !found & !ctx_valid[c] then",
-        "      if !ctx_hold[c] then",
+        "fx_dispatch_pipe",
+        [(
+            "      if !found & !ctx_valid[c] then",
+            "      if !ctx_hold[c] then",
+        )],
         'invariant "ring queue entries distinct" failed',
     ),
     (
         "row_write_unmasked",
-        "      row_next[c] := write_stage.conflict[c] & ctx_hold[c] & !(release & release_ctx = c);",
-        "      row_next[c] := write_stage.conflict[c];",
+        "fx_dispatch_pipe",
+        [(
+            "      row_next[c] := write_stage.conflict[c] & ctx_hold[c] & !(release & release_ctx = c);",
+            "      row_next[c] := write_stage.conflict[c];",
+        )],
         'invariant "no row bit names a free context" failed',
     ),
     (
         "tree_read_one_sided",
-        "  if ctx_class[a] = TreeRead then\n    return ctx_class[b] = PointWrite;",
-        "  if ctx_class[a] = TreeRead then\n    return false;",
+        "fx_dispatch_pipe",
+        [(
+            "  if ctx_class[a] = TreeRead then\n    return ctx_class[b] = PointWrite;",
+            "  if ctx_class[a] = TreeRead then\n    return false;",
+        )],
         'invariant "conflicting ops never run together" failed',
     ),
     (
         "candidate_misses_release",
-        "      row_empty_next := forall d: ctx_t do !row[c][d] | (release & release_ctx = d) endforall;",
-        "      row_empty_next := forall d: ctx_t do !row[c][d] endforall;",
+        "fx_dispatch_pipe",
+        [(
+            "      row_empty_next := forall d: ctx_t do !row[c][d] | (release & release_ctx = d) endforall;",
+            "      row_empty_next := forall d: ctx_t do !row[c][d] endforall;",
+        )],
         'invariant "oldest op can proceed" failed',
     ),
     (
         "no_row_write_bypass",
-        "    if write_stage.valid then\n      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then",
-        "    if false then\n      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then",
+        "fx_dispatch_pipe",
+        [(
+            "    if write_stage.valid then\n      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then",
+            "    if false then\n      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then",
+        )],
         'invariant "every older conflict is recorded" failed',
     ),
     (
         "candidate_misses_start",
-        "    started_next := ctx_started[c] | (start_fire & offer.ctx = c);",
-        "    started_next := ctx_started[c];",
+        "fx_dispatch_pipe",
+        [(
+            "    started_next := ctx_started[c] | (start_fire & offer.ctx = c);",
+            "    started_next := ctx_started[c];",
+        )],
         'invariant "offer stays startable" failed',
     ),
     (
         "select_before_result",
-        "  return ring_queue[r].count > 0 & ctx_done[ring_queue[r].entries[0]]",
-        "  return ring_queue[r].count > 0",
+        "fx_dispatch_pipe",
+        [(
+            "  return ring_queue[r].count > 0 & ctx_done[ring_queue[r].entries[0]]",
+            "  return ring_queue[r].count > 0",
+        )],
         "context retired before its result",
     ),
     (
         "start_never_fires",
-        "  start_fire := offer.valid & in_start_ready;",
-        "  start_fire := false;",
+        "fx_dispatch_pipe",
+        [(
+            "  start_fire := offer.valid & in_start_ready;",
+            "  start_fire := false;",
+        )],
         "deadlock",
+    ),
+    (
+        "overwrite_keeps_leaf",
+        "fx_protocol_small",
+        [(
+            "              ctx[c].delta := 0;\n",
+            "              ctx[c].delta := 0;\n              ctx[c].lnode := n;\n",
+        ), (
+            "      ctx[c].pass := PRefind;\n      ctx[c].phase := Look;\n",
+            "      ctx[c].cur := ctx[c].lnode;\n      ctx[c].target := TLeaf;\n"
+            "      ctx[c].phase := Acquire;\n",
+        )],
+        "node left limbo while latched",
+    ),
+    (
+        "no_space_without_retry",
+        "fx_protocol_limbo",
+        [(
+            "  if OtherReserved(c) > 0 | LimboCount() > 0 then",
+            "  if false then",
+        )],
+        "NO_SPACE while the pool could hold the insert",
     ),
 ]
 
@@ -81,14 +129,17 @@ def main():
     parser.add_argument("--threads", type=int, default=1)
     args = parser.parse_args()
 
-    model = set_constants(Path(MODEL).read_text(), {})
+    runs = {name: (path, constants) for name, path, constants in RUNS}
     missed = []
-    for name, old, new, expected in FAULTS:
-        copy = plant(model, old, new)
+    for name, run, changes, expected in FAULTS:
+        path, constants = runs[run]
+        copy = set_constants(Path(path).read_text(), constants)
+        for old, new in changes:
+            copy = plant(copy, old, new)
         passed, states, seconds, _, output = build_and_run(name, copy, Path(args.build), args.threads)
         caught = not passed and expected in output
-        print("fault %s: %s after %s states, %.0f s, %s"
-              % (name, expected,
+        print("fault %s in %s: %s after %s states, %.0f s, %s"
+              % (name, run, expected,
                  "{:,}".format(states) if states is not None else "unknown",
                  seconds, "reported" if caught else "NOT REPORTED"),
               flush=True)

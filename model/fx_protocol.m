@@ -17,10 +17,19 @@ const
   RING0_OPS: 2;
   RING1_OPS: 1;
   SHAPES: 7;
+  FIRST_SHAPE: 0;
+  LAST_SHAPE: 6;
 
-  -- false brings back the overwrite and NO_SPACE races
-  OVERWRITE_REFIND: true;
-  NO_SPACE_RETRY: true;
+  -- cover points that some start trees cannot reach, false in a run of such trees
+  COVER_LOW_FENCE: true;
+  COVER_RIGHT_LINK: true;
+  COVER_SPACE_RETRY: true;
+  COVER_TREE_GREW: true;
+  COVER_RESERVE_FAILS: true;
+  COVER_LEAF_SPLIT: true;
+  COVER_ROOT_SPLIT: true;
+  COVER_BORROW_LEFT: true;
+  COVER_BORROW_RIGHT: true;
 
 type
   ring_t: 0..RINGS-1;
@@ -47,6 +56,7 @@ type
   target_t: enum { TAnchor, TNode, TSibling, TLeaf };
   pass_t: enum { PLookup, PFirst, PRefind };
   change_t: enum { MLeaf, MRootLeaf, MSplit, MRootSplit, MEmpty, MBorrow, MMerge };
+  point_t: enum { LowFence, RightLink, SpaceRetry, TreeGrew, ReserveFails, LeafSplit, RootSplit, BorrowLeft, BorrowRight };
 
   node_r: record
     dead: boolean;
@@ -549,7 +559,7 @@ procedure NoSpace(c: ctx_t; e: resv_t);
 begin
   ReleaseAll(c);
   ctx[c].reserve := 0;
-  if NO_SPACE_RETRY & (OtherReserved(c) > 0 | LimboCount() > 0) then
+  if OtherReserved(c) > 0 | LimboCount() > 0 then
     ClearWork(c);
     ctx[c].phase := SpaceWait;
   else
@@ -749,6 +759,39 @@ begin
 end;
 
 
+-- Cover points of some start trees
+
+function InRun(p: point_t): boolean;
+begin
+  switch p
+  case LowFence: return COVER_LOW_FENCE;
+  case RightLink: return COVER_RIGHT_LINK;
+  case SpaceRetry: return COVER_SPACE_RETRY;
+  case TreeGrew: return COVER_TREE_GREW;
+  case ReserveFails: return COVER_RESERVE_FAILS;
+  case LeafSplit: return COVER_LEAF_SPLIT;
+  case RootSplit: return COVER_ROOT_SPLIT;
+  case BorrowLeft: return COVER_BORROW_LEFT;
+  case BorrowRight: return COVER_BORROW_RIGHT;
+  endswitch;
+end;
+
+procedure Reached(p: point_t);
+begin
+  switch p
+  case LowFence: cover "lookup restarts below the low fence" true;
+  case RightLink: cover "lookup follows a right link" true;
+  case SpaceRetry: cover "insert retries for space" true;
+  case TreeGrew: cover "delete finds the tree grew" true;
+  case ReserveFails: cover "reservation fails at a safe node" true;
+  case LeafSplit: cover "leaf split" true;
+  case RootSplit: cover "root split" true;
+  case BorrowLeft: cover "borrow from the left" true;
+  case BorrowRight: cover "borrow from the right" true;
+  endswitch;
+end;
+
+
 -- Start trees
 
 procedure MakeLeaf(n: node_t; low: fence_t; high: fence_t; k0: key_t; k1: 0..KEYS);
@@ -871,10 +914,15 @@ end;
 
 -- Start
 
-ruleset shape: 0..SHAPES-1 do
+ruleset shape: FIRST_SHAPE..LAST_SHAPE do
   startstate "start tree"
   begin
     Init(shape);
+
+    -- a point that the run's trees cannot reach counts once here
+    for p: point_t do
+      if !InRun(p) then Reached(p); endif;
+    endfor;
   end;
 endruleset;
 
@@ -882,7 +930,7 @@ rule "rings drained, start again"
   Idle() & ring_left[0] = 0 & ring_left[1] = 0
 ==>
 begin
-  Init(0);
+  Init(FIRST_SHAPE);
 end;
 
 
@@ -979,12 +1027,12 @@ ruleset c: ctx_t do
     else
       k := ctx[c].key;
       if k < nd.low then
-        cover "lookup restarts below the low fence" true;
+        Reached(LowFence);
         undefine ctx[c].cur;
         undefine ctx[c].level;
         ctx[c].phase := Look;
       elsif k >= nd.high then
-        cover "lookup follows a right link" true;
+        Reached(RightLink);
         if isundefined(nd.right) then error "key above the high fence at the right edge"; endif;
         ctx[c].cur := nd.right;
       elsif nd.level = 1 then
@@ -1012,7 +1060,6 @@ ruleset c: ctx_t do
               ctx[c].delta := -1;
             else
               ctx[c].delta := 0;
-              if !OVERWRITE_REFIND then ctx[c].lnode := n; endif;
             endif;
             ctx[c].phase := SlotWait;
           endif;
@@ -1038,14 +1085,8 @@ ruleset c: ctx_t do
   begin
     ctx[c].slot := true;
     if ctx[c].delta = 0 then
-      if OVERWRITE_REFIND then
-        ctx[c].pass := PRefind;
-        ctx[c].phase := Look;
-      else
-        ctx[c].cur := ctx[c].lnode;
-        ctx[c].target := TLeaf;
-        ctx[c].phase := Acquire;
-      endif;
+      ctx[c].pass := PRefind;
+      ctx[c].phase := Look;
     elsif ctx[c].delta = -1 then
       ctx[c].phase := LimboWait;
     else
@@ -1072,7 +1113,7 @@ ruleset c: ctx_t do
     & OtherReserved(c) = 0 & LimboCount() = 0
   ==>
   begin
-    cover "insert retries for space" true;
+    Reached(SpaceRetry);
     StartPassTwo(c);
   end;
 endruleset;
@@ -1116,7 +1157,7 @@ ruleset c: ctx_t do
   ==>
   begin
     if ctx[c].delta = -1 & height > ctx[c].limbo_res then
-      cover "delete finds the tree grew" true;
+      Reached(TreeGrew);
       ReleaseAnchor(c);
       ctx[c].phase := LimboWait;
     elsif height = 0 then
@@ -1159,7 +1200,7 @@ ruleset c: ctx_t do
         if SetReserve(c, worst) then
           ReleaseAncestors(c, n);
         else
-          cover "reservation fails at a safe node" true;
+          Reached(ReserveFails);
         endif;
       endif;
       if nd.level = 1 then
@@ -1323,7 +1364,7 @@ ruleset c: ctx_t do
       right.high := big.high;
       if isundefined(big.right) then undefine right.right; else right.right := big.right; endif;
       if ctx[c].step = 0 then
-        cover "leaf split" true;
+        Reached(LeafSplit);
         WriteNew(c, y, right);
         ctx[c].step := 1;
       elsif ctx[c].step = 1 then
@@ -1338,7 +1379,7 @@ ruleset c: ctx_t do
           par.count := par.count + 1;
           WriteLatched(c, p, par);
         else
-          cover "root split" true;
+          Reached(RootSplit);
           top := ctx[c].newb;
           undefine par;
           par.dead := false;
@@ -1397,14 +1438,14 @@ ruleset c: ctx_t do
         if ctx[c].sib_left then left := node[s]; right := nd; else left := nd; right := node[s]; endif;
         if ctx[c].change = MBorrow then
           if ctx[c].sib_left then
-            cover "borrow from the left" true;
+            Reached(BorrowLeft);
             CopyEntry(right, right.fill, left, left.fill - 1);
             right.fill := right.fill + 1;
             right.count := right.fill;
             right.low := left.key[left.fill - 1];
             WriteLatched(c, x, right);
           else
-            cover "borrow from the right" true;
+            Reached(BorrowRight);
             CopyEntry(left, left.fill, right, 0);
             left.fill := left.fill + 1;
             left.count := left.fill;

@@ -9,9 +9,27 @@ import sys
 import time
 from pathlib import Path
 
-# Run name, model file and the constants changed for the run
+# Run name, model file and the constants changed for the run. The protocol
+# model runs once per group of start trees, and a cover point that no tree of
+# the group can reach is switched off for that run.
 RUNS = [
-    ("fx_protocol", "model/fx_protocol.m", {}),
+    ("fx_protocol_small", "model/fx_protocol.m",
+     {"FIRST_SHAPE": 0, "LAST_SHAPE": 2,
+      "COVER_SPACE_RETRY": False, "COVER_RESERVE_FAILS": False}),
+    ("fx_protocol_merge", "model/fx_protocol.m",
+     {"FIRST_SHAPE": 3, "LAST_SHAPE": 3,
+      "COVER_LOW_FENCE": False, "COVER_TREE_GREW": False, "COVER_RESERVE_FAILS": False,
+      "COVER_BORROW_RIGHT": False}),
+    ("fx_protocol_pool_full", "model/fx_protocol.m",
+     {"FIRST_SHAPE": 4, "LAST_SHAPE": 4,
+      "COVER_LOW_FENCE": False, "COVER_RIGHT_LINK": False, "COVER_SPACE_RETRY": False,
+      "COVER_TREE_GREW": False, "COVER_LEAF_SPLIT": False, "COVER_ROOT_SPLIT": False}),
+    ("fx_protocol_pool_shared", "model/fx_protocol.m",
+     {"FIRST_SHAPE": 5, "LAST_SHAPE": 5,
+      "COVER_RIGHT_LINK": False, "COVER_TREE_GREW": False, "COVER_BORROW_LEFT": False}),
+    ("fx_protocol_limbo", "model/fx_protocol.m",
+     {"FIRST_SHAPE": 6, "LAST_SHAPE": 6,
+      "COVER_LOW_FENCE": False, "COVER_BORROW_RIGHT": False}),
     ("fx_dispatch_pipe", "model/fx_dispatch_pipe.m", {}),
     ("fx_dispatch_pipe_keys", "model/fx_dispatch_pipe.m", {"NumContexts": 3, "NumKeys": 2}),
     ("fx_dispatch_pipe_points", "model/fx_dispatch_pipe.m", {"NumKeys": 2, "TreeOps": 0}),
@@ -22,8 +40,10 @@ CFLAGS = ["-O2", "-mcx16"]
 
 def set_constants(text, constants):
     for name, value in constants.items():
-        pattern = re.compile(r"^(\s*%s:\s*)\d+;" % re.escape(name), re.MULTILINE)
-        text, count = pattern.subn(r"\g<1>%d;" % value, text)
+        if isinstance(value, bool):
+            value = "true" if value else "false"
+        pattern = re.compile(r"^(\s*%s:\s*)(\d+|true|false);" % re.escape(name), re.MULTILINE)
+        text, count = pattern.subn(lambda match: "%s%s;" % (match.group(1), value), text)
         if count != 1:
             raise SystemExit("constant %s found %d times" % (name, count))
     return text
@@ -78,7 +98,8 @@ def main():
         text = set_constants(Path(path).read_text(), constants)
         passed, states, seconds, megabytes, output = build_and_run(
             name, text, Path(args.build), args.threads)
-        sizes = ", ".join("%s %d" % item for item in constants.items())
+        sizes = ", ".join("%s %d" % item for item in constants.items()
+                          if not isinstance(item[1], bool))
         print("model %s%s: %s states, %.0f s wall on %d threads, %.0f MB, %s"
               % (name, " (%s)" % sizes if sizes else "",
                  "{:,}".format(states) if states is not None else "unknown",
