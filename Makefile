@@ -109,7 +109,7 @@ model:
 model-%:
 	@python3 model/run.py --build $(BUILD)/model --threads $(MODEL_THREADS) --only $*
 
-# Planted faults of the pipeline model, each in a copy of the model
+# Planted faults of the Murphi models, each in a copy of its model
 model-faults:
 	@python3 model/faults.py --build $(BUILD)/model/faults
 

@@ -127,11 +127,16 @@ def main():
     parser.add_argument("--build", default="build/model/faults")
     # One thread keeps the search breadth first, so the report is the same on every run
     parser.add_argument("--threads", type=int, default=1)
+    parser.add_argument("--only", help="fault name")
     args = parser.parse_args()
+
+    faults = [fault for fault in FAULTS if args.only in (None, fault[0])]
+    if not faults:
+        raise SystemExit("no fault named %s" % args.only)
 
     runs = {name: (path, constants) for name, path, constants in RUNS}
     missed = []
-    for name, run, changes, expected in FAULTS:
+    for name, run, changes, expected in faults:
         path, constants = runs[run]
         copy = set_constants(Path(path).read_text(), constants)
         for old, new in changes:
