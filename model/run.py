@@ -49,6 +49,16 @@ def set_constants(text, constants):
     return text
 
 
+def check_cover_switches():
+    """Stop unless every cover switch of a model is left on in at least one of its runs."""
+    for path in sorted({run[1] for run in RUNS}):
+        switches = re.findall(r"^\s*(COVER_\w+):\s*true;", Path(path).read_text(), re.MULTILINE)
+        for switch in switches:
+            if all(constants.get(switch, True) is False for _, model, constants in RUNS
+                   if model == path):
+                raise SystemExit("cover %s of %s is off in every run" % (switch, path))
+
+
 def build_and_run(name, text, folder, threads):
     """Write, generate, compile and run one model.
 
@@ -92,6 +102,7 @@ def main():
     runs = [run for run in RUNS if args.only in (None, run[0])]
     if not runs:
         raise SystemExit("no model run named %s" % args.only)
+    check_cover_switches()
 
     failed = []
     for name, path, constants in runs:
