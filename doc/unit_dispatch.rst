@@ -267,9 +267,34 @@ A Murphi model of the pipeline is checked with rumur. It contains the context
 flags, the age matrix, the dependency matrix, the compare stage with its
 bypass, the masked row write, the registered start offer with its hold, the
 ring lists and the two retire stages, cycle by cycle as in the RTL. The front
-end, the engine's start ready and results, and the retire port are free
-inputs, and every idle field is undefined. The size is two rings, four
-contexts, two keys and one tree, with ops of all four classes. It checks these
+end, the engine's start ready and results, and the retire ready are free
+inputs. The class, key and ring of a free context, the context of an empty
+stage, unused ring list entries and the inputs between cycles are undefined,
+and a free context's flags and matrix bits are cleared. The model has two
+rings and one tree, and ``make model`` runs it at three sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Contexts
+     - Keys
+     - Op classes
+   * - ``fx_dispatch_pipe``
+     - 4
+     - 1
+     - all four
+   * - ``fx_dispatch_pipe_keys``
+     - 3
+     - 2
+     - all four
+   * - ``fx_dispatch_pipe_points``
+     - 4
+     - 2
+     - point read and point write
+
+No run has four contexts, two keys and tree ops together. The runs, their
+states and times are in the protocol model document. The model checks these
 properties:
 
 - every context in use is listed exactly once, and a context is freed only
@@ -292,13 +317,19 @@ sets of contexts, and the update port starts a context that already holds
 its hazards and has an empty row. The results of the runs are recorded in
 the protocol model document.
 
-We made a few choices to keep the run small. Context ids are a symmetric
-type. The lowest free context is taken, which loses no behaviour because a
-free context holds no data. The ring that retires is a free choice instead of
-the round robin, which covers every arbitration order. INVALID ops are left
-out because they never enter the matrix. A lookup result followed by an
-update result behaves like one late result, so the second pass is not
-modelled. Results carry no data and CSNs are not modelled.
+We made a few choices to keep the runs small. Contexts, rings and keys are
+symmetric types, because the design only compares them for equality. The
+first free context in the verifier's order is taken, which loses no behaviour
+because a free context holds no data. Every distinct set of inputs is offered
+once. A ready input that the cycle does not read is held low, and a tree op
+carries no key. The select stage takes a ring whenever one can retire, as the
+RTL does, and the ring it takes is a free choice among those that can retire,
+named by the age rank of its oldest op. This covers every order of the round
+robin without modelling its pointer. Stalls at the retire port come from the
+retire ready through the output register. INVALID ops are left out because
+they never enter the matrix. A lookup result followed by an update result
+behaves like one late result, so the second pass is not modelled. Results
+carry no data and CSNs are not modelled.
 
 Synthesis
 ---------
