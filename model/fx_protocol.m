@@ -919,7 +919,7 @@ ruleset shape: FIRST_SHAPE..LAST_SHAPE do
   begin
     Init(shape);
 
-    -- a point that the run's trees cannot reach counts once here
+    -- a point that no tree of the run can reach counts here
     for p: point_t do
       if !InRun(p) then Reached(p); endif;
     endfor;
