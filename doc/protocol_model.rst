@@ -14,19 +14,19 @@ release of a latch the context does not hold, a write into a freed node) is an
 error.
 
 The model is run with rumur on two threads, and the generated C is compiled
-with ``-O2 -mcx16``::
+with ``-O2 -mcx16``. For the run ``fx_protocol_merge``, for example::
 
-  rumur --threads 2 --pack-state off --output build/model/fx_protocol.c build/model/fx_protocol.m
-  cc -O2 -mcx16 -o build/model/fx_protocol build/model/fx_protocol.c -lpthread
-  build/model/fx_protocol
+  rumur --threads 2 --pack-state off --output build/model/fx_protocol_merge.c build/model/fx_protocol_merge.m
+  cc -O2 -mcx16 -o build/model/fx_protocol_merge build/model/fx_protocol_merge.c -lpthread
+  build/model/fx_protocol_merge
 
 ``make model`` runs these steps for every run of every model through
 ``model/run.py``. It copies each model into the build folder with the
 constants of its run and prints the states, wall time, peak memory and result
-of each run. ``make model-NAME`` runs one of them (``make model-fx_protocol``,
-for example), and ``MODEL_THREADS`` sets the thread count. Unpacked states
-cost only memory, which these models have to spare. A run is meant to finish
-within five minutes.
+of each run. ``make model-NAME`` runs one of them (``make
+model-fx_protocol_merge``, for example), and ``MODEL_THREADS`` sets the thread
+count. Unpacked states cost only memory, which these models have to spare. A
+run is meant to finish within five minutes.
 
 Size of the model
 -----------------
@@ -60,14 +60,21 @@ The model is the smallest system in which requests collide.
      - SEARCH, INSERT (new key and overwrite), DELETE, COUNT of the whole
        tree as the tree reader
 
-The run starts from one of seven trees, chosen so that every structure change
-is within reach of three commands: an empty tree, a full root leaf, two leaves
-that borrow in either direction, two leaves that merge and collapse the root,
-three leaves with the pool full, two leaves with the last free node held by
-another tree, and a full root leaf with one free node and one node in limbo.
-Initial values are 2 and inserts write 1, so an overwrite is visible. When both
-rings are drained and the engine is idle, the model starts again from the
-empty tree.
+The model starts from seven trees, chosen so that every structure change is
+within reach of three commands:
+
+0. an empty tree,
+1. a full root leaf,
+2. two leaves that borrow in either direction,
+3. two leaves that merge and collapse the root,
+4. three leaves with the pool full,
+5. two leaves with the last free node held by another tree,
+6. a full root leaf with one free node and one node in limbo.
+
+Initial values are 2 and inserts write 1, so an overwrite is visible. Each run
+of ``make model`` starts from a range of these trees, set by ``FIRST_SHAPE``
+and ``LAST_SHAPE``. When both rings are drained and the engine is idle, the
+model starts again from the first tree of its run.
 
 What the model contains
 -----------------------
@@ -154,11 +161,23 @@ Properties
    * - Deadlock
      - rumur's default deadlock check.
 
-Cover points report that each mechanism is reached. The run hit every one of
-them: lookup restarts, right-link moves, parking on a latch, borrow from the
-left and the right, merge, root split, root collapse, emptying the tree, a
-reservation that fails at a safe node, an overwrite that falls back to pass
-two, a delete that finds the tree grew and an insert that waits for space.
+Cover points report that each mechanism is reached: lookup restarts (at a
+dead node and below the low fence), right-link moves, parking on a latch,
+leaf split, root split, borrow from the left and the right, merge, root
+collapse, emptying the tree, a reservation that fails at a safe node, an
+overwrite that falls back to pass two, a delete that finds the tree grew and
+an insert that retries for space.
+
+rumur reports a cover point that a run never reaches as an error, and not
+every start tree reaches every point. Each point that some trees cannot reach
+therefore has a switch at the top of the model (``COVER_LOW_FENCE``,
+``COVER_RESERVE_FAILS`` and so on). A run whose trees cannot reach a point
+sets its switch to false, and each of its start states then counts the
+point once, so that run's report shows the point hit as many times as the run
+has start trees. The switch changes no property or rule. ``make model`` stops before it builds anything if a switch
+is false in every run of a model, and every point is hit in at least one run
+with its switch on. Which points each run switches off is given with the
+results below.
 
 Rules the model fixes
 ---------------------
@@ -233,44 +252,110 @@ Pass-two validation
 Results
 -------
 
+One run from all seven trees explored 5,378,875 states in 363 s on two threads
+at a load average of about 30 on eight cores (456 s and 382 s in other runs of
+the same target, peak memory 685 MB). That is longer than a model may take, so
+``make model`` now runs the protocol model five times, each from its own range
+of start trees. A state that a run reaches is reachable from one of its own
+trees, and the restart after the rings drain goes back to a tree of the same
+run. The states of the five runs together are therefore exactly those of the
+single run, and each run checks every invariant, every assertion, the error on an
+unexpected message and deadlock on its states. What a run leaves out is the
+states reached only from the trees of the other runs, and the cover points
+that its own trees cannot reach.
+
 .. list-table::
    :header-rows: 1
 
    * - Run
+     - Start trees
+     - Cover points switched off
      - States
-     - Time
-     - Result
-   * - ``model/fx_protocol.m`` as built, ``make model`` on two threads
-     - 5,378,875
-     - 363 s on a machine at a load average of about 30 on eight cores, peak
-       memory 685 MB (456 s in an earlier run of the same target)
-     - no error
-   * - the same on eight threads, by hand
-     - 5,378,875
-     - 225 s on a shared machine (106 s on a quieter run of the same state
-       space)
-     - no error
-   * - overwrite rule as first planned
-     - 1,793,405
-     - 114 s
-     - node left limbo while latched
-   * - NO_SPACE rule as first planned
-     - 1,186,687
-     - 101 s
-     - NO_SPACE while the pool could hold the insert
+     - Wall time
+     - Peak memory
+   * - ``fx_protocol_small``
+     - 0 to 2
+     - insert retries for space, reservation fails at a safe node
+     - 1,455,733
+     - 84 s
+     - 186 MB
+   * - ``fx_protocol_merge``
+     - 3
+     - restart below the low fence, delete finds the tree grew, reservation
+       fails at a safe node, borrow from the right
+     - 1,104,782
+     - 58 s
+     - 145 MB
+   * - ``fx_protocol_pool_full``
+     - 4
+     - restart below the low fence, right-link move, insert retries for
+       space, delete finds the tree grew, leaf split, root split
+     - 1,120,889
+     - 54 s
+     - 147 MB
+   * - ``fx_protocol_pool_shared``
+     - 5
+     - right-link move, delete finds the tree grew, borrow from the left
+     - 1,133,990
+     - 56 s
+     - 148 MB
+   * - ``fx_protocol_limbo``
+     - 6
+     - restart below the low fence, borrow from the right
+     - 781,098
+     - 45 s
+     - 100 MB
 
-On two threads the run takes longer than the five minutes that a model may
-take, and the model has not been cut down yet. A split of the seven start
-trees into two runs (trees 0 to 3 and 4 to 6) was tried by hand on one thread
-each. The runs explored 2,544,522 and 3,128,038 states in 542 s and 603 s,
-and the first one failed, because rumur counts a cover point that a run does
-not reach as an error and the reservation that fails at a safe node is only
-reached from the later trees.
+The figures are from one run of ``time make model`` on two threads while the
+machine ran at a load average of 11 to 20 on eight cores, with no error in any
+run. The whole target took 7 min 25 s. States that are reachable from trees of
+two runs are explored in both, so the five counts add up to 5,596,492 rather
+than the 5,378,875 of the single run. The single-tree runs of the next
+paragraph were made at a load of 35 to 45 and took up to 1.7 times as long as here
+(tree 3 took 100 s against 58 s). At that ratio ``fx_protocol_small`` would
+take about two and a half minutes. That run itself was not repeated under
+the heavier load.
 
-The two earlier rules are reproduced by setting ``OVERWRITE_REFIND`` or
-``NO_SPACE_RETRY`` to ``false`` at the top of the model. The runs of the
-earlier rules stop at the first error, so their state counts are those
-explored when the error was found.
+Before the split, a cut into two runs (trees 0 to 3 and 4 to 6) was tried by
+hand on one thread each. It took 542 s and 603 s, and the first run failed
+because the reservation that fails at a safe node is reached only from the
+later trees. The cover switches above remove that failure. The trees were
+grouped from single-tree runs by hand on two threads, which found 139,420,
+431,275, 887,942, 1,104,782, 1,120,889, 1,133,990 and 781,098 states for
+trees 0 to 6 in 19 s to 100 s each. Trees 3 to 6 are each nearly as large
+as trees 0 to 2 together, so they run alone.
+
+The earlier overwrite and NO_SPACE rules are planted faults of ``make
+model-faults``. Each is planted in a copy of the run whose trees reach it,
+and the copy runs on one thread, so the search is breadth first. A faulty run
+stops at the first error, so its state count is that explored when the error
+was found. ``python3 model/faults.py --only NAME`` plants one fault. Both
+faults were reported in one run of ``time make model-faults``, which with the
+nine faults of the pipeline model took 4 min 0 s at a load average of about
+17.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Run
+     - Change in the copy
+     - Reported
+     - States
+     - Wall time
+   * - ``overwrite_keeps_leaf``
+     - ``fx_protocol_small``
+     - The overwrite keeps the leaf id from pass one and takes its latch
+       without a fresh descent.
+     - "node left limbo while latched"
+     - 1,186,725
+     - 130 s
+   * - ``no_space_without_retry``
+     - ``fx_protocol_limbo``
+     - An insert whose reservation fails completes NO_SPACE at once.
+     - "NO_SPACE while the pool could hold the insert"
+     - 151,044
+     - 16 s
 
 Both counterexamples are directed tests in the protocol cases of the
 testbench.
@@ -405,10 +490,10 @@ without data.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``time make model`` on two threads,
-while the machine ran at a load average of about 30 on eight cores. The
-whole target, with the protocol model and the generation and compilation of
-every verifier, took 7 min 40 s.
+The figures below are from the same run of ``time make model`` as the
+protocol model's, on two threads at a load average of 11 to 20 on eight
+cores. The whole target, with the five protocol runs and the generation and
+compilation of every verifier, took 7 min 25 s.
 
 .. list-table::
    :header-rows: 1
@@ -420,17 +505,17 @@ every verifier, took 7 min 40 s.
      - Result
    * - ``fx_dispatch_pipe``
      - 124,689
-     - 22 s
+     - 18 s
      - 14 MB
      - no error
    * - ``fx_dispatch_pipe_keys``
      - 23,906
-     - 4 s
+     - 3 s
      - 14 MB
      - no error
    * - ``fx_dispatch_pipe_points``
      - 177,883
-     - 35 s
+     - 32 s
      - 15 MB
      - no error
 
@@ -438,10 +523,11 @@ Deliberate faults
 ~~~~~~~~~~~~~~~~~
 
 Each fault below was planted in a copy of the model by ``make model-faults``,
-which changes one line of the model text in the build folder and checks that
-rumur reports the expected error. The copies have the size of the
+which changes the model text in the build folder and checks that rumur
+reports the expected error. The copies have the sizes of the
 ``fx_dispatch_pipe`` run and run on one thread, so the search is breadth
-first and the report is the same every time.
+first and the report is the same every time. The same target plants the two
+faults of the protocol model, which are given with its results.
 
 .. list-table::
    :header-rows: 1
@@ -493,7 +579,7 @@ first and the report is the same every time.
 Every fault is reported, each by the check it was planted for. The states
 are those explored when the error was found, and no run took more than 15 s.
 
-A first try at the second fault took the lowest context without hazards
+A first try at ``context_taken_twice`` took the lowest context without hazards
 instead of the last one, and rumur found no error. Under the context symmetry
 the verifier stores each state with the free contexts sorted ahead of those
 in use, so the lowest such context is always a free one. The model therefore
