@@ -331,7 +331,7 @@ and the copy runs on one thread, so the search is breadth first. A faulty run
 stops at the first error, so its state count is that explored when the error
 was found. ``python3 model/faults.py --only NAME`` plants one fault. Both
 faults were reported in one run of ``time make model-faults``, which with the
-nine faults of the pipeline model took 4 min 0 s at a load average of about
+nine faults of the pipeline model took 4 min 0 s at a load average of 10 to
 17.
 
 .. list-table::
