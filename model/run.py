@@ -52,9 +52,10 @@ def set_constants(text, constants):
 def check_cover_switches():
     """Stop unless every cover switch of a model is left on in at least one of its runs."""
     for path in sorted({run[1] for run in RUNS}):
-        switches = re.findall(r"^\s*(COVER_\w+):\s*true;", Path(path).read_text(), re.MULTILINE)
-        for switch in switches:
-            if all(constants.get(switch, True) is False for _, model, constants in RUNS
+        switches = re.findall(r"^\s*(COVER_\w+):\s*(true|false);", Path(path).read_text(),
+                              re.MULTILINE)
+        for switch, default in switches:
+            if all(not constants.get(switch, default == "true") for _, model, constants in RUNS
                    if model == path):
                 raise SystemExit("cover %s of %s is off in every run" % (switch, path))
 
