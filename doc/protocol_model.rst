@@ -172,12 +172,12 @@ rumur reports a cover point that a run never reaches as an error, and not
 every start tree reaches every point. Each point that some trees cannot reach
 therefore has a switch at the top of the model (``COVER_LOW_FENCE``,
 ``COVER_RESERVE_FAILS`` and so on). A run whose trees cannot reach a point
-sets its switch to false, and each of its start states then counts the
-point once, so that run's report shows the point hit as many times as the run
-has start trees. The switch changes no property or rule. ``make model`` stops before it builds anything if a switch
-is false in every run of a model, and every point is hit in at least one run
-with its switch on. Which points each run switches off is given with the
-results below.
+sets its switch to false, and each of its start states then counts the point
+once, so that run's report shows the point hit as many times as the run has
+start trees. The switch changes no property or rule. ``make model`` stops
+before it builds anything if a switch is false in every run of a model, and
+every point is hit in at least one run with its switch on. Which points each
+run switches off is given with the results below.
 
 Rules the model fixes
 ---------------------
@@ -259,8 +259,8 @@ the same target, peak memory 685 MB). That is longer than a model may take, so
 of start trees. A state that a run reaches is reachable from one of its own
 trees, and the restart after the rings drain goes back to a tree of the same
 run. The states of the five runs together are therefore exactly those of the
-single run, and each run checks every invariant, every assertion, the error on an
-unexpected message and deadlock on its states. What a run leaves out is the
+single run, and each run checks every invariant, every assertion, the error on
+an unexpected message and deadlock on its states. What a run leaves out is the
 states reached only from the trees of the other runs, and the cover points
 that its own trees cannot reach.
 
