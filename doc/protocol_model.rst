@@ -311,10 +311,10 @@ machine ran at a load average of 11 to 20 on eight cores, with no error in any
 run. The whole target took 7 min 25 s. States that are reachable from trees of
 two runs are explored in both, so the five counts add up to 5,596,492 rather
 than the 5,378,875 of the single run. The single-tree runs of the next
-paragraph were made at a load of 35 to 45 and took up to 1.7 times as long as here
-(tree 3 took 100 s against 58 s). At that ratio ``fx_protocol_small`` would
-take about two and a half minutes. That run itself was not repeated under
-the heavier load.
+paragraph were made at a load of 35 to 45 and took up to 1.7 times as long as
+here (tree 3 took 100 s against 58 s). At that ratio ``fx_protocol_small``
+would take about two and a half minutes. That run itself was not repeated
+under the heavier load.
 
 Before the split, a cut into two runs (trees 0 to 3 and 4 to 6) was tried by
 hand on one thread each. It took 542 s and 603 s, and the first run failed
