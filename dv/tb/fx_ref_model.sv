@@ -388,3 +388,218 @@ class fx_ref_model;
     return r;
   endfunction
 endclass
+
+// One input of a SCAN or set operation as the engine reads it, with the
+// entries before the first failed check
+class fx_input;
+  key_t keys[$];
+  key_t vals[$];
+
+  // Leaf of each entry, counted from the first leaf of the input
+  int unsigned leaf_of[$];
+
+  // First unavailable position, or keys.size() + 1 when the input ended
+  longint unsigned gone;
+
+  // Leaf count at which the first failed check or failed read happened
+  int unsigned bad_leaf = 32'hffff_ffff;
+
+  function bit ended_clean();
+    return gone > keys.size();
+  endfunction
+
+  // Leaves up to the one holding position at, where the input is known there
+  function int unsigned leaf_at(longint unsigned at);
+    if (at < keys.size()) return leaf_of[at];
+    return keys.size() ? leaf_of[keys.size() - 1] + 1 : 1;
+  endfunction
+
+  // Whether the reads that looking at positions up to at needs, with one leaf
+  // read ahead, reach a node that fails its checks
+  function bit near_fault(longint unsigned at);
+    return bad_leaf != 32'hffff_ffff && bad_leaf <= leaf_at(at) + 1;
+  endfunction
+
+  // The input of a well-formed tree from the model
+  static function fx_input of_map(fx_tree_map t, key_t from);
+    fx_input in = new();
+    t.range(from, '1, 64'hffff_ffff_ffff_ffff, in.keys);
+    foreach (in.keys[i]) begin
+      in.vals.push_back(t.kv[in.keys[i]]);
+      in.leaf_of.push_back(0);
+    end
+    in.gone = in.keys.size() + 1;
+    return in;
+  endfunction
+endclass
+
+// Node checks of scans and set operations, applied to a saved image of the
+// trees that break the hand-in rules. Every node a SCAN or set operation
+// reads must carry the input's tree id and the expected level, no dead flag,
+// a fill of 1 to 30 and a low fence below the high fence unless that is plus
+// infinity. The descent needs the start key within the fences, a right link
+// needs the next leaf's low fence equal to the high fence before it, and the
+// entries must increase within the fences.
+class fx_image_walker;
+  bit [4095:0] nodes[bit [31:0]];
+  bit [31:0] roots[int unsigned];
+  int unsigned heights[int unsigned];
+
+  function void save(fx_axi_mem mem, bit [47:0] pool_base, bit [31:0] id);
+    nodes[id] = mem.read_block(pool_base + 512 * id, 16);
+  endfunction
+
+  function bit walked(int unsigned tree);
+    return roots.exists(tree);
+  endfunction
+
+  local function bit node_ok(bit [31:0] id, int unsigned tree, int unsigned level, output fx_node_t n);
+    n = '0;
+    if (!nodes.exists(id)) return 0;
+    n = nodes[id];
+    if (n.header.tree != tree || n.header.level != level || n.header.flags.dead) return 0;
+    if (n.header.fill < 1 || n.header.fill > NodeEntries) return 0;
+    if (!n.header.flags.high_inf && !n.header.flags.low_inf && n.header.low_fence >= n.header.high_fence)
+      return 0;
+    return 1;
+  endfunction
+
+  static function bit in_fences(fx_node_t n, key_t key);
+    return (n.header.flags.low_inf || key >= n.header.low_fence) &&
+           (n.header.flags.high_inf || key < n.header.high_fence);
+  endfunction
+
+  // The input of tree from key from: the descent to the leaf of from, then
+  // the right links. A set operation input starts from key 0.
+  function fx_input read(int unsigned tree, key_t from);
+    fx_input in = new();
+    fx_node_t n, prev;
+    bit [31:0] id = roots[tree];
+    int unsigned leaf = 0;
+    int unsigned start = 0;
+    if (heights[tree] == 0) begin
+      in.gone = 1;
+      return in;
+    end
+
+    // Descent
+    for (int level = heights[tree] - 1; level >= 0; level--) begin
+      int unsigned child = 0;
+      if (!node_ok(id, tree, level, n) || !in_fences(n, from)) begin
+        in.bad_leaf = 0;
+        in.gone = 0;
+        return in;
+      end
+      if (level == 0) break;
+      for (int i = 1; i < n.header.fill; i++) if (n.entries[i].key <= from) child = i;
+      id = n.entries[child].value[31:0];
+    end
+    while (start < n.header.fill && n.entries[start].key < from) start++;
+
+    // Leaves along the right links
+    forever begin
+      for (int i = start; i < n.header.fill; i++) begin
+        key_t key = n.entries[i].key;
+        if ((in.keys.size() != 0 && key <= in.keys[in.keys.size() - 1]) || !in_fences(n, key)) begin
+          in.bad_leaf = leaf;
+          in.gone = in.keys.size();
+          return in;
+        end
+        in.keys.push_back(key);
+        in.vals.push_back(n.entries[i].value);
+        in.leaf_of.push_back(leaf);
+      end
+      if (n.header.flags.high_inf) begin
+        in.gone = in.keys.size() + 1;
+        return in;
+      end
+      leaf++;
+      in.gone = in.keys.size();
+      if (n.header.right == NodeNone) begin
+        in.bad_leaf = leaf;
+        return in;
+      end
+      prev = n;
+      if (!node_ok(n.header.right, tree, 0, n) || n.header.flags.low_inf ||
+          n.header.low_fence != prev.header.high_fence) begin
+        in.bad_leaf = leaf;
+        return in;
+      end
+      start = 0;
+      if (leaf > 1_000_000) $fatal(1, "image walk of tree %0d does not end", tree);
+    end
+  endfunction
+endclass
+
+// The serial steps of a SCAN and of a set operation over inputs read with
+// their node checks
+class fx_merge;
+  // SCAN: 1 when a step looks where the input is unavailable. pairs gets the
+  // pairs written before the stop, looked the last position looked at.
+  static function bit scan(key_t from, key_t upper, bit [31:0] max_count, fx_input in,
+                           ref key_t pairs[$], output longint unsigned looked);
+    longint unsigned at = 0;
+    pairs.delete();
+    looked = 0;
+    if (from > upper) return 0;
+    forever begin
+      if (pairs.size() / 2 == max_count) return 0;
+      looked = at;
+      if (at >= in.gone) return 1;
+      if (at == in.keys.size() || in.keys[at] > upper) return 0;
+      pairs.push_back(in.keys[at]);
+      pairs.push_back(in.vals[at]);
+      at++;
+    end
+  endfunction
+
+  // UNION, INTERSECT and DIFFERENCE: 1 when a step looks where an input is
+  // unavailable, else the result in out_keys and out_vals
+  static function bit set_op(bit [7:0] opcode, fx_input a, fx_input b, ref key_t out_keys[$],
+                             ref key_t out_vals[$], output longint unsigned looked_a,
+                             output longint unsigned looked_b);
+    longint unsigned i = 0, j = 0;
+    out_keys.delete();
+    out_vals.delete();
+    forever begin
+      bit end_a = i == a.keys.size() && i < a.gone;
+      bit end_b = j == b.keys.size() && j < b.gone;
+      looked_a = i;
+      looked_b = j;
+      case (opcode)
+        OpUnion: if (end_a && end_b) return 0;
+        OpIntersect: if (end_a || end_b) return 0;
+        default: if (end_a) return 0;
+      endcase
+      if (i >= a.gone || j >= b.gone) return 1;
+      if (opcode == OpUnion && end_a) begin
+        out_keys.push_back(b.keys[j]);
+        out_vals.push_back(b.vals[j]);
+        j++;
+      end else if (end_b) begin
+        out_keys.push_back(a.keys[i]);
+        out_vals.push_back(a.vals[i]);
+        i++;
+      end else if (a.keys[i] == b.keys[j]) begin
+        if (opcode != OpDifference) begin
+          out_keys.push_back(a.keys[i]);
+          out_vals.push_back(a.vals[i]);
+        end
+        i++;
+        j++;
+      end else if (a.keys[i] < b.keys[j]) begin
+        if (opcode != OpIntersect) begin
+          out_keys.push_back(a.keys[i]);
+          out_vals.push_back(a.vals[i]);
+        end
+        i++;
+      end else begin
+        if (opcode == OpUnion) begin
+          out_keys.push_back(b.keys[j]);
+          out_vals.push_back(b.vals[j]);
+        end
+        j++;
+      end
+    end
+  endfunction
+endclass

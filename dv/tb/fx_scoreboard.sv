@@ -16,6 +16,12 @@ class fx_scoreboard;
   bit fault_trees[int unsigned];
   int unsigned fault_readers_completed;
 
+  // Trees that break the hand-in rules, whose SCAN and set operation
+  // inputs are read from a saved image with the node checks
+  fx_image_walker walker;
+  longint unsigned walked_commands;
+  longint unsigned walked_failures;
+
   // Scan output ranges whose writes answer with an error, low to high address
   bit [47:0] bad_scan_lo[$];
   bit [47:0] bad_scan_hi[$];
@@ -337,6 +343,89 @@ class fx_scoreboard;
         fault_trees.exists(c.desc.tree_a);
   endfunction
 
+  // CSNs of every tree the command names against the model
+  local function bit csns_match(fx_cmd c, output string text);
+    int unsigned named[$];
+    bit match = 1;
+    text = "";
+    trees_of(c, named);
+    foreach (named[i]) begin
+      text = {text, $sformatf(" tree %0d csn %0d", named[i], model.csn[named[i]])};
+      if (reported_csn(c, named[i]) != model.csn[named[i]]) match = 0;
+    end
+    return match;
+  endfunction
+
+  // A command whose descent meets a node that fails its checks on every try
+  local function void expect_given_up(fx_cmd c);
+    string csn_text;
+    bit csn_ok = csns_match(c, csn_text);
+    mem_errors_expected++;
+    if (c.cpl.status != StatusMemError || c.cpl.key != 0 || c.cpl.value != 0 || c.cpl.replaced || !csn_ok)
+      mismatch(c, "descent through a node that fails its checks", {"status 5 key 0 value 0", csn_text});
+    checked++;
+  endfunction
+
+  local function bit walked(fx_cmd c);
+    if (walker == null) return 0;
+    if (c.desc.opcode == OpScan) return walker.walked(c.desc.tree_a);
+    if (fx_is_set_op(c.desc.opcode)) return walker.walked(c.desc.tree_a) || walker.walked(c.desc.tree_b);
+    return 0;
+  endfunction
+
+  function fx_input input_of(int unsigned tree, key_t from);
+    if (walker != null && walker.walked(tree)) return walker.read(tree, from);
+    return fx_input::of_map(model.trees[tree], from);
+  endfunction
+
+  // SCAN and set operations on trees that break the hand-in rules: the
+  // inputs come from the saved image, the steps from the serial merge
+  local function void run_walked(fx_cmd c);
+    bit [7:0] opcode = c.desc.opcode;
+    fx_input a = input_of(c.desc.tree_a, opcode == OpScan ? c.eff_key : 0);
+    fx_status_e status = StatusOk;
+    key_t key = 0, value = 0;
+    key_t pairs[$];
+    bit failed = 0;
+    string csn_text;
+    longint unsigned looked_a, looked_b;
+
+    if (opcode == OpScan) begin
+      failed = fx_merge::scan(c.eff_key, c.desc.upper_key, c.desc.max_count, a, pairs, looked_a);
+      if (!failed) begin
+        value = pairs.size() / 2;
+        if (value != 0) key = pairs[pairs.size() - 2];
+      end
+      check_scan_buffer(c, pairs, failed);
+    end else if (model.trees[c.desc.tree_out].size() != 0) begin
+      status = StatusOutputNotEmpty;
+    end else begin
+      fx_input b = input_of(c.desc.tree_b, 0);
+      key_t out_keys[$], out_vals[$];
+      failed = fx_merge::set_op(opcode, a, b, out_keys, out_vals, looked_a, looked_b);
+      if (!failed) begin
+        value = out_keys.size();
+        foreach (out_keys[i]) model.trees[c.desc.tree_out].put(out_keys[i], out_vals[i]);
+        if (out_keys.size() != 0) begin
+          model.shapes[c.desc.tree_out] = null;
+          model.csn[c.desc.tree_out]++;
+          set_keys_written += out_keys.size();
+        end
+      end
+    end
+    if (failed) begin
+      status = StatusMemError;
+      mem_errors_expected++;
+      walked_failures++;
+    end
+    walked_commands++;
+    if (!csns_match(c, csn_text) || c.cpl.status != status || c.cpl.key != key || c.cpl.value != value ||
+        c.cpl.replaced)
+      mismatch(c, "SCAN or set operation on a tree that breaks the hand-in rules",
+               $sformatf("status %0d key 0x%016h value 0x%016h%s", status, key, value, csn_text));
+    checked++;
+  endfunction
+
   local function void run_one(fx_cmd c);
     fx_result_s r;
     key_t pairs[$];
@@ -344,6 +433,15 @@ class fx_scoreboard;
     int unsigned t = c.desc.tree_a;
     string csn_text = "";
     bit csn_bad = 0;
+
+    if (c.expect_error) begin
+      expect_given_up(c);
+      return;
+    end
+    if (walked(c)) begin
+      run_walked(c);
+      return;
+    end
 
     begin
       if (error_class(c) == 1) begin
@@ -494,6 +592,9 @@ class fx_scoreboard;
     if (scan_pairs_checked != 0 || set_keys_written != 0)
       $display("  %0d scan pairs and %0d buffer bytes checked, %0d keys written by set operations",
                scan_pairs_checked, scan_bytes_checked, set_keys_written);
+    if (walked_commands != 0)
+      $display("  %0d scans and set operations on trees that break the hand-in rules, %0d of them expected to fail",
+               walked_commands, walked_failures);
     if (model.either_seen != 0)
       $display("  %0d commands completed where the pool allowed either OK or NO_SPACE", model.either_seen);
     foreach (op_count[op]) $display("  opcode 0x%02h: %0d", op, op_count[op]);

@@ -14,6 +14,9 @@ class fx_cmd;
   bit invalid;
   key_t eff_key;
 
+  // Set by a test for a command whose descent must give up on a faulty tree
+  bit expect_error;
+
   // Bytes from out_addr that were filled with the guard pattern before posting
   longint unsigned scan_span;
 

@@ -256,6 +256,98 @@ module tb_selftest;
     expect_true(bad, "opcode 0x0d is INVALID");
   endtask
 
+  // Reads with node checks: a clean image reads as the model, and each
+  // broken rule makes the input unavailable or end where it should
+  task automatic check_walker(fx_axi_mem mem, fx_ref_model model, fx_tree_builder builder);
+    fx_image_walker walker = new();
+    fx_tree_image img;
+    bit [7:0] ops[3] = '{OpUnion, OpIntersect, OpDifference};
+    int unsigned before_k = 0, k = 3;
+    builder.fill = fx_tree_builder::FillRandom;
+    builder.keys = fx_tree_builder::KeysSparse;
+    builder.root_children_min = 8;
+    builder.root_children_max = 8;
+    img = builder.build(30, 2);
+    builder.root_children_min = 2;
+    builder.root_children_max = 3;
+    void'(builder.build(31, 3));
+    foreach (img.levels[l, i]) walker.save(mem, mem.pool_base, img.levels[l][i].id);
+    walker.roots[30] = img.root;
+    walker.heights[30] = 2;
+    for (int i = 0; i < k; i++) before_k += img.levels[0][i].keys.size();
+
+    // Clean: every start, and set operations, as the model gives them
+    for (int q = 0; q < 200; q++) begin
+      key_t keys[$], from;
+      fx_input got, want;
+      model.trees[30].range(0, '1, 64'hffff_ffff_ffff_ffff, keys);
+      from = keys[$urandom_range(keys.size() - 1)] + $urandom_range(1);
+      if (q == 0) from = 0;
+      got = walker.read(30, from);
+      want = fx_input::of_map(model.trees[30], from);
+      expect_true(got.keys == want.keys && got.vals == want.vals && got.ended_clean(),
+                  $sformatf("clean walk from %0h: %0d keys, model %0d", from, got.keys.size(), want.keys.size()));
+    end
+    foreach (ops[o]) begin
+      fx_desc_t desc = '0;
+      key_t pairs[$], out_keys[$], out_vals[$];
+      longint unsigned looked_a, looked_b;
+      fx_result_s r;
+      bit failed;
+      desc.opcode = ops[o];
+      desc.tree_a = (o == 1) ? 31 : 30;
+      desc.tree_b = (o == 1) ? 30 : 31;
+      desc.tree_out = 32 + o;
+      failed = fx_merge::set_op(ops[o], (o == 1) ? fx_input::of_map(model.trees[31], 0) : walker.read(30, 0),
+                                (o == 1) ? walker.read(30, 0) : fx_input::of_map(model.trees[31], 0),
+                                out_keys, out_vals, looked_a, looked_b);
+      r = model.execute_cmd(desc, 0, 0, pairs);
+      expect_true(!failed && out_keys.size() == r.value && out_keys.size() == model.trees[desc.tree_out].size(),
+                  $sformatf("set operation 0x%02h on a clean image: %0d keys, model %0d", ops[o], out_keys.size(), r.value));
+      foreach (out_keys[i])
+        expect_true(model.trees[desc.tree_out].kv.exists(out_keys[i]) &&
+                    model.trees[desc.tree_out].kv[out_keys[i]] == out_vals[i],
+                    $sformatf("set operation 0x%02h key %0h", ops[o], out_keys[i]));
+    end
+
+    // One rule broken at a time on leaf k
+    for (int fault = 0; fault < 6; fault++) begin
+      fx_node leaf = img.levels[0][k];
+      bit [4095:0] leaf_save = walker.nodes[leaf.id];
+      bit [4095:0] left_save = walker.nodes[img.levels[0][k - 1].id];
+      fx_node_t n = leaf_save, left = left_save;
+      fx_input in;
+      longint unsigned want_gone;
+      int unsigned want_bad;
+      string what;
+      case (fault)
+        0: begin n.header.flags.dead = 1; want_gone = before_k; want_bad = k; what = "dead leaf"; end
+        1: begin n.header.flags.high_inf = 1; want_gone = before_k + leaf.keys.size() + 1; want_bad = '1; what = "plus infinity"; end
+        2: begin left.header.right = img.levels[0][k + 1].id; want_gone = before_k; want_bad = k; what = "skipped leaf"; end
+        3: begin
+          {n.entries[4].key, n.entries[5].key} = {n.entries[5].key, n.entries[4].key};
+          want_gone = before_k + 5;
+          want_bad = k;
+          what = "keys out of order";
+        end
+        4: begin n.header.right = NodeNone; want_gone = before_k + leaf.keys.size(); want_bad = k + 1; what = "no right link"; end
+        default: begin n.header.fill = 0; want_gone = before_k; want_bad = k; what = "fill 0"; end
+      endcase
+      walker.nodes[leaf.id] = n;
+      walker.nodes[img.levels[0][k - 1].id] = left;
+      in = walker.read(30, 0);
+      expect_true(in.gone == want_gone && in.bad_leaf == want_bad,
+                  $sformatf("%s: unavailable from %0d, failed leaf %0d, expected %0d and %0d", what, in.gone,
+                            in.bad_leaf, want_gone, want_bad));
+      in = walker.read(30, leaf.keys[1]);
+      if (fault == 0 || fault == 5)
+        expect_true(in.gone == 0 && in.keys.size() == 0, $sformatf("%s: descent into it reads nothing", what));
+      walker.nodes[leaf.id] = leaf_save;
+      walker.nodes[img.levels[0][k - 1].id] = left_save;
+    end
+    $display("walker: clean reads and six broken rules checked");
+  endtask
+
   initial begin
     fx_axi_mem mem;
     fx_ref_model model;
@@ -273,6 +365,7 @@ module tb_selftest;
     check_builder(mem, model, builder, tree_check);
     check_model(model, builder);
     check_compose();
+    check_walker(mem, model, builder);
 
     if (failures == 0 && fx_report::errors == 0) $display("PASSED selftest");
     else $display("FAILED selftest: %0d failures", failures);
