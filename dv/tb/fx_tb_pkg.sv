@@ -16,5 +16,6 @@ package fx_tb_pkg;
   `include "fx_tests_perf.sv"
   `include "fx_tests_update.sv"
   `include "fx_tests_errors.sv"
+  `include "fx_tests_faults.sv"
   `include "fx_test_list.sv"
 endpackage

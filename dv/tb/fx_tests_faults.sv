@@ -1,0 +1,546 @@
+// Node checks of scans, set operations and updates on trees that break the hand-in rules
+
+class fx_fault_test extends fx_error_test;
+  function new(fx_env env);
+    super.new(env);
+  endfunction
+
+  function fx_node_t node_at(bit [31:0] id);
+    return env.mem.read_block(env.mem.pool_base + 512 * id, 16);
+  endfunction
+
+  function void node_put(bit [31:0] id, fx_node_t n);
+    env.mem.write_block(env.mem.pool_base + 512 * id, n, 16);
+  endfunction
+
+  // A one-leaf tree of the given keys, written and registered as env.build does
+  function void leaf_tree(int unsigned tree, key_t keys[$]);
+    fx_tree_image img = new();
+    fx_node leaf = new(0);
+    key_t set[key_t];
+    foreach (keys[i]) set[keys[i]] = 1;
+    env.model.trees[tree].clear();
+    leaf.id = env.builder.new_id();
+    foreach (set[k]) begin
+      key_t value = {$urandom, $urandom};
+      leaf.keys.push_back(k);
+      leaf.vals.push_back(value);
+      env.model.trees[tree].put(k, value);
+    end
+    leaf.count = leaf.keys.size();
+    leaf.low_inf = 1;
+    leaf.high_inf = 1;
+    leaf.high = '1;
+    img.tree = tree;
+    img.height = 1;
+    img.levels = new[1];
+    img.levels[0].push_back(leaf);
+    img.root = leaf.id;
+    img.node_count = 1;
+    env.mem.write_block(env.mem.pool_base + 512 * leaf.id, fx_tree_builder::pack(leaf, tree), 16);
+    env.builder.images[tree] = img;
+    env.sb.images[tree] = img;
+    env.key_list[tree] = leaf.keys;
+    env.use_tree(tree);
+    if (!env.tree_built[tree]) env.trees_built.push_back(tree);
+    env.tree_built[tree] = 1;
+  endfunction
+
+  // Tree table entry and CSN as the engine reports them
+  task tree_entry(int unsigned tree, output bit [31:0] root, output bit [31:0] info, output bit [31:0] csn);
+    env.drv.write(fx_regs::TreeSel, tree);
+    env.read_reg(fx_regs::TreeRoot, root);
+    env.read_reg(fx_regs::TreeInfo, info);
+    env.read_reg(fx_regs::TreeCsn, csn);
+  endtask
+
+  task expect_tree_fault(bit set, string when);
+    bit [31:0] status;
+    env.read_reg(fx_regs::Status, status);
+    $display("%s: STATUS 0x%02h", when, status[4:0]);
+    if (status[4] != set)
+      fx_report::error($sformatf("STATUS.TREE_FAULT %0b %s, expected %0b", status[4], when, set));
+    if (status[1]) fx_report::error($sformatf("STATUS.FATAL set %s", when));
+  endtask
+
+  task clear_tree_fault();
+    env.drv.write(fx_regs::Status, 32'h10);
+    env.expect_reg(fx_regs::Status, 0, 32'h10, "TREE_FAULT cleared by writing 1");
+  endtask
+endclass
+
+// SCAN and set operations on trees that each break one hand-in rule, with
+// starts and bounds that reach the faulty node or stop short of it
+class fx_test_scan_fault extends fx_fault_test;
+  typedef enum int {
+    FaultCycle, FaultOtherTreeLink, FaultLevel, FaultDead, FaultFenceChain, FaultSkipLink, FaultKeyOrder,
+    FaultKeyOutside, FaultFillZero, FaultFillOver, FaultPlusInf, FaultNoneLink, FaultOtherTreeChild
+  } fault_e;
+  localparam int unsigned NumFaults = 13;
+
+  // Faulty trees 1 to 13, a healthy donor of foreign leaves, one small input
+  // per faulty tree that holds keys of its first two leaves, a large healthy
+  // input, two trees of healthy traffic and outputs from 31 up
+  localparam int unsigned Donor = 14;
+  localparam int unsigned SmallBase = 15;
+  localparam int unsigned Large = 28;
+  localparam int unsigned TrafficA = 29;
+  localparam int unsigned TrafficB = 30;
+  localparam int unsigned OutBase = 31;
+
+  fx_image_walker walker = new();
+  int unsigned fault_leaf[NumFaults];
+  int unsigned outs[$];
+  int unsigned posted;
+
+  function new(fx_env env);
+    super.new(env);
+  endfunction
+
+  static function int unsigned tree_of(fault_e kind);
+    return 1 + int'(kind);
+  endfunction
+
+  function fx_node leaf_of(fault_e kind, int unsigned index);
+    return env.builder.images[tree_of(kind)].levels[0][index];
+  endfunction
+
+  // Parent of a leaf in the builder's image
+  function fx_node parent_of(fx_tree_image img, fx_node leaf);
+    foreach (img.levels[1][i])
+      foreach (img.levels[1][i].children[c])
+        if (img.levels[1][i].children[c] == leaf) return img.levels[1][i];
+    return null;
+  endfunction
+
+  function void break_tree(fault_e kind);
+    fx_tree_image img = env.builder.images[tree_of(kind)];
+    fx_tree_image donor = env.builder.images[Donor];
+    int unsigned k = fault_leaf[kind];
+    fx_node leaf = img.levels[0][k];
+    fx_node_t n = node_at(leaf.id);
+    fx_node_t left = node_at(img.levels[0][k - 1].id);
+    case (kind)
+      FaultCycle: n.header.right = img.levels[0][k - 2].id;
+      FaultOtherTreeLink: left.header.right = donor.levels[0][$urandom_range(donor.levels[0].size() - 1)].id;
+      FaultLevel: n.header.level = 1;
+      FaultDead: n.header.flags.dead = 1;
+      FaultFenceChain: n.header.low_fence = n.header.low_fence - 1;
+      FaultSkipLink: left.header.right = img.levels[0][k + 1].id;
+      FaultKeyOrder: begin
+        int unsigned p = n.header.fill / 2;
+        fx_entry_t e = n.entries[p];
+        n.entries[p] = n.entries[p + 1];
+        n.entries[p + 1] = e;
+      end
+      FaultKeyOutside: n.entries[n.header.fill - 1].key = n.header.high_fence;
+      FaultFillZero: n.header.fill = 0;
+      FaultFillOver: n.header.fill = $urandom_range(255, NodeEntries + 1);
+      FaultPlusInf: n.header.flags.high_inf = 1;
+      FaultNoneLink: n.header.right = NodeNone;
+      FaultOtherTreeChild: begin
+        fx_node parent = parent_of(img, leaf);
+        fx_node_t p = node_at(parent.id);
+        foreach (parent.children[c])
+          if (parent.children[c] == leaf)
+            p.entries[c].value[31:0] = donor.levels[0][$urandom_range(donor.levels[0].size() - 1)].id;
+        node_put(parent.id, p);
+      end
+    endcase
+    node_put(leaf.id, n);
+    node_put(img.levels[0][k - 1].id, left);
+  endfunction
+
+  // Keys of a leaf of the builder's image, strictly inside it
+  function key_t inner_key(fx_node leaf);
+    return leaf.keys[$urandom_range(leaf.keys.size() - 2, 1)];
+  endfunction
+
+  function fx_input input_of(int unsigned tree, key_t from);
+    return env.sb.input_of(tree, from);
+  endfunction
+
+  // Whether the command's reads, with one leaf read ahead, stay clear of
+  // every node that fails its checks, and whether it must fail
+  function bit quiet(fx_cmd c, output bit fails);
+    key_t pairs[$], out_keys[$], out_vals[$];
+    longint unsigned looked_a, looked_b;
+    fx_input a, b;
+    if (c.desc.opcode == OpScan) begin
+      a = input_of(c.desc.tree_a, c.desc.key);
+      fails = fx_merge::scan(c.desc.key, c.desc.upper_key, c.desc.max_count, a, pairs, looked_a);
+      return !fails && !a.near_fault(looked_a);
+    end
+    a = input_of(c.desc.tree_a, 0);
+    b = input_of(c.desc.tree_b, 0);
+    fails = fx_merge::set_op(c.desc.opcode, a, b, out_keys, out_vals, looked_a, looked_b);
+    return !fails && !a.near_fault(looked_a) && !b.near_fault(looked_b);
+  endfunction
+
+  // A scan of a faulty tree from a random leaf, ending in the same leaf, a
+  // few leaves on, at the top of the key range or by its count
+  function fx_cmd fault_scan(fault_e kind);
+    fx_tree_image img = env.builder.images[tree_of(kind)];
+    int unsigned leaves = img.levels[0].size();
+    int unsigned first = $urandom_range(leaves - 1);
+    int unsigned end_leaf = first + $urandom_range(3);
+    fx_node leaf = img.levels[0][first];
+    fx_node last = img.levels[0][end_leaf < leaves ? end_leaf : leaves - 1];
+    key_t lo, hi;
+    bit [31:0] max_count = $urandom_range(3) == 0 ? $urandom_range(40, 1) : 600;
+    case ($urandom_range(3))
+      0: lo = leaf.keys[$urandom_range(leaf.keys.size() - 1)];
+      1: lo = leaf.keys[$urandom_range(leaf.keys.size() - 1)] + 1;
+      2: lo = leaf.low_inf ? 0 : leaf.low;
+      default: lo = leaf.keys[0];
+    endcase
+    case ($urandom_range(3))
+      0: hi = '1;
+      1: hi = last.keys[last.keys.size() - 1];
+      default: hi = last.keys[$urandom_range(last.keys.size() - 1)];
+    endcase
+    return scan_cmd(tree_of(kind), lo, hi, max_count);
+  endfunction
+
+  // A set operation that ends with the small input, or else one that reads
+  // the faulty tree to its end
+  function fx_cmd fault_set(fault_e kind, bit to_end);
+    int unsigned f = tree_of(kind), s = SmallBase + int'(kind);
+    if (outs.size() == 0) return null;
+    if (!to_end)
+      case ($urandom_range(2))
+        0: return set_cmd(OpIntersect, f, s, outs.pop_front());
+        1: return set_cmd(OpIntersect, s, f, outs.pop_front());
+        default: return set_cmd(OpDifference, s, f, outs.pop_front());
+      endcase
+    case ($urandom_range(3))
+      0: return set_cmd(OpUnion, f, Large, outs.pop_front());
+      1: return set_cmd(OpDifference, f, s, outs.pop_front());
+      2: return set_cmd(OpUnion, s, f, outs.pop_front());
+      default: return set_cmd(OpIntersect, f, f, outs.pop_front());
+    endcase
+  endfunction
+
+  // SEARCH of a key in a leaf that no fault touches, hit or miss
+  function fx_cmd healthy_search(fault_e kind);
+    fx_tree_image img = env.builder.images[tree_of(kind)];
+    int unsigned k = fault_leaf[kind];
+    int unsigned index;
+    fx_node leaf;
+    key_t key;
+    do index = $urandom_range(img.levels[0].size() - 1);
+    while (index + 2 >= k && index <= k + 1);
+    leaf = img.levels[0][index];
+    key = leaf.keys[$urandom_range(leaf.keys.size() - 2)];
+    return cmd(OpSearch, tree_of(kind), $urandom_range(1) ? key : key + 1);
+  endfunction
+
+  // Outputs left empty by their last set operation may take another
+  function void refill_outputs();
+    outs.delete();
+    for (int t = OutBase; t < NumTrees; t++) if (env.model.trees[t].size() == 0) outs.push_back(t);
+  endfunction
+
+  function void post(fx_cmd c);
+    if (c == null) return;
+    post_any(c);
+    posted++;
+  endfunction
+
+  task body();
+    fx_cmd quiet_cmds[$], loud_cmds[$];
+    bit [31:0] roots[NumFaults], infos[NumFaults];
+    int unsigned loud_fails = 0, quiet_count, loud_count;
+
+    // Faulty trees, one rule broken in each
+    env.builder.dense_ids = 1;
+    env.builder.fill = fx_tree_builder::FillRandom;
+    for (int kind = 0; kind < NumFaults; kind++) begin
+      int unsigned height = (kind % 4 == 1) ? 3 : 2;
+      env.builder.root_children_min = height == 2 ? 10 : 2;
+      env.builder.root_children_max = height == 2 ? 10 : 2;
+      env.build(tree_of(fault_e'(kind)), height);
+    end
+    env.builder.root_children_min = 4;
+    env.builder.root_children_max = 6;
+    env.build(Donor, 2);
+    env.build(Large, 2);
+    env.builder.root_children_min = 2;
+    env.builder.root_children_max = 3;
+    env.build(TrafficA, 2);
+    env.build(TrafficB, 3);
+
+    // Small inputs from the first two leaves, with keys the faulty tree lacks
+    for (int kind = 0; kind < NumFaults; kind++) begin
+      key_t keys[$];
+      fx_node first = leaf_of(fault_e'(kind), 0), second = leaf_of(fault_e'(kind), 1);
+      repeat (8) keys.push_back(first.keys[$urandom_range(first.keys.size() - 1)]);
+      repeat (3) keys.push_back(second.keys[$urandom_range(second.keys.size() - 1)]);
+      repeat (3) keys.push_back(first.keys[$urandom_range(first.keys.size() - 1)] + 1);
+      leaf_tree(SmallBase + kind, keys);
+    end
+    env.hand_in_built();
+
+    // Break the rules, then save the image that the model reads
+    for (int kind = 0; kind < NumFaults; kind++) begin
+      fx_tree_image img = env.builder.images[tree_of(fault_e'(kind))];
+      int unsigned leaves = img.levels[0].size();
+      fault_leaf[kind] = $urandom_range(leaves - 4, 5);
+      break_tree(fault_e'(kind));
+      walker.roots[tree_of(fault_e'(kind))] = img.root;
+      walker.heights[tree_of(fault_e'(kind))] = img.height;
+      foreach (img.levels[l, i]) walker.save(env.mem, env.mem.pool_base, img.levels[l][i].id);
+      roots[kind] = img.root;
+      infos[kind] = img.height | (1 << 8);
+      forget_tree(tree_of(fault_e'(kind)));
+      env.sb.images[tree_of(fault_e'(kind))] = null;
+      $display("tree %0d: %s at leaf %0d of %0d (node %0d)", tree_of(fault_e'(kind)), fault_e'(kind).name(),
+               fault_leaf[kind], leaves, img.levels[0][fault_leaf[kind]].id);
+    end
+    begin
+      fx_tree_image img = env.builder.images[Donor];
+      foreach (img.levels[l, i]) walker.save(env.mem, env.mem.pool_base, img.levels[l][i].id);
+    end
+    env.sb.walker = walker;
+    refill_outputs();
+
+    // Commands sorted by whether their reads can reach a faulty node
+    for (int kind = 0; kind < NumFaults; kind++) begin
+      repeat (30) begin
+        fx_cmd c = fault_scan(fault_e'(kind));
+        bit fails;
+        if (quiet(c, fails)) quiet_cmds.push_back(c);
+        else begin
+          loud_cmds.push_back(c);
+          loud_fails += fails;
+        end
+      end
+      for (int to_end = 0; to_end < 2; to_end++) begin
+        fx_cmd c = fault_set(fault_e'(kind), to_end);
+        bit fails;
+        if (c == null) break;
+        if (quiet(c, fails)) quiet_cmds.push_back(c);
+        else begin
+          loud_cmds.push_back(c);
+          loud_fails += fails;
+        end
+      end
+    end
+    quiet_count = quiet_cmds.size();
+    loud_count = loud_cmds.size();
+    $display("%0d commands stay clear of the faulty nodes, %0d may reach them, %0d of which must fail",
+             quiet_count, loud_count, loud_fails);
+    if (quiet_count < 40 || loud_fails < 40)
+      fx_report::error("too few commands on one side of the faults");
+
+    // Clear of the faults: no TREE_FAULT
+    env.enable_rings();
+    foreach (quiet_cmds[i]) post(quiet_cmds[i]);
+    for (int kind = 0; kind < NumFaults; kind++) repeat (6) post(healthy_search(fault_e'(kind)));
+    repeat (300) post(mixed($urandom_range(1) ? TrafficA : TrafficB, 30, 20));
+    drain_within(400000);
+    expect_tree_fault(0, "after commands that stay clear of every faulty node");
+
+    // Reaching the faults
+    foreach (loud_cmds[i]) post(loud_cmds[i]);
+    repeat (300) post(mixed($urandom_range(1) ? TrafficA : TrafficB, 30, 20));
+    drain_within(400000);
+    expect_tree_fault(1, "after commands that reach faulty nodes");
+    clear_tree_fault();
+
+    // One rule at a time: a scan from the leaf before the fault, or from
+    // the faulty leaf, that must fail, or for a plus-infinity leaf must end
+    for (int kind = 0; kind < NumFaults; kind++) begin
+      fx_node left = leaf_of(fault_e'(kind), fault_leaf[kind] - 1);
+      fx_node at = leaf_of(fault_e'(kind), fault_leaf[kind]);
+      fx_cmd c = scan_cmd(tree_of(fault_e'(kind)), left.keys[0], '1, 600);
+      bit fails;
+      void'(quiet(c, fails));
+      if (!fails) begin
+        c = scan_cmd(tree_of(fault_e'(kind)), inner_key(at), '1, 600);
+        void'(quiet(c, fails));
+      end
+      if (fails == (kind == FaultPlusInf))
+        fx_report::error($sformatf("probe scan of %s: expected to fail %0b", fault_e'(kind).name(), fails));
+      env.agents[kind % NumRings].push(c);
+      posted++;
+      drain_within(100000);
+      expect_tree_fault(kind != FaultPlusInf, $sformatf("after one scan over %s", fault_e'(kind).name()));
+      if (kind != FaultPlusInf) clear_tree_fault();
+    end
+
+    // Lookups and updates whose descent meets a leaf that fails the checks
+    // of the Errors table, beside lookups that never reach it
+    repeat (60) begin
+      fault_e kinds[3] = '{FaultLevel, FaultDead, FaultOtherTreeChild};
+      fault_e kind = kinds[$urandom_range(2)];
+      fx_node leaf = leaf_of(kind, fault_leaf[kind]);
+      key_t key = inner_key(leaf);
+      fx_cmd c;
+      case ($urandom_range(6))
+        0: c = cmd(OpSearch, tree_of(kind), key);
+        1: c = cmd(OpPred, tree_of(kind), key);
+        2: c = cmd(OpSucc, tree_of(kind), key);
+        3: c = cmd(OpCount, tree_of(kind), leaf.keys[1], leaf.keys[leaf.keys.size() - 2]);
+        4: c = cmd(OpInsert, tree_of(kind), $urandom_range(1) ? key : key + 1);
+        default: c = cmd(OpDelete, tree_of(kind), key);
+      endcase
+      c.expect_error = 1;
+      post(c);
+      post(healthy_search(kind));
+    end
+    repeat (200) post(mixed($urandom_range(1) ? TrafficA : TrafficB, 30, 20));
+    drain_within(400000);
+    expect_tree_fault(1, "after lookups and updates through faulty leaves");
+    clear_tree_fault();
+
+    // Nothing of the faulty trees was written, and their table entries stand
+    env.refresh_keys();
+    env.check_trees();
+    for (int kind = 0; kind < NumFaults; kind++) begin
+      bit [31:0] root, info, csn;
+      tree_entry(tree_of(fault_e'(kind)), root, info, csn);
+      if (root != roots[kind] || (info & 32'h10f) != infos[kind] || csn != 0)
+        fx_report::error($sformatf("tree %0d table entry root %0d info 0x%0h csn %0d, expected root %0d info 0x%0h csn 0",
+                                   tree_of(fault_e'(kind)), root, info, csn, roots[kind], infos[kind]));
+    end
+    foreach (walker.nodes[id])
+      if (node_at(id) != walker.nodes[id]) fx_report::error($sformatf("node %0d of a faulty or donor tree was written", id));
+    $display("%0d commands posted", posted);
+    min_commands = posted;
+  endtask
+endclass
+
+// A DELETE whose first pass finds its key in a leaf at minimum fill and
+// whose second pass cannot merge it, because every sibling fails its checks.
+// Only counts on the path may change, by at most 64 in the direction of the change.
+class fx_test_update_fault extends fx_fault_test;
+  localparam int unsigned Target = 1;
+  localparam int unsigned Traffic = 2;
+
+  function new(fx_env env);
+    super.new(env);
+    min_commands = 300;
+  endfunction
+
+  // A sibling that fails its checks in one of three ways
+  function string spoil(fx_node n);
+    fx_node_t raw = node_at(n.id);
+    string what;
+    case ($urandom_range(2))
+      0: begin raw.header.flags.dead = 1; what = "dead"; end
+      1: begin raw.header.level = 2; what = "level 2"; end
+      default: begin raw.header.tree = Traffic; what = $sformatf("tree id %0d", Traffic); end
+    endcase
+    node_put(n.id, raw);
+    return what;
+  endfunction
+
+  // Counts of a path node after the give-up, against the saved image: the
+  // subtree count and the child count toward the key move together, by 0 to
+  // 64 downward. Everything else is unchanged.
+  function void check_path_node(bit [31:0] id, fx_node_t was, int unsigned entry, string what);
+    fx_node_t now = node_at(id);
+    longint delta_header = longint'(now.header.count) - longint'(was.header.count);
+    fx_child_t child_was = was.entries[entry].value;
+    fx_child_t child_now = now.entries[entry].value;
+    longint delta_entry = longint'(child_now.count) - longint'(child_was.count);
+    $display("%s node %0d: subtree count %0d to %0d, child count of entry %0d %0d to %0d", what, id,
+             was.header.count, now.header.count, entry, child_was.count, child_now.count);
+    if (delta_header != delta_entry)
+      fx_report::error($sformatf("%s node %0d: subtree count moved by %0d, child count toward the key by %0d",
+                                 what, id, delta_header, delta_entry));
+    if (delta_header > 0 || delta_header < -longint'(RestartLimit))
+      fx_report::error($sformatf("%s node %0d: subtree count moved by %0d, allowed 0 to -%0d", what, id,
+                                 delta_header, RestartLimit));
+    now.header.count = was.header.count;
+    child_now.count = child_was.count;
+    now.entries[entry].value = child_now;
+    if (now != was) fx_report::error($sformatf("%s node %0d changed beyond its counts", what, id));
+  endfunction
+
+  task body();
+    fx_tree_image img;
+    fx_node parent, leaf;
+    int unsigned parent_entry, leaf_entry;
+    fx_node_t saved[bit [31:0]];
+    bit [31:0] root_before, info_before, csn_before, root, info, csn;
+    bit [31:0] bump_before, depth_before, available_before, limbo_before, value;
+    key_t key;
+    string spoiled_left, spoiled_right;
+    fx_cmd del;
+    int unsigned trees[$] = '{Traffic};
+
+    // Leaves at minimum fill under level-1 nodes that are safe for a delete
+    env.builder.dense_ids = 1;
+    env.builder.fill = fx_tree_builder::FillRandom;
+    env.builder.root_children_min = 3;
+    env.builder.root_children_max = 3;
+    repeat (3 * NodeEntries) env.builder.leaf_fills.push_back(MinFill);
+    env.build(Target, 3);
+    env.builder.leaf_fills.delete();
+    env.build(Traffic, 2);
+    env.hand_in_built();
+    img = env.builder.images[Target];
+    foreach (img.levels[1][i])
+      if (parent == null && img.levels[1][i].children.size() > MinFill + 1) begin
+        parent = img.levels[1][i];
+        parent_entry = i;
+      end
+    if (parent == null) begin
+      fx_report::error("no level-1 node above minimum fill");
+      return;
+    end
+    leaf_entry = $urandom_range(parent.children.size() - 2, 1);
+    leaf = parent.children[leaf_entry];
+    spoiled_left = spoil(parent.children[leaf_entry - 1]);
+    spoiled_right = spoil(parent.children[leaf_entry + 1]);
+    key = leaf.keys[$urandom_range(leaf.keys.size() - 1)];
+    foreach (img.levels[l, i]) saved[img.levels[l][i].id] = node_at(img.levels[l][i].id);
+    forget_tree(Target);
+    $display("DELETE of key 0x%016h in leaf %0d (entry %0d of node %0d, entry %0d of the root), siblings %0d (%s) and %0d (%s)",
+             key, leaf.id, leaf_entry, parent.id, parent_entry, parent.children[leaf_entry - 1].id, spoiled_left,
+             parent.children[leaf_entry + 1].id, spoiled_right);
+
+    tree_entry(Target, root_before, info_before, csn_before);
+    env.read_reg(fx_regs::Bump, bump_before);
+    env.read_reg(fx_regs::StackDepth, depth_before);
+    env.read_reg(fx_regs::Available, available_before);
+    env.read_reg(fx_regs::LimboCount, limbo_before);
+
+    // The DELETE among healthy traffic
+    env.enable_rings();
+    traffic(200, 8'hfe, trees);
+    del = cmd(OpDelete, Target, key);
+    del.expect_error = 1;
+    env.agents[0].push(del);
+    drain_within(400000);
+    $display("reads: leaf %0d %0d times, siblings %0d and %0d times", leaf.id, env.mem.reads_of(leaf.id),
+             env.mem.reads_of(parent.children[leaf_entry - 1].id), env.mem.reads_of(parent.children[leaf_entry + 1].id));
+    expect_tree_fault(1, "after the DELETE gave up");
+
+    // Table, allocator and every node of the tree after a flush
+    env.check_trees();
+    tree_entry(Target, root, info, csn);
+    if (root != root_before || info != info_before || csn != csn_before)
+      fx_report::error($sformatf("tree table entry root %0d info 0x%0h csn %0d, before root %0d info 0x%0h csn %0d",
+                                 root, info, csn, root_before, info_before, csn_before));
+    env.expect_reg(fx_regs::Bump, bump_before, '1, "BUMP after the give-up");
+    env.expect_reg(fx_regs::StackDepth, depth_before, '1, "STACK_DEPTH after the give-up");
+    env.expect_reg(fx_regs::Available, available_before, '1, "AVAILABLE after the give-up");
+    env.expect_reg(fx_regs::LimboCount, limbo_before, '1, "LIMBO_COUNT after the give-up");
+    check_path_node(img.root, saved[img.root], parent_entry, "root");
+    check_path_node(parent.id, saved[parent.id], leaf_entry, "level-1");
+    foreach (saved[id])
+      if (id != img.root && id != parent.id && node_at(id) != saved[id])
+        fx_report::error($sformatf("node %0d off the path changed", id));
+
+    // The key is still there, and so are its neighbours
+    clear_tree_fault();
+    env.agents[1].push(cmd(OpSearch, Target, key));
+    foreach (leaf.keys[i]) env.agents[2 + i % 6].push(cmd(OpSearch, Target, leaf.keys[i]));
+    traffic(100, 8'hfe, trees);
+    drain_within(400000);
+    expect_tree_fault(0, "after lookups in the healthy leaf");
+  endtask
+endclass
