@@ -150,6 +150,19 @@ MEM_ERROR exactly when a step of the merge looks at an input where it is
 unavailable, with key and value 0 and unchanged CSNs, and must otherwise
 complete as if no error existed.
 
+Trees handed in against the rules can also be read as the engine reads
+them. A test saves the image of such a tree after breaking it, and the model
+then reads each SCAN or set operation input from the saved image with the
+node checks of the interface specification: tree id, expected level, dead
+flag, fill 1 to 30 and ordered fences on every node, the start key within
+the fences on the descent, the fence chain along right links and increasing
+keys within the fences. The input ends at a leaf with the plus-infinity flag
+and becomes unavailable at the first entry that a failed check hides. The
+same serial merge then gives the result or MEM_ERROR, and a set operation
+that succeeds fills its output in the model from the inputs as read. A test
+can also mark a command whose descent must give up, which must then complete
+MEM_ERROR with key and value 0 and unchanged CSNs.
+
 NO_SPACE is predicted from what the test knows of the pool. By default the
 pool is large and NO_SPACE is a mismatch. A test can give the model the exact
 number of free nodes and the builder's image of a tree, and then an INSERT of
@@ -524,6 +537,39 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        the engine may read the next leaf ahead. Six scans whose upper key is
        the last key of the third leaf must look at the fourth and complete
        MEM_ERROR, and so must six scans into the failing leaves.
+   * - ``scan_fault``
+     - Thirteen trees of heights 2 and 3 that each break one hand-in rule at
+       a leaf in the middle: a right link back to an earlier leaf, a right
+       link to another tree's leaf, level 1, the dead flag, a low fence one
+       below the high fence of the leaf before, a right link that skips a
+       leaf, two keys swapped, a last key on the high fence, fill 0, fill
+       above 30, the plus-infinity flag, no right link, and a parent entry
+       that points to another tree's leaf. Each also gets a one-leaf input
+       of keys from its first two leaves. Random scans and set operations are
+       sorted by the model into those whose reads, with one leaf read ahead,
+       stay clear of every faulty node, and the rest. The first group runs
+       with healthy traffic and ``STATUS.TREE_FAULT`` must stay clear, the
+       second must set it, and every completion and scan buffer is checked
+       against the model. Then one scan over each fault alone must set
+       ``TREE_FAULT`` (and leave it clear at the plus-infinity leaf). SEARCH,
+       PRED, SUCC, COUNT, INSERT and DELETE of keys inside the leaf with a
+       wrong level, the dead leaf and the foreign leaf must complete
+       MEM_ERROR, beside SEARCHes of leaves no fault touches. At the end no
+       node of the faulty trees or of the donor tree was written and their
+       tree table entries and CSNs are unchanged.
+   * - ``update_fault``
+     - A tree of height 3 whose leaves are at minimum fill below level-1
+       nodes that are safe for a delete. Both siblings of one leaf fail their
+       checks (dead flag, level 2 or another tree id, chosen at random). A
+       DELETE of a key of that leaf finds it in its first pass and cannot
+       merge in its second, so it must complete MEM_ERROR and set
+       ``TREE_FAULT``, while lookups of another tree run beside it. After a
+       flush the tree table entry, ``BUMP``, ``STACK_DEPTH``, ``AVAILABLE``
+       and ``LIMBO_COUNT`` must be as before, every node off the path must be
+       unchanged, and the root and the level-1 node on the path may differ
+       only in their subtree count and the child count of the entry toward
+       the key, both by the same amount from 0 to -64. SEARCHes of the key
+       and of its leaf must still find them.
 
 Targets
 ~~~~~~~
@@ -707,7 +753,13 @@ read error is predicted for SEARCH, whose node path is known exactly, and
 for scans and set operations on inputs that no update has changed since the
 builder wrote them, and a scan output write error for scans whose pairs
 reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
-not predicted. The scan buffer is checked once the engine is idle, not when the
+not predicted. On trees that break the hand-in rules the engine may read a
+leaf ahead, so ``scan_fault`` expects ``TREE_FAULT`` to stay clear only for
+commands that stop two leaves short of a faulty node, and it has no scan
+whose start lies among swapped keys. The update case covers a DELETE
+that cannot merge. An INSERT that cannot split is not built, because the
+interface specification names no node that a split reads beyond the path
+that the first pass has already checked. The scan buffer is checked once the engine is idle, not when the
 completion arrives.
 
 Planted faults
