@@ -537,7 +537,7 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        the engine may read the next leaf ahead. Six scans whose upper key is
        the last key of the third leaf must look at the fourth and complete
        MEM_ERROR, and so must six scans into the failing leaves.
-   * - ``scan_fault``
+   * - ``tree_fault_scan``
      - Thirteen trees of heights 2 and 3 that each break one hand-in rule at
        a leaf in the middle: a right link back to an earlier leaf, a right
        link to another tree's leaf, level 1, the dead flag, a low fence one
@@ -551,12 +551,19 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        with healthy traffic and ``STATUS.TREE_FAULT`` must stay clear, the
        second must set it, and every completion and scan buffer is checked
        against the model. Then one scan over each fault alone must set
-       ``TREE_FAULT`` (and leave it clear at the plus-infinity leaf). SEARCH,
+       ``TREE_FAULT`` and leave it clear at the plus-infinity leaf. After
+       the missing right link it is printed and not checked, because the
+       interface specification counts that case as a failed read of the
+       next leaf rather than a failed check. SEARCH,
        PRED, SUCC, COUNT, INSERT and DELETE of keys inside the leaf with a
        wrong level, the dead leaf and the foreign leaf must complete
        MEM_ERROR, beside SEARCHes of leaves no fault touches. At the end no
        node of the faulty trees or of the donor tree was written and their
-       tree table entries and CSNs are unchanged.
+       tree table entries and CSNs are unchanged. The name starts with
+       ``tree_fault`` so that the search checker allows tree readers to
+       restart, as it does for ``tree_fault``. ``+FAULTS=<hex mask>`` limits
+       the commands that reach faults to the rules of the mask, in the order
+       listed.
    * - ``update_fault``
      - A tree of height 3 whose leaves are at minimum fill below level-1
        nodes that are safe for a delete. Both siblings of one leaf fail their
@@ -754,7 +761,7 @@ for scans and set operations on inputs that no update has changed since the
 builder wrote them, and a scan output write error for scans whose pairs
 reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
 not predicted. On trees that break the hand-in rules the engine may read a
-leaf ahead, so ``scan_fault`` expects ``TREE_FAULT`` to stay clear only for
+leaf ahead, so ``tree_fault_scan`` expects ``TREE_FAULT`` to stay clear only for
 commands that stop two leaves short of a faulty node, and it has no scan
 whose start lies among swapped keys. The update case covers a DELETE
 that cannot merge. An INSERT that cannot split is not built, because the

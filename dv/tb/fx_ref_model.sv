@@ -470,22 +470,23 @@ class fx_image_walker;
   endfunction
 
   // The input of tree from key from: the descent to the leaf of from, then
-  // the right links. A set operation input starts from key 0.
-  function fx_input read(int unsigned tree, key_t from);
+  // the right links. A set operation input starts from minus infinity, which
+  // only a low fence of minus infinity holds.
+  function fx_input read(int unsigned tree, key_t from, bit leftmost = 0);
     fx_input in = new();
     fx_node_t n, prev;
     bit [31:0] id = roots[tree];
     int unsigned leaf = 0;
-    int unsigned start = 0;
     if (heights[tree] == 0) begin
       in.gone = 1;
       return in;
     end
+    if (leftmost) from = 0;
 
     // Descent
     for (int level = heights[tree] - 1; level >= 0; level--) begin
       int unsigned child = 0;
-      if (!node_ok(id, tree, level, n) || !in_fences(n, from)) begin
+      if (!node_ok(id, tree, level, n) || !in_fences(n, from) || (leftmost && !n.header.flags.low_inf)) begin
         in.bad_leaf = 0;
         in.gone = 0;
         return in;
@@ -494,27 +495,36 @@ class fx_image_walker;
       for (int i = 1; i < n.header.fill; i++) if (n.entries[i].key <= from) child = i;
       id = n.entries[child].value[31:0];
     end
-    while (start < n.header.fill && n.entries[start].key < from) start++;
 
-    // Leaves along the right links
+    // Leaves along the right links. The entries of a leaf are checked from
+    // entry 0, and the input stops at the first that fails, even where
+    // entries before it lie below the start key.
     forever begin
-      for (int i = start; i < n.header.fill; i++) begin
+      int unsigned first_bad = n.header.fill;
+      for (int i = 0; i < n.header.fill; i++) begin
         key_t key = n.entries[i].key;
-        if ((in.keys.size() != 0 && key <= in.keys[in.keys.size() - 1]) || !in_fences(n, key)) begin
-          in.bad_leaf = leaf;
-          in.gone = in.keys.size();
-          return in;
+        if ((i == 0 && !n.header.flags.low_inf && key < n.header.low_fence) ||
+            (i > 0 && key <= n.entries[i - 1].key) || (!n.header.flags.high_inf && key >= n.header.high_fence)) begin
+          first_bad = i;
+          break;
         end
-        in.keys.push_back(key);
-        in.vals.push_back(n.entries[i].value);
-        in.leaf_of.push_back(leaf);
+      end
+      for (int i = 0; i < first_bad; i++)
+        if (leaf != 0 || n.entries[i].key >= from) begin
+          in.keys.push_back(n.entries[i].key);
+          in.vals.push_back(n.entries[i].value);
+          in.leaf_of.push_back(leaf);
+        end
+      in.gone = in.keys.size();
+      if (first_bad != n.header.fill) begin
+        in.bad_leaf = leaf;
+        return in;
       end
       if (n.header.flags.high_inf) begin
         in.gone = in.keys.size() + 1;
         return in;
       end
       leaf++;
-      in.gone = in.keys.size();
       if (n.header.right == NodeNone) begin
         in.bad_leaf = leaf;
         return in;
@@ -525,7 +535,6 @@ class fx_image_walker;
         in.bad_leaf = leaf;
         return in;
       end
-      start = 0;
       if (leaf > 1_000_000) $fatal(1, "image walk of tree %0d does not end", tree);
     end
   endfunction

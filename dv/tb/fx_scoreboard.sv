@@ -373,16 +373,17 @@ class fx_scoreboard;
     return 0;
   endfunction
 
-  function fx_input input_of(int unsigned tree, key_t from);
-    if (walker != null && walker.walked(tree)) return walker.read(tree, from);
-    return fx_input::of_map(model.trees[tree], from);
+  // A SCAN's input from key from, or with leftmost set a set operation's
+  function fx_input input_of(int unsigned tree, key_t from, bit leftmost = 0);
+    if (walker != null && walker.walked(tree)) return walker.read(tree, from, leftmost);
+    return fx_input::of_map(model.trees[tree], leftmost ? 0 : from);
   endfunction
 
   // SCAN and set operations on trees that break the hand-in rules: the
   // inputs come from the saved image, the steps from the serial merge
   local function void run_walked(fx_cmd c);
     bit [7:0] opcode = c.desc.opcode;
-    fx_input a = input_of(c.desc.tree_a, opcode == OpScan ? c.eff_key : 0);
+    fx_input a = input_of(c.desc.tree_a, c.eff_key, opcode != OpScan);
     fx_status_e status = StatusOk;
     key_t key = 0, value = 0;
     key_t pairs[$];
@@ -400,7 +401,7 @@ class fx_scoreboard;
     end else if (model.trees[c.desc.tree_out].size() != 0) begin
       status = StatusOutputNotEmpty;
     end else begin
-      fx_input b = input_of(c.desc.tree_b, 0);
+      fx_input b = input_of(c.desc.tree_b, 0, 1);
       key_t out_keys[$], out_vals[$];
       failed = fx_merge::set_op(opcode, a, b, out_keys, out_vals, looked_a, looked_b);
       if (!failed) begin

@@ -54,7 +54,7 @@ class fx_tests;
       "set_error": begin fx_test_set_error t = new(env); test = t; end
       "prefetch_error": begin fx_test_prefetch_error t = new(env); test = t; end
       "set_error_build": begin fx_test_set_error_build t = new(env); test = t; end
-      "scan_fault": begin fx_test_scan_fault t = new(env); test = t; end
+      "tree_fault_scan": begin fx_test_scan_fault t = new(env); test = t; end
       "update_fault": begin fx_test_update_fault t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase

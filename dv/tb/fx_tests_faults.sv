@@ -70,7 +70,9 @@ class fx_fault_test extends fx_error_test;
 endclass
 
 // SCAN and set operations on trees that each break one hand-in rule, with
-// starts and bounds that reach the faulty node or stop short of it
+// starts and bounds that reach the faulty node or stop short of it. The test
+// name starts with tree_fault, which clears the search checker's reader-race
+// assertion, because PRED, SUCC and COUNT restart on these trees.
 class fx_test_scan_fault extends fx_fault_test;
   typedef enum int {
     FaultCycle, FaultOtherTreeLink, FaultLevel, FaultDead, FaultFenceChain, FaultSkipLink, FaultKeyOrder,
@@ -90,6 +92,10 @@ class fx_test_scan_fault extends fx_fault_test;
 
   fx_image_walker walker = new();
   int unsigned fault_leaf[NumFaults];
+
+  // Faults whose trees take commands that reach them (+FAULTS=<mask>), to
+  // look at one fault at a time
+  bit [NumFaults-1:0] reach = '1;
   int unsigned outs[$];
   int unsigned posted;
 
@@ -156,8 +162,8 @@ class fx_test_scan_fault extends fx_fault_test;
     return leaf.keys[$urandom_range(leaf.keys.size() - 2, 1)];
   endfunction
 
-  function fx_input input_of(int unsigned tree, key_t from);
-    return env.sb.input_of(tree, from);
+  function fx_input input_of(int unsigned tree, key_t from, bit leftmost = 0);
+    return env.sb.input_of(tree, from, leftmost);
   endfunction
 
   // Whether the command's reads, with one leaf read ahead, stay clear of
@@ -171,8 +177,8 @@ class fx_test_scan_fault extends fx_fault_test;
       fails = fx_merge::scan(c.desc.key, c.desc.upper_key, c.desc.max_count, a, pairs, looked_a);
       return !fails && !a.near_fault(looked_a);
     end
-    a = input_of(c.desc.tree_a, 0);
-    b = input_of(c.desc.tree_b, 0);
+    a = input_of(c.desc.tree_a, 0, 1);
+    b = input_of(c.desc.tree_b, 0, 1);
     fails = fx_merge::set_op(c.desc.opcode, a, b, out_keys, out_vals, looked_a, looked_b);
     return !fails && !a.near_fault(looked_a) && !b.near_fault(looked_b);
   endfunction
@@ -252,6 +258,8 @@ class fx_test_scan_fault extends fx_fault_test;
     bit [31:0] roots[NumFaults], infos[NumFaults];
     int unsigned loud_fails = 0, quiet_count, loud_count;
 
+    if ($value$plusargs("FAULTS=%h", reach)) fx_report::max_print = 2000;
+
     // Faulty trees, one rule broken in each
     env.builder.dense_ids = 1;
     env.builder.fill = fx_tree_builder::FillRandom;
@@ -310,9 +318,9 @@ class fx_test_scan_fault extends fx_fault_test;
         fx_cmd c = fault_scan(fault_e'(kind));
         bit fails;
         if (quiet(c, fails)) quiet_cmds.push_back(c);
-        else begin
+        else if (reach[kind]) begin
           loud_cmds.push_back(c);
-          loud_fails += fails;
+          if (kind != FaultNoneLink) loud_fails += fails;
         end
       end
       for (int to_end = 0; to_end < 2; to_end++) begin
@@ -320,9 +328,9 @@ class fx_test_scan_fault extends fx_fault_test;
         bit fails;
         if (c == null) break;
         if (quiet(c, fails)) quiet_cmds.push_back(c);
-        else begin
+        else if (reach[kind]) begin
           loud_cmds.push_back(c);
-          loud_fails += fails;
+          if (kind != FaultNoneLink) loud_fails += fails;
         end
       end
     end
@@ -330,7 +338,7 @@ class fx_test_scan_fault extends fx_fault_test;
     loud_count = loud_cmds.size();
     $display("%0d commands stay clear of the faulty nodes, %0d may reach them, %0d of which must fail",
              quiet_count, loud_count, loud_fails);
-    if (quiet_count < 40 || loud_fails < 40)
+    if (quiet_count < 40 || (reach == '1 && loud_fails < 40))
       fx_report::error("too few commands on one side of the faults");
 
     // Clear of the faults: no TREE_FAULT
@@ -345,12 +353,12 @@ class fx_test_scan_fault extends fx_fault_test;
     foreach (loud_cmds[i]) post(loud_cmds[i]);
     repeat (300) post(mixed($urandom_range(1) ? TrafficA : TrafficB, 30, 20));
     drain_within(400000);
-    expect_tree_fault(1, "after commands that reach faulty nodes");
+    expect_tree_fault(loud_fails != 0, "after commands that reach faulty nodes");
     clear_tree_fault();
 
     // One rule at a time: a scan from the leaf before the fault, or from
     // the faulty leaf, that must fail, or for a plus-infinity leaf must end
-    for (int kind = 0; kind < NumFaults; kind++) begin
+    for (int kind = 0; kind < NumFaults; kind++) if (reach[kind]) begin
       fx_node left = leaf_of(fault_e'(kind), fault_leaf[kind] - 1);
       fx_node at = leaf_of(fault_e'(kind), fault_leaf[kind]);
       fx_cmd c = scan_cmd(tree_of(fault_e'(kind)), left.keys[0], '1, 600);
@@ -365,7 +373,17 @@ class fx_test_scan_fault extends fx_fault_test;
       env.agents[kind % NumRings].push(c);
       posted++;
       drain_within(100000);
-      expect_tree_fault(kind != FaultPlusInf, $sformatf("after one scan over %s", fault_e'(kind).name()));
+
+      // A missing right link counts as a failed read of the next leaf, and
+      // the interface specification leaves open whether that is a failed check
+      if (kind == FaultNoneLink) begin
+        bit [31:0] status;
+        env.read_reg(fx_regs::Status, status);
+        $display("after one scan over %s: STATUS 0x%02h, TREE_FAULT not checked", fault_e'(kind).name(), status[4:0]);
+        if (status[1]) fx_report::error("STATUS.FATAL set after a scan over a missing right link");
+      end else begin
+        expect_tree_fault(kind != FaultPlusInf, $sformatf("after one scan over %s", fault_e'(kind).name()));
+      end
       if (kind != FaultPlusInf) clear_tree_fault();
     end
 
@@ -377,6 +395,7 @@ class fx_test_scan_fault extends fx_fault_test;
       fx_node leaf = leaf_of(kind, fault_leaf[kind]);
       key_t key = inner_key(leaf);
       fx_cmd c;
+      if (!reach[kind]) continue;
       case ($urandom_range(6))
         0: c = cmd(OpSearch, tree_of(kind), key);
         1: c = cmd(OpPred, tree_of(kind), key);
@@ -391,7 +410,8 @@ class fx_test_scan_fault extends fx_fault_test;
     end
     repeat (200) post(mixed($urandom_range(1) ? TrafficA : TrafficB, 30, 20));
     drain_within(400000);
-    expect_tree_fault(1, "after lookups and updates through faulty leaves");
+    expect_tree_fault(reach[FaultLevel] || reach[FaultDead] || reach[FaultOtherTreeChild],
+                      "after lookups and updates through faulty leaves");
     clear_tree_fault();
 
     // Nothing of the faulty trees was written, and their table entries stand

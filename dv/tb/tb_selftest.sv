@@ -298,8 +298,8 @@ module tb_selftest;
       desc.tree_a = (o == 1) ? 31 : 30;
       desc.tree_b = (o == 1) ? 30 : 31;
       desc.tree_out = 32 + o;
-      failed = fx_merge::set_op(ops[o], (o == 1) ? fx_input::of_map(model.trees[31], 0) : walker.read(30, 0),
-                                (o == 1) ? walker.read(30, 0) : fx_input::of_map(model.trees[31], 0),
+      failed = fx_merge::set_op(ops[o], (o == 1) ? fx_input::of_map(model.trees[31], 0) : walker.read(30, 0, 1),
+                                (o == 1) ? walker.read(30, 0, 1) : fx_input::of_map(model.trees[31], 0),
                                 out_keys, out_vals, looked_a, looked_b);
       r = model.execute_cmd(desc, 0, 0, pairs);
       expect_true(!failed && out_keys.size() == r.value && out_keys.size() == model.trees[desc.tree_out].size(),
@@ -335,7 +335,7 @@ module tb_selftest;
       endcase
       walker.nodes[leaf.id] = n;
       walker.nodes[img.levels[0][k - 1].id] = left;
-      in = walker.read(30, 0);
+      in = walker.read(30, 0, 1);
       expect_true(in.gone == want_gone && in.bad_leaf == want_bad,
                   $sformatf("%s: unavailable from %0d, failed leaf %0d, expected %0d and %0d", what, in.gone,
                             in.bad_leaf, want_gone, want_bad));
@@ -345,7 +345,25 @@ module tb_selftest;
       walker.nodes[leaf.id] = leaf_save;
       walker.nodes[img.levels[0][k - 1].id] = left_save;
     end
-    $display("walker: clean reads and six broken rules checked");
+
+    // Entries out of order in a one-leaf tree, scanned from key 10
+    for (int example = 0; example < 2; example++) begin
+      fx_node_t n = '0;
+      fx_input in;
+      key_t keys[3] = example == 0 ? '{12, 5, 20} : '{5, 3, 20};
+      n.header.fill = 3;
+      n.header.tree = 40;
+      n.header.flags.low_inf = 1;
+      n.header.flags.high_inf = 1;
+      foreach (keys[i]) n.entries[i].key = keys[i];
+      walker.nodes[32'h00ff_0000] = n;
+      walker.roots[40] = 32'h00ff_0000;
+      walker.heights[40] = 1;
+      in = walker.read(40, 10);
+      if (example == 0) expect_true(in.keys.size() == 1 && in.keys[0] == 12 && in.gone == 1, "leaf 12, 5, 20 from 10");
+      else expect_true(in.keys.size() == 0 && in.gone == 0, "leaf 5, 3, 20 from 10");
+    end
+    $display("walker: clean reads and eight broken rules checked");
   endtask
 
   initial begin
