@@ -565,18 +565,23 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        the commands that reach faults to the rules of the mask, in the order
        listed.
    * - ``update_fault``
-     - A tree of height 3 whose leaves are at minimum fill below level-1
-       nodes that are safe for a delete. Both siblings of one leaf fail their
-       checks (dead flag, level 2 or another tree id, chosen at random). A
-       DELETE of a key of that leaf finds it in its first pass and cannot
-       merge in its second, so it must complete MEM_ERROR and set
-       ``TREE_FAULT``, while lookups of another tree run beside it. After a
-       flush the tree table entry, ``BUMP``, ``STACK_DEPTH``, ``AVAILABLE``
-       and ``LIMBO_COUNT`` must be as before, every node off the path must be
+     - Two trees of height 3 whose level-1 nodes are safe for the update. In
+       the first, the leaves are at minimum fill and both siblings of one
+       leaf fail their checks (dead flag, level 2 or another tree id, chosen
+       at random), so a DELETE of a key of that leaf finds it in its first
+       pass and cannot merge in its second. It must complete MEM_ERROR and
+       set ``TREE_FAULT``. In the second, a level-1 entry is raised past the
+       first keys of its leaf, so lookups of those keys reach the leaf by the
+       right link of the leaf before and must complete as on a well-formed
+       tree, and an INSERT of a new key there passes its first pass the same
+       way. Lookups of another tree run beside them. After a flush the tree
+       table entries, ``BUMP``, ``STACK_DEPTH``, ``AVAILABLE`` and
+       ``LIMBO_COUNT`` must be as before, every node off the path must be
        unchanged, and the root and the level-1 node on the path may differ
        only in their subtree count and the child count of the entry toward
-       the key, both by the same amount from 0 to -64. SEARCHes of the key
-       and of its leaf must still find them.
+       the key, both by the same amount, from 0 to 64 in the direction of the
+       change. SEARCHes of the DELETE's key and of its leaf must still find
+       them.
 
 Targets
 ~~~~~~~
@@ -763,10 +768,15 @@ reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
 not predicted. On trees that break the hand-in rules the engine may read a
 leaf ahead, so ``tree_fault_scan`` expects ``TREE_FAULT`` to stay clear only for
 commands that stop two leaves short of a faulty node, and it has no scan
-whose start lies among swapped keys. The update case covers a DELETE
-that cannot merge. An INSERT that cannot split is not built, because the
-interface specification names no node that a split reads beyond the path
-that the first pass has already checked. The scan buffer is checked once the engine is idle, not when the
+whose start lies among swapped keys. The interface specification does not
+say whether an update's second pass follows right links as a lookup does,
+so ``update_fault`` accepts an INSERT through a raised parent entry that
+completes OK as the model gives it, and checks the give-up rules only when
+it completes MEM_ERROR. No INSERT that gives up while it splits is built,
+because the specification names no node that a split reads beyond the path
+that the first pass has already checked. That a merge checks the sibling it
+reads is taken from the Errors table, which speaks of changes that could not
+be split or merged. The scan buffer is checked once the engine is idle, not when the
 completion arrives.
 
 Planted faults

@@ -435,7 +435,7 @@ class fx_scoreboard;
     string csn_text = "";
     bit csn_bad = 0;
 
-    if (c.expect_error) begin
+    if (c.expect_error || (c.may_give_up && c.cpl.status == StatusMemError)) begin
       expect_given_up(c);
       return;
     end

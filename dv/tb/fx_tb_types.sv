@@ -14,8 +14,10 @@ class fx_cmd;
   bit invalid;
   key_t eff_key;
 
-  // Set by a test for a command whose descent must give up on a faulty tree
+  // Set by a test for a command whose descent must give up on a faulty
+  // tree, or may either give up or complete as the model says
   bit expect_error;
+  bit may_give_up;
 
   // Bytes from out_addr that were filled with the guard pattern before posting
   longint unsigned scan_span;

@@ -431,12 +431,22 @@ class fx_test_scan_fault extends fx_fault_test;
   endtask
 endclass
 
-// A DELETE whose first pass finds its key in a leaf at minimum fill and
-// whose second pass cannot merge it, because every sibling fails its checks.
-// Only counts on the path may change, by at most 64 in the direction of the change.
+// Updates whose first pass succeeds and whose second pass meets a node that
+// fails its checks. A DELETE empties a leaf at minimum fill whose siblings
+// fail their checks, so it cannot merge. An INSERT of a new key reaches its
+// leaf in the first pass by a right link, past a parent entry whose key lies
+// above the leaf's low fence. Only counts on the path may change, by at most
+// 64 in the direction of the change.
 class fx_test_update_fault extends fx_fault_test;
-  localparam int unsigned Target = 1;
+  localparam int unsigned Merge = 1;
   localparam int unsigned Traffic = 2;
+  localparam int unsigned Stale = 3;
+
+  typedef struct {
+    bit [31:0] root;
+    bit [31:0] info;
+    bit [31:0] csn;
+  } table_entry_t;
 
   function new(fx_env env);
     super.new(env);
@@ -456,10 +466,10 @@ class fx_test_update_fault extends fx_fault_test;
     return what;
   endfunction
 
-  // Counts of a path node after the give-up, against the saved image: the
-  // subtree count and the child count toward the key move together, by 0 to
-  // 64 downward. Everything else is unchanged.
-  function void check_path_node(bit [31:0] id, fx_node_t was, int unsigned entry, string what);
+  // A path node after the give-up, against the saved image: the subtree
+  // count and the child count toward the key move together, by 0 to 64 in
+  // the direction of the change. Everything else is unchanged.
+  function void check_path_node(bit [31:0] id, fx_node_t was, int unsigned entry, int sign, string what);
     fx_node_t now = node_at(id);
     longint delta_header = longint'(now.header.count) - longint'(was.header.count);
     fx_child_t child_was = was.entries[entry].value;
@@ -470,41 +480,62 @@ class fx_test_update_fault extends fx_fault_test;
     if (delta_header != delta_entry)
       fx_report::error($sformatf("%s node %0d: subtree count moved by %0d, child count toward the key by %0d",
                                  what, id, delta_header, delta_entry));
-    if (delta_header > 0 || delta_header < -longint'(RestartLimit))
-      fx_report::error($sformatf("%s node %0d: subtree count moved by %0d, allowed 0 to -%0d", what, id,
-                                 delta_header, RestartLimit));
+    if (sign * delta_header < 0 || sign * delta_header > RestartLimit)
+      fx_report::error($sformatf("%s node %0d: subtree count moved by %0d, allowed 0 to %0d", what, id,
+                                 delta_header, sign * int'(RestartLimit)));
     now.header.count = was.header.count;
     child_now.count = child_was.count;
     now.entries[entry].value = child_now;
     if (now != was) fx_report::error($sformatf("%s node %0d changed beyond its counts", what, id));
   endfunction
 
+  // After a flush: the table entry as before, and every node as saved but
+  // the counts of the path nodes
+  task check_given_up(int unsigned tree, table_entry_t was, fx_node_t saved[bit [31:0]],
+                      bit [31:0] path[$], int unsigned entries[$], int sign, string what);
+    table_entry_t after;
+    tree_entry(tree, after.root, after.info, after.csn);
+    if (after != was)
+      fx_report::error($sformatf("%s: tree table entry root %0d info 0x%0h csn %0d, before root %0d info 0x%0h csn %0d",
+                                 what, after.root, after.info, after.csn, was.root, was.info, was.csn));
+    foreach (path[i]) check_path_node(path[i], saved[path[i]], entries[i], sign, what);
+    foreach (saved[id])
+      if (!(id inside {path}) && node_at(id) != saved[id])
+        fx_report::error($sformatf("%s: node %0d off the path changed", what, id));
+  endtask
+
   task body();
-    fx_tree_image img;
-    fx_node parent, leaf;
-    int unsigned parent_entry, leaf_entry;
-    fx_node_t saved[bit [31:0]];
-    bit [31:0] root_before, info_before, csn_before, root, info, csn;
-    bit [31:0] bump_before, depth_before, available_before, limbo_before, value;
-    key_t key;
+    fx_tree_image merge_img, stale_img;
+    fx_node parent, leaf, stale_parent, stale_left, stale_right;
+    int unsigned parent_entry, leaf_entry, stale_parent_entry, stale_entry;
+    fx_node_t merge_saved[bit [31:0]], stale_saved[bit [31:0]];
+    table_entry_t merge_before, stale_before;
+    bit [31:0] bump_before, depth_before, available_before, limbo_before;
+    key_t key, new_key;
     string spoiled_left, spoiled_right;
-    fx_cmd del;
+    fx_cmd del, ins;
     int unsigned trees[$] = '{Traffic};
 
-    // Leaves at minimum fill under level-1 nodes that are safe for a delete
+    // Leaves at minimum fill under level-1 nodes that are safe for a delete,
+    // and a tree whose level-1 nodes and leaves are not full
     env.builder.dense_ids = 1;
     env.builder.fill = fx_tree_builder::FillRandom;
     env.builder.root_children_min = 3;
     env.builder.root_children_max = 3;
     repeat (3 * NodeEntries) env.builder.leaf_fills.push_back(MinFill);
-    env.build(Target, 3);
+    env.build(Merge, 3);
+    env.builder.leaf_fills.delete();
+    repeat (3 * NodeEntries) env.builder.leaf_fills.push_back($urandom_range(NodeEntries - 1, MinFill));
+    env.build(Stale, 3);
     env.builder.leaf_fills.delete();
     env.build(Traffic, 2);
     env.hand_in_built();
-    img = env.builder.images[Target];
-    foreach (img.levels[1][i])
-      if (parent == null && img.levels[1][i].children.size() > MinFill + 1) begin
-        parent = img.levels[1][i];
+
+    // The DELETE: both siblings of its leaf fail their checks
+    merge_img = env.builder.images[Merge];
+    foreach (merge_img.levels[1][i])
+      if (parent == null && merge_img.levels[1][i].children.size() > MinFill + 1) begin
+        parent = merge_img.levels[1][i];
         parent_entry = i;
       end
     if (parent == null) begin
@@ -516,51 +547,94 @@ class fx_test_update_fault extends fx_fault_test;
     spoiled_left = spoil(parent.children[leaf_entry - 1]);
     spoiled_right = spoil(parent.children[leaf_entry + 1]);
     key = leaf.keys[$urandom_range(leaf.keys.size() - 1)];
-    foreach (img.levels[l, i]) saved[img.levels[l][i].id] = node_at(img.levels[l][i].id);
-    forget_tree(Target);
     $display("DELETE of key 0x%016h in leaf %0d (entry %0d of node %0d, entry %0d of the root), siblings %0d (%s) and %0d (%s)",
              key, leaf.id, leaf_entry, parent.id, parent_entry, parent.children[leaf_entry - 1].id, spoiled_left,
              parent.children[leaf_entry + 1].id, spoiled_right);
 
-    tree_entry(Target, root_before, info_before, csn_before);
+    // The INSERT: the parent entry of a leaf moves up past the leaf's first
+    // key, so that key range is routed to the leaf before, whose right link
+    // leads back
+    stale_img = env.builder.images[Stale];
+    foreach (stale_img.levels[1][i])
+      if (stale_parent == null && stale_img.levels[1][i].children.size() < NodeEntries) begin
+        stale_parent = stale_img.levels[1][i];
+        stale_parent_entry = i;
+      end
+    if (stale_parent == null) begin
+      fx_report::error("no level-1 node below full fill");
+      return;
+    end
+    stale_entry = $urandom_range(stale_parent.children.size() - 1, 1);
+    stale_left = stale_parent.children[stale_entry - 1];
+    stale_right = stale_parent.children[stale_entry];
+    new_key = stale_right.keys[0] + 1;
+    begin
+      fx_node_t n = node_at(stale_parent.id);
+      n.entries[stale_entry].key = stale_right.keys[2];
+      node_put(stale_parent.id, n);
+    end
+    $display("INSERT of key 0x%016h: entry %0d of node %0d (entry %0d of the root) raised to 0x%016h, leaf %0d links to leaf %0d",
+             new_key, stale_entry, stale_parent.id, stale_parent_entry, stale_right.keys[2], stale_left.id,
+             stale_right.id);
+
+    // Saved state. Neither tree goes to the tree checker.
+    foreach (merge_img.levels[l, i]) merge_saved[merge_img.levels[l][i].id] = node_at(merge_img.levels[l][i].id);
+    foreach (stale_img.levels[l, i]) stale_saved[stale_img.levels[l][i].id] = node_at(stale_img.levels[l][i].id);
+    forget_tree(Merge);
+    forget_tree(Stale);
+    tree_entry(Merge, merge_before.root, merge_before.info, merge_before.csn);
+    tree_entry(Stale, stale_before.root, stale_before.info, stale_before.csn);
     env.read_reg(fx_regs::Bump, bump_before);
     env.read_reg(fx_regs::StackDepth, depth_before);
     env.read_reg(fx_regs::Available, available_before);
     env.read_reg(fx_regs::LimboCount, limbo_before);
 
-    // The DELETE among healthy traffic
+    // Lookups reach the moved range by the right link and fail no check
     env.enable_rings();
-    traffic(200, 8'hfe, trees);
-    del = cmd(OpDelete, Target, key);
+    for (int i = 0; i < 3; i++) begin
+      env.agents[i].push(cmd(OpSearch, Stale, stale_right.keys[i]));
+      env.agents[3 + i].push(cmd(OpSearch, Stale, stale_right.keys[i] + 1));
+    end
+    traffic(100, 8'hfe, trees);
+    drain_within(400000);
+    expect_tree_fault(0, "after lookups that reach a leaf by a right link");
+
+    // The updates among healthy traffic
+    del = cmd(OpDelete, Merge, key);
     del.expect_error = 1;
     env.agents[0].push(del);
+    ins = cmd(OpInsert, Stale, new_key);
+    ins.may_give_up = 1;
+    env.agents[1].push(ins);
+    traffic(200, 8'hfc, trees);
     drain_within(400000);
-    $display("reads: leaf %0d %0d times, siblings %0d and %0d times", leaf.id, env.mem.reads_of(leaf.id),
+    $display("DELETE reads: leaf %0d %0d times, siblings %0d and %0d times", leaf.id, env.mem.reads_of(leaf.id),
              env.mem.reads_of(parent.children[leaf_entry - 1].id), env.mem.reads_of(parent.children[leaf_entry + 1].id));
+    $display("INSERT completed with %s", fx_cmd::cpl_sprint(ins.cpl));
     expect_tree_fault(1, "after the DELETE gave up");
 
-    // Table, allocator and every node of the tree after a flush
+    // Table, allocator and every node after a flush
     env.check_trees();
-    tree_entry(Target, root, info, csn);
-    if (root != root_before || info != info_before || csn != csn_before)
-      fx_report::error($sformatf("tree table entry root %0d info 0x%0h csn %0d, before root %0d info 0x%0h csn %0d",
-                                 root, info, csn, root_before, info_before, csn_before));
     env.expect_reg(fx_regs::Bump, bump_before, '1, "BUMP after the give-up");
     env.expect_reg(fx_regs::StackDepth, depth_before, '1, "STACK_DEPTH after the give-up");
     env.expect_reg(fx_regs::Available, available_before, '1, "AVAILABLE after the give-up");
     env.expect_reg(fx_regs::LimboCount, limbo_before, '1, "LIMBO_COUNT after the give-up");
-    check_path_node(img.root, saved[img.root], parent_entry, "root");
-    check_path_node(parent.id, saved[parent.id], leaf_entry, "level-1");
-    foreach (saved[id])
-      if (id != img.root && id != parent.id && node_at(id) != saved[id])
-        fx_report::error($sformatf("node %0d off the path changed", id));
+    check_given_up(Merge, merge_before, merge_saved, '{merge_img.root, parent.id}, '{parent_entry, leaf_entry}, -1,
+                   "DELETE");
+    if (ins.cpl.status == StatusMemError)
+      check_given_up(Stale, stale_before, stale_saved, '{stale_img.root, stale_parent.id},
+                     '{stale_parent_entry, stale_entry - 1}, 1, "INSERT");
+    else
+      $display("the INSERT took the right link in its second pass too, so its give-up was not reached");
 
-    // The key is still there, and so are its neighbours
+    // The DELETE's key and its neighbours are still there, and the INSERT's
+    // key is there exactly when it completed OK
     clear_tree_fault();
-    env.agents[1].push(cmd(OpSearch, Target, key));
-    foreach (leaf.keys[i]) env.agents[2 + i % 6].push(cmd(OpSearch, Target, leaf.keys[i]));
+    env.agents[1].push(cmd(OpSearch, Merge, key));
+    foreach (leaf.keys[i]) env.agents[2 + i % 6].push(cmd(OpSearch, Merge, leaf.keys[i]));
+    env.agents[2].push(cmd(OpSearch, Stale, new_key));
     traffic(100, 8'hfe, trees);
     drain_within(400000);
-    expect_tree_fault(0, "after lookups in the healthy leaf");
+    expect_tree_fault(0, "after lookups in healthy leaves");
   endtask
 endclass
