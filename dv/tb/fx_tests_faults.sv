@@ -475,12 +475,13 @@ class fx_test_update_fault extends fx_fault_test;
     fx_child_t child_was = was.entries[entry].value;
     fx_child_t child_now = now.entries[entry].value;
     longint delta_entry = longint'(child_now.count) - longint'(child_was.count);
+    longint moved = (sign < 0) ? -delta_header : delta_header;
     $display("%s node %0d: subtree count %0d to %0d, child count of entry %0d %0d to %0d", what, id,
              was.header.count, now.header.count, entry, child_was.count, child_now.count);
     if (delta_header != delta_entry)
       fx_report::error($sformatf("%s node %0d: subtree count moved by %0d, child count toward the key by %0d",
                                  what, id, delta_header, delta_entry));
-    if (sign * delta_header < 0 || sign * delta_header > RestartLimit)
+    if (moved < 0 || moved > longint'(RestartLimit))
       fx_report::error($sformatf("%s node %0d: subtree count moved by %0d, allowed 0 to %0d", what, id,
                                  delta_header, sign * int'(RestartLimit)));
     now.header.count = was.header.count;
