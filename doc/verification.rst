@@ -161,7 +161,8 @@ and becomes unavailable at the first entry that a failed check hides. The
 same serial merge then gives the result or MEM_ERROR, and a set operation
 that succeeds fills its output in the model from the inputs as read. A test
 can also mark a command whose descent must give up, which must then complete
-MEM_ERROR with key and value 0 and unchanged CSNs.
+MEM_ERROR with key and value 0 and unchanged CSNs, or one that may either give
+up so or complete as the model gives it.
 
 NO_SPACE is predicted from what the test knows of the pool. By default the
 pool is large and NO_SPACE is a mismatch. A test can give the model the exact
@@ -765,10 +766,11 @@ read error is predicted for SEARCH, whose node path is known exactly, and
 for scans and set operations on inputs that no update has changed since the
 builder wrote them, and a scan output write error for scans whose pairs
 reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
-not predicted. On trees that break the hand-in rules the engine may read a
-leaf ahead, so ``tree_fault_scan`` expects ``TREE_FAULT`` to stay clear only for
-commands that stop two leaves short of a faulty node, and it has no scan
-whose start lies among swapped keys. The interface specification does not
+not predicted. The interface specification sets ``TREE_FAULT`` only for a
+command that completes MEM_ERROR because of a failed check, while
+``tree_fault_scan`` expects it to stay clear only for a group of commands
+whose reads, with one leaf read ahead, reach no faulty node at all, so a
+fault seen only in a leaf read ahead is not tested. The interface specification does not
 say whether an update's second pass follows right links as a lookup does,
 so ``update_fault`` accepts an INSERT through a raised parent entry that
 completes OK as the model gives it, and checks the give-up rules only when
