@@ -769,8 +769,9 @@ reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
 not predicted. The interface specification sets ``TREE_FAULT`` only for a
 command that completes MEM_ERROR because of a failed check, while
 ``tree_fault_scan`` expects it to stay clear only for a group of commands
-whose reads, with one leaf read ahead, reach no faulty node at all, so a
-fault seen only in a leaf read ahead is not tested. The interface specification does not
+whose reads, with one leaf read ahead, reach no faulty node at all. The
+results of commands whose faulty node is only read ahead are checked, but
+not that they leave ``TREE_FAULT`` clear. The interface specification does not
 say whether an update's second pass follows right links as a lookup does,
 so ``update_fault`` accepts an INSERT through a raised parent entry that
 completes OK as the model gives it, and checks the give-up rules only when
