@@ -549,9 +549,11 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        of keys from its first two leaves. Random scans and set operations are
        sorted by the model into those whose reads, with one leaf read ahead,
        stay clear of every faulty node, and the rest. The first group runs
-       with healthy traffic and ``STATUS.TREE_FAULT`` must stay clear, the
-       second must set it, and every completion and scan buffer is checked
-       against the model. Then one scan over each fault alone must set
+       with healthy traffic and ``STATUS.TREE_FAULT`` must stay clear. The
+       rest go in two groups, those that may read a faulty node but must not
+       fail, after which ``TREE_FAULT`` must still be clear, and those that
+       must fail, which must set it. Every completion and scan buffer is
+       checked against the model. Then one scan over each fault alone must set
        ``TREE_FAULT`` and leave it clear at the plus-infinity leaf. After
        the missing right link it is printed and not checked, because the
        interface specification counts that case as a failed read of the
@@ -766,21 +768,17 @@ read error is predicted for SEARCH, whose node path is known exactly, and
 for scans and set operations on inputs that no update has changed since the
 builder wrote them, and a scan output write error for scans whose pairs
 reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
-not predicted. The interface specification sets ``TREE_FAULT`` only for a
-command that completes MEM_ERROR because of a failed check, while
-``tree_fault_scan`` expects it to stay clear only for a group of commands
-whose reads, with one leaf read ahead, reach no faulty node at all. The
-results of commands whose faulty node is only read ahead are checked, but
-not that they leave ``TREE_FAULT`` clear. The interface specification does not
-say whether an update's second pass follows right links as a lookup does,
-so ``update_fault`` accepts an INSERT through a raised parent entry that
-completes OK as the model gives it, and checks the give-up rules only when
-it completes MEM_ERROR. No INSERT that gives up while it splits is built,
-because the specification names no node that a split reads beyond the path
-that the first pass has already checked. That a merge checks the sibling it
-reads is taken from the Errors table, which speaks of changes that could not
-be split or merged. The scan buffer is checked once the engine is idle, not when the
-completion arrives.
+not predicted. Whether a command may read a faulty node it does not need is
+decided from the one leaf of each input that the engine may read ahead. The
+interface specification does not say whether an update's second pass follows
+right links as a lookup does, so ``update_fault`` accepts an INSERT through a
+raised parent entry that completes OK as the model gives it, and checks the
+give-up rules only when it completes MEM_ERROR. No INSERT that gives up while
+it splits is built, because the specification names no node that a split reads
+beyond the path that the first pass has already checked. That a merge checks
+the sibling it reads is taken from the Errors table, which speaks of changes
+that could not be split or merged. The scan buffer is checked once the engine
+is idle, not when the completion arrives.
 
 Planted faults
 --------------

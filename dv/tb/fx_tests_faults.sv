@@ -254,7 +254,7 @@ class fx_test_scan_fault extends fx_fault_test;
   endfunction
 
   task body();
-    fx_cmd quiet_cmds[$], loud_cmds[$];
+    fx_cmd quiet_cmds[$], near_cmds[$], loud_cmds[$];
     bit [31:0] roots[NumFaults], infos[NumFaults];
     int unsigned loud_fails = 0, quiet_count, loud_count;
 
@@ -318,9 +318,10 @@ class fx_test_scan_fault extends fx_fault_test;
         fx_cmd c = fault_scan(fault_e'(kind));
         bit fails;
         if (quiet(c, fails)) quiet_cmds.push_back(c);
+        else if (reach[kind] && !fails) near_cmds.push_back(c);
         else if (reach[kind]) begin
           loud_cmds.push_back(c);
-          if (kind != FaultNoneLink) loud_fails += fails;
+          if (kind != FaultNoneLink) loud_fails++;
         end
       end
       for (int to_end = 0; to_end < 2; to_end++) begin
@@ -328,16 +329,17 @@ class fx_test_scan_fault extends fx_fault_test;
         bit fails;
         if (c == null) break;
         if (quiet(c, fails)) quiet_cmds.push_back(c);
+        else if (reach[kind] && !fails) near_cmds.push_back(c);
         else if (reach[kind]) begin
           loud_cmds.push_back(c);
-          if (kind != FaultNoneLink) loud_fails += fails;
+          if (kind != FaultNoneLink) loud_fails++;
         end
       end
     end
     quiet_count = quiet_cmds.size();
     loud_count = loud_cmds.size();
-    $display("%0d commands stay clear of the faulty nodes, %0d may reach them, %0d of which must fail",
-             quiet_count, loud_count, loud_fails);
+    $display("%0d commands stay clear of the faulty nodes, %0d may read one and must not fail, %0d must fail",
+             quiet_count, near_cmds.size(), loud_count);
     if (quiet_count < 40 || (reach == '1 && loud_fails < 40))
       fx_report::error("too few commands on one side of the faults");
 
@@ -349,11 +351,18 @@ class fx_test_scan_fault extends fx_fault_test;
     drain_within(400000);
     expect_tree_fault(0, "after commands that stay clear of every faulty node");
 
-    // Reaching the faults
+    // Reading faulty nodes without needing them, which sets no TREE_FAULT
+    // because no command completes MEM_ERROR
+    foreach (near_cmds[i]) post(near_cmds[i]);
+    repeat (100) post(mixed($urandom_range(1) ? TrafficA : TrafficB, 30, 20));
+    drain_within(400000);
+    expect_tree_fault(0, "after commands that may read a faulty node they do not need");
+
+    // Failing at the faults
     foreach (loud_cmds[i]) post(loud_cmds[i]);
     repeat (300) post(mixed($urandom_range(1) ? TrafficA : TrafficB, 30, 20));
     drain_within(400000);
-    expect_tree_fault(loud_fails != 0, "after commands that reach faulty nodes");
+    expect_tree_fault(loud_fails != 0, "after commands that fail at faulty nodes");
     clear_tree_fault();
 
     // One rule at a time: a scan from the leaf before the fault, or from
