@@ -648,3 +648,111 @@ class fx_test_update_fault extends fx_fault_test;
     expect_tree_fault(0, "after lookups in healthy leaves");
   endtask
 endclass
+
+// A set operation input whose right link leads to a node of no tree at the
+// id that the output will allocate first. The first pass reads a copy of the
+// next leaf there and passes. Once the output has written its first node
+// over it, the second pass fails the check on that id after it produced
+// entries, which halts the engine as a read error there would.
+class fx_test_set_fault_halt extends fx_test_set_error_build;
+  function new(fx_env env);
+    super.new(env);
+    min_commands = 1;
+  endfunction
+
+  function fx_node_t node_at(bit [31:0] id);
+    return env.mem.read_block(env.mem.pool_base + 512 * id, 16);
+  endfunction
+
+  function void node_put(bit [31:0] id, fx_node_t n);
+    env.mem.write_block(env.mem.pool_base + 512 * id, n, 16);
+  endfunction
+
+  task body();
+    fx_tree_image img;
+    fx_node_t copy, left;
+    bit [31:0] spare, status, cause, kept[$], depth;
+    int unsigned k = 6;
+    fx_cmd c;
+
+    env.builder.dense_ids = 1;
+    env.builder.fill = fx_tree_builder::FillRandom;
+    env.builder.root_children_min = 8;
+    env.builder.root_children_max = 8;
+    env.int_enable = 32'h0001_0000;
+    env.drv.write(fx_regs::IntEnable, env.int_enable);
+    env.build(1, 2);
+    env.build(2, 0);
+    env.build(3, 0);
+    env.hand_in_built();
+    img = env.builder.images[1];
+    env.read_reg(fx_regs::Bump, spare);
+    env.expect_reg(fx_regs::StackDepth, 0, '1, "STACK_DEPTH before the set operation");
+
+    // Leaf k - 1 links to a copy of leaf k at the first id past BUMP
+    copy = node_at(img.levels[0][k].id);
+    node_put(spare, copy);
+    left = node_at(img.levels[0][k - 1].id);
+    left.header.right = spare;
+    node_put(img.levels[0][k - 1].id, left);
+    forget_tree(1);
+    $display("leaf %0d (node %0d) links to node %0d, a copy of leaf %0d (node %0d)", k - 1,
+             img.levels[0][k - 1].id, spare, k, img.levels[0][k].id);
+
+    // UNION with an empty tree, so every input entry goes to the output
+    env.enable_rings();
+    watch_irq();
+    c = set_cmd(OpUnion, 1, 2, 3);
+    c.may_give_up = 1;
+    env.agents[0].push(c);
+    env.wait_agents(400000);
+    env.cycles(200);
+    $display("UNION completed with %s, node %0d read %0d times", fx_cmd::cpl_sprint(c.cpl), spare,
+             env.mem.reads_of(spare));
+    env.sb.replay();
+    env.read_reg(fx_regs::Status, status);
+    env.read_reg(fx_regs::FatalCause, cause);
+    $display("STATUS 0x%02h FATAL_CAUSE 0x%0h", status[4:0], cause);
+
+    if (c.cpl.status == StatusOk) begin
+      // The output node on that id was still open when the input read it
+      fx_node_t n;
+      $display("the input's read of node %0d saw the copy, so no check failed", spare);
+      if (status[1] || status[4])
+        fx_report::error($sformatf("STATUS 0x%02h after a set operation that completed OK", status[4:0]));
+
+      // The output may hold that id, so lookups of every output key must
+      // see the output's node and not the copy the input read
+      env.refresh_keys();
+      env.check_trees();
+      n = node_at(spare);
+      $display("node %0d after the flush: tree %0d level %0d fill %0d", spare, n.header.tree, n.header.level,
+               n.header.fill);
+      foreach (env.key_list[3][i]) env.agents[i % NumRings].push(cmd(OpSearch, 3, env.key_list[3][i]));
+      repeat (100) env.agents[$urandom_range(NumRings - 1)].push(env.lookup(3));
+      env.drain();
+      min_commands = 1 + env.key_list[3].size() + 100;
+    end else begin
+      longint unsigned bound = fx_ref_model::max_nodes(env.model.trees[1].size());
+      int unsigned headless = 0;
+      if (!status[1] || cause != 32'h4 || !fatal_seen)
+        fx_report::error($sformatf("no fatal halt after a failed check in the second pass (STATUS 0x%0h FATAL_CAUSE 0x%0h)",
+                                   status, cause));
+      if (!status[4]) fx_report::error("STATUS.TREE_FAULT not set after a failed check in the second pass");
+      env.drv.write(fx_regs::TreeSel, 3);
+      env.expect_reg(fx_regs::TreeRoot, NodeNone, '1, "root of the output after the halt");
+      env.expect_reg(fx_regs::TreeInfo, 0, 32'hf, "height of the output after the halt");
+      flush();
+      kept_nodes(kept, depth);
+      foreach (kept[i]) begin
+        fx_node_t n = node_at(kept[i]);
+        if (n.header.tree != 3) headless++;
+      end
+      $display("halt: %0d nodes kept, %0d without the output's tree id, STACK_DEPTH %0d", kept.size(), headless, depth);
+      if (kept.size() == 0 || kept.size() > bound)
+        fx_report::error($sformatf("%0d nodes kept after the halt, expected 1 to %0d", kept.size(), bound));
+      if (headless > MaxHeight) fx_report::error($sformatf("%0d kept nodes lack the output's tree id", headless));
+      if (!(spare inside {kept})) fx_report::error($sformatf("node %0d is not among the kept nodes", spare));
+    end
+  endtask
+endclass
