@@ -585,6 +585,18 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        the key, both by the same amount, from 0 to 64 in the direction of the
        change. SEARCHes of the DELETE's key and of its leaf must still find
        them.
+   * - ``set_fault_halt``
+     - A tree of height 2 with eight leaves whose leaf 5 links to a copy of
+       leaf 6 placed at ``BUMP``, a node of no tree, and a UNION of it with
+       an empty tree. The first pass reads the copy and passes. If the output
+       has written its first node on that id before the second pass reads
+       it, the check fails after entries were produced, so the UNION must
+       complete MEM_ERROR with ``STATUS.FATAL``, ``FATAL_CAUSE`` bit 2 and
+       ``TREE_FAULT``, an empty output, 1 to the largest well-formed tree of
+       kept nodes, that id among them and at most eight without the output's
+       tree id. If it completes OK instead, the output must pass the tree
+       checker after a flush, and SEARCHes of every output key and 100 random
+       lookups of the output must complete as the model gives them.
 
 Targets
 ~~~~~~~
