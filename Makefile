@@ -15,7 +15,8 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	scan_set_random reclaim_long root_split_race collapse_probe no_space shrink_grow sibling_race \
 	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases \
 	reset_update reset_scan reset_set fatal_modify fatal_second_pass fatal_split tree_fault set_error \
-	set_error_build prefetch_error tree_fault_scan update_fault set_fault_halt
+	set_error_build prefetch_error tree_fault_scan update_fault_delete \
+	update_fault_insert set_fault_halt
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they

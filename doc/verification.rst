@@ -567,13 +567,14 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        restart, as it does for ``tree_fault``. ``+FAULTS=<hex mask>`` limits
        the commands that reach faults to the rules of the mask, in the order
        listed.
-   * - ``update_fault``
-     - Two trees of height 3 whose level-1 nodes are safe for the update. In
-       the first, the leaves are at minimum fill and both siblings of one
+   * - ``update_fault_delete``, ``update_fault_insert``
+     - Two trees of height 3 whose level-1 nodes are safe for the update,
+       with the DELETE in the first test and the INSERT in the second. In
+       the first tree, the leaves are at minimum fill and both siblings of one
        leaf fail their checks (dead flag, level 2 or another tree id, chosen
        at random), so a DELETE of a key of that leaf finds it in its first
        pass and cannot merge in its second. It must complete MEM_ERROR and
-       set ``TREE_FAULT``. In the second, a level-1 entry is raised past the
+       set ``TREE_FAULT``. In the second tree, a level-1 entry is raised past the
        first keys of its leaf, so lookups of those keys reach the leaf by the
        right link of the leaf before and must complete as on a well-formed
        tree, and an INSERT of a new key there passes its first pass the same
@@ -783,7 +784,7 @@ reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
 not predicted. Whether a command may read a faulty node it does not need is
 decided from the one leaf of each input that the engine may read ahead. The
 interface specification does not say whether an update's second pass follows
-right links as a lookup does, so ``update_fault`` accepts an INSERT through a
+right links as a lookup does, so ``update_fault_insert`` accepts an INSERT through a
 raised parent entry that completes OK as the model gives it, and checks the
 give-up rules only when it completes MEM_ERROR. No INSERT that gives up while
 it splits is built, because the specification names no node that a split reads

@@ -55,7 +55,8 @@ class fx_tests;
       "prefetch_error": begin fx_test_prefetch_error t = new(env); test = t; end
       "set_error_build": begin fx_test_set_error_build t = new(env); test = t; end
       "tree_fault_scan": begin fx_test_scan_fault t = new(env); test = t; end
-      "update_fault": begin fx_test_update_fault t = new(env); test = t; end
+      "update_fault_delete": begin fx_test_update_fault t = new(env, 1, 0); test = t; end
+      "update_fault_insert": begin fx_test_update_fault t = new(env, 0, 1); test = t; end
       "set_fault_halt": begin fx_test_set_fault_halt t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase

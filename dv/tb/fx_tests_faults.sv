@@ -241,7 +241,7 @@ class fx_test_scan_fault extends fx_fault_test;
     return cmd(OpSearch, tree_of(kind), $urandom_range(1) ? key : key + 1);
   endfunction
 
-  // Outputs left empty by their last set operation may take another
+  // Outputs that are still empty
   function void refill_outputs();
     outs.delete();
     for (int t = OutBase; t < NumTrees; t++) if (env.model.trees[t].size() == 0) outs.push_back(t);
@@ -457,8 +457,13 @@ class fx_test_update_fault extends fx_fault_test;
     bit [31:0] csn;
   } table_entry_t;
 
-  function new(fx_env env);
+  bit do_delete;
+  bit do_insert;
+
+  function new(fx_env env, bit do_delete, bit do_insert);
     super.new(env);
+    this.do_delete = do_delete;
+    this.do_insert = do_insert;
     min_commands = 300;
   endfunction
 
@@ -612,16 +617,16 @@ class fx_test_update_fault extends fx_fault_test;
     // The updates among healthy traffic
     del = cmd(OpDelete, Merge, key);
     del.expect_error = 1;
-    env.agents[0].push(del);
+    if (do_delete) env.agents[0].push(del);
     ins = cmd(OpInsert, Stale, new_key);
     ins.may_give_up = 1;
-    env.agents[1].push(ins);
+    if (do_insert) env.agents[1].push(ins);
     traffic(200, 8'hfc, trees);
     drain_within(400000);
     $display("DELETE reads: leaf %0d %0d times, siblings %0d and %0d times", leaf.id, env.mem.reads_of(leaf.id),
              env.mem.reads_of(parent.children[leaf_entry - 1].id), env.mem.reads_of(parent.children[leaf_entry + 1].id));
-    $display("INSERT completed with %s", fx_cmd::cpl_sprint(ins.cpl));
-    expect_tree_fault(1, "after the DELETE gave up");
+    if (do_insert) $display("INSERT completed with %s", fx_cmd::cpl_sprint(ins.cpl));
+    expect_tree_fault(do_delete || (do_insert && ins.cpl.status == StatusMemError), "after the updates");
 
     // Table, allocator and every node after a flush
     env.check_trees();
@@ -631,7 +636,7 @@ class fx_test_update_fault extends fx_fault_test;
     env.expect_reg(fx_regs::LimboCount, limbo_before, '1, "LIMBO_COUNT after the give-up");
     check_given_up(Merge, merge_before, merge_saved, '{merge_img.root, parent.id}, '{parent_entry, leaf_entry}, -1,
                    "DELETE");
-    if (ins.cpl.status == StatusMemError)
+    if (!do_insert || ins.cpl.status == StatusMemError)
       check_given_up(Stale, stale_before, stale_saved, '{stale_img.root, stale_parent.id},
                      '{stale_parent_entry, stale_entry - 1}, 1, "INSERT");
     else
