@@ -784,14 +784,14 @@ reach the failing range. PRED, SUCC, MIN, MAX and COUNT on a failing node are
 not predicted. Whether a command may read a faulty node it does not need is
 decided from the one leaf of each input that the engine may read ahead. The
 interface specification does not say whether an update's second pass follows
-right links as a lookup does, so ``update_fault_insert`` accepts an INSERT through a
-raised parent entry that completes OK as the model gives it, and checks the
-give-up rules only when it completes MEM_ERROR. No INSERT that gives up while
-it splits is built, because the specification names no node that a split reads
-beyond the path that the first pass has already checked. That a merge checks
-the sibling it reads is taken from the Errors table, which speaks of changes
-that could not be split or merged. The scan buffer is checked once the engine
-is idle, not when the completion arrives.
+right links as a lookup does, so ``update_fault_insert`` accepts an INSERT
+through a raised parent entry that completes OK as the model gives it, and
+checks the give-up rules only when it completes MEM_ERROR. No INSERT that
+gives up while it splits is built, because the specification names no node
+that a split reads beyond the path that the first pass has already checked.
+That a merge checks the sibling it reads is taken from the Errors table, which
+speaks of changes that could not be split or merged. The scan buffer is
+checked once the engine is idle, not when the completion arrives.
 
 Planted faults
 --------------
