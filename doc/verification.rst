@@ -156,7 +156,9 @@ then reads each SCAN or set operation input from the saved image with the
 node checks of the interface specification: tree id, expected level, dead
 flag, fill 1 to 30 and ordered fences on every node, the start key within
 the fences on the descent, the fence chain along right links and increasing
-keys within the fences. The input ends at a leaf with the plus-infinity flag
+keys within the fences. Nodes that the test sets to answer with an error
+response make the input unavailable in the same way, and the model notes
+whether a check or an error response did it. The input ends at a leaf with the plus-infinity flag
 and becomes unavailable at the first entry that a failed check hides. The
 same serial merge then gives the result or MEM_ERROR, and a set operation
 that succeeds fills its output in the model from the inputs as read. A test
@@ -539,60 +541,61 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        the last key of the third leaf must look at the fourth and complete
        MEM_ERROR, and so must six scans into the failing leaves.
    * - ``tree_fault_scan``
-     - Thirteen trees of heights 2 and 3 that each break one hand-in rule at
-       a leaf in the middle: a right link back to an earlier leaf, a right
-       link to another tree's leaf, level 1, the dead flag, a low fence one
-       below the high fence of the leaf before, a right link that skips a
-       leaf, two keys swapped, a last key on the high fence, fill 0, fill
-       above 30, the plus-infinity flag, no right link, and a parent entry
-       that points to another tree's leaf. Each also gets a one-leaf input
-       of keys from its first two leaves. Random scans and set operations are
-       sorted by the model into those whose reads, with one leaf read ahead,
-       stay clear of every faulty node, and the rest. The first group runs
-       with healthy traffic and ``STATUS.TREE_FAULT`` must stay clear. The
-       rest go in two groups, those that may read a faulty node but must not
-       fail, after which ``TREE_FAULT`` must still be clear, and those that
-       must fail, which must set it. Every completion and scan buffer is
-       checked against the model. Then one scan over each fault alone must set
-       ``TREE_FAULT`` and leave it clear at the plus-infinity leaf. After
-       the missing right link it is printed and not checked, because the
-       interface specification counts that case as a failed read of the
-       next leaf rather than a failed check. SEARCH,
-       PRED, SUCC, COUNT, INSERT and DELETE of keys inside the leaf with a
-       wrong level, the dead leaf and the foreign leaf must complete
-       MEM_ERROR, beside SEARCHes of leaves no fault touches. At the end no
-       node of the faulty trees or of the donor tree was written and their
-       tree table entries and CSNs are unchanged. The name starts with
-       ``tree_fault`` so that the search checker allows tree readers to
-       restart, as it does for ``tree_fault``. ``+FAULTS=<hex mask>`` limits
-       the commands that reach faults to the rules of the mask, in the order
-       listed.
+     - Thirteen trees of heights 2 and 3 that each break one hand-in rule at a
+       leaf in the middle: a right link back to an earlier leaf, a right link
+       to another tree's leaf, level 1, the dead flag, a low fence one below
+       the high fence of the leaf before, a right link that skips a leaf, two
+       keys swapped, a last key on the high fence, fill 0, fill above 30, the
+       plus-infinity flag, no right link, and a parent entry that points to
+       another tree's leaf. Each also gets a one-leaf input of keys from its
+       first two leaves. Random scans and set operations are sorted by the
+       model into those whose reads, with one leaf read ahead, stay clear of
+       every faulty node, and the rest. The first group runs with healthy
+       traffic and ``STATUS.TREE_FAULT`` must stay clear. The rest go in two
+       groups, those that may read a faulty node but must not fail, after
+       which ``TREE_FAULT`` must still be clear, and those that must fail,
+       which must set it. Every completion and scan buffer is checked against
+       the model. Then one scan over each fault alone must set ``TREE_FAULT``
+       and leave it clear at the plus-infinity leaf. After the missing right
+       link it is printed and not checked, because the interface specification
+       counts that case as a failed read of the next leaf rather than a failed
+       check. SEARCH, PRED, SUCC, COUNT, INSERT and DELETE of keys inside the
+       leaf with a wrong level, the dead leaf and the foreign leaf must
+       complete MEM_ERROR, beside SEARCHes of leaves no fault touches. A
+       fourteenth tree, never read before, has a dead leaf whose left
+       neighbour answers every read with ``SLVERR``. Six scans that reach the
+       neighbour must complete MEM_ERROR and leave ``TREE_FAULT`` clear, and a
+       scan into the dead leaf must set it. At the end no node of the faulty
+       trees or of the donor tree was written and their tree table entries and
+       CSNs are unchanged. The name starts with ``tree_fault`` so that the
+       search checker allows tree readers to restart, as it does for
+       ``tree_fault``. ``+FAULTS=<hex mask>`` limits the commands that reach
+       faults to the rules of the mask, in the order listed.
    * - ``update_fault_delete``, ``update_fault_insert``
-     - Two trees of height 3 whose level-1 nodes are safe for the update,
-       with the DELETE in the first test and the INSERT in the second. In
-       the first tree, the leaves are at minimum fill and both siblings of one
-       leaf fail their checks (dead flag, level 2 or another tree id, chosen
-       at random), so a DELETE of a key of that leaf finds it in its first
-       pass and cannot merge in its second. It must complete MEM_ERROR and
-       set ``TREE_FAULT``. In the second tree, a level-1 entry is raised past the
-       first keys of its leaf, so lookups of those keys reach the leaf by the
-       right link of the leaf before and must complete as on a well-formed
-       tree, and an INSERT of a new key there passes its first pass the same
-       way. Lookups of another tree run beside them. After a flush the tree
-       table entries, ``BUMP``, ``STACK_DEPTH``, ``AVAILABLE`` and
-       ``LIMBO_COUNT`` must be as before, every node off the path must be
-       unchanged, and the root and the level-1 node on the path may differ
-       only in their subtree count and the child count of the entry toward
-       the key, both by the same amount, from 0 to 64 in the direction of the
-       change. SEARCHes of the DELETE's key and of its leaf must still find
-       them.
+     - Two trees of height 3 whose level-1 nodes are safe for the update, with
+       the DELETE in the first test and the INSERT in the second. In the first
+       tree, the leaves are at minimum fill and both siblings of one leaf fail
+       their checks (dead flag, level 2 or another tree id, chosen at random),
+       so a DELETE of a key of that leaf finds it in its first pass and cannot
+       merge in its second. It must complete MEM_ERROR and set ``TREE_FAULT``.
+       In the second tree, a level-1 entry is raised past the first keys of
+       its leaf, so lookups of those keys reach the leaf by the right link of
+       the leaf before and must complete as on a well-formed tree, and an
+       INSERT of a new key there passes its first pass the same way. Lookups
+       of another tree run beside them. After a flush the tree table entries,
+       ``BUMP``, ``STACK_DEPTH``, ``AVAILABLE`` and ``LIMBO_COUNT`` must be as
+       before, every node off the path must be unchanged, and the root and the
+       level-1 node on the path may differ only in their subtree count and the
+       child count of the entry toward the key, both by the same amount, from
+       0 to 64 in the direction of the change. SEARCHes of the DELETE's key
+       and of its leaf must still find them.
    * - ``set_fault_halt``
      - A tree of height 2 with eight leaves whose leaf 5 links to a copy of
-       leaf 6 placed at ``BUMP``, a node of no tree, and a UNION of it with
-       an empty tree. The first pass reads the copy and passes. If the output
-       has written its first node on that id before the second pass reads
-       it, the check fails after entries were produced, so the UNION must
-       complete MEM_ERROR with ``STATUS.FATAL``, ``FATAL_CAUSE`` bit 2 and
+       leaf 6 placed at ``BUMP``, a node of no tree, and a UNION of it with an
+       empty tree. The first pass reads the copy and passes. If the output has
+       written its first node on that id before the second pass reads it, the
+       check fails after entries were produced, so the UNION must complete
+       MEM_ERROR with ``STATUS.FATAL``, ``FATAL_CAUSE`` bit 2 and
        ``TREE_FAULT``, an empty output, 1 to the largest well-formed tree of
        kept nodes, that id among them and at most eight without the output's
        tree id. If it completes OK instead, the output must pass the tree

@@ -401,8 +401,10 @@ class fx_input;
   // First unavailable position, or keys.size() + 1 when the input ended
   longint unsigned gone;
 
-  // Leaf count at which the first failed check or failed read happened
+  // Leaf count at which the first failed check or failed read happened,
+  // and whether a check rather than an error response made it unavailable
   int unsigned bad_leaf = 32'hffff_ffff;
+  bit by_check;
 
   function bit ended_clean();
     return gone > keys.size();
@@ -445,6 +447,9 @@ class fx_image_walker;
   bit [31:0] roots[int unsigned];
   int unsigned heights[int unsigned];
 
+  // Nodes whose reads answer with an error response
+  bit bad_reads[bit [31:0]];
+
   function void save(fx_axi_mem mem, bit [47:0] pool_base, bit [31:0] id);
     nodes[id] = mem.read_block(pool_base + 512 * id, 16);
   endfunction
@@ -486,9 +491,11 @@ class fx_image_walker;
     // Descent
     for (int level = heights[tree] - 1; level >= 0; level--) begin
       int unsigned child = 0;
-      if (!node_ok(id, tree, level, n) || !in_fences(n, from) || (leftmost && !n.header.flags.low_inf)) begin
+      if (bad_reads.exists(id) || !node_ok(id, tree, level, n) || !in_fences(n, from) ||
+          (leftmost && !n.header.flags.low_inf)) begin
         in.bad_leaf = 0;
         in.gone = 0;
+        in.by_check = !bad_reads.exists(id);
         return in;
       end
       if (level == 0) break;
@@ -518,6 +525,7 @@ class fx_image_walker;
       in.gone = in.keys.size();
       if (first_bad != n.header.fill) begin
         in.bad_leaf = leaf;
+        in.by_check = 1;
         return in;
       end
       if (n.header.flags.high_inf) begin
@@ -530,9 +538,14 @@ class fx_image_walker;
         return in;
       end
       prev = n;
+      if (bad_reads.exists(n.header.right)) begin
+        in.bad_leaf = leaf;
+        return in;
+      end
       if (!node_ok(n.header.right, tree, 0, n) || n.header.flags.low_inf ||
           n.header.low_fence != prev.header.high_fence) begin
         in.bad_leaf = leaf;
+        in.by_check = 1;
         return in;
       end
       if (leaf > 1_000_000) $fatal(1, "image walk of tree %0d does not end", tree);

@@ -90,6 +90,10 @@ class fx_test_scan_fault extends fx_fault_test;
   localparam int unsigned TrafficB = 30;
   localparam int unsigned OutBase = 31;
 
+  // A tree with a dead leaf whose left neighbour answers reads with an error
+  localparam int unsigned Mixed = 63;
+  int unsigned mixed_leaf;
+
   fx_image_walker walker = new();
   int unsigned fault_leaf[NumFaults];
 
@@ -244,7 +248,7 @@ class fx_test_scan_fault extends fx_fault_test;
   // Outputs that are still empty
   function void refill_outputs();
     outs.delete();
-    for (int t = OutBase; t < NumTrees; t++) if (env.model.trees[t].size() == 0) outs.push_back(t);
+    for (int t = OutBase; t < Mixed; t++) if (env.model.trees[t].size() == 0) outs.push_back(t);
   endfunction
 
   function void post(fx_cmd c);
@@ -269,6 +273,9 @@ class fx_test_scan_fault extends fx_fault_test;
       env.builder.root_children_max = height == 2 ? 10 : 2;
       env.build(tree_of(fault_e'(kind)), height);
     end
+    env.builder.root_children_min = 10;
+    env.builder.root_children_max = 10;
+    env.build(Mixed, 2);
     env.builder.root_children_min = 4;
     env.builder.root_children_max = 6;
     env.build(Donor, 2);
@@ -308,6 +315,19 @@ class fx_test_scan_fault extends fx_fault_test;
     begin
       fx_tree_image img = env.builder.images[Donor];
       foreach (img.levels[l, i]) walker.save(env.mem, env.mem.pool_base, img.levels[l][i].id);
+    end
+    begin
+      fx_tree_image img = env.builder.images[Mixed];
+      fx_node_t n;
+      mixed_leaf = $urandom_range(6, 5);
+      n = node_at(img.levels[0][mixed_leaf].id);
+      n.header.flags.dead = 1;
+      node_put(img.levels[0][mixed_leaf].id, n);
+      walker.roots[Mixed] = img.root;
+      walker.heights[Mixed] = img.height;
+      foreach (img.levels[l, i]) walker.save(env.mem, env.mem.pool_base, img.levels[l][i].id);
+      forget_tree(Mixed);
+      env.sb.images[Mixed] = null;
     end
     env.sb.walker = walker;
     refill_outputs();
@@ -422,6 +442,32 @@ class fx_test_scan_fault extends fx_fault_test;
     expect_tree_fault(reach[FaultLevel] || reach[FaultDead] || reach[FaultOtherTreeChild],
                       "after lookups and updates through faulty leaves");
     clear_tree_fault();
+
+    // An error response ahead of a failed check: MEM_ERROR without
+    // TREE_FAULT. The tree was never read, so no leaf comes from the cache.
+    begin
+      fx_tree_image img = env.builder.images[Mixed];
+      fx_node failing = img.levels[0][mixed_leaf - 1];
+      bit [47:0] base = env.mem.pool_base + 512 * failing.id;
+      env.mem.add_error(base, base + 512, fx_axi_mem::KindNodeRead);
+      walker.bad_reads[failing.id] = 1;
+      repeat (6) begin
+        fx_node first = img.levels[0][$urandom_range(mixed_leaf - 3)];
+        fx_cmd c = scan_cmd(Mixed, first.keys[$urandom_range(first.keys.size() - 1)], '1, 600);
+        bit fails;
+        void'(quiet(c, fails));
+        if (!fails) fx_report::error("a scan over the failing read was not predicted to fail");
+        post(c);
+      end
+      drain_within(100000);
+      expect_tree_fault(0, "after scans that meet an error response before the dead leaf");
+      post(scan_cmd(Mixed, inner_key(img.levels[0][mixed_leaf]), '1, 600));
+      drain_within(100000);
+      expect_tree_fault(1, "after a scan into the dead leaf");
+      clear_tree_fault();
+      env.mem.clear_errors();
+      $display("node %0d answered %0d reads with an error", failing.id, env.mem.reads_of(failing.id));
+    end
 
     // Nothing of the faulty trees was written, and their table entries stand
     env.refresh_keys();
