@@ -107,6 +107,11 @@ class fx_test_scan_fault extends fx_fault_test;
     super.new(env);
   endfunction
 
+  static function string fault_name(int kind);
+    fault_e f = fault_e'(kind);
+    return f.name();
+  endfunction
+
   static function int unsigned tree_of(fault_e kind);
     return 1 + int'(kind);
   endfunction
@@ -309,7 +314,7 @@ class fx_test_scan_fault extends fx_fault_test;
       infos[kind] = img.height | (1 << 8);
       forget_tree(tree_of(fault_e'(kind)));
       env.sb.images[tree_of(fault_e'(kind))] = null;
-      $display("tree %0d: %s at leaf %0d of %0d (node %0d)", tree_of(fault_e'(kind)), fault_e'(kind).name(),
+      $display("tree %0d: %s at leaf %0d of %0d (node %0d)", tree_of(fault_e'(kind)), fault_name(kind),
                fault_leaf[kind], leaves, img.levels[0][fault_leaf[kind]].id);
     end
     begin
@@ -398,7 +403,7 @@ class fx_test_scan_fault extends fx_fault_test;
         void'(quiet(c, fails));
       end
       if (fails == (kind == FaultPlusInf))
-        fx_report::error($sformatf("probe scan of %s: expected to fail %0b", fault_e'(kind).name(), fails));
+        fx_report::error($sformatf("probe scan of %s: expected to fail %0b", fault_name(kind), fails));
       env.agents[kind % NumRings].push(c);
       posted++;
       drain_within(100000);
@@ -408,10 +413,10 @@ class fx_test_scan_fault extends fx_fault_test;
       if (kind == FaultNoneLink) begin
         bit [31:0] status;
         env.read_reg(fx_regs::Status, status);
-        $display("after one scan over %s: STATUS 0x%02h, TREE_FAULT not checked", fault_e'(kind).name(), status[4:0]);
+        $display("after one scan over %s: STATUS 0x%02h, TREE_FAULT not checked", fault_name(kind), status[4:0]);
         if (status[1]) fx_report::error("STATUS.FATAL set after a scan over a missing right link");
       end else begin
-        expect_tree_fault(kind != FaultPlusInf, $sformatf("after one scan over %s", fault_e'(kind).name()));
+        expect_tree_fault(kind != FaultPlusInf, $sformatf("after one scan over %s", fault_name(kind)));
       end
       if (kind != FaultPlusInf) clear_tree_fault();
     end
