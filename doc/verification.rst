@@ -42,7 +42,9 @@ Components
      - Well-formed trees of a chosen height, fill and key pattern
    * - ``fx_ref_model``
      - ``fx_ref_model.sv``
-     - One ordered map per tree, command table, decode and key composition
+     - One ordered map per tree, command table, decode and key composition,
+       and in ``fx_image_walker`` and ``fx_merge`` the reads of trees that
+       break the hand-in rules and the serial merge over them
    * - ``fx_scoreboard``
      - ``fx_scoreboard.sv``
      - Per-completion checks in ring order and result replay in CSN order
