@@ -715,7 +715,10 @@ Errors
      - That scan completes MEM_ERROR.
    * - A descent that fails its node checks (tree id, level, dead flag,
        fences) 64 times in one pass, which only a tree that breaks the
-       hand-in rules can cause
+       hand-in rules can cause. A sibling that an update's second pass reads
+       to borrow from or merge with is checked in the same way (tree id,
+       level, dead flag and the fence it shares with the node), and a failed
+       check counts as one of that pass.
      - That command completes MEM_ERROR and ``STATUS.TREE_FAULT`` is set.
        Commands on other trees go on. No key, value, fence, link or fill
        changes, the tree table is not written and no node is allocated or
