@@ -39,9 +39,10 @@ every result matches a serial execution in commit-sequence order.
 - A bounded node request arbitration in the node cache: the update, scan and
   search ports share the free slots in round robin, and no port waits more
   than 36 cycles.
-- A descent that fails its node checks 64 times in one pass, which only a
-  tree that breaks the hand-in rules can cause, completes MEM_ERROR and sets
-  `STATUS.TREE_FAULT`.
+- Node checks on every read of a tree. A descent that fails them 64 times in
+  one pass, which only a tree that breaks the hand-in rules can cause,
+  completes MEM_ERROR and sets `STATUS.TREE_FAULT`. A scan or set operation
+  treats a node that fails them as a failed read, so it ends on any tree.
 - Scans into host buffers and set operations that build their output tree on
   the right edge.
 - An AXI4 manager with interleaved read data, a four-node write-back buffer
@@ -85,58 +86,75 @@ first cycle of its completion write, with all 32 contexts busy in at least
 | the same from the cached leaf (one node, no target) | | 22 cycles | `make top-latency` |
 | resident random SEARCH, height three, 32 in flight, one ring | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_one_ring` |
 | the same from eight rings | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_eight_rings` |
-| the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.43 and 3.41 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
+| the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.42 to 3.43 and 3.41 to 3.42 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
 | SEARCH on a tree over eight times the cache, 150 ns memory | at least 70% of read bandwidth | 100% | `make top-bandwidth` |
-| 70/30 SEARCH and INSERT at full load with splits, four trees | no command over 600 cycles | worst 882 and 949 cycles, mean 189 and 197 (missed) | `make top-latency_mix` |
-| the same on one tree | no command over 600 cycles | worst 658 and 844 cycles, mean 254 and 252 (missed) | `make top-latency_mix_one_tree` |
+| 70/30 SEARCH and INSERT at full load with splits, four trees | no command over 600 cycles | worst 881 and 635 cycles, mean 189 and 197 (missed) | `make top-latency_mix` |
+| the same on one tree | no command over 600 cycles | worst 845 and 701 cycles, mean 253 and 255 (missed) | `make top-latency_mix_one_tree` |
 
 Other checks and their figures:
 
 | check | result | make target |
 | --- | --- | --- |
-| line and branch coverage of `rtl/`, target 90% | 99.6% of lines, 99.4% of branches, 79 of 109 cover-point bins | `make coverage` |
-| planted faults (32 one-line faults across the eight units, 19 in control logic) | 31 caught, 1 waived with its reason | `make mutants` |
+| line and branch coverage of `rtl/`, target 90% | @COVERAGE@ | `make coverage` |
+| planted faults (@MUTROWS@ one-line faults across the eight units) | @MUTANTS@ | `make mutants` |
 | formal proofs of dispatch ordering, contexts freed once, latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
-| node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 29 and 33 cycles | `make top-cache_port_saturation` |
-| synthesis at the slow corner, 400 MHz | worst setup slack -129.0 ps (missed), 723,637 cells, 140,095 registers (budget 150,000), 210,417 um2 | `make synth` |
+| protocol models, five runs of the latch and node protocol and three of the dispatcher's pipeline | all pass, longest run 84 s on two threads | `make model` |
+| node cache port wait under saturating update and scan traffic, bound 36 cycles | @PORTWAIT@ | `make top-cache_port_saturation` |
+| synthesis at the slow corner, 400 MHz | worst setup slack +34.0 ps, no failing endpoint, 730,490 cells, 140,895 registers (budget 150,000), 211,635 um2 | `make synth` |
+| synthesized whole-design netlist, smoke test and reset from unknown state | both pass | `make netlist-smoke`, `make netlist-reset` |
 
 Registers and setup slack per unit in that `make synth` run:
 
 | instance | registers | cells | worst slack (ps) | failing endpoints |
 | --- | --- | --- | --- | --- |
-| `u_frontend` | 12,906 | 56,399 | -129.0 | 9 |
-| `u_dispatch` | 10,553 | 48,078 | -34.7 | 29 |
-| `u_search` | 17,978 | 84,657 | 23.2 | 0 |
-| `u_nodecache` | 28,840 | 174,552 | 100.2 | 0 |
-| `u_update` (budget 30,000) | 28,929 | 161,651 | -5.8 | 1 |
-| `u_scanset` | 25,196 | 98,486 | 191.3 | 0 |
-| `u_memory` | 15,691 | 64,297 | -50.7 | 4 |
+| `u_frontend` | 13,672 | 60,003 | 145.5 | 0 |
+| `u_dispatch` | 10,422 | 46,589 | 64.9 | 0 |
+| `u_search` | 17,978 | 84,916 | 81.3 | 0 |
+| `u_nodecache` | 28,840 | 173,839 | 89.0 | 0 |
+| `u_update` (budget 30,000) | 28,929 | 157,184 | 34.0 | 0 |
+| `u_scanset` | 25,255 | 104,998 | 160.0 | 0 |
+| `u_memory` | 15,797 | 64,005 | 206.2 | 0 |
+
+Layout runs unit by unit, each unit as its own top with its neighbours'
+borders as port delays, from one `config.mk` and one SDC in `syn/layout/`,
+because the whole design is far past 40,000 cells. The results per unit are
+in `syn/README.rst`.
+
+@LAYOUT@
 
 ## Known issues
 
 Each item is a line and its reason.
 
-- The 70/30 target is missed: the worst command takes 949 cycles on four
-  trees and 844 on one tree against 600 (`make top-latency_mix`,
+- The 70/30 target is missed: the worst command takes 881 cycles on four
+  trees and 845 on one tree against 600 (`make top-latency_mix`,
   `make top-latency_mix_one_tree`). On four trees the slow commands are the
   first SEARCHes after a cold start, which wait for misses and wakes. On one
   tree every INSERT holds the tree's anchor latch for about 20 cycles, so the
-  tree passes about one INSERT per 20 to 27 cycles, and INSERTs wait up to
-  400 cycles for an update slot and 300 for the anchor. The bounded node
-  cache arbitration did not move these figures, and earlier rounds brought
-  the worst case down from 1,706 cycles.
-- Synthesis of the whole design misses 400 MHz at -129.0 ps (`make synth`),
-  on paths that the unit runs, which all meet the clock, do not see: the
-  front end's fetch request (`issue_ring_q` to `request_q`), the dispatcher's
-  result lookup fed from the search pipeline's result register, the memory
-  unit's limbo reservation fed from the update slots' state, and one
-  datapath count sum. The latch table and fill guard paths of the earlier
-  runs are fixed.
-- The scan and set engine holds 25,196 registers. The whole design is within
-  its budget, but the read-ahead leaf registers were not moved behind the RAM
-  wrapper.
-- A scan checks no node header, so on a tree that breaks the hand-in rules it
-  may return wrong pairs or follow a cycle of right links without end.
+  tree passes about one INSERT per 20 to 27 cycles, and INSERTs wait for an
+  update slot and for the anchor. Earlier rounds brought the worst case down
+  from 1,706 cycles.
+- The whole design meets 400 MHz in synthesis by only 34.0 ps
+  (`make synth`). Runs on intermediate versions of the same changes gave
+  -94.5 to -164.7 ps on paths that cross unit borders, and such paths move
+  by up to 100 ps with small changes elsewhere, so the margin is thin.
+- A DELETE whose second pass merges or borrows does not check the sibling
+  it reads, which the interface specification requires. On a tree that
+  breaks the hand-in rules it can merge into a dead node, a node of another
+  level or a node of another tree (`make top-update_fault_delete`, a known
+  failing test). Well-formed trees are not affected.
+- A node that a tree links to but that belongs to no tree, which breaks the
+  hand-in rules, stays in the node cache once read. If a set operation then
+  allocates that id for its output, lookups of the output read the stale
+  copy and complete MEM_ERROR (`make top-set_fault_halt`, a known failing
+  test). Well-formed trees never link to such a node.
+- An update that gives up its second pass on a tree that breaks the hand-in
+  rules leaves the subtree counts on its path off by up to 64, as the
+  specification states. `make top-update_fault_insert` shows exactly +64.
+- A ring must not be re-enabled while commands fetched from it are in
+  flight (`RING_STATUS.ACTIVE` reads 1), as the specification states. The
+  hardware does not refuse such a write, and old commands then complete into
+  the restarted ring.
 - A set operation that meets a node read error in its building pass after it
   allocated a node halts the engine with a fatal error. The nodes it kept are
   recovered by the restore procedure of the interface specification, not
@@ -144,31 +162,21 @@ Each item is a line and its reason.
 - After a fatal halt the node cache can still write dirty nodes back, so
   memory is not a valid image of the tree that the failed command was
   changing. The specification says so.
-- An update that gives up its second pass on a tree that breaks the hand-in
-  rules may leave the subtree counts on its path off by up to 64, as the
-  specification states. No test covers that count change.
+- The front end holds 13,672 registers against its own budget of 13,000,
+  and the scan and set engine 25,255, because its read-ahead leaf registers
+  were not moved behind the RAM wrapper. The whole design is within its
+  budget.
 - The formal proof of the dispatcher is bounded at 20 cycles after reset. Two
   attempts at an induction proof did not close (the next invariant needed is
   written in `doc/formal.rst`). The latch table has a full proof at three
   slots.
-- The protocol model covers three commands on a two-level tree and has no
-  liveness proof. The dispatcher's pipeline model, rerun with the registered
-  start offer, took 4,375 s on two threads of a loaded machine (27 minutes of
-  processor time), past the five minutes that a model may take, and has not
-  been cut down yet.
-- Layout (`make pnr`) meets every criterion at both corners for six of the
-  seven units: the dispatcher, the front end, the search pipeline and the
-  update engine on the merged tree, and the memory unit and the scan and set
-  engine on the tree before the last merge. The node cache routes with no
-  DRC violation but misses hold at the fast corner by up to 116.1 ps on 119
-  paths, most from a register straight to an output port, after a clock tree
-  whose arrival spreads from 286 to 509 ps across its macros. The
-  whole design is laid out unit by unit, not in one piece. The equivalence
-  check proved five routed units equal to their RTL (`make equiv`); the
-  update engine's proof was undecided. The synthesized whole-design netlist
-  passed the smoke test and left reset with every control output known
-  (`make netlist-smoke`, `make netlist-reset`). No release is marked until
-  layout passes for every unit. See `syn/README.rst`.
-- Area is high for the node count: 210,417 um2, of which the node cache's
+- The protocol model has no liveness proof, and the pipeline model's runs
+  keep the free contexts in order, so they do not check which free context
+  the allocator takes. No run combines four contexts, two keys and tree
+  operations.
+- The search checker lets tree readers restart only in tests whose names
+  begin with `tree_fault`. The `flush_traffic` test checks that no command
+  completes during a flush, but it did not bring back the hang that the
+  flush rule removes.
+- Area is high for the node count: 211,635 um2, of which the node cache's
   macros take about half.
-
