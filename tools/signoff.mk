@@ -4,12 +4,9 @@ EQUIV_THREADS ?= 4
 EQUIV_WALL ?= 1800
 EQUIV_SEARCH ?= all
 
-# The update engine's check was still open after 22 of its 30 minutes. It gets
-# 80 minutes, and the checker's search is kept to the registers that moved
-# (search: moved). The checker does not count that key among those that
-# weaken the claim of a pass.
+# The update engine's check was still open after 22 of its 30 minutes, so it
+# gets 80. A run with search: moved ended without an answer (see README.rst).
 EQUIV_WALL_fx_update := 4800
-EQUIV_SEARCH_fx_update := moved
 
 # Layout cells are read at the slow corner, and the macros last
 EQUIV_LIBS := $(filter-out %fakeram7_256x256.lib %fakeram7_64x256.lib %fakeregfile_32x46.lib \
