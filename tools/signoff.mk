@@ -24,7 +24,7 @@ equiv_run = rm -rf $(5) && mkdir -p $(5)/in && \
   cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
   sed -e "s|@TOP@|$(1)|g" -e "s|@LIBS@|$(EQUIV_LIB_LIST)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
     -e "s|@WALL@|$(or $(EQUIV_WALL_$(1)),$(EQUIV_WALL))|" \
-    -e "s|@SEARCH@|$(or $(EQUIV_SEARCH_$(1)),$(EQUIV_SEARCH))|" tools/equiv.yaml > $(5)/job.yaml && \
+    -e "s|@SEARCH@|$(EQUIV_SEARCH)|" tools/equiv.yaml > $(5)/job.yaml && \
   cd $(5) && $(EQUIV) --config job.yaml > equiv.log 2>&1; status=$$?; cd $(CURDIR); \
   tail -5 $(5)/equiv.log; \
   if [ $$status -eq 0 ]; then echo "equivalence of $(1) proved"; \
