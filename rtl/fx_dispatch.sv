@@ -314,11 +314,11 @@ module fx_dispatch
   fx_op_data_t search_start_data;
   fx_op_data_t scan_start_data;
   fx_op_data_t upd_start_data;
-  logic upd_offer_read;
-  ctx_id_t upd_offer_ctx_next;
   fx_op_data_t data_accept_s0;
 
   /* verilator lint_off UNUSEDSIGNAL */
+  logic upd_offer_read;
+  ctx_id_t upd_offer_ctx_next;
   logic search_offer_read;
   logic scan_offer_read;
   ctx_id_t search_offer_ctx_next;
@@ -391,49 +391,23 @@ module fx_dispatch
       .start_onehot     (upd_start_onehot)
   );
 
-  // Lookup results for the update port. The update offer can be read in the
-  // cycle that its lookup result is written, when the RAM still returns the
-  // old entry, so that result is forwarded.
-  fx_lookup_t lookup_write;
-  fx_lookup_t lookup_rdata;
-  fx_lookup_t lookup_forward_q;
-  logic lookup_forward_valid_q;
+  // Lookup results for the update port, read with the registered offer like
+  // the other op tables. A RAM read with the offer would put the search
+  // result, through the oldest-candidate choice, in front of the read
+  // address, and that path misses the clock across the border.
+  fx_lookup_t lookup_table_q[Contexts];
   fx_lookup_t upd_lookup;
 
-  assign lookup_write = '{
+  always_ff @(posedge clk) begin
+    if (search_disp_result_valid) begin
+      lookup_table_q[search_result_ctx] <= '{
           found: search_disp_result.status == StatusOk,
           value: search_disp_result.value
       };
-
-  fx_ram_1r1w #(
-      .Depth(Contexts),
-      .Width($bits(fx_lookup_t))
-  ) u_lookup (
-      .clk  (clk),
-      .re   (upd_offer_read),
-      .raddr(upd_offer_ctx_next),
-      .rdata(lookup_rdata),
-      .we   (search_disp_result_valid),
-      .waddr(search_result_ctx),
-      .wdata(lookup_write)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_forward_valid_q <= 1'b0;
-    end else if (upd_offer_read) begin
-      lookup_forward_valid_q <= search_disp_result_valid &&
-          (search_result_ctx == upd_offer_ctx_next);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (upd_offer_read) begin
-      lookup_forward_q <= lookup_write;
-    end
-  end
-
-  assign upd_lookup = lookup_forward_valid_q ? lookup_forward_q : lookup_rdata;
+  assign upd_lookup = lookup_table_q[upd_start_ctx];
 
   // Start payloads
   assign disp_search_start = start_of(

@@ -59,6 +59,7 @@ module fx_frontend_cpl
   fx_cpl_write_t                    out_q;
   fx_cpl_t                          entry;
   logic          [ RingIdWidth-1:0] retire_ring;
+  logic          [ CqBaseWidth-1:0] tail_addr_q [NumRings];
 
   assign fe_disp_retire_ready = !out_valid_q || mem_fe_cpl_ready;
   assign retire_fire = disp_fe_retire_valid && fe_disp_retire_ready;
@@ -92,7 +93,7 @@ module fx_frontend_cpl
       out_q <= '0;
     end else if (retire_fire) begin
       out_q.ring <= retire_ring;
-      out_q.addr <= {csr_cq_base[retire_ring] + CqBaseWidth'(tail_q[retire_ring]), 5'd0};
+      out_q.addr <= {tail_addr_q[retire_ring], 5'd0};
       out_q.data <= entry;
     end
   end
@@ -109,6 +110,8 @@ module fx_frontend_cpl
     logic                    wrap;
     logic [   SlotWidth-1:0] unread;
     logic [   SlotWidth-1:0] consumed;
+    logic [   SlotWidth-1:0] used_kept;
+    logic [   SlotWidth-1:0] used_taken;
 
     assign advance = retire_fire && (retire_ring == RingIdWidth'(ring));
     assign reserve = decode_pop_valid && (decode_pop_ring == RingIdWidth'(ring));
@@ -121,6 +124,11 @@ module fx_frontend_cpl
     // equal to the tail therefore returns every written entry.
     assign unread = SlotWidth'((tail_q[ring] - csr_cq_head[ring]) & ring_mask);
     assign consumed = csr_cq_head_write[ring] ? (written_q[ring] - unread) : '0;
+
+    // The reservation comes late from the decode select, so it only picks
+    // between two sums worked out without it.
+    assign used_kept = used_q[ring] - consumed;
+    assign used_taken = used_kept + SlotWidth'(1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -135,6 +143,20 @@ module fx_frontend_cpl
       end
     end
 
+    // Address of the tail entry, kept beside the tail because the retiring
+    // ring arrives too late to select a base ahead of the add. The base is
+    // taken at the enable and at the wrap, which is enough because it may
+    // change only while the ring is disabled.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_addr_q[ring] <= '0;
+      end else if (csr_ring_restart[ring]) begin
+        tail_addr_q[ring] <= csr_cq_base[ring];
+      end else if (advance) begin
+        tail_addr_q[ring] <= wrap ? csr_cq_base[ring] : (tail_addr_q[ring] + CqBaseWidth'(1));
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         used_q[ring] <= '0;
@@ -143,7 +165,7 @@ module fx_frontend_cpl
         used_q[ring] <= '0;
         written_q[ring] <= '0;
       end else if (reserve || advance || csr_cq_head_write[ring]) begin
-        used_q[ring] <= used_q[ring] + SlotWidth'(reserve) - consumed;
+        used_q[ring] <= reserve ? used_taken : used_kept;
         written_q[ring] <= written_q[ring] + SlotWidth'(advance) - consumed;
       end
     end
