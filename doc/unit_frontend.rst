@@ -60,6 +60,13 @@ them. The select stage only fires
 when the queue and the stage behind it have room, and never in a cycle where
 a fetch beat writes the pool.
 
+The select stage also stops while a flush runs (the flush busy that
+``CTRL.FLUSH`` reads), and fetching goes on. We do this because the free
+stack refuses pops until limbo is empty, and a DELETE started in the flush
+can put a node into limbo that only an INSERT's pass lets out, while that
+INSERT waits for a pop. A flush starts only while the engine is idle, so the
+queue to the dispatcher is empty when the gate closes.
+
 At the retire handshake the completion block writes the result register when
 ``result_write`` is set, builds the completion entry with the ring's phase and
 puts it in the output register with the address of the ring's ``CQ_TAIL``
@@ -175,7 +182,13 @@ transition of its enable and after the discarded beats have all arrived.
 A 0 to 1 transition of ``RING_CTRL.ENABLE`` clears ``SQ_TAIL`` and
 ``CQ_HEAD`` at the write and, one cycle later, the fetch pointer, ``SQ_HEAD``,
 ``CQ_TAIL``, the phase (to 1), the fetch error and the ring's four result
-registers. ``RING_CTRL.ENABLE`` gates only fetching. Descriptors already
+registers. That restart pulse also treats every fetch of the ring issued
+before it as an error does, without setting ``FETCH_ERROR``: its taken
+entries are freed, its reservations dropped, and its beats, including one
+in the cycle of the pulse, are discarded until all have arrived. Only then
+does the ring fetch again, from slot 0. Without this, late beats of the old
+ring would be committed as the first slots of the restarted ring, which are
+then fetched again, and two commands would complete twice. ``RING_CTRL.ENABLE`` gates only fetching. Descriptors already
 fetched still decode and complete, so ``RING_STATUS.ACTIVE`` falls once a
 disabled ring has drained. ``CTRL.ENABLE`` gates fetching and decode for all
 rings.
@@ -208,6 +221,12 @@ left open there and are fixed as follows:
      - Bits 11:0 are stored and used modulo the ring size.
    * - ``POOL_SIZE``
      - All 32 bits are stored.
+   * - ``POOL_BASE_LO``, ``POOL_BASE_HI``, ``POOL_SIZE``,
+       ``FREE_LIST_BASE_LO``, ``FREE_LIST_BASE_HI``
+     - Taken only while idle, like ``BUMP``, ``STACK_DEPTH`` and
+       ``TREE_CMD``. A write with any byte strobed while busy sets
+       ``REG_REJECT``. The memory unit reads the pool base at every request
+       and a changed ``POOL_SIZE`` stops its reservations for two cycles.
    * - ``TREE_SEL``
      - Bits 5:0.
    * - ``TREE_ROOT``, ``TREE_INFO`` staging
@@ -239,10 +258,10 @@ outstanding fetch, command in flight or pending completion write, with
 Synthesis
 ---------
 
-``make synth-frontend`` with ``SYNTH_THREADS=2``, on the tree with
-``STATUS.TREE_FAULT``, the one-hot decode queue and the completion address
-add, gave these figures at the slow corner. The budget is 13,000 registers
-and the 2,500 ps clock.
+``make synth-frontend`` with ``SYNTH_THREADS=2``, on the tree with the flush
+gate in decode, the restart drop in fetch and the idle-only pool registers,
+gave these figures at the slow corner. The budget is 13,000 registers and
+the 2,500 ps clock.
 
 .. list-table::
    :header-rows: 1
@@ -251,23 +270,25 @@ and the 2,500 ps clock.
      - Registers
      - Worst slack (ps)
    * - ``fx_frontend``
-     - 12,906
-     - 164.8
+     - 13,672
+     - 226.5
    * - ``u_cpl``
-     - 4,813
-     - 172.7
+     - 5,157
+     - 226.5
    * - ``u_csr``
      - 1,323
-     - 923.7
+     - 911.9
    * - ``u_decode``
      - 4,271
-     - 440.7
+     - 385.2
    * - ``u_fetch``
-     - 2,499
-     - 164.8
+     - 2,921
+     - 388.2
 
-The run has no warnings. The completion address add ends at 177.6 ps to
-spare (``u_cpl/out_q``), so it is one of the near paths of the unit.
+The unit is 672 registers over its budget. The same run on the tree before
+these three changes gave the same 13,672 registers and 226.2 ps, so the
+excess was already there and these changes add no register. The worst path runs from
+``CQ_SIZE`` into the completion block's in-flight count (``u_cpl/inflight_q``).
 
 Assertions
 ----------
@@ -281,7 +302,10 @@ bursts have an even beat count of at most 32, are 64-byte aligned and stay
 inside one 4 KiB page. A retirement that writes a result register finds that
 register owed. The pool holds at most 32 entries, at most 16 per ring and at
 most 16 shared. Each ring's reserved completion slots stay within
-``2^CQ_SIZE`` and cover its written entries.
+``2^CQ_SIZE`` and cover its written entries. No command is offered to the
+dispatcher while a flush runs, the pool configuration does not change in a
+cycle after one where the engine was busy, and a restart of a ring that is
+still owed beats leaves it dropping them.
 
 Verification
 ------------
@@ -298,7 +322,8 @@ later keys from them. Each seed runs these parts in order:
 - reset, with an access offered during reset and taken in the first cycle
   after release
 - the register map, byte strobes, unmapped offsets, tree registers, bump,
-  flush and ``REG_REJECT``
+  flush and ``REG_REJECT``, with each pool and free-list register written
+  while busy and kept
 - ``TREE_FAULT`` set, sticky, cleared by a write of 1, left alone by a clear
   of ``REG_REJECT`` and the reverse, and a pulse one cycle before, in and one
   cycle after the cycle of its clear
@@ -311,6 +336,8 @@ later keys from them. Each seed runs these parts in order:
   or equal to an input, with a tree fault pulse in about one cycle in 500
   and ``TREE_FAULT`` checked afterwards
 - a fetch error on one ring while another keeps running, then re-enable
+- a restart of one ring while a fetch of six descriptors is outstanding,
+  then five new descriptors that must each complete once
 - interrupt status against the responses sent, and the ``irq`` level
 - a fatal cause, after which no fetch or command may appear
 

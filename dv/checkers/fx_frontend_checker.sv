@@ -4,7 +4,8 @@ module fx_frontend_checker
 #(
   localparam int unsigned EntryCountWidth = $clog2(DescPerRingMax + 1),
   localparam int unsigned OwedWidth = CtxIdWidth + 2,
-  localparam int unsigned SlotWidth = RingSizeLog2Max + 1
+  localparam int unsigned SlotWidth = RingSizeLog2Max + 1,
+  localparam int unsigned BeatCountWidth = $clog2(DescPerRingMax * BeatsPerDesc + 1)
 ) (
   input logic clk,
   input logic rst_n,
@@ -51,7 +52,13 @@ module fx_frontend_checker
   input logic [       NumRings-1:0] cq_size_ok,
   input logic                       tree_fault,
   input logic [                2:0] decode_queue_write,
-  input logic [                2:0] decode_queue_read
+  input logic [                2:0] decode_queue_read,
+  input logic                       engine_idle,
+  input logic                       flush_busy,
+  input fx_cfg_t                    cfg,
+  input logic [       NumRings-1:0] ring_restart,
+  input logic [       NumRings-1:0] fetch_drop,
+  input logic [ BeatCountWidth-1:0] beats_pending [NumRings]
 );
 
   localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
@@ -144,6 +151,14 @@ module fx_frontend_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    $onehot(decode_queue_write) && $onehot(decode_queue_read));
 
+  // Nothing goes to the dispatcher while a flush runs
+  a_flush_no_op :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_busy |-> !fe_disp_op_valid);
+
+  // Pool configuration changes only while idle
+  a_cfg_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !engine_idle |=> $stable(cfg));
+
   // Pool occupancy
   logic [$clog2(DescPoolEntries + 1)-1:0] pool_total;
   logic [$clog2(DescPoolEntries + 1)-1:0] pool_shared;
@@ -181,6 +196,11 @@ module fx_frontend_checker
                      cq_size_ok[ring] |-> cq_used[ring] <= capacity);
     a_cq_written :
     assert property (@(posedge clk) disable iff (!rst_n) cq_written[ring] <= cq_used[ring]);
+
+    // Beats owed at a restart are dropped
+    a_restart_drop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ring_restart[ring] |=> fetch_drop[ring] || (beats_pending[ring] == '0));
   end
 
 endmodule
@@ -225,5 +245,11 @@ bind fx_frontend fx_frontend_checker u_checker (
   .cq_size_ok          (csr_cq_size_ok),
   .tree_fault          (u_csr.tree_fault_q),
   .decode_queue_write  (u_decode.queue_write_q),
-  .decode_queue_read   (u_decode.queue_read_q)
+  .decode_queue_read   (u_decode.queue_read_q),
+  .engine_idle         (u_csr.engine_idle),
+  .flush_busy          (csr_flush_busy),
+  .cfg                 (fe_cfg),
+  .ring_restart        (csr_ring_restart),
+  .fetch_drop          (u_fetch.drop_q),
+  .beats_pending       (u_fetch.beats_pending_q)
 );

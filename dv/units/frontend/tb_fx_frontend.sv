@@ -328,6 +328,37 @@ module tb_fx_frontend;
     idle_cycles(2);
     if (tree_writes != 1 || bump_writes != 1 || flush_starts != 1) fail("write taken while busy");
     lite.expect_read(RegStatus, 32'h8, "REG_REJECT");
+    lite.write(RegStatus, 32'h8);
+
+    // Pool and free-list registers keep their values when written while busy
+    begin
+      bit [11:0] pool_regs[5] = '{
+          RegPoolBaseLo,
+          RegPoolBaseHi,
+          RegPoolSize,
+          RegFreeListBaseLo,
+          RegFreeListBaseHi
+      };
+      bit [31:0] pool_values[5] = '{
+          32'hffaa_fe00,
+          32'h0000_abcd,
+          32'h0400_0000,
+          32'h1234_5680,
+          32'h0000_0042
+      };
+      foreach (pool_regs[i]) begin
+        lite.write(pool_regs[i], 32'h0000_0200);
+        lite.expect_read(RegStatus, 32'h8, "REG_REJECT after a pool register write");
+        lite.expect_read(pool_regs[i], pool_values[i], "pool register kept while busy");
+        lite.write(RegStatus, 32'h8);
+      end
+      if (vif.fe_cfg.pool_base !== 48'habcd_ffaa_fe00 || vif.fe_cfg.pool_size !== 32'h0400_0000 ||
+          vif.fe_cfg.free_list_base !== 48'h0042_1234_5680) begin
+        fail($sformatf("fe_cfg changed by writes while busy: %h", vif.fe_cfg));
+      end
+    end
+    lite.write(RegTreeCmd, 32'h1);
+    lite.expect_read(RegStatus, 32'h8, "REG_REJECT");
     dispatcher.force_busy = 0;
     idle_cycles(2);
     lite.expect_read(RegStatus, 32'h9, "REG_REJECT sticky");
@@ -677,6 +708,39 @@ module tb_fx_frontend;
     check_rings();
   endtask
 
+  // A restart while a fetch of the ring is outstanding. The late beats are
+  // dropped, so the model expects only the descriptors posted after it.
+  task automatic restart_test();
+    int ring = $urandom_range(NumRings - 1, 0);
+    bit [47:0] sq_base = 48'h0006_6000_0000 + 48'(ring * 64);
+    bit [47:0] cq_base = 48'h0006_9000_0000;
+    int unsigned requests;
+    int unsigned start;
+    memory.latency_min = 300;
+    memory.latency_max = 300;
+    memory.fetch_ready_pct = 100;
+    software.configure(ring, 4, 3, sq_base, cq_base);
+    requests = memory.fetch_requests[ring];
+    software.post(ring, 6);
+    start = vif.cycle;
+    while (memory.fetch_requests[ring] == requests && vif.cycle - start < 1000) idle_cycles(1);
+    idle_cycles(20);
+    if (memory.beats[ring].size() == 0) fail("no beats owed at the restart");
+    lite.expect_read(ring_reg(ring, RingStatus), 2, "RING_STATUS active before the restart");
+    lite.write(ring_reg(ring, RingCtrl), 0);
+    for (int slot = 0; slot < 8; slot++) memory.mem[cq_base+48'(32*slot)] = '0;
+    model.restart(ring);
+    software.consumed[ring] = 0;
+    lite.write(ring_reg(ring, RingCtrl), 1);
+    memory.latency_min = 5;
+    memory.latency_max = 40;
+    memory.fetch_ready_pct = 80;
+    software.post(ring, 5);
+    drain();
+    if (model.cpl_written[ring] != 5) fail($sformatf("%0d completions after the restart, 5 posted", model.cpl_written[ring]));
+    check_rings();
+  endtask
+
   // A fatal cause halts fetch and decode
   task automatic fatal_test();
     int unsigned fetches;
@@ -716,6 +780,7 @@ module tb_fx_frontend;
     blocked_rings_test();
     traffic_test(min_ops);
     fetch_error_test();
+    restart_test();
     check_interrupts();
     fatal_test();
 
