@@ -15,13 +15,17 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	scan_set_random reclaim_long root_split_race collapse_probe no_space shrink_grow sibling_race \
 	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases \
 	reset_update reset_scan reset_set fatal_modify fatal_second_pass fatal_split tree_fault set_error \
-	set_error_build prefetch_error flush_traffic ring_reenable pool_write_busy
+	set_error_build prefetch_error flush_traffic ring_reenable pool_write_busy tree_fault_scan \
+	update_fault_delete update_fault_insert set_fault_halt
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build. The 70/30 runs miss 600 cycles
-# from decode. A known issue prints its figure, or else its first errors.
-KNOWN_FAILING ?= latency_mix latency_mix_one_tree
+# from decode. update_fault_delete merges into a sibling that fails its
+# checks, and set_fault_halt reads a stale cached copy of a node that a set
+# operation allocated, both on trees that break the hand-in rules. A known
+# issue prints its figure, or else its first errors.
+KNOWN_FAILING ?= latency_mix latency_mix_one_tree update_fault_delete set_fault_halt
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -109,7 +113,7 @@ model:
 model-%:
 	@python3 model/run.py --build $(BUILD)/model --threads $(MODEL_THREADS) --only $*
 
-# Planted faults of the pipeline model, each in a copy of the model
+# Planted faults of the Murphi models, each in a copy of its model
 model-faults:
 	@python3 model/faults.py --build $(BUILD)/model/faults
 

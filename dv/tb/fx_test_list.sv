@@ -57,6 +57,10 @@ class fx_tests;
       "flush_traffic": begin fx_test_flush_traffic t = new(env); test = t; end
       "ring_reenable": begin fx_test_ring_reenable t = new(env); test = t; end
       "pool_write_busy": begin fx_test_pool_write_busy t = new(env); test = t; end
+      "tree_fault_scan": begin fx_test_scan_fault t = new(env); test = t; end
+      "update_fault_delete": begin fx_test_update_fault t = new(env, 1, 0); test = t; end
+      "update_fault_insert": begin fx_test_update_fault t = new(env, 0, 1); test = t; end
+      "set_fault_halt": begin fx_test_set_fault_halt t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
