@@ -262,3 +262,85 @@ where it failed. The node cache document describes the design as built.
        waits. A search port that changes its request while it waits is a
        question for the interface specification and was not changed here.
      - Review of the node cache document against the RTL.
+
+Review before release
+---------------------
+
+Before the release the design and the interface specification were read
+again by a reviewer who had no part in the changes of this round, looking for
+cases where traffic that keeps the specification's rules corrupts a tree,
+loses or doubles a completion, or stops. Each case was shown by a directed
+run in a scratch copy of the testbench, and a verifier added tests of the
+node checks on trees that break the hand-in rules. Cases that need a tree
+handed in against the rules are marked as such.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``CTRL.FLUSH`` is written while idle and commands are posted at once,
+       with write responses held back. A DELETE's merge puts a node in limbo
+       behind an INSERT's pass, the INSERT asks for a node, the free stack
+       refuses pops while it flushes, and the flush waits for limbo to empty.
+     - hang
+     - The front end starts no command while the flush runs.
+     - ``flush_traffic`` (no completion during a flush), checker assertion
+       in the front end
+   * - A ring is disabled and enabled again while one of its descriptor
+       fetches is still outstanding. The late beats are taken as the first
+       slots of the restarted ring, which are fetched again, and two
+       commands complete twice.
+     - lost or doubled completion
+     - A restart drops the owed beats of every earlier fetch of that ring,
+       as a fetch error does. A re-enable while commands of the ring are in
+       flight is outside the specification and is listed as a known issue.
+     - ``ring_reenable``, front end unit test
+   * - ``POOL_SIZE`` is written while commands run. The allocator refuses
+       reservations for two cycles, and a set operation or an INSERT
+       completes NO_SPACE with most of the pool free.
+     - wrong status
+     - Writes of the pool and free-list registers are taken only while
+       idle, as ``BUMP`` already was.
+     - ``pool_write_busy``, front end unit test
+   * - A tree is handed in, read, flushed, changed in memory by software and
+       handed in again on the same node ids. Lookups return the old values
+       from the node cache, and overwrites write them back.
+     - corruption
+     - The interface specification now says that node ids given to the
+       engine must not have been read or written by it since reset, and how
+       to hand in a changed tree through a reset.
+     - Specification only, no test
+   * - With write responses held back, more than 127 writes can be open,
+       and the memory unit's seven-bit count of open writes wraps.
+     - wrong status
+     - Completions, the only writes without a bound of their own, wait while
+       64 writes are open.
+     - Checker assertion of the open-write count
+   * - A write of ``CQ_HEAD`` equal to ``CQ_TAIL`` returns every entry of a
+       full ring, so a write of an unchanged head loses completions.
+     - documentation
+     - The interface specification now states what a write returns and that
+       software writes it only after reading the entries.
+     - Specification only
+   * - A scan or set operation follows a cycle of right links, or returns
+       pairs out of order, on a tree handed in against the rules.
+     - hang (rules broken)
+     - Every node a scan or set operation reads is checked, and a node that
+       fails is handled as a failed read.
+     - ``tree_fault_scan``, scan and set unit test
+   * - A DELETE merges into a sibling that is dead, at another level or of
+       another tree, on a tree handed in against the rules.
+     - corruption (rules broken)
+     - None yet. The specification now requires the check, and the failing
+       test is a known issue.
+     - ``update_fault_delete``, listed as failing
+   * - A tree links to a node of no tree at the id that a set operation then
+       allocates for its output. The cache keeps the input's copy, and
+       lookups of the output complete MEM_ERROR.
+     - wrong result (rules broken)
+     - None yet, listed as a known issue.
+     - ``set_fault_halt``, listed as failing
