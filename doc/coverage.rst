@@ -85,14 +85,12 @@ SUCC and PRED reference searches.
 Results
 -------
 
-Measured on 2026-12-20 at 15:00 UTC by ``dv/coverage/run.sh``, the script
+Measured on 2026-12-20 at 17:45 UTC by ``dv/coverage/run.sh``, the script
 behind ``make coverage``, with the Makefile's test lists, at commit
-``85b5786``. Every unit testbench now runs under Verilator and is merged. The
-two 70/30 target runs are known issues and are not merged. The run before it
-(``cb4ec5d``, same figures) failed the target because the
-``fatal_second_pass`` run checked 96 commands under Verilator against a floor
-of 100 that the other simulator's random streams always cleared. The floor is
-now 80.
+``26a6643``, in a ``.ci/run`` on a fresh clone. Every unit testbench runs
+under Verilator and is merged. The tests listed as known issues (the two
+70/30 target runs, ``update_fault_delete`` and ``set_fault_halt``) are not
+merged.
 
 .. list-table::
    :header-rows: 1
@@ -101,11 +99,11 @@ now 80.
      - Lines
      - Branches
    * - frontend
-     - 562/563 (99.8%)
-     - 214/216 (99.1%)
+     - 585/586 (99.8%)
+     - 224/226 (99.1%)
    * - dispatch
-     - 299/299 (100.0%)
-     - 108/108 (100.0%)
+     - 295/295 (100.0%)
+     - 104/104 (100.0%)
    * - search
      - 488/493 (99.0%)
      - 137/139 (98.6%)
@@ -113,8 +111,8 @@ now 80.
      - 801/801 (100.0%)
      - 282/282 (100.0%)
    * - memory
-     - 602/602 (100.0%)
-     - 252/253 (99.6%)
+     - 625/625 (100.0%)
+     - 256/257 (99.6%)
    * - update_datapath
      - 404/404 (100.0%)
      - 116/116 (100.0%)
@@ -122,14 +120,14 @@ now 80.
      - 899/905 (99.3%)
      - 405/409 (99.0%)
    * - scanset
-     - 790/796 (99.2%)
-     - 305/307 (99.3%)
+     - 869/879 (98.9%)
+     - 329/332 (99.1%)
    * - shared (top, package, RAM wrappers, reset synchronizer)
-     - 21/21 (100.0%)
-     - 10/10 (100.0%)
+     - 15/15 (100.0%)
+     - 6/6 (100.0%)
    * - Total
-     - 4866/4884 (99.6%)
-     - 1829/1840 (99.4%)
+     - 4981/5003 (99.6%)
+     - 1859/1871 (99.4%)
 
 Both totals meet the 90% target. Of the 109 covergroup bins, 79 were hit.
 The 30 that were not are all in the cross of opcode and status. Most of them
@@ -138,40 +136,15 @@ operations, any status but INVALID for an unknown opcode), and the rest are
 NOT_FOUND and NO_SPACE for scans and set operations and a few statuses of
 INSERT and DELETE that no test provokes.
 
-The largest areas that were not reached:
-
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Lines
-     - Not exercised
-   * - ``fx_update_slot.sv``
-     - 394-398, 476, 481, 509, 527-528
-     - A read hit whose visit is not ok (release and retry from the anchor),
-       an unreserve grant in ``SlotQuiet``, the limbo grant in ``SlotLimbo``,
-       and the halts on ``mod_slot_read_error`` and ``wake_error``
-   * - ``fx_nodecache_decide.sv``
-     - 378, 394-400, 407-409
-     - A read miss with no free miss slot, every ``KindCountRead`` case, and
-       a node write that meets a pending miss of its node
-   * - ``fx_nodecache_hold.sv``
-     - 88-89, 111-112
-     - Parking of a count read and of a node write (``count_park_s1``,
-       ``write_park_s1``)
-   * - ``fx_search_select.sv``
-     - 172, 196-200, 205-210
-     - The restart arm when the right link is ``NodeNone``, and two leaf
-       result arms (``select_q.any`` for MIN and MAX, and for SUCC in
-       ``ModeFirst``)
-   * - ``fx_update_modify.sv``
-     - 530, 563, 632-633
-     - A plan with neither allocations nor reads, a wake with an error, and
-       the ``ModHalt`` state
-   * - ``fx_scanset.sv``, ``fx_scanset_fetch.sv``
-     - 403-405, 236-238
-     - The outer INVALID arm of the controller's start, and a stream stopped
-       in ``FetchSelect``
+The largest areas that were not reached in this run, as the script lists
+them: ``fx_scanset_fetch.sv`` lines 324-330, ``fx_search_select.sv`` lines
+207-211 and 216-221, ``fx_update_modify.sv`` lines 365, 390-396 and 410,
+``fx_update_slot.sv`` lines 417, 422 and 468-469, ``fx_scanset.sv`` lines
+426-428, ``fx_frontend_csr.sv`` lines 413 and 441, ``fx_scanset_build.sv``
+lines 213-214 and ``fx_memory_alloc.sv`` line 319. The previous run's
+notes explained each area it listed. The areas of this run have not been
+read line by line, and the new ones in the scan and set engine, the front
+end and the memory unit come from this round's changes.
 
 Exclusions
 ----------

@@ -72,6 +72,18 @@ model` runs the protocol models, `make synth` the synthesis, and `make pnr`,
 `make equiv`, `make netlist-smoke` and `make netlist-reset` the layout and
 netlist sign-off (see `syn/README.rst`), all outside CI.
 
+## Release
+
+This is release 1.0, tagged `v1.0`. Every command and unit of the
+requirements is built and runs at the top level. No known issue corrupts a
+tree or stops the engine while software keeps the interface specification's
+rules. The two known faults that can damage data or return a wrong result
+need a tree that was handed in against those rules. The release misses
+these targets, each listed under Known issues: the 70/30 latency target,
+the node cache's layout (hold at the fast corner), and the equivalence
+proofs of the update engine and the node cache. The tables below are the
+release's measured results.
+
 ## Measured results
 
 Figures from the top-level testbench against the customer's targets, on
@@ -95,11 +107,11 @@ Other checks and their figures:
 
 | check | result | make target |
 | --- | --- | --- |
-| line and branch coverage of `rtl/`, target 90% | @COVERAGE@ | `make coverage` |
-| planted faults (@MUTROWS@ one-line faults across the eight units) | @MUTANTS@ | `make mutants` |
+| line and branch coverage of `rtl/`, target 90% | 99.6% of lines, 99.4% of branches, 79 of 109 cover-point bins | `make coverage` |
+| planted faults (32 one-line faults across the eight units) | 31 caught, 1 waived with its reason | `make mutants` |
 | formal proofs of dispatch ordering, contexts freed once, latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models, five runs of the latch and node protocol and three of the dispatcher's pipeline | all pass, longest run 84 s on two threads | `make model` |
-| node cache port wait under saturating update and scan traffic, bound 36 cycles | @PORTWAIT@ | `make top-cache_port_saturation` |
+| node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 33 and 32 cycles | `make top-cache_port_saturation` |
 | synthesis at the slow corner, 400 MHz | worst setup slack +34.0 ps, no failing endpoint, 730,490 cells, 140,895 registers (budget 150,000), 211,635 um2 | `make synth` |
 | synthesized whole-design netlist, smoke test and reset from unknown state | both pass | `make netlist-smoke`, `make netlist-reset` |
 
@@ -120,7 +132,18 @@ borders as port delays, from one `config.mk` and one SDC in `syn/layout/`,
 because the whole design is far past 40,000 cells. The results per unit are
 in `syn/README.rst`.
 
-@LAYOUT@
+| unit | layout at 400 MHz (setup and hold slack, slow and fast corner) | equivalence of the routed netlist | make targets |
+| --- | --- | --- | --- |
+| `fx_frontend` | pass: setup 507.2 and 1,183.8 ps, hold 47.2 and 31.8 ps | proved | `make pnr-frontend`, `make equiv-frontend` |
+| `fx_dispatch` | pass: setup 639.6 and 1,211.4 ps, hold 39.6 and 28.6 ps | proved | `make pnr-dispatch`, `make equiv-dispatch` |
+| `fx_search` | pass: setup 203.9 and 966.3 ps, hold 39.5 and 20.0 ps | proved | `make pnr-search`, `make equiv-search` |
+| `fx_nodecache` | routed with no DRC violation and setup met, but hold missed at the fast corner by up to 116.1 ps on 119 paths (missed after three attempts) | not run | `make pnr-nodecache` |
+| `fx_update` | pass: setup 56.8 and 650.5 ps, hold 38.5 and 28.2 ps | not decided after two attempts | `make pnr-update`, `make equiv-update` |
+| `fx_scanset` | pass: setup 28.0 and 968.1 ps, hold 37.2 and 22.4 ps | proved | `make pnr-scanset`, `make equiv-scanset` |
+| `fx_memory` | pass: setup 419.3 and 934.3 ps, hold 39.3 and 20.7 ps | proved | `make pnr-memory`, `make equiv-memory` |
+
+Every net is routed and the router reports no DRC violation in each unit
+that passes.
 
 ## Known issues
 
@@ -178,5 +201,20 @@ Each item is a line and its reason.
   begin with `tree_fault`. The `flush_traffic` test checks that no command
   completes during a flush, but it did not bring back the hang that the
   flush rule removes.
+- Layout misses for the node cache after three attempts. The second routes
+  with no DRC violation and meets setup, but misses hold at the fast corner
+  by up to 116.1 ps on 119 paths, most from a register straight to an
+  output port (`make pnr-nodecache`). The third, with the data macros in
+  columns along the side edges, failed in global routing on congestion.
+  The port hold constraint of the layout SDC makes an output at the fast
+  corner wait for the slow corner's clock, and timing port hold against
+  the unit's own register removed most hold buffers in the other units, but
+  it was not run on the node cache. See `syn/README.rst`.
+- The equivalence check of the update engine's routed netlist was not
+  decided after two attempts (`make equiv-update`), and the node cache's was
+  not run, as no layout of it passes. The other five units are proved.
+- The design is laid out unit by unit, not in one piece, so paths that cross
+  a unit border are timed only by `make synth`, with ideal clocks, and by
+  the port budgets of the units.
 - Area is high for the node count: 211,635 um2, of which the node cache's
   macros take about half.
