@@ -1,10 +1,13 @@
 // One-port RAM wrapper with one cycle of read latency. Arrays of up to 4,096
 // bits are built from flops. Larger ones are tiled from the 64x256 or 256x256
-// macros, with the width padded to a multiple of 256 bits. The read data of a
-// write cycle is not defined.
+// macros, with the width padded to a multiple of 256 bits. With NarrowMacros
+// set, an array deeper than 64 words and at most 128 bits wide is tiled from
+// the 256x32, 256x64 or 256x128 macro instead. The read data of a write cycle
+// is not defined.
 module fx_ram_sp #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 64,
+  parameter bit NarrowMacros = 1'b0,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk,
@@ -17,8 +20,9 @@ module fx_ram_sp #(
 
   localparam int unsigned FlopLimit = 4096;
   localparam bit UseFlops = (Depth * Width) <= FlopLimit;
-  localparam int unsigned MacroWidth = 256;
   localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : 256;
+  localparam bit Narrow = NarrowMacros && (MacroDepth == 256) && (Width <= 128);
+  localparam int unsigned MacroWidth = !Narrow ? 256 : (Width <= 32) ? 32 : (Width <= 64) ? 64 : 128;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
@@ -72,7 +76,34 @@ module fx_ram_sp #(
       logic row_ce;
       assign row_ce = ce && (row_sel == RowWidth'(row));
       for (genvar col = 0; col < Columns; col++) begin : g_col
-        if (MacroDepth == 64) begin : g_m64
+        if (Narrow && (MacroWidth == 32)) begin : g_n32
+          fakeram7_256x32 u_macro (
+            .clk    (clk),
+            .ce_in  (row_ce),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[col*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
+          );
+        end else if (Narrow && (MacroWidth == 64)) begin : g_n64
+          fakeram_256x64 u_macro (
+            .clk    (clk),
+            .ce_in  (row_ce),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[col*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
+          );
+        end else if (Narrow) begin : g_n128
+          fakeram_256x128 u_macro (
+            .clk    (clk),
+            .ce_in  (row_ce),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[col*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
+          );
+        end else if (MacroDepth == 64) begin : g_m64
           fakeram7_64x256 u_macro (
             .clk    (clk),
             .ce_in  (row_ce),
