@@ -218,3 +218,58 @@ COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING))
 coverage:
 	@UNIT_TESTS='$(UNIT_TESTS)' TOP_TESTS='$(TOP_TESTS) $(TARGET_TESTS)' TOP_FILES='$(TOP_FILES)' \
 	  KNOWN_FAILING='$(COVERAGE_KNOWN_FAILING)' bash dv/coverage/run.sh
+
+# Hash-join and radix-partitioning engine. It builds and tests on its own from
+# its own file list, with the common RAM wrappers and reset synchronizer.
+HJ_RTL_LIST := rtl/hj/fx_hj.f
+HJ_TB_LIST := dv/hj/tb/tb.f
+HJ_UNIT_TESTS ?= table partition stream
+HJ_TOP_TESTS ?=
+HJ_TARGET_TESTS ?=
+# Tests that fail for a reason listed under the block's known issues
+HJ_KNOWN_FAILING ?=
+HJ_TOP_FILES := -f $(HJ_RTL_LIST) -f $(MACRO_LIST) -f dv/hj/checkers/checkers.f -f $(HJ_TB_LIST)
+HJ_VERILATOR_LINT := verilator --lint-only -Wall --top-module fx_hj_top rtl/lint.vlt
+
+.PHONY: hj-lint hj-elab hj-test hj-units hj-top hj-targets \
+	$(addprefix hj-unit-,$(HJ_UNIT_TESTS)) $(addprefix hj-top-,$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS))
+
+hj-lint:
+	$(HJ_VERILATOR_LINT) -f $(HJ_RTL_LIST) -f $(MACRO_LIST)
+	slang --top fx_hj_top -f $(HJ_RTL_LIST) -f $(MACRO_LIST)
+
+hj-elab:
+	@mkdir -p $(BUILD)/hj/elab
+	@if $(call elab_run,$(HJ_RTL_LIST),fx_hj_top,$(BUILD)/hj/elab/elab.log); then \
+	  echo "hj elab passed"; else cat $(BUILD)/hj/elab/elab.log; exit 1; fi
+
+hj-units: $(addprefix hj-unit-,$(HJ_UNIT_TESTS))
+
+$(addprefix hj-unit-,$(HJ_UNIT_TESTS)): hj-unit-%:
+	@mkdir -p $(BUILD)/hj/unit/$*
+	@for seed in $(SEEDS); do \
+	  log=$(BUILD)/hj/unit/$*/seed$$seed.log; \
+	  $(call check_run,$(call sim_run,-f dv/hj/units/$*/tb.f,tb_fx_hj_$*,$$seed,,$$log),$$log,hj unit $* seed $$seed); \
+	done
+
+hj-top: $(addprefix hj-top-,$(HJ_TOP_TESTS))
+hj-targets: $(addprefix hj-top-,$(HJ_TARGET_TESTS))
+
+$(addprefix hj-top-,$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS)): hj-top-%:
+	@mkdir -p $(BUILD)/hj/top/$*
+	@for seed in $(TOP_SEEDS); do \
+	  log=$(BUILD)/hj/top/$*/seed$$seed.log; \
+	  if echo " $(HJ_KNOWN_FAILING) " | grep -q " $* "; then \
+	    if $(call sim_run,$(HJ_TOP_FILES),tb_fx_hj_top,$$seed,+TEST=$*,$$log) && grep -q '^PASSED' $$log; then \
+	      echo "hj top $* seed $$seed passed"; \
+	    else \
+	      echo "hj top $* seed $$seed known issue, see $$log"; \
+	      { grep -E '^(RATE|LATENCY|RECORDS)' $$log || grep -vi warning $$log | grep -m 3 -iE 'fatal|error|fail' || true; } | \
+	        sed 's/^/  known issue detail: /'; \
+	    fi; \
+	  else \
+	    $(call check_run,$(call sim_run,$(HJ_TOP_FILES),tb_fx_hj_top,$$seed,+TEST=$*,$$log),$$log,hj top $* seed $$seed); \
+	  fi; \
+	done
+
+hj-test: hj-units hj-top hj-targets
