@@ -275,19 +275,23 @@ Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 * n``.
        ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1 and clears the ring's
        fetch error. Descriptors of a fetch still outstanding at the
        transition are discarded as they arrive, and the ring fetches again
-       from slot 0 only after all of them have arrived. Commands fetched
-       before the transition are not discarded, and their completions would
-       be written into the restarted completion ring. A ring must therefore
-       not be enabled again while commands fetched from it are in flight,
-       and software that cannot tell waits for ``RING_STATUS.ACTIVE`` to
-       read 0. Base and size registers must be written only while the ring
-       is disabled and ``RING_STATUS.ACTIVE`` is 0.
+       from slot 0 only after all of them have arrived. A 0 to 1 write while
+       commands of the ring have been dispatched and have not yet written
+       their completions is refused: ``ENABLE`` stays 0, no pointer, phase
+       or error changes, and ``RING_STATUS.ENABLE_REFUSED`` is set. Those
+       commands complete into the completion ring as it was, so software
+       sees each completion once. A write of 0 is always accepted. A write
+       while ``RING_STATUS.ACTIVE`` reads 0 is never refused. Base and size
+       registers must be written only while the ring is disabled and
+       ``RING_STATUS.ACTIVE`` is 0.
    * - 0x2C
      - ``RING_STATUS``
      - RO
      - Bit 0 ``FETCH_ERROR``: a descriptor fetch of this ring failed and the
-       ring has stopped fetching. Bit 1 ``ACTIVE``: the ring has descriptors
-       fetched and not yet completed.
+       ring has stopped fetching. Bit 1 ``ACTIVE``: the ring has a descriptor
+       fetch outstanding, or descriptors fetched and not yet completed. Bit 2
+       ``ENABLE_REFUSED``: the last 0 to 1 write of ``RING_CTRL.ENABLE`` was
+       refused. It clears when a later one is accepted.
 
 A ring holds ``2^SQ_SIZE`` slots, so at most ``2^SQ_SIZE - 1`` descriptors can
 be posted at once (head equal to tail means empty). The engine fetches while

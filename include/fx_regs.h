@@ -88,6 +88,7 @@
 #define FX_RING_CTRL_ENABLE         (1u << 0)
 #define FX_RING_STATUS_FETCH_ERROR  (1u << 0)
 #define FX_RING_STATUS_ACTIVE       (1u << 1)
+#define FX_RING_STATUS_ENABLE_REFUSED (1u << 2)
 
 /* Opcodes */
 #define FX_OP_SEARCH     0x01u

@@ -179,6 +179,7 @@ module fx_frontend
       .fetch_error              (fetch_error),
       .fetch_error_set          (fetch_error_set),
       .ring_active              (ring_active),
+      .ring_commands_busy       (cpl_ring_busy),
       .cpl_cq_tail              (cpl_cq_tail),
       .cpl_done_set             (cpl_done_set),
       .disp_fe_idle             (disp_fe_idle),

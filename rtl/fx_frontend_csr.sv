@@ -61,6 +61,7 @@ module fx_frontend_csr
     input logic [    NumRings-1:0] fetch_error,
     input logic [    NumRings-1:0] fetch_error_set,
     input logic [    NumRings-1:0] ring_active,
+    input logic [    NumRings-1:0] ring_commands_busy,
     input logic [RingIdxWidth-1:0] cpl_cq_tail    [NumRings],
     input logic [    NumRings-1:0] cpl_done_set,
 
@@ -161,6 +162,7 @@ module fx_frontend_csr
   logic [SizeFieldWidth-1:0] cq_size_q           [NumRings];
   logic [  RingIdxWidth-1:0] cq_head_q           [NumRings];
   logic [      NumRings-1:0] ring_enable_q;
+  logic [      NumRings-1:0] enable_refused_q;
   logic [      NumRings-1:0] ring_restart_q;
   logic [      NumRings-1:0] cq_head_write_q;
 
@@ -463,11 +465,18 @@ module fx_frontend_csr
     logic enable_write;
     logic enable_new;
     logic enable_rise;
+    logic enable_refused;
 
     assign ring_write   = write_fire && write_ring_window && (write_ring == RingIdWidth'(ring));
     assign enable_write = ring_write && (write_ring_offset == RingCtrl) && s_axil_wstrb[0];
     assign enable_new   = s_axil_wdata[0];
-    assign enable_rise  = enable_write && enable_new && !ring_enable_q[ring];
+
+    // An enable while fetched commands are still in flight is refused, because
+    // their completions would land in the restarted completion ring.
+    assign enable_refused = enable_write && enable_new && !ring_enable_q[ring] &&
+        ring_commands_busy[ring];
+    assign enable_rise = enable_write && enable_new && !ring_enable_q[ring] &&
+        !ring_commands_busy[ring];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -543,8 +552,16 @@ module fx_frontend_csr
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ring_enable_q[ring] <= 1'b0;
-      end else if (enable_write) begin
+      end else if (enable_write && !enable_refused) begin
         ring_enable_q[ring] <= enable_new;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_refused_q[ring] <= 1'b0;
+      end else if (enable_refused || enable_rise) begin
+        enable_refused_q[ring] <= enable_refused;
       end
     end
 
@@ -594,7 +611,11 @@ module fx_frontend_csr
         RingCqHead: read_data = LiteDataWidth'(cq_head_q[read_ring]);
         RingCqTail: read_data = LiteDataWidth'(cpl_cq_tail[read_ring]);
         RingCtrl: read_data = LiteDataWidth'(ring_enable_q[read_ring]);
-        RingStatus: read_data = {30'd0, ring_active[read_ring], fetch_error[read_ring]};
+        RingStatus: begin
+          read_data = {
+            29'd0, enable_refused_q[read_ring], ring_active[read_ring], fetch_error[read_ring]
+          };
+        end
         default: read_data = '0;
       endcase
     end else if (s_axil_araddr[11:8] == 4'h0) begin
