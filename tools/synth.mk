@@ -18,7 +18,10 @@ SYNTH_LIBS := \
   $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib \
   $(ASAP7_DIR)/lib/NLDM/fakeregfile_32x46.lib \
   $(ASAP7_DIR)/lib/NLDM/fakeregfile_64x64.lib \
-  $(ASAP7_DIR)/lib/NLDM/fakeregfile_128x64.lib
+  $(ASAP7_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeram7_256x32.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeram_256x64.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeram_256x128.lib
 
 SYNTH_LEFS := \
   $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
@@ -27,7 +30,10 @@ SYNTH_LEFS := \
   $(ASAP7_DIR)/lef/fakeram7_64x256.lef \
   $(ASAP7_DIR)/lef/fakeregfile_32x46.lef \
   $(ASAP7_DIR)/lef/fakeregfile_64x64.lef \
-  $(ASAP7_DIR)/lef/fakeregfile_128x64.lef
+  $(ASAP7_DIR)/lef/fakeregfile_128x64.lef \
+  $(ASAP7_DIR)/lef/fakeram7_256x32.lef \
+  $(ASAP7_DIR)/lef/fakeram_256x64.lef \
+  $(ASAP7_DIR)/lef/fakeram_256x128.lef
 
 # The platform's own list of cells kept out of the netlist
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
