@@ -273,3 +273,12 @@ $(addprefix hj-top-,$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS)): hj-top-%:
 	done
 
 hj-test: hj-units hj-top hj-targets
+
+HJ_SYNTH_SDC := syn/fx_hj_top.sdc
+
+.PHONY: hj-synth
+
+# Synthesis of the whole block at 400 MHz, outside CI
+hj-synth:
+	@$(call synth_run,fx_hj_top,$(HJ_RTL_LIST),$(HJ_SYNTH_SDC),$(BUILD)/hj/synth/fx_hj_top)
+	@$(call synth_timing_check,$(BUILD)/hj/synth/fx_hj_top)
