@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Draws planted-fault lines of one unit: draw.sh UNIT COUNT SEED FIRST_ID [FILE...]
+# MUTANT_TEST names the make target of the test that runs each fault, unit-UNIT by default
 set -euo pipefail
 unit=$1
 count=$2
@@ -52,6 +53,6 @@ while IFS="$tab" read -r file line class; do
   new=${fault#*"$tab"}
   trimmed=$(echo "$text" | sed 's/^ *//')
   mutated=${trimmed/"$old"/"$new"}
-  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\tunit-%s\n' "$id" "$unit" "$class" "$file" "$line" "$trimmed" "$mutated" "$unit"
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line" "$trimmed" "$mutated" "${MUTANT_TEST:-unit-$unit}"
   id=$((id + 1))
 done < "$work/drawn"

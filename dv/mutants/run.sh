@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Runs the planted faults of the named units, each on its own copy of the tree
 set -uo pipefail
-table=dv/mutants/mutants.tsv
-build=build/mutants
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+build=${MUTANT_BUILD:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 : "${SIM_BUILD_ERROR:?}"
 mkdir -p "$build"
@@ -15,7 +15,7 @@ run_one() {
   cp -r rtl dv tools Makefile "$dir"/
   # The faulted text may have moved since the draw: take its nearest copy in the unit's files
   local found
-  found=$(for candidate in "$file" $(ls rtl/fx_"$unit"*.sv | grep -vx "$file"); do
+  found=$(for candidate in "$file" $(ls rtl/fx_"$unit"*.sv rtl/hj/fx_"$unit"*.sv 2>/dev/null | grep -vx "$file"); do
       awk -v old="$old" -v file="$candidate" -v want="$line" '
         { text = $0; sub(/^ */, "", text) }
         text == old { distance = FNR - want; if (distance < 0) distance = -distance; print distance "\t" file "\t" FNR }
@@ -38,7 +38,7 @@ run_one() {
     echo "$id survived"
   elif [[ $status -eq 124 ]]; then
     echo "$id timed out"
-  elif grep -Eq -- "$SIM_BUILD_ERROR" "$dir"/build/unit/*/seed1.log 2>/dev/null; then
+  elif find "$dir/build" -name "seed1.log" -exec grep -Eq -- "$SIM_BUILD_ERROR" {} + 2>/dev/null; then
     echo "$id build error"
   else
     echo "$id killed"
