@@ -282,3 +282,13 @@ HJ_SYNTH_SDC := syn/fx_hj_top.sdc
 hj-synth:
 	@$(call synth_run,fx_hj_top,$(HJ_RTL_LIST),$(HJ_SYNTH_SDC),$(BUILD)/hj/synth/fx_hj_top)
 	@$(call synth_timing_check,$(BUILD)/hj/synth/fx_hj_top)
+
+# Planted faults of the hash-join units whose own tests pass
+HJ_MUTANT_UNITS ?=
+HJ_MUTANT_TABLE := dv/hj/mutants.tsv
+
+.PHONY: hj-mutants
+
+hj-mutants:
+	@MUTANT_TABLE=$(HJ_MUTANT_TABLE) MUTANT_BUILD=$(BUILD)/hj/mutants SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' \
+	  bash dv/mutants/run.sh $(HJ_MUTANT_UNITS)
