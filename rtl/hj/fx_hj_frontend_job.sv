@@ -157,7 +157,9 @@ module fx_hj_frontend_job
     decoded.table_base = desc.table_base[HjAddrWidth-1:0];
   end
 
-  assign job_desc_take = (state_q == JobIdle) && fetch_desc_valid;
+  // A job is taken only with every unit idle, which also covers the table's
+  // clear after reset.
+  assign job_desc_take = (state_q == JobIdle) && fetch_desc_valid && all_idle;
   assign fe_table_invalidate = job_desc_take && is_build;
 
   always_ff @(posedge clk or negedge rst_n) begin
