@@ -188,8 +188,10 @@ module fx_hj_frontend_job
   assign fe_unit_job_start = (state_q == JobStart);
 
   // Sequencing
-  assign running = (state_q == JobStart) || (state_q == JobRun) || (state_q == JobBetween) ||
-      (state_q == JobDrain);
+  // The output unit clears its error flag at the start pulse, so a flag left
+  // from the last job can still be high in the start cycle. Errors are taken
+  // only after it.
+  assign running = (state_q == JobRun) || (state_q == JobBetween) || (state_q == JobDrain);
   assign abort_set = running && (stream_fe_error || out_fe_error ||
       (table_fe_done && table_fe_result.output_full));
   assign all_idle = stream_fe_idle && hash_fe_idle && part_fe_idle && table_fe_idle && out_fe_idle;
@@ -207,7 +209,7 @@ module fx_hj_frontend_job
           end
         end
         JobStart: begin
-          state_q <= abort_set ? JobDrain : JobRun;
+          state_q <= JobRun;
         end
         JobRun: begin
           if (abort_set || partition_last ||
@@ -283,7 +285,7 @@ module fx_hj_frontend_job
     if (!rst_n) begin
       mem_error_q <= 1'b0;
     end else if ((running && (stream_fe_error || out_fe_error)) || (state_q == JobStart)) begin
-      mem_error_q <= (state_q != JobStart) || stream_fe_error || out_fe_error;
+      mem_error_q <= (state_q != JobStart);
     end
   end
 
@@ -309,7 +311,7 @@ module fx_hj_frontend_job
   end
 
   // Completion entry
-  assign mem_error = mem_error_q || stream_fe_error || out_fe_error;
+  assign mem_error = mem_error_q || (running && (stream_fe_error || out_fe_error));
 
   always_comb begin
     if (mem_error) begin
