@@ -70,7 +70,7 @@ module fx_hj_frontend_checker
   assert property (@(posedge clk) clocked_q === 1'b1 && !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
   a_lite_write_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> s_axil_awready == s_axil_wready);
   a_lite_b_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
@@ -88,8 +88,9 @@ module fx_hj_frontend_checker
   a_lite_write_only_with_both :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_awready |-> s_axil_awvalid && s_axil_wvalid);
+  // The reset term is sampled, so the edge that releases reset is skipped
   a_lite_read_ready_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_axil_rvalid |-> s_axil_arready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !s_axil_rvalid |-> s_axil_arready);
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status & int_enable));
 

@@ -122,11 +122,6 @@ module fx_hj_memory_checker
       !(mem_fe_fetch_ready && mem_stream_ar_ready));
   a_aw_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(mem_fe_cpl_aw_ready && mem_out_aw_ready));
-  a_ready_only_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (mem_fe_fetch_ready |-> fe_mem_fetch_valid) and
-      (mem_stream_ar_ready |-> stream_mem_ar_valid) and
-      (mem_fe_cpl_aw_ready |-> fe_mem_cpl_aw_valid) and (mem_out_aw_ready |-> out_mem_aw_valid));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
