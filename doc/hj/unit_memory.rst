@@ -28,9 +28,9 @@ requesters are valid it alternates between them, so a waiting descriptor
 fetch is granted at most one stream burst later. The grant sets the ID, and
 the length and address pass through unchanged.
 
-``m_axi_rready`` is a flop that rises in the first cycle after reset and
-stays high, because both receivers always take their beats (the stream unit
-reserves room for a whole burst before it asks). Each R beat is registered
+``m_axi_rready`` is the synchronized reset itself, so it is high in every
+cycle out of reset, because both receivers always take their beats (the
+stream unit reserves room for a whole burst before it asks). Each R beat is registered
 with its ID, ``last`` and error flag (``rresp[1]``, so SLVERR and DECERR),
 and in the next cycle is presented as ``mem_stream_beat_valid`` for ID 0 or
 ``mem_fe_fetch_beat_valid`` for ID 1. Beats of the two IDs can interleave,
@@ -52,7 +52,7 @@ of the AWs at the port. A burst's first beat can pass in the cycle after its
 grant, and the next burst's first beat in the cycle after a last beat, so
 back-to-back bursts lose no cycle.
 
-``m_axi_bready`` is the same flop as ``m_axi_rready``. A B response is
+``m_axi_bready`` is the same net as ``m_axi_rready``. A B response is
 registered and in the next cycle is presented to the output unit (BID 0) or
 the front end (BID 1) with its error flag.
 
@@ -95,9 +95,9 @@ slice.
 Reset
 -----
 
-All valids of the slices, the order queue, the response registers and the
-ready flop clear asynchronously, so no valid is high on the manager port
-during reset and the readies are low. The subordinate is reset with the
+All valids of the slices, the order queue and the response registers clear
+asynchronously, so no valid is high on the manager port during reset, and
+the readies are low with the reset. The subordinate is reset with the
 block, as the specification requires, so no response from before reset is
 expected after it.
 

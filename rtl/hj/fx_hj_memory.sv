@@ -104,19 +104,9 @@ module fx_hj_memory
   assign m_axi_awprot  = 3'd0;
 
   // Both receivers always take read data and write responses, so the readies
-  // rise one cycle after reset and stay high.
-  logic ready_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign m_axi_rready = ready_q;
-  assign m_axi_bready = ready_q;
+  // are the synchronized reset itself, high in every cycle out of reset.
+  assign m_axi_rready  = rst_n;
+  assign m_axi_bready  = rst_n;
 
   // Read requests
   logic     ar_prefer_fetch_q;
