@@ -69,7 +69,8 @@ module fx_hj_frontend_job
   hj_status_e                    reject_status_q;
   logic       [            31:0] user_tag_q;
   logic       [             7:0] opcode_q;
-  logic                          second_pass_q;
+  logic                          first_done_q;
+  logic                          last_done_q;
   logic                          stream_cmd_valid_q;
   logic                          abort_q;
   logic                          mem_error_q;
@@ -196,7 +197,7 @@ module fx_hj_frontend_job
       (table_fe_done && table_fe_result.output_full));
   assign all_idle = stream_fe_idle && hash_fe_idle && part_fe_idle && table_fe_idle && out_fe_idle;
   assign drain_done = (state_q == JobDrain) && all_idle && !stream_cmd_valid_q;
-  assign partition_last = (job_q.opcode == HJ_OP_PARTITION) && second_pass_q && part_fe_pass_done;
+  assign partition_last = (job_q.opcode == HJ_OP_PARTITION) && first_done_q && part_fe_pass_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,12 +221,14 @@ module fx_hj_frontend_job
           end
         end
         // The second pass waits for the table's writes to drain, so that its
-        // first read goes out after the table's last write beat.
+        // first read goes out after the table's last write beat. With a count
+        // of 0 the partition unit can report the second pass before it is
+        // sent, and the job then drains once the command is taken.
         JobBetween: begin
           if (abort_set) begin
             state_q <= JobDrain;
           end else if (out_fe_idle) begin
-            state_q <= JobRun;
+            state_q <= (last_done_q || part_fe_pass_done) ? JobDrain : JobRun;
           end
         end
         JobDrain: begin
@@ -246,11 +249,17 @@ module fx_hj_frontend_job
     end
   end
 
+  // Pass reports of a PARTITION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      second_pass_q <= 1'b0;
-    end else if ((state_q == JobStart) || ((state_q == JobBetween) && out_fe_idle)) begin
-      second_pass_q <= (state_q == JobBetween);
+      first_done_q <= 1'b0;
+      last_done_q  <= 1'b0;
+    end else if (state_q == JobStart) begin
+      first_done_q <= 1'b0;
+      last_done_q  <= 1'b0;
+    end else if (running && part_fe_pass_done) begin
+      first_done_q <= 1'b1;
+      last_done_q  <= first_done_q;
     end
   end
 
@@ -300,7 +309,7 @@ module fx_hj_frontend_job
       mismatch_q <= 1'b0;
       tuples_q <= '0;
       next_records_q <= '0;
-    end else if ((state_q == JobRun) && partition_last) begin
+    end else if (running && partition_last) begin
       mismatch_q <= part_fe_result.mismatch;
       tuples_q   <= part_fe_result.tuples;
     end else if ((state_q == JobRun) && (job_q.opcode != HJ_OP_PARTITION) && table_fe_done) begin
