@@ -175,7 +175,8 @@ module tb_fx_hj_frontend;
   end
 
   // Latency of the front end's own steps. A descriptor counts only if it
-  // arrives with every earlier job answered and every unit idle.
+  // arrives with every earlier job answered and every unit idle, and the
+  // units count as idle only once no stream command waits.
   longint unsigned last_desc_beat;
   longint unsigned idle_since;
   bit              job_running;
@@ -209,7 +210,7 @@ module tb_fx_hj_frontend;
           timing_start <= (fetched_ok == answered) && units_idle;
         end
       end
-      if (!units_idle) idle_since <= vif.cycle + 1;
+      if (!units_idle || vif.fe_stream_cmd_valid) idle_since <= vif.cycle + 1;
       if (vif.fe_unit_job_start) begin
         job_running <= 1'b1;
         if (timing_start && vif.cycle - last_desc_beat > desc_to_start_worst) begin

@@ -492,6 +492,7 @@ package tb_fx_hj_frontend_pkg;
 
     // Partition and table
     bit pipe_busy;
+    int unsigned part_dones;
     int unsigned pipe_delay;
     bit pipe_output_full;
     bit done_pending;
@@ -650,6 +651,7 @@ package tb_fx_hj_frontend_pkg;
         out_error   = 0;
         out_bytes   = 0;
         pass_number = 0;
+        part_dones  = 0;
         // Faults that the memory injects
         if (plan.fault == FaultReadError) begin
           longint unsigned beats;
@@ -665,7 +667,7 @@ package tb_fx_hj_frontend_pkg;
               "stream command differs from the job");
         check(pass_number < ((job.opcode == HJ_OP_PARTITION) ? 2 : 1),
               "more stream commands than passes");
-        check(pass_number == 0 || !pipe_busy, "second pass before the first pass was done");
+        check(pass_number == 0 || part_dones != 0, "second pass before the first pass was done");
         commands++;
         pass_number++;
         pass_active = 1;
@@ -729,17 +731,29 @@ package tb_fx_hj_frontend_pkg;
     // Partition unit and table: act once the pass is complete, or at the
     // first beat for a PROBE that fills its buffer
     function automatic void pipeline();
-      if (!job_open || !pipe_busy || done_pending) return;
+      bit early;
+      if (!job_open || done_pending) return;
       if (vif.fe_unit_abort) begin
         if (!pass_active) pipe_busy = 0;
         return;
       end
-      if (job.opcode == HJ_OP_PROBE && (plan.fault inside {FaultOutputFull, FaultFullAndWriteError}))
-      begin
-        if (!pass_first_beat) return;
-      end else if (!pass_complete) begin
+      // A PARTITION of no tuples reports its second pass without waiting for
+      // the second command, as the partition unit does.
+      early = (job.opcode == HJ_OP_PARTITION) && (job.count == 0) && (part_dones == 1);
+      if (job.opcode == HJ_OP_PARTITION && part_dones == 2) begin
+        if (pass_complete) pipe_busy = 0;
         return;
       end
+      if (!early) begin
+        if (!pipe_busy) return;
+        if (job.opcode == HJ_OP_PROBE &&
+            (plan.fault inside {FaultOutputFull, FaultFullAndWriteError})) begin
+          if (!pass_first_beat) return;
+        end else if (!pass_complete) begin
+          return;
+        end
+      end
+      pipe_busy = 1;
       if (pipe_delay < 3) begin
         pipe_delay++;
         return;
@@ -747,7 +761,7 @@ package tb_fx_hj_frontend_pkg;
       hash_busy = 2;
       case (job.opcode)
         HJ_OP_PARTITION: begin
-          if (pass_number == 1) begin
+          if (part_dones == 0) begin
             queue_write(job.table_base, 2);
           end else begin
             queue_write(job.output_base, 2 * ((job.count + 3) / 4 > 4 ? 4 : (job.count + 3) / 4));
@@ -777,6 +791,8 @@ package tb_fx_hj_frontend_pkg;
       if (done_pending && !vif.fe_unit_abort) begin
         if (job.opcode == HJ_OP_PARTITION) begin
           part_done = 1;
+          part_dones++;
+          pipe_delay = 0;
           vif.part_fe_result.tuples   <= (plan.fault == FaultMismatch) ? plan.tuples : job.count;
           vif.part_fe_result.mismatch <= (plan.fault == FaultMismatch);
         end else begin
