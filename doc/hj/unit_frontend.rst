@@ -124,7 +124,8 @@ Job sequencing
      - Abort, the last ``part_fe_pass_done`` or ``table_fe_done`` (to
        ``JobDrain``), or the first ``part_fe_pass_done`` (to ``JobBetween``)
    * - ``JobBetween``
-     - ``out_fe_idle``, with the second stream command, or abort
+     - ``out_fe_idle``, with the second stream command (to ``JobRun``, or
+       to ``JobDrain`` if the second pass is already reported), or abort
    * - ``JobDrain``
      - Every unit idle and the stream command taken, with the completion
    * - ``JobReject``
@@ -135,7 +136,10 @@ Job sequencing
 A PARTITION waits between its passes until the output unit is idle. That
 makes sure the second pass's first read goes out after the table's last
 write beat, as the specification asks, at the cost of one write response
-time per PARTITION.
+time per PARTITION. A PARTITION of no tuples can report its second pass
+while it waits here, because the partition unit does not need the second
+command for it. The report is kept, the second command is still sent, and
+the job drains once the stream unit has taken it.
 
 ``fe_unit_abort`` rises in the cycle after ``stream_fe_error``,
 ``out_fe_error`` or a ``table_fe_done`` with ``output_full``, and falls at
