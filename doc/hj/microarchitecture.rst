@@ -139,7 +139,8 @@ tuple of its partition. A tuple that would pass its partition's count is
 dropped and sets ``mismatch``. After ``count`` tuples the unit pulses
 ``part_fe_pass_done`` again with ``part_fe_result`` (tuples placed and the
 mismatch flag), once its last line write has been accepted. A count of 0
-still writes the table and pulses twice.
+still writes the table and pulses twice, and its second pulse can come
+before the front end has sent the second command.
 
 Table unit
 ~~~~~~~~~~
@@ -171,7 +172,8 @@ beats and bursts of up to 16 beats that never cross a 4 KiB boundary, with
 byte strobes on partial beats, and staged data is written once the record
 stream pauses. Each partition line goes out as one two-beat burst at its
 address with its strobes. ``out_fe_error`` is high from a write response
-with an error to the next start.
+with an error to the next start, so it can still be high in the start
+cycle, and the front end takes unit errors only from the cycle after it.
 
 Memory unit
 ~~~~~~~~~~~
