@@ -5,6 +5,8 @@ rtl/fx_ram_1r1w.sv
 rtl/hj/fx_hj_frontend.sv
 rtl/hj/fx_hj_stream.sv
 rtl/hj/fx_hj_hash.sv
+rtl/hj/fx_hj_partition_fifo.sv
+rtl/hj/fx_hj_partition_lines.sv
 rtl/hj/fx_hj_partition.sv
 rtl/hj/fx_hj_table.sv
 rtl/hj/fx_hj_output.sv
