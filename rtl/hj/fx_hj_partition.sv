@@ -7,7 +7,7 @@
 module fx_hj_partition
   import fx_hj_pkg::*;
 #(
-    parameter int unsigned LineFifoDepth = 8
+    parameter int unsigned LineFifoDepth = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,6 +44,7 @@ module fx_hj_partition
   localparam int unsigned EntriesPerLine = HjLineBytes / 8;
   localparam int unsigned SlotWidth = $clog2(EntriesPerLine);
   localparam int unsigned LineShift = $clog2(HjLineBytes);
+  localparam int unsigned HalfWidth = HjCountWidth / 2;
 
   typedef enum logic [2:0] {
     PartIdle,
@@ -124,13 +125,28 @@ module fx_hj_partition
   logic                                sum_valid_2_q;
   logic         [      IndexWidth-1:0] sum_index_2_q;
   logic                                sum_closes_2_q;
-  logic         [    HjCountWidth-1:0] total_q;
-  logic         [    HjCountWidth-1:0] sum_stop_2;
-  logic         [       SlotWidth-1:0] sum_slot_2;
-  logic                                table_push_3_q;
-  logic         [     HjAddrWidth-1:0] table_addr_3_q;
-  logic         [      HjLineBits-1:0] table_data_3_q;
-  logic         [     HjLineBytes-1:0] table_strobe_3_q;
+  logic                                sum_valid_3_q;
+  logic         [      IndexWidth-1:0] sum_index_3_q;
+  logic                                sum_closes_3_q;
+  logic         [    HjCountWidth-1:0] sum_count_3_q;
+  logic                                sum_valid_4_q;
+  logic         [      IndexWidth-1:0] sum_index_4_q;
+  logic                                sum_closes_4_q;
+  logic         [    HjCountWidth-1:0] sum_count_4_q;
+  logic         [       HalfWidth-1:0] sum_start_low_4_q;
+  logic         [       HalfWidth-1:0] sum_stop_low_4_q;
+  logic                                sum_carry_4_q;
+  logic         [       HalfWidth-1:0] total_low_q;
+  logic         [       HalfWidth-1:0] total_high_q;
+  logic         [         HalfWidth:0] sum_low_3;
+  logic         [       HalfWidth-1:0] sum_high_4;
+  logic         [    HjCountWidth-1:0] sum_start_4;
+  logic         [    HjCountWidth-1:0] sum_stop_4;
+  logic         [       SlotWidth-1:0] sum_slot_4;
+  logic                                table_push_5_q;
+  logic         [     HjAddrWidth-1:0] table_addr_5_q;
+  logic         [      HjLineBits-1:0] table_data_5_q;
+  logic         [     HjLineBytes-1:0] table_strobe_5_q;
 
   // Lines and FIFO
   logic                                lines_valid;
@@ -204,7 +220,8 @@ module fx_hj_partition
             end
           end
           PartTable: begin
-            if (!sum_valid_2_q && !table_push_3_q && (fifo_occupancy == '0)) begin
+            if (!sum_valid_2_q && !sum_valid_3_q && !sum_valid_4_q && !table_push_5_q &&
+                (fifo_occupancy == '0)) begin
               state_q     <= PartPlace;
               remaining_q <= fe_unit_job.count;
               pass_done_q <= 1'b1;
@@ -308,10 +325,10 @@ module fx_hj_partition
       counter_write = 1'b1;
       counter_waddr = index_q;
       counter_wdata = '0;
-    end else if (sum_valid_2_q) begin
+    end else if (sum_valid_4_q) begin
       counter_write = 1'b1;
-      counter_waddr = sum_index_2_q;
-      counter_wdata = total_q;
+      counter_waddr = sum_index_4_q;
+      counter_wdata = sum_start_4;
     end else if (placed_valid_3_q) begin
       counter_write = 1'b1;
     end
@@ -338,27 +355,40 @@ module fx_hj_partition
       .re   (in_valid_1_q && placing),
       .raddr(in_1_q.partition),
       .rdata(bounds_rdata),
-      .we   (sum_valid_2_q),
-      .waddr(sum_index_2_q),
+      .we   (sum_valid_4_q),
+      .waddr(sum_index_4_q),
       .wdata(bounds_wdata)
   );
 
-  // Prefix sum
-  assign sum_stop_2 = total_q + counter_rdata;
-  assign sum_slot_2 = sum_index_2_q[SlotWidth-1:0];
-  assign bounds_wdata.start = total_q;
-  assign bounds_wdata.stop = sum_stop_2;
+  // Prefix sum. The count read is registered first, and the running total is
+  // added in two 16-bit halves a stage apart with the carry registered between
+  // them. A 32-bit add in one stage left the loop without margin at the slow
+  // corner.
+  assign sum_low_3 = {1'b0, total_low_q} + {1'b0, sum_count_3_q[HalfWidth-1:0]};
+  assign sum_high_4 = total_high_q + sum_count_4_q[HjCountWidth-1:HalfWidth] +
+      HalfWidth'(sum_carry_4_q);
+  assign sum_start_4 = {total_high_q, sum_start_low_4_q};
+  assign sum_stop_4 = {sum_high_4, sum_stop_low_4_q};
+  assign sum_slot_4 = sum_index_4_q[SlotWidth-1:0];
+  assign bounds_wdata.start = sum_start_4;
+  assign bounds_wdata.stop = sum_stop_4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_valid_2_q  <= 1'b0;
-      table_push_3_q <= 1'b0;
+      sum_valid_3_q  <= 1'b0;
+      sum_valid_4_q  <= 1'b0;
+      table_push_5_q <= 1'b0;
     end else if (fe_unit_abort || fe_unit_job_start) begin
       sum_valid_2_q  <= 1'b0;
-      table_push_3_q <= 1'b0;
+      sum_valid_3_q  <= 1'b0;
+      sum_valid_4_q  <= 1'b0;
+      table_push_5_q <= 1'b0;
     end else begin
       sum_valid_2_q  <= sum_issue;
-      table_push_3_q <= sum_valid_2_q && sum_closes_2_q;
+      sum_valid_3_q  <= sum_valid_2_q;
+      sum_valid_4_q  <= sum_valid_3_q;
+      table_push_5_q <= sum_valid_4_q && sum_closes_4_q;
     end
   end
 
@@ -367,31 +397,51 @@ module fx_hj_partition
       sum_index_2_q  <= index_q;
       sum_closes_2_q <= sum_closes_line;
     end
+    if (sum_valid_2_q) begin
+      sum_index_3_q  <= sum_index_2_q;
+      sum_closes_3_q <= sum_closes_2_q;
+      sum_count_3_q  <= counter_rdata;
+    end
+    if (sum_valid_3_q) begin
+      sum_index_4_q     <= sum_index_3_q;
+      sum_closes_4_q    <= sum_closes_3_q;
+      sum_count_4_q     <= sum_count_3_q;
+      sum_start_low_4_q <= total_low_q;
+      sum_stop_low_4_q  <= sum_low_3[HalfWidth-1:0];
+      sum_carry_4_q     <= sum_low_3[HalfWidth];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      total_q <= '0;
+      total_low_q  <= '0;
+      total_high_q <= '0;
     end else if (start_partition) begin
-      total_q <= '0;
-    end else if (sum_valid_2_q) begin
-      total_q <= sum_stop_2;
+      total_low_q  <= '0;
+      total_high_q <= '0;
+    end else begin
+      if (sum_valid_3_q) begin
+        total_low_q <= sum_low_3[HalfWidth-1:0];
+      end
+      if (sum_valid_4_q) begin
+        total_high_q <= sum_high_4;
+      end
     end
   end
 
   // Partition table lines. Entry slot 0 clears the rest of the line, so a
   // short table sends zeros past its last entry.
   always_ff @(posedge clk) begin
-    if (sum_valid_2_q) begin
-      if (sum_slot_2 == '0) begin
-        table_data_3_q <= '0;
+    if (sum_valid_4_q) begin
+      if (sum_slot_4 == '0) begin
+        table_data_5_q <= '0;
       end
-      table_data_3_q[sum_slot_2*EntryBits+:EntryBits] <= {counter_rdata, total_q};
-      if (sum_closes_2_q) begin
-        table_addr_3_q <= fe_unit_job.table_base +
-            HjAddrWidth'({sum_index_2_q[IndexWidth-1:SlotWidth], {LineShift{1'b0}}});
+      table_data_5_q[sum_slot_4*EntryBits+:EntryBits] <= {sum_count_4_q, sum_start_4};
+      if (sum_closes_4_q) begin
+        table_addr_5_q <= fe_unit_job.table_base +
+            HjAddrWidth'({sum_index_4_q[IndexWidth-1:SlotWidth], {LineShift{1'b0}}});
         for (int unsigned slot = 0; slot < EntriesPerLine; slot++) begin
-          table_strobe_3_q[slot*8+:8] <= {8{SlotWidth'(slot) <= sum_slot_2}};
+          table_strobe_5_q[slot*8+:8] <= {8{SlotWidth'(slot) <= sum_slot_4}};
         end
       end
     end
@@ -439,14 +489,14 @@ module fx_hj_partition
   // credit at the pointer stage.
   assign release_3 = placing && placed_valid_3_q &&
       (placed_3_q.drop || (!placed_3_q.last && (placed_3_q.position[1:0] != 2'd3)));
-  assign fifo_push = (lines_valid || table_push_3_q) && !fe_unit_abort;
+  assign fifo_push = (lines_valid || table_push_5_q) && !fe_unit_abort;
 
   always_comb begin
     fifo_line = lines_line;
-    if (table_push_3_q) begin
-      fifo_line.addr   = table_addr_3_q;
-      fifo_line.data   = table_data_3_q;
-      fifo_line.strobe = table_strobe_3_q;
+    if (table_push_5_q) begin
+      fifo_line.addr   = table_addr_5_q;
+      fifo_line.data   = table_data_5_q;
+      fifo_line.strobe = table_strobe_5_q;
     end
   end
 
@@ -481,7 +531,8 @@ module fx_hj_partition
     end
   end
 
-  assign part_fe_idle = !pipe_busy && !sum_valid_2_q && !table_push_3_q &&
+  assign part_fe_idle = !pipe_busy && !sum_valid_2_q && !sum_valid_3_q && !sum_valid_4_q &&
+      !table_push_5_q &&
       (fifo_occupancy == '0) && (state_q != PartClear) && (state_q != PartSum) &&
       (state_q != PartTable);
 

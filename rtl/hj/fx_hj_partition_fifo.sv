@@ -2,7 +2,7 @@
 module fx_hj_partition_fifo
   import fx_hj_pkg::*;
 #(
-    parameter int unsigned Depth = 8,
+    parameter int unsigned Depth = 6,
     localparam int unsigned PointerWidth = $clog2(Depth),
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -28,9 +28,18 @@ module fx_hj_partition_fifo
   logic                        pop;
 
   assign head_valid = count_q != '0;
-  assign head_line  = entry_q[read_ptr_q];
   assign pop        = head_valid && head_ready;
   assign occupancy  = count_q;
+
+  // Head select over the entries only, so the depth need not be a power of two
+  always_comb begin
+    head_line = '0;
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      if (read_ptr_q == PointerWidth'(entry)) begin
+        head_line = entry_q[entry];
+      end
+    end
+  end
 
   // Storage
   always_ff @(posedge clk) begin
