@@ -2,7 +2,7 @@
 module fx_hj_partition_checker
   import fx_hj_pkg::*;
 #(
-    parameter int unsigned LineFifoDepth = 8
+    parameter int unsigned LineFifoDepth = 6
 ) (
     input logic                               clk,
     input logic                               rst_n,

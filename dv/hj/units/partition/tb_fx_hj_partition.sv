@@ -385,6 +385,12 @@ module tb_fx_hj_partition;
     j.add_random(3000, 9);
     run_job(j);
 
+    // Starts and ends past 16 bits, with an odd total
+    j = new("above_16_bits", 4);
+    j.add_random(70_001, 40);
+    j.gap_permille = 0;
+    run_job(j);
+
     // The input changes between the passes
     j = new("mismatch_moved", 3);
     j.add_random(203, 3);
@@ -470,7 +476,7 @@ module tb_fx_hj_partition;
     wait_idle();
     job_open = 0;
     for (int unsigned pass = 0; pass < 2; pass++) begin
-      $display("RATE pass %0d: %0d tuples into 256 partitions, %.3f tuples per cycle (target %.1f)",
+      $display("RATE pass %0d: %0d tuples into 256 partitions, %.4f tuples per cycle (target %.1f)",
                pass + 1, RateTuples, rate[pass], RateTarget);
       checks++;
       if (rate[pass] < RateTarget) fail($sformatf("pass %0d rate %.3f", pass + 1, rate[pass]));
