@@ -46,7 +46,7 @@ prefix sum walk only those.
      - ``count`` tuples
      - One tuple per cycle. Each tuple adds one to its partition's counter.
    * - sum
-     - ``N + 3`` cycles, plus FIFO stalls
+     - ``N`` cycles, four more to drain, plus FIFO stalls
      - Row ``p`` is read, its start (the running total) is written back as
        the write pointer, start and end go into the bounds file, and the
        table entry goes into the current table line.
