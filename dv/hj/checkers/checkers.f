@@ -1,1 +1,2 @@
 dv/hj/checkers/fx_hj_hash_checker.sv
+dv/hj/checkers/fx_hj_stream_checker.sv
