@@ -1,2 +1,3 @@
 dv/hj/checkers/fx_hj_hash_checker.sv
 dv/hj/checkers/fx_hj_stream_checker.sv
+dv/hj/checkers/fx_hj_output_checker.sv
