@@ -223,7 +223,7 @@ coverage:
 # its own file list, with the common RAM wrappers and reset synchronizer.
 HJ_RTL_LIST := rtl/hj/fx_hj.f
 HJ_TB_LIST := dv/hj/tb/tb.f
-HJ_UNIT_TESTS ?= table partition stream
+HJ_UNIT_TESTS ?= table partition stream output
 HJ_TOP_TESTS ?=
 HJ_TARGET_TESTS ?=
 # Tests that fail for a reason listed under the block's known issues
