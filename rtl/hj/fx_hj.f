@@ -6,6 +6,12 @@ rtl/hj/fx_hj_frontend.sv
 rtl/hj/fx_hj_stream.sv
 rtl/hj/fx_hj_hash.sv
 rtl/hj/fx_hj_partition.sv
+rtl/hj/fx_hj_table_pkg.sv
+rtl/hj/fx_hj_table_bucket.sv
+rtl/hj/fx_hj_table_build.sv
+rtl/hj/fx_hj_table_directory.sv
+rtl/hj/fx_hj_table_store.sv
+rtl/hj/fx_hj_table_probe.sv
 rtl/hj/fx_hj_table.sv
 rtl/hj/fx_hj_output.sv
 rtl/hj/fx_hj_memory.sv
