@@ -1,0 +1,1 @@
+dv/hj/checkers/fx_hj_table_checker.sv
