@@ -307,7 +307,7 @@ module fx_hj_table
   end
 
   assign table_fe_idle = !buffer_valid && !build_busy && !probe_busy &&
-      (mode_q != MODE_CLEAR) && (mode_q != MODE_FLUSH) && !table_fe_done;
+      !clear_busy && (mode_q != MODE_CLEAR) && (mode_q != MODE_FLUSH) && !table_fe_done;
 
   // The job's other fields belong to other units
   logic unused_table;

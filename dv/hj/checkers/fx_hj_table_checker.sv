@@ -89,9 +89,13 @@ module fx_hj_table_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_unit_job_start && (fe_unit_job.opcode == HJ_OP_BUILD) |->
       fe_unit_job.count <= HjTableTuples);
+  // An abort during the clear opens the input to drop tuples
   assert_clear_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clearing |-> !table_hash_ready && !state_read && !state_write_valid);
+      clearing && !fe_unit_abort |-> !table_hash_ready);
+  assert_clear_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clearing |-> !state_read && !state_write_valid);
   assert_overflow_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
       allocate |-> overflow_used < (OverflowWidth + 1)'(HjOverflowLines));
