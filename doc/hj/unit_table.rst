@@ -226,8 +226,11 @@ through the wrapper's row select, a 3:1 row mux and 14-bit increment (build
 read stage), eight 16-bit compares (tag stage), a 64-bit compare (key
 stage), or the valid and ready chain of seven stages into the RAM enables.
 The longest path we expect is the link RAM output through the line address
-mux into the 160 slot-bank macros. Synthesis has not been run on this unit
-yet.
+mux into the 160 slot-bank macros. ``out_table_full`` and
+``out_table_record_ready`` reach ``table_out_record_valid`` and the RAM
+enables through logic, so the output unit should drive both from flops and
+never make them depend on the record valid. Synthesis has not been run on
+this unit yet.
 
 Assertions
 ----------
