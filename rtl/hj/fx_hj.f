@@ -8,6 +8,12 @@ rtl/hj/fx_hj_hash.sv
 rtl/hj/fx_hj_partition_fifo.sv
 rtl/hj/fx_hj_partition_lines.sv
 rtl/hj/fx_hj_partition.sv
+rtl/hj/fx_hj_table_pkg.sv
+rtl/hj/fx_hj_table_bucket.sv
+rtl/hj/fx_hj_table_build.sv
+rtl/hj/fx_hj_table_directory.sv
+rtl/hj/fx_hj_table_store.sv
+rtl/hj/fx_hj_table_probe.sv
 rtl/hj/fx_hj_table.sv
 rtl/hj/fx_hj_output.sv
 rtl/hj/fx_hj_memory.sv
