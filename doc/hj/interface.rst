@@ -477,7 +477,9 @@ PROBE of keys 5 (x) and 6 (y) and 7 (z) writes (5, a, x), (5, c, x) and
 (7, b, z). With ``capacity`` 32 it writes (5, a, x) and ends OUTPUT_FULL
 with ``tuples`` 0 and ``next_records`` 1. The resumed PROBE of all three
 tuples with ``skip`` 1 writes (5, c, x) and ends OUTPUT_FULL with
-``tuples`` 1 and ``next_records`` 0, and so on.
+``tuples`` 2 and ``next_records`` 0, because key 6 has no record and so
+finishes at once. The PROBE resumed from key 7 writes (7, b, z) and ends
+OK.
 
 The table stays valid across PROBE jobs, so one build can serve several
 probe relations. A read or write error ends a PROBE MEM_ERROR and leaves the
