@@ -63,11 +63,11 @@ module fx_hj_table_checker
   assert property (@(posedge clk) disable iff (!rst_n) fe_table_invalidate |=> !table_fe_valid);
 
   // Channels
+  // The hash unit may withdraw a waiting tuple once an abort is up
   assert_input_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hash_table_valid && !table_hash_ready |=> hash_table_valid && $stable(
-      hash_table_tuple
-  ));
+      hash_table_valid && !table_hash_ready && !fe_unit_abort |=>
+      fe_unit_abort || (hash_table_valid && $stable(hash_table_tuple)));
   // An abort withdraws a waiting record
   assert_record_held :
   assert property (@(posedge clk) disable iff (!rst_n)
