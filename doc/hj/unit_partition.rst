@@ -85,9 +85,10 @@ and two cycles ahead of it.
    * - 1
      - ``in_1_q``
      - Reads the pointer of the tuple's partition and its bounds (start and
-       end).
+       end). Compares the partition with the tuples that will be in stages
+       3 and 4 next cycle.
    * - 2
-     - ``in_2_q``
+     - ``in_2_q``, ``forward_stage3_2_q``, ``forward_stage4_2_q``
      - Pointer forwarded from stage 3 or 4 if either holds the same
        partition. Position, next pointer, drop, last and the first place of
        the line are formed.
@@ -109,6 +110,10 @@ write made in the same cycle. A tuple in stage 2 therefore misses the writes
 of the two tuples ahead of it, which sit in stages 3 and 4, and takes the
 pointer from the younger of the two that matches its partition. Runs of one
 partition (AAAA) use stage 3 forwarding, and patterns like ABAB use stage 4.
+Because the pipeline never stalls, the two tuples that will sit in stages 3
+and 4 are the ones in stages 2 and 3 while a tuple is in stage 1. The
+partition compares are made there and registered as
+``forward_stage3_2_q`` and ``forward_stage4_2_q``, so stage 2 only selects.
 
 A tuple is dropped when its partition's pointer already equals the
 partition's end, which can only happen when the input changed between the
@@ -215,12 +220,18 @@ compares instead of an add.
 Timing
 ------
 
-The longest path is the pointer loop of stage 2: the register file's read
-data or a forwarded pointer, an 8-bit partition compare to select it, a
-32-bit increment, and the drop compare that picks between the pointer and
-its increment. The end compares run beside the increment. The 48-bit line
-address add has stage 3 to itself, and the merge in stage 4 is a 2:1 select
-per place from the bank outputs into the FIFO.
+The longest path of the unit is the pointer loop of stage 2: a registered
+forward select, the 3:1 pointer select, a 32-bit increment, and the drop
+compare that picks between the pointer and its increment. The drop and last
+compares run beside the increment, because last compares the pointer with
+the end minus one, which comes from the bounds file's read data alone. The
+48-bit line address add has stage 3 to itself, and the merge in stage 4 is a
+2:1 select per place from the bank outputs into the FIFO.
+
+With the partition compares in stage 2, in front of the pointer select,
+synthesis of the whole block missed the clock on this loop by 332 ps, and
+moving them to stage 1 took the unit to 273 ps of slack. The synthesis
+document gives the block's figures.
 
 The prefix sum reads a count, registers it, and adds it to the running total
 in two 16-bit halves one stage apart, with the carry registered between
@@ -228,12 +239,6 @@ them. Each half is a loop of its own, so the sum still takes one partition
 per cycle. With the whole 32-bit add in one stage, straight from the
 register file's row select, synthesis missed the clock on that loop by up to
 135 ps.
-
-Synthesis of the unit alone with the block's constraints at the slow corner
-met the 2,500 ps clock with 221 ps of worst slack, on the pointer loop
-(18,263 cells, 4,935 of them registers, and the eight macros). That run used
-the block's synthesis script on a file list of the unit's own files, not a
-make target, and the figure for the block comes from ``make synth``.
 
 Assertions
 ----------
@@ -255,6 +260,8 @@ Assertions
 - at most one bank is written per cycle, a closing tuple writes no bank and
   an open tuple writes exactly one;
 - a pointer advances by one per placed tuple and stays put on a dropped one;
+- the forward selects registered in stage 1 agree, in stage 2, with the
+  partitions and valids of stages 3 and 4;
 - pass done is a one-cycle pulse with the pipeline and the FIFO empty.
 
 Testbench

@@ -102,10 +102,12 @@ module fx_hj_partition
   logic                                placed_valid_3_q;
   part_placed_t                        placed_3_q;
   logic                                placed_valid_4_q;
-  logic         [HjPartitionWidth-1:0] placed_partition_4_q;
   logic         [    HjCountWidth-1:0] placed_next_4_q;
+  logic                                forward_stage3_2_q;
+  logic                                forward_stage4_2_q;
   logic         [    HjCountWidth-1:0] value_2;
   logic         [    HjCountWidth-1:0] value_plus_2;
+  logic         [    HjCountWidth-1:0] stop_minus_2;
   part_placed_t                        placed_2;
   logic                                pipe_busy;
 
@@ -276,17 +278,27 @@ module fx_hj_partition
       placed_3_q <= placed_2;
     end
     if (placed_valid_3_q) begin
-      placed_partition_4_q <= placed_3_q.partition;
-      placed_next_4_q      <= placed_3_q.next;
+      placed_next_4_q <= placed_3_q.next;
+    end
+  end
+
+  // Forward selects. The pipeline never stalls, so the partitions that will
+  // sit in stages 3 and 4 behind a tuple are known while it is in stage 1.
+  // The compares are made there and registered, which keeps them out of the
+  // pointer loop of stage 2.
+  always_ff @(posedge clk) begin
+    if (in_valid_1_q) begin
+      forward_stage3_2_q <= in_valid_2_q && (in_2_q.partition == in_1_q.partition);
+      forward_stage4_2_q <= placed_valid_3_q && (placed_3_q.partition == in_1_q.partition);
     end
   end
 
   // Count and pointer file. The two writes that a read issued one stage ahead
   // cannot see are forwarded, the younger one first.
   always_comb begin
-    if (placed_valid_3_q && (placed_3_q.partition == in_2_q.partition)) begin
+    if (forward_stage3_2_q) begin
       value_2 = placed_3_q.next;
-    end else if (placed_valid_4_q && (placed_partition_4_q == in_2_q.partition)) begin
+    end else if (forward_stage4_2_q) begin
       value_2 = placed_next_4_q;
     end else begin
       value_2 = counter_rdata;
@@ -294,6 +306,7 @@ module fx_hj_partition
   end
 
   assign value_plus_2 = value_2 + 1'b1;
+  assign stop_minus_2 = bounds_rdata.stop - 1'b1;
 
   // Position, drop and line fields
   always_comb begin
@@ -301,7 +314,7 @@ module fx_hj_partition
     placed_2.tuple     = in_2_q.tuple;
     placed_2.position  = value_2;
     placed_2.drop      = placing && (value_2 == bounds_rdata.stop);
-    placed_2.last      = placing && (value_plus_2 == bounds_rdata.stop);
+    placed_2.last      = placing && (value_2 == stop_minus_2);
     placed_2.next      = placed_2.drop ? value_2 : value_plus_2;
     if (value_2[HjCountWidth-1:2] == bounds_rdata.start[HjCountWidth-1:2]) begin
       placed_2.first = bounds_rdata.start[1:0];

@@ -4,35 +4,41 @@ module fx_hj_partition_checker
 #(
     parameter int unsigned LineFifoDepth = 6
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input hj_job_t                            fe_unit_job,
-    input logic                               fe_unit_job_start,
-    input logic                               fe_unit_abort,
-    input logic                               hash_part_valid,
-    input logic                               part_hash_ready,
-    input logic                               part_out_line_valid,
-    input hj_line_t                           part_out_line,
-    input logic                               out_part_line_ready,
-    input logic                               part_fe_pass_done,
-    input hj_part_result_t                    part_fe_result,
-    input logic                               part_fe_idle,
-    input logic            [             2:0] state,
-    input logic                               pipe_busy,
-    input logic            [             3:0] credits,
-    input logic            [             3:0] fifo_occupancy,
-    input logic                               fifo_push,
-    input logic                               fifo_pop,
-    input logic                               place_valid,
-    input logic                               place_closes,
-    input logic            [             3:0] bank_enable,
-    input logic            [             3:0] bank_write,
-    input logic                               counter_write,
-    input logic                               sum_issue,
-    input logic            [HjCountWidth-1:0] placed_position,
-    input logic            [HjCountWidth-1:0] placed_next,
-    input logic                               placed_drop,
-    input logic                               placed_valid
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input hj_job_t                                fe_unit_job,
+    input logic                                   fe_unit_job_start,
+    input logic                                   fe_unit_abort,
+    input logic                                   hash_part_valid,
+    input logic                                   part_hash_ready,
+    input logic                                   part_out_line_valid,
+    input hj_line_t                               part_out_line,
+    input logic                                   out_part_line_ready,
+    input logic                                   part_fe_pass_done,
+    input hj_part_result_t                        part_fe_result,
+    input logic                                   part_fe_idle,
+    input logic            [                 2:0] state,
+    input logic                                   pipe_busy,
+    input logic            [                 3:0] credits,
+    input logic            [                 3:0] fifo_occupancy,
+    input logic                                   fifo_push,
+    input logic                                   fifo_pop,
+    input logic                                   place_valid,
+    input logic                                   place_closes,
+    input logic            [                 3:0] bank_enable,
+    input logic            [                 3:0] bank_write,
+    input logic                                   counter_write,
+    input logic                                   sum_issue,
+    input logic            [    HjCountWidth-1:0] placed_position,
+    input logic            [    HjCountWidth-1:0] placed_next,
+    input logic                                   placed_drop,
+    input logic                                   placed_valid,
+    input logic            [HjPartitionWidth-1:0] placed_partition,
+    input logic                                   placed_valid_4,
+    input logic                                   in_valid_2,
+    input logic            [HjPartitionWidth-1:0] in_partition_2,
+    input logic                                   forward_stage3,
+    input logic                                   forward_stage4
 );
 
   // Phase codes of the unit
@@ -190,6 +196,23 @@ module fx_hj_partition_checker
   assert property (@(posedge clk) disable iff (!rst_n) placed_valid |-> counter_write)
   else failed("pointer_written");
 
+  // The forward selects registered in stage 1 match the stages they name
+  logic [HjPartitionWidth-1:0] placed_partition_4_q;
+
+  always_ff @(posedge clk) begin
+    placed_partition_4_q <= placed_partition;
+  end
+
+  forward_stage3_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid_2 |-> forward_stage3 == (placed_valid && (placed_partition == in_partition_2)))
+  else failed("forward_stage3_match");
+  forward_stage4_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid_2 |->
+      forward_stage4 == (placed_valid_4 && (placed_partition_4_q == in_partition_2)))
+  else failed("forward_stage4_match");
+
   // Pass done is a pulse, with nothing left in the pipeline or the FIFO
   done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) part_fe_pass_done |=> !part_fe_pass_done)
@@ -236,5 +259,11 @@ bind fx_hj_partition fx_hj_partition_checker #(
     .placed_position    (placed_3_q.position),
     .placed_next        (placed_3_q.next),
     .placed_drop        (placed_3_q.drop),
-    .placed_valid       (placed_valid_3_q)
+    .placed_valid       (placed_valid_3_q),
+    .placed_partition   (placed_3_q.partition),
+    .placed_valid_4     (placed_valid_4_q),
+    .in_valid_2         (in_valid_2_q),
+    .in_partition_2     (in_2_q.partition),
+    .forward_stage3     (forward_stage3_2_q),
+    .forward_stage4     (forward_stage4_2_q)
 );
