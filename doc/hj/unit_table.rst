@@ -225,12 +225,20 @@ Each stage has at most one of these in its longest path: a RAM output
 through the wrapper's row select, a 3:1 row mux and 14-bit increment (build
 read stage), eight 16-bit compares (tag stage), a 64-bit compare (key
 stage), or the valid and ready chain of seven stages into the RAM enables.
-The longest path we expect is the link RAM output through the line address
-mux into the 160 slot-bank macros. ``out_table_full`` and
-``out_table_record_ready`` reach ``table_out_record_valid`` and the RAM
-enables through logic, so the output unit should drive both from flops and
-never make them depend on the record valid. Synthesis has not been run on
-this unit yet.
+``out_table_full`` and ``out_table_record_ready`` reach
+``table_out_record_valid`` and the RAM enables through logic, so the output
+unit should drive both from flops and never make them depend on the record
+valid.
+
+We expected the longest path to be the link RAM output through the line
+address mux into the 160 slot-bank macros. In synthesis of the whole block
+(``make hj-synth``) every path of the unit, those into its 204 macros
+included, meets the clock with at least 405 ps of slack, and the worst one
+runs from the front end's job state into the skip counter of the record
+stage. The slot-bank address and enables are not duplicated, because
+synthesis builds their buffer trees and they are not near the limit. The
+table's idle output feeds the front end's job register enables, and that
+path is the closest to the clock in the layout estimate of the same run.
 
 Assertions
 ----------
