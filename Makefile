@@ -284,7 +284,7 @@ hj-synth:
 	@$(call synth_timing_check,$(BUILD)/hj/synth/fx_hj_top)
 
 # Planted faults of the hash-join units whose own tests pass
-HJ_MUTANT_UNITS ?=
+HJ_MUTANT_UNITS ?= hj_table hj_partition hj_frontend hj_stream hj_hash hj_output
 HJ_MUTANT_TABLE := dv/hj/mutants.tsv
 
 .PHONY: hj-mutants
