@@ -37,6 +37,7 @@ rtl/fx_memory_sum.sv
 rtl/fx_memory_read.sv
 rtl/fx_memory_wbuf.sv
 rtl/fx_memory_write.sv
+rtl/fx_memory_inval.sv
 rtl/fx_memory_limbo.sv
 rtl/fx_memory_stack.sv
 rtl/fx_memory_alloc.sv

@@ -4,7 +4,9 @@
 // fx_memory_write, and every node write, from the cache or a set operation,
 // passes the four-node buffer in fx_memory_wbuf, which also serves misses on
 // nodes still in it. Freed ids wait in fx_memory_limbo, move to the free stack
-// in fx_memory_stack, and fx_memory_alloc hands them to both engines.
+// in fx_memory_stack, and fx_memory_alloc hands them to both engines. Limbo and
+// the set engine's node writes both invalidate cache lines through
+// fx_memory_inval.
 module fx_memory
   import fx_pkg::*;
 (
@@ -147,6 +149,17 @@ module fx_memory
   logic write_wbuf_done_valid;
   logic [EntryWidth-1:0] write_wbuf_done_entry;
 
+  // Invalidations
+  logic wbuf_inval_push_valid;
+  logic [NodeIdWidth-1:0] wbuf_inval_push_id;
+  logic inval_wbuf_room;
+  logic inval_wbuf_wb_match;
+  logic inval_scan_pending;
+  logic wbuf_scan_idle;
+  logic limbo_inval_valid;
+  logic [NodeIdWidth-1:0] limbo_inval_id;
+  logic inval_limbo_ready;
+
   // Limbo and free stack
   logic [NodeIdWidth-1:0] limbo_wbuf_id;
   logic wbuf_limbo_pending;
@@ -248,7 +261,11 @@ module fx_memory
       .scan_mem_node_valid    (scan_mem_node_valid),
       .scan_mem_node          (scan_mem_node),
       .mem_scan_node_ready    (mem_scan_node_ready),
-      .mem_scan_node_idle     (mem_scan_node_idle),
+      .wbuf_scan_idle         (wbuf_scan_idle),
+      .wbuf_inval_push_valid  (wbuf_inval_push_valid),
+      .wbuf_inval_push_id     (wbuf_inval_push_id),
+      .inval_wbuf_room        (inval_wbuf_room),
+      .inval_wbuf_wb_match    (inval_wbuf_wb_match),
       .miss_id                (cache_mem_miss.id),
       .wbuf_read_match_valid  (wbuf_read_match_valid),
       .wbuf_read_match_entry  (wbuf_read_match_entry),
@@ -376,9 +393,9 @@ module fx_memory
       .mem_upd_limbo_reserve_ok     (mem_upd_limbo_reserve_ok),
       .upd_mem_limbo_unreserve_valid(upd_mem_limbo_unreserve_valid),
       .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
-      .mem_cache_inval_valid        (mem_cache_inval_valid),
-      .mem_cache_inval_id           (mem_cache_inval_id),
-      .cache_mem_inval_ready        (cache_mem_inval_ready),
+      .limbo_inval_valid            (limbo_inval_valid),
+      .limbo_inval_id               (limbo_inval_id),
+      .inval_limbo_ready            (inval_limbo_ready),
       .limbo_wbuf_id                (limbo_wbuf_id),
       .wbuf_limbo_pending           (wbuf_limbo_pending),
       .cache_mem_wb_valid           (cache_mem_wb_valid),
@@ -389,6 +406,23 @@ module fx_memory
       .stack_limbo_push_ready       (stack_limbo_push_ready),
       .limbo_count                  (limbo_count),
       .limbo_empty                  (limbo_empty)
+  );
+
+  fx_memory_inval u_inval (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .wbuf_inval_push_valid(wbuf_inval_push_valid),
+      .wbuf_inval_push_id   (wbuf_inval_push_id),
+      .inval_wbuf_room      (inval_wbuf_room),
+      .cache_mem_wb_id      (cache_mem_wb.id),
+      .inval_wbuf_wb_match  (inval_wbuf_wb_match),
+      .inval_scan_pending   (inval_scan_pending),
+      .limbo_inval_valid    (limbo_inval_valid),
+      .limbo_inval_id       (limbo_inval_id),
+      .inval_limbo_ready    (inval_limbo_ready),
+      .mem_cache_inval_valid(mem_cache_inval_valid),
+      .mem_cache_inval_id   (mem_cache_inval_id),
+      .cache_mem_inval_ready(cache_mem_inval_ready)
   );
 
   fx_memory_stack u_stack (
@@ -433,7 +467,12 @@ module fx_memory
 
   assign mem_upd_pool_quiet = alloc_reserve_none && limbo_empty;
 
+  // A set-engine node counts as answered once its write response is in and
+  // its cache line has been invalidated, and only then may its tree be published
+  assign mem_scan_node_idle = wbuf_scan_idle && !inval_scan_pending;
+
   // The buffer counts as busy while it holds any node
-  assign mem_fe_idle = read_idle && write_idle && wbuf_idle && (wbuf_occupancy == '0) && stack_idle;
+  assign mem_fe_idle = read_idle && write_idle && wbuf_idle && (wbuf_occupancy == '0) && stack_idle &&
+      !inval_scan_pending;
 
 endmodule

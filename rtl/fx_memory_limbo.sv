@@ -29,10 +29,10 @@ module fx_memory_limbo
     output logic                      mem_upd_limbo_reserve_ok,
     input  logic                      upd_mem_limbo_unreserve_valid,
     input  logic [OccupancyWidth-1:0] upd_mem_limbo_unreserve_count,
-    // Line invalidation in the cache
-    output logic                      mem_cache_inval_valid,
-    output logic [   NodeIdWidth-1:0] mem_cache_inval_id,
-    input  logic                      cache_mem_inval_ready,
+    // Line invalidation in the cache, through the shared request port
+    output logic                      limbo_inval_valid,
+    output logic [   NodeIdWidth-1:0] limbo_inval_id,
+    input  logic                      inval_limbo_ready,
     // Pending write-backs of the id being released
     output logic [   NodeIdWidth-1:0] limbo_wbuf_id,
     input  logic                      wbuf_limbo_pending,
@@ -167,7 +167,7 @@ module fx_memory_limbo
     end
   end
 
-  assign inval_take = inval_valid_q && cache_mem_inval_ready;
+  assign inval_take = inval_valid_q && inval_limbo_ready;
   assign inval_load = inval_any && (!inval_valid_q || inval_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,8 +185,8 @@ module fx_memory_limbo
     end
   end
 
-  assign mem_cache_inval_valid = inval_valid_q;
-  assign mem_cache_inval_id = inval_id_q;
+  assign limbo_inval_valid = inval_valid_q;
+  assign limbo_inval_id = inval_id_q;
 
   // Release candidates, checked against the write-back buffer one cycle later
   always_comb begin

@@ -4,7 +4,8 @@
 // last row, and is then queued for its AXI write in arrival order. A node
 // write waits for the write response of any older entry with the same id, and
 // the newest entry of an id serves cache misses until its own response
-// arrives.
+// arrives. A set-engine node also queues its id for a cache invalidation, and
+// a write-back of a queued id is taken and dropped.
 module fx_memory_wbuf
   import fx_pkg::*;
 #(
@@ -25,7 +26,12 @@ module fx_memory_wbuf
     input  logic                               scan_mem_node_valid,
     input  fx_writeback_t                      scan_mem_node,
     output logic                               mem_scan_node_ready,
-    output logic                               mem_scan_node_idle,
+    output logic                               wbuf_scan_idle,
+    // Invalidations of set-engine ids
+    output logic                               wbuf_inval_push_valid,
+    output logic          [   NodeIdWidth-1:0] wbuf_inval_push_id,
+    input  logic                               inval_wbuf_room,
+    input  logic                               inval_wbuf_wb_match,
     // Match of an incoming miss
     input  logic          [   NodeIdWidth-1:0] miss_id,
     output logic                               wbuf_read_match_valid,
@@ -80,6 +86,10 @@ module fx_memory_wbuf
   logic wb_take;
   fx_writeback_t wb_in;
   logic prefer_scan_q;
+  logic cache_wanted;
+  logic cache_copied;
+  logic scan_wanted;
+  logic wb_drop_q;
 
   // Copy from the port
   logic copy_busy_q;
@@ -134,13 +144,17 @@ module fx_memory_wbuf
   end
 
   // Cache and scan engine alternate when both wait. The copy picks a port and
-  // an entry, and the handshake comes once every row is in the RAM.
-  assign copy_start = !copy_busy_q && alloc_any && (cache_mem_wb_valid || scan_mem_node_valid);
-  assign copy_start_scan = scan_mem_node_valid && (!cache_mem_wb_valid || prefer_scan_q);
-  assign mem_cache_wb_ready = copy_busy_q && copy_filled_q && !copy_scan_q;
+  // an entry, and the handshake comes once every row is in the RAM. A set-engine
+  // node needs room in the invalidation queue, which only its own take fills.
+  assign cache_wanted = cache_mem_wb_valid && !inval_wbuf_wb_match && !wb_drop_q;
+  assign scan_wanted = scan_mem_node_valid && inval_wbuf_room;
+  assign copy_start = !copy_busy_q && alloc_any && (cache_wanted || scan_wanted);
+  assign copy_start_scan = scan_wanted && (!cache_wanted || prefer_scan_q);
+  assign cache_copied = copy_busy_q && copy_filled_q && !copy_scan_q;
+  assign mem_cache_wb_ready = cache_copied || wb_drop_q;
   assign mem_scan_node_ready = copy_busy_q && copy_filled_q && copy_scan_q;
   assign take_scan = scan_mem_node_valid && mem_scan_node_ready;
-  assign wb_take = (cache_mem_wb_valid && mem_cache_wb_ready) || take_scan;
+  assign wb_take = (cache_mem_wb_valid && cache_copied) || take_scan;
   assign wb_in = copy_scan_q ? scan_mem_node : cache_mem_wb;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,6 +164,21 @@ module fx_memory_wbuf
       prefer_scan_q <= !take_scan;
     end
   end
+
+  // A cached copy of an id that the set engine has written is dead, so its
+  // write-back is answered a cycle later and never reaches memory. The id
+  // stays queued until the cache has dropped the line, and the cache holds
+  // that invalidation back while this write-back is pending.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_drop_q <= 1'b0;
+    end else begin
+      wb_drop_q <= cache_mem_wb_valid && inval_wbuf_wb_match && !wb_drop_q;
+    end
+  end
+
+  assign wbuf_inval_push_valid = take_scan;
+  assign wbuf_inval_push_id = scan_mem_node.id;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_compare
     assign entry_same_wb[entry] = entry_valid_q[entry] && (entry_id_q[entry] == wb_in.id);
@@ -441,7 +470,7 @@ module fx_memory_wbuf
     end
   end
 
-  assign mem_scan_node_idle = ((entry_valid_q & entry_scan_q & ~entry_done_q) == '0);
+  assign wbuf_scan_idle = ((entry_valid_q & entry_scan_q & ~entry_done_q) == '0);
 
   assign wbuf_idle = (entry_valid_q == '0) && !copy_busy_q && (issue_count == '0) &&
       !forward_busy_q;

@@ -82,7 +82,10 @@ module fx_memory_checker
     input logic                                alloc_resync,
     input logic             [ NodeIdWidth-1:0] alloc_upd_grant,
     input logic             [ NodeIdWidth-1:0] alloc_scan_grant,
-    input logic             [ NodeIdWidth-1:0] alloc_scan_return
+    input logic             [ NodeIdWidth-1:0] alloc_scan_return,
+    input logic             [             2:0] inval_queue_count,
+    input logic                                inval_limbo_ready,
+    input logic                                wbuf_wb_drop
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -451,12 +454,80 @@ module fx_memory_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_mem_unreserve_valid |-> scan_mem_unreserve_count <= scan_reserved);
 
+  // Every id the set engine writes is invalidated in the cache before its
+  // write counts as answered, and no cached copy of it is written back meanwhile
+  int unsigned scan_stale[int unsigned];
+  int unsigned scan_stale_count;
+  logic scan_inval_take;
+  logic wb_take;
+  logic wb_id_stale;
+  logic wb_stale_seen_q;
+
+  assign scan_inval_take = mem_cache_inval_valid && cache_mem_inval_ready && !inval_limbo_ready;
+  assign wb_take = cache_mem_wb_valid && mem_cache_wb_ready;
+
+  always_comb begin
+    wb_id_stale = scan_stale.exists(cache_mem_wb.id);
+  end
+
+  // A write-back that waited on the port while its id was stale is dead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_stale_seen_q <= 1'b0;
+    end else if (wb_take) begin
+      wb_stale_seen_q <= 1'b0;
+    end else if (cache_mem_wb_valid && wb_id_stale) begin
+      wb_stale_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_stale.delete();
+      scan_stale_count <= 0;
+    end else begin
+      if (scan_inval_take) begin
+        if (scan_stale.exists(mem_cache_inval_id)) begin
+          if (scan_stale[mem_cache_inval_id] == 1) scan_stale.delete(mem_cache_inval_id);
+          else scan_stale[mem_cache_inval_id]--;
+        end
+      end
+      if (scan_node_take) begin
+        if (scan_stale.exists(scan_mem_node.id)) scan_stale[scan_mem_node.id]++;
+        else scan_stale[scan_mem_node.id] = 1;
+      end
+      scan_stale_count <= scan_stale_count + 32'(scan_node_take) - 32'(scan_inval_take);
+    end
+  end
+
+  assert_scan_inval_known :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_inval_take |-> scan_stale.exists(
+      mem_cache_inval_id
+  ));
+  assert_scan_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_stale_count == 32'(inval_queue_count));
+  assert_scan_idle_invalidated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_scan_node_idle |-> scan_stale_count == 0);
+  assert_scan_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_node_take |-> inval_queue_count < 3'd4);
+  assert_stale_wb_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_take |-> wbuf_wb_drop == (wb_stale_seen_q || wb_id_stale));
+  assert_drop_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_wb_drop |-> wb_take);
+  assert_drop_no_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbuf_wb_drop && !scan_node_take |=> wbuf_occupancy <= $past(
+      wbuf_occupancy
+  ));
+
   // Buffer and allocator bounds
   assert_wbuf_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_occupancy <= 3'd4);
   assert_wb_ready_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wbuf_occupancy == 3'd4 |-> !mem_cache_wb_ready);
+      wbuf_occupancy == 3'd4 |-> !mem_cache_wb_ready || wbuf_wb_drop);
   assert_available :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_fe_alloc_status.available <= NodeIdWidth'(MaxPoolSize));
@@ -548,5 +619,8 @@ bind fx_memory fx_memory_checker u_checker (
     .alloc_resync                 (u_alloc.resync_q),
     .alloc_upd_grant              (u_alloc.upd_grant_q),
     .alloc_scan_grant             (u_alloc.scan_grant_q),
-    .alloc_scan_return            (u_alloc.scan_return_q)
+    .alloc_scan_return            (u_alloc.scan_return_q),
+    .inval_queue_count            (u_inval.count_q),
+    .inval_limbo_ready            (inval_limbo_ready),
+    .wbuf_wb_drop                 (u_wbuf.wb_drop_q)
 );

@@ -400,6 +400,14 @@ package fx_memory_tb_pkg;
     longint unsigned scan_open_start[$];
     longint scan_open_end[$];
     int unsigned scan_open_node[$];
+    longint scan_open_answer[$];
+    longint scan_open_inval[$];
+
+    // Ids of set-engine writes whose cache invalidation has not been accepted
+    int unsigned scan_stale[int unsigned];
+    int unsigned scan_invals;
+    int unsigned stale_drops;
+    bit wb_stale_seen;
 
     function new(virtual fx_memory_if vif, memory_model memory);
       this.vif = vif;
@@ -439,6 +447,10 @@ package fx_memory_tb_pkg;
       scan_open_start.delete();
       scan_open_end.delete();
       scan_open_node.delete();
+      scan_open_answer.delete();
+      scan_open_inval.delete();
+      scan_stale.delete();
+      wb_stale_seen = 0;
       from_scan.delete();
       scan_next_id = -1;
       vif.cache_mem_miss_valid = 0;
@@ -451,7 +463,8 @@ package fx_memory_tb_pkg;
       slot_read[slot] = 1;
     endfunction
 
-    // A scan write is open from the cycle after its handshake to the cycle after its response
+    // A scan write is open from the cycle after its handshake to the cycle after
+    // both its response and the invalidation of its id
     function bit scan_open_now();
       foreach (scan_open_start[index]) begin
         if (scan_open_start[index] < steps &&
@@ -470,6 +483,30 @@ package fx_memory_tb_pkg;
       else memory.wb_pending[node] = 1;
     endfunction
 
+    function void scan_close(int unsigned index);
+      if (scan_open_answer[index] >= 0 && scan_open_inval[index] >= 0) begin
+        scan_open_end[index] = (scan_open_answer[index] > scan_open_inval[index]) ?
+            scan_open_answer[index] : scan_open_inval[index];
+      end
+    endfunction
+
+    // Accepted invalidation of an id that a set-engine write left stale
+    function void scan_invalidated(int unsigned node);
+      if (scan_stale[node] == 1) scan_stale.delete(node);
+      else scan_stale[node]--;
+      foreach (scan_open_node[index]) begin
+        if (scan_open_node[index] == node && scan_open_inval[index] < 0) begin
+          // The allocation driver steps after this one has counted the cycle,
+          // and idle may rise in the cycle after the handshake, one cycle
+          // sooner than after a write response
+          scan_open_inval[index] = longint'(steps) - 2;
+          scan_close(index);
+          break;
+        end
+      end
+      scan_invals++;
+    endfunction
+
     // Node writes land in acceptance order per id
     function void node_responses();
       while (memory.node_b_node.size() != 0) begin
@@ -486,8 +523,9 @@ package fx_memory_tb_pkg;
           if (scan) begin
             bit found = 0;
             foreach (scan_open_node[index]) begin
-              if (scan_open_node[index] == node && scan_open_end[index] < 0) begin
-                scan_open_end[index] = longint'(steps);
+              if (scan_open_node[index] == node && scan_open_answer[index] < 0) begin
+                scan_open_answer[index] = longint'(steps);
+                scan_close(index);
                 found = 1;
                 break;
               end
@@ -507,6 +545,7 @@ package fx_memory_tb_pkg;
       fx_miss_t miss;
       int unsigned node;
       int unsigned slot;
+      int unsigned drops_before;
 
       // Idle of the scan node port against the open scan writes
       if (vif.mem_scan_node_idle != !scan_open_now()) begin
@@ -519,6 +558,8 @@ package fx_memory_tb_pkg;
           scan_open_start.delete(index);
           scan_open_end.delete(index);
           scan_open_node.delete(index);
+          scan_open_answer.delete(index);
+          scan_open_inval.delete(index);
         end
       end
       node_responses();
@@ -539,17 +580,26 @@ package fx_memory_tb_pkg;
         vif.cache_mem_miss_valid <= 0;
       end
 
-      // Accepted write-back
+      // Accepted write-back. One that waited on the port in any cycle in which
+      // its id was left stale by a set-engine write is dead and must not
+      // reach memory.
+      drops_before = stale_drops;
+      if (vif.cache_mem_wb_valid && scan_stale.exists(vif.cache_mem_wb.id)) wb_stale_seen = 1;
       if (vif.cache_mem_wb_valid && vif.mem_cache_wb_ready) begin
-        accept_write(vif.cache_mem_wb.id, vif.cache_mem_wb.node, 0);
-        from_scan.delete(vif.cache_mem_wb.id);
+        if (wb_stale_seen) begin
+          stale_drops++;
+        end else begin
+          accept_write(vif.cache_mem_wb.id, vif.cache_mem_wb.node, 0);
+          from_scan.delete(vif.cache_mem_wb.id);
+        end
+        wb_stale_seen = 0;
         writebacks++;
         vif.cache_mem_wb_valid <= 0;
       end
 
       // Accepted node of a set operation
       if (vif.scan_mem_node_valid && vif.mem_scan_node_ready) begin
-        if (vif.cache_mem_wb_valid && vif.mem_cache_wb_ready) begin
+        if (vif.cache_mem_wb_valid && vif.mem_cache_wb_ready && stale_drops == drops_before) begin
           tb_log::fail("write-back and scan node taken in one cycle");
         end
         accept_write(vif.scan_mem_node.id, vif.scan_mem_node.node, 1);
@@ -557,6 +607,10 @@ package fx_memory_tb_pkg;
         scan_open_start.push_back(steps);
         scan_open_end.push_back(-1);
         scan_open_node.push_back(vif.scan_mem_node.id);
+        scan_open_answer.push_back(-1);
+        scan_open_inval.push_back(-1);
+        if (scan_stale.exists(vif.scan_mem_node.id)) scan_stale[vif.scan_mem_node.id]++;
+        else scan_stale[vif.scan_mem_node.id] = 1;
         scan_writes++;
         scan_next_id = -1;
         vif.scan_mem_node_valid <= 0;
@@ -1227,10 +1281,13 @@ package fx_memory_tb_pkg;
       if (bump >= pool_size && stack.size() == 0 && limbo_mask.size() == 0) exhausted_cycles++;
       if (limbo_room() == 0) limbo_full_cycles++;
 
-      // Invalidation only of a limbo id whose readers are gone
+      // Invalidation of an id that a set-engine write left stale, or else only
+      // of a limbo id whose readers are gone
       if (vif.mem_cache_inval_valid) begin
         id = vif.mem_cache_inval_id;
-        if (!limbo_mask.exists(id) || limbo_clean[id]) begin
+        if (writer != null && writer.scan_stale.exists(id)) begin
+          if (vif.cache_mem_inval_ready) writer.scan_invalidated(id);
+        end else if (!limbo_mask.exists(id) || limbo_clean[id]) begin
           tb_log::fail($sformatf("invalidation of id %0d, which is not waiting in limbo", id));
         end else if (limbo_mask[id] != 0) begin
           tb_log::fail($sformatf("invalidation of id %0d while contexts %h may hold it", id,

@@ -665,6 +665,8 @@ module tb_fx_memory;
     $display("scan beats %0d (%0d partial), done %0d (error %0d), scan node writes %0d (forwarded %0d)",
              scan.beats, scan.partial_beats, scan.done, scan.errors, cache.scan_writes,
              cache.scan_forwarded);
+    $display("scan node invalidations %0d, stale write-backs dropped %0d", cache.scan_invals,
+             cache.stale_drops);
     $display("scan reserves %0d ok %0d refused (%0d for the update share, %0d with both ok), scan allocations %0d",
              alloc.scan_reserves_ok, alloc.scan_reserves_refused, alloc.scan_refused_for_update,
              alloc.both_reserves_ok, alloc.scan_allocs);
@@ -673,6 +675,7 @@ module tb_fx_memory;
     if (scan.beats < MinScanBeats || scan.done + scan.lost != scan.beats || scan.partial_beats == 0 ||
         scan.errors == 0 || memory.scan_write_errors != scan.errors ||
         cache.scan_writes < MinScanWrites || cache.scan_forwarded == 0 ||
+        cache.scan_invals == 0 || cache.stale_drops == 0 ||
         alloc.scan_refused_for_update == 0 || alloc.both_reserves_ok == 0 ||
         alloc.scan_allocs == 0 || alloc.both_alloc_cycles == 0 || alloc.quiet_cycles == 0 ||
         alloc.quiet_cycles == alloc.quiet_checks) begin
