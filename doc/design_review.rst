@@ -342,5 +342,8 @@ handed in against the rules are marked as such.
        allocates for its output. The cache keeps the input's copy, and
        lookups of the output complete MEM_ERROR.
      - wrong result (rules broken)
-     - None yet, listed as a known issue.
-     - ``set_fault_halt``, listed as failing
+     - The memory unit invalidates the cache line of every id that the set
+       engine writes and counts the write as answered only after that, so
+       the publish follows it. A write-back of such an id that is still
+       pending is dropped.
+     - ``set_fault_halt``

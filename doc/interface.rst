@@ -839,6 +839,10 @@ rules forbid, can fail a check in the second pass alone, because the second
 pass may allocate that node and write it as part of the output. Such a
 failure is handled as a read error in the second pass (see `Set
 operations`_), so it can halt the engine, and ``STATUS.TREE_FAULT`` is set.
+The second pass may also read the copy there and pass its check. Either way,
+once a set operation completes OK every command on its output reads the nodes
+it wrote, and no node that the engine read or changed at one of those ids
+before is read or written back afterwards.
 The checks make every SCAN and set operation end. Fences strictly increase
 along the right links that pass, so no leaf is reached twice.
 

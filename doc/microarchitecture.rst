@@ -223,7 +223,8 @@ so every port with a valid request is served within 36 cycles.
      - ``fx_writeback_t``
      - A node of a set operation's output, written through the write-back
        buffer. ``mem_scan_node_idle`` is high when none of these waits for
-       its write response, and falls within one cycle of a handshake.
+       its write response or for the invalidation of its id in the node
+       cache, and falls within one cycle of a handshake.
    * - ``scan_mem_reserve_valid``, ``scan_mem_unreserve_valid``,
        ``scan_mem_alloc_valid``
      - count, id

@@ -7,7 +7,7 @@ entries, scan output and nodes, and hands out node ids to the update and scan
 engines. Freed ids wait in a limbo
 until no reader can still hold them and then return to a free stack, whose
 lower part lives in the free-list region in memory. The unit is split into
-six parts, each in its own file, with three small helpers.
+seven parts, each in its own file, with three small helpers.
 
 .. list-table::
    :header-rows: 1
@@ -27,6 +27,9 @@ six parts, each in its own file, with three small helpers.
    * - ``fx_memory_limbo``
      - Freed ids, their context masks, line invalidation and limbo
        reservations
+   * - ``fx_memory_inval``
+     - Invalidation queue of ids the set engine writes, and the cache's
+       invalidation port shared with limbo
    * - ``fx_memory_stack``
      - Free stack, spills to and refills from the free-list region, flush
    * - ``fx_memory_skid``
@@ -77,6 +80,8 @@ These ports come on top of those in the microarchitecture document.
      - node id
      - The cache drops the node's line, dirty or not, at the handshake. Any
        write-back of the line must be on ``cache_mem_wb`` or taken by then.
+       Requests come from limbo and from the set engine's node writes (see
+       `Invalidation of set-engine nodes`_).
 
 Reads
 -----
@@ -177,10 +182,13 @@ cycle after its response, but not while the miss stage or the forward engine
 still points at it.
 
 ``mem_scan_node_idle`` is low while any valid entry has scan set and done
-clear. An entry is valid in the cycle after its handshake, so idle falls one
-cycle after it, and it rises two cycles after the write response (one for the
-response register and one for the done flag). The scan engine uses it to
-publish an output tree only once every node of the tree is in memory.
+clear, or while an id waits in the invalidation queue (see below). An entry is
+valid in the cycle after its handshake, so idle falls one cycle after it. It
+rises two cycles after the last write response (one for the response register
+and one for the done flag) or one cycle after the last invalidation handshake,
+whichever is later. The scan engine uses it to publish an output tree only
+once every node of the tree is in memory and no cache line holds an older
+copy of any of them.
 
 Two entries can hold the same node (for example a node written back, missed,
 changed and written back again). Writes on different IDs may complete in any
@@ -188,6 +196,45 @@ order, so we let a node write issue only after every older entry of the same
 id has its response. Node writes issue in arrival order, so the later write of
 a node can hold up the writes behind it for one round trip. This is rare and
 keeps the order simple.
+
+Invalidation of set-engine nodes
+--------------------------------
+
+The set engine writes its output nodes straight to ``scan_mem_node``, around
+the cache. An id it allocates can still have a line in the cache, for example
+when a tree handed in against the rules links to a node of no tree that a
+lookup has read, and lookups of the output would then read that old copy. So
+every set-engine node that the buffer takes also puts its id into a
+four-entry invalidation queue in ``fx_memory_inval``, and the queue asks the
+cache to drop the line. The handshake of the node waits while the queue is
+full, which only the set engine's own nodes can fill.
+
+The queue and limbo share the cache's invalidation port. When both wait they
+take turns, and a request keeps the port from its first cycle until the
+cache's ready, because the cache registers the id in that first cycle. The
+ready goes back to the owner only.
+
+The rule that makes this safe is that a set-engine node counts as answered
+only once it has its write response and its id has left the queue, which is
+what ``mem_scan_node_idle`` reports. The scan engine publishes the output
+tree after idle, and the tree-writer hazard keeps every other command off the
+output until the publish, so no lookup can read a line of one of its ids that
+is older than the node. A
+lookup that misses after the invalidation is served from the buffer or from
+memory, both of which hold the new node.
+
+The invalidation drops a dirty line without writing it back, but the cache
+may already have evicted that line and put it on ``cache_mem_wb``. Such a
+write-back is older than the set engine's node and must never land after it.
+A write-back whose id is in the queue is therefore not copied. It is answered
+in the next cycle from a flop (``wb_drop_q``) and thrown away, so a
+write-back is dropped if and only if it waited on the port in a cycle in which
+its id was queued. The cache holds an invalidation back while a write-back of
+the same id is pending, so the id stays queued until the drop, but the port
+rule above allows the two to meet in one cycle and the drop covers that case
+as well. On well-formed trees no line of an id is dirty when the set engine
+allocates it, so drops happen only on trees handed in against the rules and
+in the unit testbench.
 
 Writes
 ------
@@ -413,8 +460,9 @@ Idle and reset
 --------------
 
 ``mem_fe_idle`` is high when no miss, fetch, completion or write-back is
-queued inside the unit, no AXI transaction is open, the buffer is empty, the
-stack wants no spill or refill and no flush runs. Limbo may still hold ids.
+queued inside the unit, no AXI transaction is open, the buffer and the
+invalidation queue are empty, the stack wants no spill or refill and no flush
+runs. Limbo may still hold ids.
 It is built from flops only. The unit counts open reads and writes in
 seven-bit counters. The front end holds at most 32 descriptors, the cache has
 32 slots, the buffer four nodes, 16 scan beats, one refill and seven spills
@@ -459,6 +507,11 @@ the stack slots a cycle after the request instead of being registered. Limbo
 keeps 26 bits of each id, because ``POOL_SIZE`` is at most 2^26, and the
 checker asserts that every freed id is below 2^26.
 
+The invalidation queue (four node ids, three counters and a few flags) was
+added after these runs, and neither synthesis has been run again since. Its
+outputs to the cache are a two-way select after flops, and the write-back
+drop answers the cache from a flop.
+
 Verification
 ------------
 
@@ -483,6 +536,14 @@ side it checks held and stable scan beats and nodes, ``mem_scan_node_idle``
 low in the cycle after a node handshake, every scan done matched by an open
 beat and at most 16 open, no cycle in which both engines take an id, and no
 scan allocation or unreserve beyond the scan engine's reservations.
+
+For the set engine's invalidations the checker keeps its own count of every
+id taken on ``scan_mem_node`` and not yet invalidated. It checks that every
+invalidation that limbo did not ask for is of such an id, that its count
+equals the queue's occupancy, that ``mem_scan_node_idle`` is never high while
+the count is not zero, that a node is taken only with room in the queue, and
+that a write-back is dropped exactly when it waited on the port while its id
+was in the count.
 
 The unit testbench drives the cache and front end ports with random traffic
 against an AXI4 memory model with 60 to 80 cycles of read latency, random
@@ -515,10 +576,16 @@ in memory merged with the old contents as the strobes say, and the error
 flag must match the model. The cache driver also sends set operation nodes
 on ``scan_mem_node`` for ids that are not free or being freed. Every node
 write on the bus must match the oldest accepted write of its id, from either
-port, so writes that land out of order fail. ``mem_scan_node_idle`` is
-checked in every cycle against the model, in which a scan node is open from
-the cycle after its handshake to the cycle after its write response, and
-misses on scan nodes must be forwarded with the scan node's data.
+port, so writes that land out of order fail. The model takes an invalidation
+of an id with a set-engine write that it has not seen invalidated as that
+write's, and any other invalidation must meet the limbo rule above. The cache
+driver also writes back random images of such ids, which the model expects to
+be dropped, so one that reaches memory fails the order check.
+``mem_scan_node_idle`` is checked in every cycle against the model, in which
+a scan node is open from the cycle after its handshake until the later of the
+cycle after its write response and the cycle of its invalidation handshake.
+Misses on scan nodes must be forwarded with the scan node's data. A run fails
+if no set-engine invalidation or no dropped write-back happened.
 
 The scan engine's allocator ports get the same random mix as the update
 engine's. The model answers a scan reserve from what the update engine's

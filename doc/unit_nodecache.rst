@@ -393,7 +393,9 @@ previous cycle.
 Invalidation
 ------------
 
-The memory unit invalidates a freed node when it leaves limbo.
+The memory unit invalidates a freed node when it leaves limbo, and every node
+that the set engine writes around the cache. The cache treats both the same
+way.
 
 .. list-table::
    :header-rows: 1

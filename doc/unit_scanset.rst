@@ -76,7 +76,8 @@ Ports
      - One output node.
    * - ``mem_scan_node_idle``
      - level
-     - No node write of this port waits for its response.
+     - No node write of this port waits for its response or for the
+       invalidation of its id in the node cache.
    * - ``scan_mem_reserve_valid``, ``mem_scan_reserve_ok``
      - count
      - Reserves the output's exact node count, answered in the same cycle.
@@ -324,6 +325,21 @@ been high for two cycles after the last node handshake, so that an idle level
 taken from registered state in the memory unit cannot hide the last write.
 It then publishes the root and height and completes OK with the key count as
 value and ``changed`` set.
+
+The nodes go around the node cache, so the cache can still hold a line of an
+id that the builder allocated. On well-formed trees that cannot happen, but a
+tree handed in against the rules can link to a node of no tree, which a
+lookup or the first pass may have read into the cache before the builder
+allocates that id. The memory unit therefore invalidates the line of every id
+written on ``scan_mem_node`` and keeps ``mem_scan_node_idle`` low until it
+has, and a dirty copy of such an id is dropped instead of written back over
+the new node. Waiting for idle before the publish is thus what keeps stale
+lines away from lookups of the output, and no lookup can reach the output
+before the publish because of its tree-writer hazard. The second pass of a
+set operation still reads its inputs through the cache, so on such a tree it
+can read either the old copy or the new node, depending on whether the
+invalidation came first (see the interface specification, section Read errors
+in scans and set operations).
 
 Errors
 ------

@@ -77,8 +77,8 @@ netlist sign-off (see `syn/README.rst`), all outside CI.
 This is release 1.0, tagged `v1.0`. Every command and unit of the
 requirements is built and runs at the top level. No known issue corrupts a
 tree or stops the engine while software keeps the interface specification's
-rules. The two known faults that can damage data or return a wrong result
-need a tree that was handed in against those rules. The release misses
+rules. The one known fault that can damage data needs a tree that was
+handed in against those rules. The release misses
 these targets, each listed under Known issues: the 70/30 latency target,
 the node cache's layout (hold at the fast corner), and the equivalence
 proofs of the update engine and the node cache. The tables below are the
@@ -166,11 +166,6 @@ Each item is a line and its reason.
   breaks the hand-in rules it can merge into a dead node, a node of another
   level or a node of another tree (`make top-update_fault_delete`, a known
   failing test). Well-formed trees are not affected.
-- A node that a tree links to but that belongs to no tree, which breaks the
-  hand-in rules, stays in the node cache once read. If a set operation then
-  allocates that id for its output, lookups of the output read the stale
-  copy and complete MEM_ERROR (`make top-set_fault_halt`, a known failing
-  test). Well-formed trees never link to such a node.
 - An update that gives up its second pass on a tree that breaks the hand-in
   rules leaves the subtree counts on its path off by up to 64, as the
   specification states. `make top-update_fault_insert` shows exactly +64.
