@@ -1,0 +1,4 @@
++incdir+dv/hj/tb
+dv/hj/tb/fx_hj_tb_if.sv
+dv/hj/tb/fx_hj_tb_pkg.sv
+dv/hj/tb/tb_fx_hj_top.sv
