@@ -374,22 +374,24 @@ class fx_hj_axi_mem;
       return;
     end
 
-    if (ar_fire) take_read(vif.arid, vif.araddr, vif.arlen);
+    // Responses taken in this cycle count before its requests, and a
+    // completion before the next job's first read
     if (r_fire) begin
       read_beat_sent();
       r_valid = 0;
     end
+    if (b_fire) begin
+      void'(b_q[b_cur.id].pop_front());
+      b_valid = 0;
+    end
     if (aw_fire) take_write(vif.awid, vif.awaddr, vif.awlen);
+    if (ar_fire) take_read(vif.arid, vif.araddr, vif.arlen);
     if (w_fire) begin
       w_data_q.push_back(vif.wdata);
       w_strb_q.push_back(vif.wstrb);
       w_last_q.push_back(vif.wlast);
     end
     drain_writes();
-    if (b_fire) begin
-      void'(b_q[b_cur.id].pop_front());
-      b_valid = 0;
-    end
 
     // Next read beat, from any ID whose head is due
     if (!r_valid) begin
