@@ -198,6 +198,10 @@ class fx_hj_axi_mem;
             fx_hj_report::error($sformatf("%s: first read of job tag 0x%08h with %0d writes of the last job unanswered",
                                           where, job.desc.user_tag, writes_unanswered(0)));
         end
+        // Pass 1 asks for each input beat once, so more before the table means pass 2 began early
+        if (job.desc.opcode == 1 && !job.table_seen && job.beats_asked >= (in.hi - in.lo) / 32)
+          fx_hj_report::error($sformatf("%s: second pass read before the partition table write", where));
+        job.beats_asked += txn.beats;
         if (job.table_seen) begin
           if (job.table_beats_pending != 0)
             fx_hj_report::error($sformatf("%s: second pass read before the partition table's last beat", where));

@@ -22,6 +22,7 @@ class fx_hj_job;
   longint unsigned cpl_aw;
   int unsigned reads;
   int unsigned read_beats;
+  longint unsigned beats_asked;
   int unsigned writes;
   int unsigned write_beats;
   int unsigned table_beats_pending;
