@@ -178,6 +178,15 @@ class fx_hj_env;
     agent.configure(sq, sq_log, cq, cq_log);
   endtask
 
+  function void report_open();
+    foreach (mem.fetched[i])
+      $display("job fetched and not completed: %s (%0d reads, %0d read beats, %0d writes)",
+               fx_hj_desc_string(mem.fetched[i].desc), mem.fetched[i].reads, mem.fetched[i].read_beats,
+               mem.fetched[i].writes);
+    foreach (mem.posted[i]) $display("job posted and not fetched: %s", fx_hj_desc_string(mem.posted[i].desc));
+    $display("memory transactions outstanding: %0d", mem.outstanding());
+  endfunction
+
   task finish();
     int unsigned failures;
     cycles(200);

@@ -70,17 +70,19 @@ module tb_fx_hj_top;
     .irq            (axi.irq)
   );
 
-  // Watchdog, in cycles, which fails the run
+  fx_hj_env env;
+
+  // Watchdog, in cycles, which fails the run and names the jobs still open
   initial begin
     static longint unsigned limit = 3_000_000;
     void'($value$plusargs("MAX_CYCLES=%d", limit));
     wait (axi.cycle >= limit);
+    if (env != null) env.report_open();
     $display("FAILED: watchdog after %0d cycles", limit);
     $fatal(1, "watchdog: %0d cycles without the test finishing", limit);
   end
 
   initial begin
-    fx_hj_env env;
     static string name = "smoke";
     void'($value$plusargs("TEST=%s", name));
     env = new(axi, lite);
