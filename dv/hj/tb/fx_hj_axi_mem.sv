@@ -338,7 +338,10 @@ class fx_hj_axi_mem;
       job.read_beats++;
       job.last_read_beat = vif.cycle;
       if (!r_cur.pass2) job.last_pass1_beat = vif.cycle;
-      if (r_cur.err) job.read_error_seen = 1;
+      if (r_cur.err && !job.read_error_seen) begin
+        job.read_error_seen = 1;
+        job.reads_behind_error = rd_q[0].size() - 1;
+      end
     end
     if (r_cur.sent == r_cur.beats) begin
       if (r_cur.id == 1) begin

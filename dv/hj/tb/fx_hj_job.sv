@@ -28,6 +28,7 @@ class fx_hj_job;
   int unsigned table_beats_pending;
   bit table_seen;
   bit read_error_seen;
+  int unsigned reads_behind_error;
   bit write_error_seen;
 
   // Completion as written

@@ -45,6 +45,11 @@ class fx_hj_test_read_error extends fx_hj_test;
       jobs.push_back(env.job(env.probe_desc(probe, 6000, 1, 16 * 6000)));
       env.run_jobs(jobs);
       env.rules.clear();
+      foreach (jobs[i]) if (jobs[i].read_error_seen) begin
+        $display("job %0d met its read error with %0d reads behind it", jobs[i].serial, jobs[i].reads_behind_error);
+        if (round == 0 && jobs[i].reads_behind_error == 0)
+          fx_hj_report::error($sformatf("job %0d met its read error with no read outstanding behind it", jobs[i].serial));
+      end
     end
   endtask
 endclass
