@@ -310,6 +310,25 @@ class fx_hj_test_small_buffer extends fx_hj_test;
     foreach (caps[i]) for (int k = 0; k < 3; k++) jobs.push_back(env.job(env.probe_desc(probe, 40, k, caps[i])));
     for (int k = 0; k < 3; k++) jobs.push_back(env.job(env.probe_desc(probe, 40, k, 32)));
     env.run_jobs(jobs);
+    worked_example();
+  endtask
+
+  // Build 5 (a), 7 (b), 5 (c) and probe 5 (x), 6 (y), 7 (z) one record at a time
+  task worked_example();
+    bit [63:0] build_keys[$] = '{64'd5, 64'd7, 64'd5};
+    bit [63:0] build_payloads[$] = '{64'haaaa, 64'hbbbb, 64'hcccc};
+    bit [63:0] probe_keys[$] = '{64'd5, 64'd6, 64'd7};
+    bit [63:0] probe_payloads[$] = '{64'h1111, 64'h2222, 64'h3333};
+    fx_hj_job j;
+    fx_hj_desc_t d;
+    env.run_one(env.build_desc(env.relation(build_keys, build_payloads), 3), j);
+    d = env.probe_desc(env.relation(probe_keys, probe_payloads), 3, 0, 32);
+    for (int step = 0; step < 4; step++) begin
+      env.run_one(d, j);
+      if (j.outcome.cpl.status != StatusOutputFull) break;
+      d = env.resume_desc(d, j.outcome.cpl);
+    end
+    if (j.outcome.cpl.status != StatusOk) fx_hj_report::error("the worked example did not finish in three jobs");
   endtask
 endclass
 
