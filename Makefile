@@ -223,7 +223,7 @@ coverage:
 # its own file list, with the common RAM wrappers and reset synchronizer.
 HJ_RTL_LIST := rtl/hj/fx_hj.f
 HJ_TB_LIST := dv/hj/tb/tb.f
-HJ_UNIT_TESTS ?= table partition stream output
+HJ_UNIT_TESTS ?= table partition stream output frontend
 HJ_TOP_TESTS ?= smoke partition_boundaries partition_one partition_empty counts hash_modes \
 	count_mismatch bucket_overflow many_matches small_buffer no_table table_full stale_buckets \
 	read_error write_error output_full reset invalid enable_refused fetch_error cpl_error cq_full \
