@@ -141,6 +141,8 @@ class fx_hj_axi_mem;
   function void take_inflight(ref fx_hj_job lost[$]);
     foreach (fetched[i]) lost.push_back(fetched[i]);
     foreach (completing[i]) lost.push_back(completing[i]);
+    foreach (posted[i]) lost.push_back(posted[i]);
+    foreach (lost[i]) lost[i].lost = 1;
     fetched.delete();
     completing.delete();
     posted.delete();

@@ -130,7 +130,7 @@ class fx_hj_env;
   endtask
 
   task wait_checked(fx_hj_job jobs[$]);
-    foreach (jobs[i]) while (jobs[i].outcome == null) @(posedge axi.clk);
+    foreach (jobs[i]) while (jobs[i].outcome == null && !jobs[i].lost) @(posedge axi.clk);
   endtask
 
   task wait_quiet();
@@ -140,15 +140,22 @@ class fx_hj_env;
   // Reset of the block alone, asserted between clock edges. The memory drops
   // what is outstanding, and jobs cut off leave their outputs undefined.
   task reset_block(int unsigned low_cycles = 6);
+    agent.pause();
+    drv.lock.get();
     @(negedge axi.clk);
     axi.rst_n = 0;
     repeat (low_cycles) @(negedge axi.clk);
+    write_off_lost();
+    axi.rst_n = 1;
+    drv.lock.put();
+  endtask
+
+  function void write_off_lost();
     lost.delete();
     mem.take_inflight(lost);
     foreach (lost[i]) sb.write_off(lost[i]);
     model.reset();
-    axi.rst_n = 1;
-  endtask
+  endfunction
 
   task wait_released();
     while (axi.in_reset) @(posedge axi.clk);

@@ -9,6 +9,7 @@ class fx_hj_job;
   bit [47:0] change_addr[$];
   bit [127:0] change_tuple[$];
   bit changed;
+  bit lost;
 
   // Memory port events, in cycles
   longint unsigned fetch_last_beat;

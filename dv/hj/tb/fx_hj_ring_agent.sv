@@ -17,6 +17,8 @@ class fx_hj_ring_agent;
   longint unsigned serial;
   bit hold_cq;
   bit polling;
+  bit paused;
+  bit writing;
   fx_hj_job seen[$];
 
   function new(fx_hj_axil_driver drv, fx_hj_axi_mem mem, fx_hj_mem_image shadow, virtual fx_hj_axi_if vif);
@@ -55,6 +57,13 @@ class fx_hj_ring_agent;
     sq_head_seen = 0;
     consumed = 0;
     drv.write(fx_hj_regs::Ctrl, 1);
+    paused = 0;
+  endtask
+
+  // No completion pick-up until the next enable, so no CQ_HEAD write meets a reset
+  task pause();
+    paused = 1;
+    while (writing) @(posedge vif.clk);
   endtask
 
   task disable_ring();
@@ -104,10 +113,12 @@ class fx_hj_ring_agent;
       bit [47:0] addr = cq_base + 32 * (consumed % size);
       bit [255:0] entry = mem.image.get_beat(addr);
       bit phase = 1'(((consumed >> cq_log) & 1) ^ 1);
-      if (entry[48] == phase && !hold_cq && vif.rst_n === 1'b1) begin
+      if (entry[48] == phase && !hold_cq && !paused && vif.rst_n === 1'b1) begin
+        writing = 1;
         consumed++;
         mem.cq_released = consumed;
         drv.write(fx_hj_regs::CqHead, 32'(consumed % size));
+        writing = 0;
       end else begin
         repeat (4) @(posedge vif.clk);
       end

@@ -9,7 +9,7 @@ package fx_hj_tb_pkg;
   `include "fx_hj_ring_agent.sv"
   `include "fx_hj_env.sv"
   `include "fx_hj_tests.sv"
-  `include "fx_hj_tests_errors.sv"
   `include "fx_hj_tests_perf.sv"
+  `include "fx_hj_tests_errors.sv"
   `include "fx_hj_test_list.sv"
 endpackage

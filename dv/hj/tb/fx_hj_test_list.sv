@@ -29,6 +29,7 @@ class fx_hj_tests;
       "interrupt": begin fx_hj_test_interrupt t = new(env); test = t; end
       "registers": begin fx_hj_test_registers t = new(env); test = t; end
       "random_mix": begin fx_hj_test_random_mix t = new(env); test = t; end
+      "random_errors": begin fx_hj_test_random_errors t = new(env); test = t; end
       "rate_partition": begin fx_hj_test_rate_partition t = new(env); test = t; end
       "rate_build": begin fx_hj_test_rate_build t = new(env); test = t; end
       "rate_probe": begin fx_hj_test_rate_probe t = new(env); test = t; end

@@ -163,20 +163,17 @@ class fx_hj_test_reset extends fx_hj_test;
     fx_hj_job after[$];
     fx_hj_desc_t d;
     bit [63:0] keys[$];
-    fx_hj_job lost[$];
 
     env.agent.post(jobs);
     while (jobs[0].reads < reads_before) @(posedge env.axi.clk);
     repeat ($urandom_range(30)) @(posedge env.axi.clk);
 
     // Reset, and the next job waiting in the new ring
+    env.agent.pause();
     @(negedge env.axi.clk);
     env.axi.rst_n = 0;
     repeat (5) @(negedge env.axi.clk);
-    lost.delete();
-    env.mem.take_inflight(lost);
-    foreach (lost[i]) env.sb.write_off(lost[i]);
-    env.model.reset();
+    env.write_off_lost();
     access_at_release(sq);
 
     env.agent.sq_base = sq;
@@ -458,5 +455,93 @@ class fx_hj_test_registers extends fx_hj_test;
       end
     end
     env.finish();
+  endtask
+endclass
+
+// Random jobs with read and write errors and resets of the block among them
+class fx_hj_test_random_errors extends fx_hj_test_random_mix;
+  function new(fx_hj_env env);
+    super.new(env);
+  endfunction
+
+  // A 64-byte line that lies wholly inside [lo, hi), or none
+  function bit pick_line(bit [47:0] lo, bit [47:0] hi, output fx_hj_range_t r);
+    bit [47:0] first = (lo + 63) & ~48'h3f;
+    if (hi < first + 64) return 0;
+    r.lo = first + 64 * $urandom_range((hi - first) / 64 - 1);
+    r.hi = r.lo + 64;
+    return 1;
+  endfunction
+
+  function void add_error(ref fx_hj_desc_t d, input bit table_may_change);
+    fx_hj_range_t in = fx_hj_ref_model::input_beats(d);
+    fx_hj_range_t r;
+    if (fx_hj_ref_model::decode_status(d) != StatusOk || d.count < 8) return;
+
+    // Read errors on a PROBE only where the buffer holds every record
+    if ($urandom_range(1) == 0) begin
+      if (d.opcode == 3) begin
+        d.flags = ($urandom_range(1) + 1) << 1;
+        d.skip = 0;
+        d.capacity = 16 * (d.count + 1);
+        d.output_base = env.alloc(d.capacity);
+      end
+      if (pick_line(in.lo, in.hi, r)) env.rules.input_reads.push_back(r);
+      return;
+    end
+
+    if (d.opcode == 1 && pick_line(d.output_base, d.output_base + 16 * d.count, r))
+      env.rules.output_writes.push_back(r);
+    if (d.opcode == 3 && !table_may_change) begin
+      bit [255:0] records[$];
+      int unsigned size;
+      d.skip = 0;
+      env.model.all_records(d, env.sb.shadow, records);
+      size = fx_hj_ref_model::record_bytes(d);
+      d.capacity = size * (records.size() + 1);
+      d.output_base = env.alloc(d.capacity);
+      if (env.model.table_valid && pick_line(d.output_base, d.output_base + size * records.size(), r))
+        env.rules.output_writes.push_back(r);
+    end
+  endfunction
+
+  virtual task body();
+    int unsigned rounds = 30;
+    int unsigned resets = 0;
+    fx_hj_job resumes[$];
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    repeat (800) pool_keys.push_back({$urandom, $urandom});
+    for (int round = 0; round < rounds; round++) begin
+      fx_hj_job jobs[$];
+      bit build_ahead = 0;
+      int unsigned n = $urandom_range(6, 1);
+      if ($urandom_range(3) == 0) env.mem.set_backpressure(100);
+      else env.mem.set_backpressure($urandom_range(95, 40), $urandom_range(40), $urandom_range(80));
+      jobs = resumes;
+      resumes.delete();
+      repeat (n) begin
+        fx_hj_desc_t d = random_desc();
+        if ($urandom_range(2) == 0) add_error(d, build_ahead);
+        if (d.opcode == 2) build_ahead = 1;
+        jobs.push_back(env.job(d));
+      end
+      env.agent.post(jobs);
+      if ($urandom_range(4) == 0) begin
+        env.cycles($urandom_range(3000));
+        env.reset_block($urandom_range(8, 1));
+        env.wait_released();
+        env.setup_rings(2, 2);
+        resets++;
+      end
+      env.wait_checked(jobs);
+      env.rules.clear();
+      foreach (jobs[i]) begin
+        if (jobs[i].lost) continue;
+        if (jobs[i].outcome.cpl.status == StatusOutputFull && $urandom_range(3) != 0)
+          resumes.push_back(env.job(env.resume_desc(jobs[i].desc, jobs[i].outcome.cpl)));
+      end
+    end
+    env.mem.set_backpressure(100);
+    $display("random errors: %0d rounds, %0d resets", rounds, resets);
   endtask
 endclass
