@@ -36,6 +36,7 @@ class fx_hj_ring_agent;
     this.cq_base = cq_base;
     this.cq_log = cq_log < 1 ? 1 : cq_log > 12 ? 12 : cq_log;
     drv.write(fx_hj_regs::Ctrl, 0);
+    wait_idle();
     drv.write(fx_hj_regs::SqBaseLo, sq_base[31:0]);
     drv.write(fx_hj_regs::SqBaseHi, {16'd0, sq_base[47:32]});
     drv.write(fx_hj_regs::SqSize, sq_log);
@@ -43,6 +44,19 @@ class fx_hj_ring_agent;
     drv.write(fx_hj_regs::CqBaseHi, {16'd0, cq_base[47:32]});
     drv.write(fx_hj_regs::CqSize, cq_log);
     enable();
+    drv.expect_reg(fx_hj_regs::Ctrl, 1, 1, "ENABLE after ring set-up");
+  endtask
+
+  // BUSY stays up until the last completion's write response
+  task wait_idle();
+    bit [31:0] status;
+    int unsigned polls = 0;
+    forever begin
+      drv.read(fx_hj_regs::Status, status);
+      if (!(status & fx_hj_regs::Busy)) break;
+      if (++polls > 1000) $fatal(1, "BUSY stayed set for 1,000 polls with ENABLE at 0");
+      repeat (8) @(posedge vif.clk);
+    end
   endtask
 
   // ENABLE from 0 to 1: every pointer back to 0 and the phase to 1

@@ -309,6 +309,7 @@ class fx_hj_test_small_buffer extends fx_hj_test;
     jobs.push_back(env.job(env.build_desc(build, 50)));
     foreach (caps[i]) for (int k = 0; k < 3; k++) jobs.push_back(env.job(env.probe_desc(probe, 40, k, caps[i])));
     for (int k = 0; k < 3; k++) jobs.push_back(env.job(env.probe_desc(probe, 40, k, 32)));
+    for (int k = 0; k < 3; k++) jobs.push_back(env.job(env.probe_desc(probe, 40, k, 4096, 32'hffff_ffff)));
     env.run_jobs(jobs);
     worked_example();
   endtask

@@ -288,6 +288,7 @@ class fx_hj_test_fetch_error extends fx_hj_test;
     // Restart
     env.rules.clear();
     env.agent.disable_ring();
+    env.agent.wait_idle();
     env.agent.enable();
     env.drv.expect_reg(fx_hj_regs::Status, fx_hj_regs::TableValid, '1, "STATUS after restart");
     again.push_back(env.job(jobs[1].desc));
@@ -329,6 +330,7 @@ class fx_hj_test_cpl_error extends fx_hj_test;
     env.rules.clear();
     env.drv.write(fx_hj_regs::IntStatus, 3);
     env.agent.disable_ring();
+    env.agent.wait_idle();
     env.agent.enable();
     third.delete();
     third.push_back(env.job(env.probe_desc(in, 50, 1, 16 * 50)));
@@ -451,6 +453,15 @@ class fx_hj_test_registers extends fx_hj_test;
       for (int i = 0; i < 5; i++) begin
         jobs.delete();
         jobs.push_back(env.job(env.build_desc(in, 8)));
+        env.run_jobs(jobs);
+      end
+
+      // Rings of 4,096, one set as 15 and taken as 12
+      env.setup_rings(15, 12);
+      env.drv.expect_reg(fx_hj_regs::SqHead, 0, '1, "SQ_HEAD of a new ring");
+      for (int i = 0; i < 3; i++) begin
+        jobs.delete();
+        repeat (20) jobs.push_back(env.job(env.probe_desc(in, 8, i, 4096)));
         env.run_jobs(jobs);
       end
     end
