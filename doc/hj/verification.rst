@@ -198,7 +198,9 @@ Tests
        once against the model's full list, and 16-byte INNER and SEMI buffers
      - H4
    * - ``small_buffer``
-     - Capacities 0, 1, 15, 16, 31 and 32 for each join kind
+     - Capacities 0, 1, 15, 16, 31 and 32 for each join kind, a skip past
+       every record, and the specification's worked example resumed one
+       record at a time
      - INVALID, one-record buffers
    * - ``no_table``
      - PROBEs after reset, after a BUILD of 8,193, after a misaligned BUILD
@@ -256,8 +258,8 @@ Tests
      - interrupt
    * - ``registers``
      - ID, reset values, unlisted offsets, ignored base bits, ignored byte
-       strobes, read-only registers, ring indexes kept modulo the ring, and a
-       ring size of 0 acting as 1
+       strobes, read-only registers, ring indexes kept modulo the ring, a
+       ring size of 0 acting as 1, and rings of 4,096 (one set as 15)
      - registers
    * - ``random_mix``
      - 30 rounds of one to eight random jobs each (sizes up to 2,500 tuples,
@@ -327,8 +329,7 @@ the design and their bound checkers, run by ``make hj-top`` and
 ``cpl_error`` and ``enable_refused`` passed on seeds 3 to 6. No test is in the
 known-failing list.
 
-The target runs measured these figures, the same on both seeds because the
-runs have no random timing:
+The target runs measured these figures, the same on both seeds:
 
 .. list-table::
    :header-rows: 1
@@ -386,6 +387,9 @@ below. Each one is a question to settle in the specification.
   counts ``CQ_TAIL - CQ_HEAD`` modulo 2^13. The tests hand entries back in
   order and never write a ``CQ_HEAD`` that would make a full ring look
   empty.
+- ``BUSY`` stays set until the last completion's write response, so
+  software reads ``STATUS`` until ``BUSY`` is 0 before it changes a base or
+  size and sets ENABLE again.
 - After a completion write error the engine fetches nothing more, even a
   descriptor posted afterwards, and the jobs before it are posted one at a
   time so that no fetch is in flight at the error.
