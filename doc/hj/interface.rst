@@ -101,8 +101,8 @@ Byte strobes are ignored, so every write writes the whole register.
    * - 0x08
      - ``STATUS``
      - RO
-     - Bit 0 ``BUSY``: a job has been fetched and its completion is not yet
-       written. Bit 1 ``FETCH_ERROR``: a descriptor fetch failed and the
+     - Bit 0 ``BUSY``: a descriptor has been fetched and the write response
+       of its completion has not yet arrived. Bit 1 ``FETCH_ERROR``: a descriptor fetch failed and the
        ring has stopped. Bit 2 ``CPL_ERROR``: a completion write failed and
        the ring has stopped. Bit 3 ``TABLE_VALID``: a table is built.
        Bit 4 ``ENABLE_REFUSED``: the last write of ``CTRL.ENABLE`` from 0 to
@@ -133,7 +133,8 @@ Byte strobes are ignored, so every write writes the whole register.
      - ``SQ_SIZE``
      - RW
      - Bits 3:0: the ring holds ``2^SQ_SIZE`` descriptors, 1 to 12. Other
-       values are taken as the nearest of 1 and 12.
+       values are taken as the nearest of 1 and 12, and the register reads
+       back as written.
    * - 0x2C
      - ``SQ_TAIL``
      - RW
@@ -198,12 +199,19 @@ Completion ring
 ~~~~~~~~~~~~~~~
 
 The ring is ``2^CQ_SIZE`` entries of 32 bytes at ``CQ_BASE``, and all of
-them can be used: the engine writes an entry only while
-``CQ_TAIL - CQ_HEAD`` is below ``2^CQ_SIZE``, counted modulo ``2^13``. Each
-entry carries a phase bit, 1 on the first pass around the ring after enable,
-0 on the second, and so on, so software finds new entries by their phase.
-``CQ_TAIL`` advances when the entry's write is issued. ``INT_STATUS.COMPLETION``
-is set and ``JOBS_DONE`` counts when its write response arrives.
+them can be used. The engine counts the entries it has written and software
+has not yet returned, and fetches a descriptor only while that count, plus
+one for a job in progress, is below ``2^CQ_SIZE``. Software returns entries
+by writing ``CQ_HEAD``. A write returns every written entry before the new
+head, and a head equal to ``CQ_TAIL`` returns every written entry, even on a
+full ring. Software therefore writes ``CQ_HEAD`` only after it has read the
+entries that the write returns.
+
+Each entry carries a phase bit, 1 on the first pass around the ring after
+enable, 0 on the second, and so on, so software finds new entries by their
+phase. ``CQ_TAIL`` advances when the entry's write is issued.
+``INT_STATUS.COMPLETION`` is set and ``JOBS_DONE`` counts when its write
+response arrives without an error.
 
 Jobs
 ----
@@ -263,7 +271,7 @@ Descriptor
      - Returned in the completion
    * - 8-15
      - ``input_base``
-     - Address of the input relation, 64-byte aligned
+     - Address of the input relation, 16-byte aligned
    * - 16-19
      - ``count``
      - Tuples in the input relation
@@ -361,12 +369,14 @@ Statuses
      - A read or write of the job's data had an error response.
 
 A descriptor is INVALID when its opcode is not 1, 2 or 3, when an address
-that the job uses is not 64-byte aligned or has a bit above 47 set, when a
+that the job uses is not aligned as the descriptor table gives (16 bytes for
+``input_base``, 64 bytes for ``output_base`` and ``table_base``) or has a bit
+above 47 set, when a
 PARTITION has ``bits`` outside 1 to 8 or ``shift + bits`` above 64, or when a
 PROBE has ``JOIN`` equal to 3 or a ``capacity`` below one record of its join
 kind (32 bytes for INNER, 16 for SEMI and ANTI). The checks are made in this
-order of precedence: INVALID, then TABLE_FULL or NO_TABLE. A count of 0 is
-valid for every job.
+order of precedence: INVALID, then TABLE_FULL or NO_TABLE. They are made
+whatever the count, and a count of 0 is valid for every job.
 
 Hash
 ----
@@ -478,12 +488,16 @@ PROBE of keys 5 (x) and 6 (y) and 7 (z) writes (5, a, x), (5, c, x) and
 with ``tuples`` 0 and ``next_records`` 1. The resumed PROBE of all three
 tuples with ``skip`` 1 writes (5, c, x) and ends OUTPUT_FULL with
 ``tuples`` 2 and ``next_records`` 0, because key 6 has no record and so
-finishes at once. The PROBE resumed from key 7 writes (7, b, z) and ends
-OK.
+finishes at once. The PROBE resumed from key 7, at ``input_base + 32``,
+writes (7, b, z) and ends OK.
 
 The table stays valid across PROBE jobs, so one build can serve several
 probe relations. A read or write error ends a PROBE MEM_ERROR and leaves the
-table valid. A read error ends a BUILD MEM_ERROR and leaves no valid table.
+table valid. The contents of the result buffer are then undefined, and no
+byte outside its ``capacity`` bytes is written. Once a PROBE has stopped
+OUTPUT_FULL, an error on a read of its remaining input is ignored, because
+no tuple of that read is used, while a write error on its records still ends
+it MEM_ERROR. A read error ends a BUILD MEM_ERROR and leaves no valid table.
 
 Errors
 ------
@@ -492,8 +506,11 @@ A read error on a descriptor fetch stops the ring. ``STATUS.FETCH_ERROR``
 and ``INT_STATUS.ERROR`` are set, ``SQ_HEAD`` stays at the descriptor that
 failed, and no completion is written for it. A write error on a completion
 entry stops the ring the same way with ``STATUS.CPL_ERROR``, and
-``CQ_TAIL`` has already advanced past the entry. Software restarts the ring
-by writing ``CTRL.ENABLE`` 0 and then 1.
+``CQ_TAIL`` has already advanced past the entry, which sets no
+``INT_STATUS.COMPLETION`` and is not counted in ``JOBS_DONE``. A descriptor
+already fetched when the ring stops, by an error or by a write of
+``ENABLE`` 0, still runs and writes its completion. Software restarts the
+ring by writing ``CTRL.ENABLE`` 0 and then 1.
 
 A read or write error on a job's data ends that job MEM_ERROR once every
 write it issued has its response, as for any job end.

@@ -99,8 +99,9 @@ transaction. The front end ends a job only when every unit is idle.
 Stream unit
 ~~~~~~~~~~~
 
-A command (``fe_stream_cmd``, base and tuple count) is one pass. The stream
-unit reads the 32-byte beats that hold tuples ``base`` to
+A command (``fe_stream_cmd``, base and tuple count) is one pass. The base is
+16-byte aligned, so the first tuple can sit in the high half of its beat.
+The stream unit reads the 32-byte beats that hold the bytes ``base`` to
 ``base + 16 * count - 1`` in INCR bursts of up to 16 beats that never cross a
 4 KiB boundary, with up to four or more bursts outstanding. It reserves FIFO
 space for a whole burst before it issues it, so returning beats are always
