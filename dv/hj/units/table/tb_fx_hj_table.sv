@@ -468,6 +468,8 @@ module tb_fx_hj_table;
     end
   endtask
 
+  localparam int unsigned PairSizes[6] = '{2, 3, 4, 17, 64, 1000};
+
   initial begin
     hj_tuple_t       built       [$];
     hj_tuple_t       probes      [$];
@@ -600,8 +602,20 @@ module tb_fx_hj_table;
     run_build(built, 20, 0, rate);
     random_probes(built, 10);
 
-    // Random rounds
+    // Every build tuple probed back, after BUILDs of even and odd counts, so
+    // the last row of the store is read whichever half the last tuple took
     fields = FIELDS_CRC;
+    foreach (PairSizes[size]) begin
+      built.delete();
+      for (int unsigned i = 0; i < PairSizes[size]; i++) begin
+        built.push_back(make_tuple({$urandom, $urandom} & 64'h7FFF_FFFF_FFFF_FFFF));
+      end
+      run_build(built, 0, 0, rate);
+      run_probe(HJ_JOIN_INNER, built, 0, 64'hFFFF_FFFF, 100, 0, 0, outcome, rate);
+      check(outcome.records == built.size(), "a build tuple not found by its own key");
+    end
+
+    // Random rounds
     for (int round = 0; round < 4; round++) begin
       built.delete();
       for (int unsigned i = 0; i < $urandom_range(3000); i++) begin
