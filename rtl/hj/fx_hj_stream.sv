@@ -2,7 +2,8 @@
 // of up to 16 beats that stay inside a 4 KiB page, with FIFO room reserved
 // for every beat of a burst before it is issued, so returning beats are
 // always taken. The FIFO's RAM output register holds the head beat, and its
-// two tuples leave low half first. An error beat ends the pass: it and every
+// two tuples leave low half first, except that a base with bit 4 set skips
+// the low half of the first beat. An error beat ends the pass: it and every
 // later beat are dropped while the reads still out come back.
 module fx_hj_stream
   import fx_hj_pkg::*;
@@ -49,6 +50,7 @@ module fx_hj_stream
   hj_read_addr_t ar_q;
   logic [LevelWidth-1:0] outstanding_q;
   logic cmd_take;
+  logic cmd_skip_low;
   logic [HjCountWidth-1:0] cmd_beats;
   logic [ReserveWidth-1:0] reserved;
   logic issue;
@@ -58,6 +60,7 @@ module fx_hj_stream
   logic [PageBeatWidth-1:0] page_room;
   logic [BurstLenWidth-1:0] burst_len;
   logic [HjCountWidth-1:0] burst_beats;
+  logic [HjCountWidth-1:0] beats_left_next;
   logic [PageBeatWidth:0] page_beat_next;
   logic issue_en;
   logic ar_valid_en;
@@ -83,6 +86,8 @@ module fx_hj_stream
   // Unpacking
   logic head_valid_q;
   logic half_q;
+  logic skip_low_q;
+  logic skip_low_en;
   logic [HjCountWidth-1:0] tuples_left_q;
   logic out_valid_q;
   hj_tuple_t out_tuple_q;
@@ -97,7 +102,12 @@ module fx_hj_stream
   // Pass command
   assign stream_fe_cmd_ready = stream_fe_idle && !fe_unit_abort;
   assign cmd_take = fe_stream_cmd_valid && stream_fe_cmd_ready;
-  assign cmd_beats = (fe_stream_cmd.count >> 1) + HjCountWidth'(fe_stream_cmd.count[0]);
+
+  // Beats from the one that holds the base to the one that holds the last
+  // tuple. A base in the high half adds a beat for an even count.
+  assign cmd_skip_low = fe_stream_cmd.base[BeatLsb-1] && (fe_stream_cmd.count != '0);
+  assign cmd_beats = (fe_stream_cmd.count >> 1) +
+      HjCountWidth'(fe_stream_cmd.count[0] || cmd_skip_low);
 
   // Burst length, cut at 16 beats, the pass's end and the page's end
   assign beats_left_zero = (beats_left_q == '0);
@@ -118,20 +128,19 @@ module fx_hj_stream
   assign issue = !beats_left_zero && !drop_q && !fe_unit_abort && ar_slot_free &&
       (reserved <= ReserveLimit);
 
-  // Address and remaining beats
+  // Address and remaining beats. The next count is an AND-OR of the
+  // command's count and the issue's difference rather than a mux, so that
+  // synthesis does not share one adder between them and put the late
+  // command select in front of its carry chain.
   assign issue_en = cmd_take || issue || fe_unit_abort || in_error;
+  assign beats_left_next = ({HjCountWidth{cmd_take}} & cmd_beats) |
+      ({HjCountWidth{issue && !in_error}} & (beats_left_q - burst_beats));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beats_left_q <= '0;
     end else if (issue_en) begin
-      if (cmd_take) begin
-        beats_left_q <= cmd_beats;
-      end else if (fe_unit_abort || in_error) begin
-        beats_left_q <= '0;
-      end else begin
-        beats_left_q <= beats_left_q - burst_beats;
-      end
+      beats_left_q <= beats_left_next;
     end
   end
 
@@ -276,13 +285,24 @@ module fx_hj_stream
   assign fifo_read = (level_q != '0) && (!head_valid_q || head_done) && !fe_unit_abort;
   assign head_en = fifo_read || head_done || fe_unit_abort;
 
+  // The first beat of a pass whose base has bit 4 set starts at its high half
+  assign skip_low_en = cmd_take || fifo_read || fe_unit_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_low_q <= 1'b0;
+    end else if (skip_low_en) begin
+      skip_low_q <= cmd_take && cmd_skip_low;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
       half_q <= 1'b0;
     end else if (head_en) begin
       head_valid_q <= fifo_read;
-      half_q <= 1'b0;
+      half_q <= fifo_read && skip_low_q;
     end else if (out_load) begin
       half_q <= 1'b1;
     end

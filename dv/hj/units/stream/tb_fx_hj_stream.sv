@@ -162,7 +162,7 @@ module tb_fx_hj_stream;
         logic [HjAddrWidth-1:0] addr;
         int unsigned pass_beat;
         addr = read_q[0].addr + beat_index * BeatBytes;
-        pass_beat = int'((addr - current.base()) / BeatBytes);
+        pass_beat = int'((addr - current.first_beat()) / BeatBytes);
         mem_stream_beat_valid <= 1'b1;
         mem_stream_beat.data  <= memory_beat(addr, current.salt);
         mem_stream_beat.last  <= (beat_index + 1 == read_q[0].beats);
@@ -256,7 +256,7 @@ module tb_fx_hj_stream;
     logic [HjAddrWidth-1:0] base;
     base = pass.base();
     expected_count = pass.count;
-    if (pass.kind == PASS_ERROR) expected_count = 2 * pass.error_beat;
+    if (pass.kind == PASS_ERROR) expected_count = pass.tuples_before(pass.error_beat);
 
     current = pass;
     passes_run[pass.kind]++;
@@ -277,8 +277,8 @@ module tb_fx_hj_stream;
     end
     received = 0;
     error_pulses = 0;
-    next_read_addr = base;
-    pass_end = base + pass.beats() * BeatBytes;
+    next_read_addr = pass.first_beat();
+    pass_end = pass.first_beat() + pass.beats() * BeatBytes;
 
     fe_stream_cmd_valid <= 1'b1;
     fe_stream_cmd.base  <= base;
@@ -333,13 +333,15 @@ module tb_fx_hj_stream;
     return pass;
   endfunction
 
-  // Directed pass with a fixed count, base block and kind
-  task automatic directed(int unsigned count, int unsigned block, pass_kind_e kind);
+  // Directed pass with a fixed count, base block, tuple in the block and kind
+  task automatic directed(int unsigned count, int unsigned block, pass_kind_e kind,
+                          int unsigned tuple = 0);
     stream_pass pass;
     pass = new_pass();
     if (!pass.randomize() with {
           count == local:: count;
           base_block == local:: block;
+          base_tuple == local:: tuple;
           kind == local:: kind;
         }) begin
       $fatal(1, "directed pass did not randomize");
@@ -361,13 +363,14 @@ module tb_fx_hj_stream;
   endtask
 
   // Throughput with the consumer always ready and no read backpressure
-  task automatic rate_pass();
+  task automatic rate_pass(int unsigned tuple);
     stream_pass pass;
     real rate;
     pass = new_pass();
     if (!pass.randomize() with {
           kind == PASS_NORMAL;
           base_block == 0;
+          base_tuple == local:: tuple;
           ar_ready_pct == 100;
           out_ready_pct == 100;
           beat_gap_pct == 0;
@@ -380,8 +383,8 @@ module tb_fx_hj_stream;
     run_pass(pass);
     rate = real'(RateTuples) / real'(last_tuple_cycle - first_tuple_cycle + 1);
     $display(
-        "THROUGHPUT stream: %0.3f tuples per cycle over %0d tuples, at most %0d reads in flight",
-        rate, RateTuples, in_flight_max);
+        "THROUGHPUT stream: %0.3f tuples per cycle over %0d tuples from offset %0d, at most %0d reads in flight",
+        rate, RateTuples, tuple * HjTupleBytes, in_flight_max);
     check(rate >= RateTarget, $sformatf("stream rate %0.3f below %0.2f", rate, RateTarget));
     check(in_flight_max >= InFlightTarget, $sformatf("only %0d reads in flight", in_flight_max));
   endtask
@@ -415,28 +418,81 @@ module tb_fx_hj_stream;
     directed(257, 57, PASS_NORMAL);
     directed(1024, 0, PASS_NORMAL);
 
+    // Bases with bit 4 set: odd and even counts, a count of 1, and a start at
+    // the last tuple of a 4 KiB page
+    directed(1, 0, PASS_NORMAL, 1);
+    directed(1, 63, PASS_NORMAL, 3);
+    directed(2, 63, PASS_NORMAL, 3);
+    directed(3, 63, PASS_NORMAL, 3);
+    directed(4, 0, PASS_NORMAL, 1);
+    directed(5, 62, PASS_NORMAL, 3);
+    directed(6, 0, PASS_NORMAL, 3);
+    directed(33, 60, PASS_NORMAL, 1);
+    directed(258, 57, PASS_NORMAL, 3);
+    directed(1023, 0, PASS_NORMAL, 1);
+    directed(2, 0, PASS_NORMAL, 2);
+    directed(0, 63, PASS_NORMAL, 3);
+    directed(1, 0, PASS_NORMAL, 0);
+
     // Error on the first and on the last beat, abort and reset mid-pass
     pass = new_pass();
-    void'(pass.randomize() with {
-      count == 100;
-      kind == PASS_ERROR;
-      error_beat == 0;
-    });
+    if (!pass.randomize() with {
+          count == 100;
+          kind == PASS_ERROR;
+          error_beat == 0;
+        }) begin
+      $fatal(1, "error pass did not randomize");
+    end
     run_pass(pass);
     pass = new_pass();
-    void'(pass.randomize() with {
-      count == 101;
-      kind == PASS_ERROR;
-      error_beat == 50;
-    });
+    if (!pass.randomize() with {
+          count == 101;
+          kind == PASS_ERROR;
+          error_beat == 50;
+        }) begin
+      $fatal(1, "error pass did not randomize");
+    end
+    run_pass(pass);
+    pass = new_pass();
+    if (!pass.randomize() with {
+          count == 100;
+          base_tuple == 1;
+          kind == PASS_ERROR;
+          error_beat == 0;
+        }) begin
+      $fatal(1, "error pass did not randomize");
+    end
+    run_pass(pass);
+    pass = new_pass();
+    if (!pass.randomize() with {
+          count == 100;
+          base_tuple == 3;
+          kind == PASS_ERROR;
+          error_beat == 1;
+        }) begin
+      $fatal(1, "error pass did not randomize");
+    end
+    run_pass(pass);
+    pass = new_pass();
+    if (!pass.randomize() with {
+          count == 100;
+          base_tuple == 1;
+          kind == PASS_ERROR;
+          error_beat == 50;
+        }) begin
+      $fatal(1, "error pass did not randomize");
+    end
     run_pass(pass);
     directed(200, 0, PASS_NORMAL);
     directed(600, 10, PASS_ABORT);
     directed(600, 10, PASS_NORMAL);
     directed(600, 10, PASS_RESET);
     directed(600, 10, PASS_NORMAL);
+    directed(601, 10, PASS_ABORT, 1);
+    directed(600, 10, PASS_NORMAL, 1);
 
-    rate_pass();
+    rate_pass(0);
+    rate_pass(1);
 
     for (int unsigned index = 0; index < RandomPasses; index++) begin
       pass = new_pass();

@@ -80,6 +80,7 @@ package tb_fx_hj_stream_pkg;
     rand int unsigned count;
     rand int unsigned base_page;
     rand int unsigned base_block;
+    rand int unsigned base_tuple;
     rand bit hash_mode;
     rand int unsigned bits;
     rand int unsigned shift;
@@ -113,6 +114,7 @@ package tb_fx_hj_stream_pkg;
     constraint c_base {
       base_page < 1 << 20;
       base_block < 64;
+      base_tuple < 4;
       (base_roll < 50) -> base_block >= 56;
     }
     constraint c_hash {
@@ -126,7 +128,7 @@ package tb_fx_hj_stream_pkg;
       (kind_roll >= 82 && kind_roll < 94) -> kind == PASS_ABORT;
       (kind_roll >= 94) -> kind == PASS_RESET;
       (kind != PASS_NORMAL) -> count >= 2;
-      (kind == PASS_ERROR) -> error_beat < (count + 1) / 2;
+      (kind == PASS_ERROR) -> error_beat < (count + base_tuple % 2 + 1) / 2;
       stop_cycle < 4 * count + 100;
     }
     constraint c_environment {
@@ -141,12 +143,30 @@ package tb_fx_hj_stream_pkg;
       salt = {$urandom(), $urandom()};
     endfunction
 
+    // The base is 16-byte aligned, so the first tuple can sit in the high
+    // half of its beat
     function logic [HjAddrWidth-1:0] base();
-      return HjAddrWidth'(base_page) * PageBytes + base_block * 64;
+      return HjAddrWidth'(base_page) * PageBytes + base_block * 64 + base_tuple * HjTupleBytes;
     endfunction
 
+    function logic [HjAddrWidth-1:0] first_beat();
+      return base() & ~HjAddrWidth'(BeatBytes - 1);
+    endfunction
+
+    // Beats that hold the bytes from the base to the end of the last tuple
     function int unsigned beats();
-      return (count + 1) / 2;
+      logic [HjAddrWidth-1:0] last_byte;
+      if (count == 0) return 0;
+      last_byte = base() + HjAddrWidth'(count) * HjTupleBytes - 1;
+      return int'((last_byte / BeatBytes) - (base() / BeatBytes)) + 1;
+    endfunction
+
+    // Tuples that lie in the beats before the given one
+    function int unsigned tuples_before(int unsigned beat);
+      int unsigned tuples;
+      if (beat == 0) return 0;
+      tuples = 2 * beat - int'(base() % BeatBytes) / HjTupleBytes;
+      return (tuples > count) ? count : tuples;
     endfunction
   endclass
 
