@@ -68,10 +68,20 @@ is fetched only if its completion will have an entry, whatever the job
 before it does. With a ring of two entries and no consumption, for example,
 two jobs run and ``SQ_HEAD`` stops at 2.
 
-A ``CQ_HEAD`` write returns every entry from the written index up to
-``CQ_TAIL``. A head equal to the tail therefore means an empty ring, and a
-full ring is only reached by the engine writing into it. The occupancy is
-kept as a 13-bit count, so all ``2^CQ_SIZE`` entries can be used.
+A ``CQ_HEAD`` write returns every written entry before the new head. We
+keep the occupancy as a 13-bit count, so all ``2^CQ_SIZE`` entries can be
+used, and on a head write we compute the gap ``(CQ_TAIL - head)`` modulo the
+ring. When the gap is at most the count, the head lies among the written
+entries and the gap is what stays. Otherwise the head lies outside them and
+every entry is returned. A head equal to the tail gives a gap of 0, so it
+returns every entry, even on a full ring where the tail has come round to
+the old head. An entry whose address goes out in the same cycle as the
+head write is counted on top.
+
+For example, with four entries, eight completions written and five
+returned, the entries kept are slots 1 to 3 and ``CQ_TAIL`` is 0. A head
+of 2 leaves a gap of 2 (slots 2 and 3), a head of 0 returns all three, and a
+head of 1 leaves a gap of 3, which keeps all three and returns nothing.
 
 Decode
 ------
@@ -89,14 +99,15 @@ that fails sets the status, and the job does not start.
    * - INVALID
      - Opcode not 1, 2 or 3
    * - INVALID
-     - PARTITION: ``input_base``, ``output_base`` or ``table_base`` with a
-       bit in 5:0 or above 47, ``bits`` outside 1 to 8, ``shift + bits``
-       above 64 (9-bit sum)
+     - PARTITION: ``input_base`` with a bit in 3:0 or above 47,
+       ``output_base`` or ``table_base`` with a bit in 5:0 or above 47,
+       ``bits`` outside 1 to 8, ``shift + bits`` above 64 (9-bit sum)
    * - INVALID
-     - BUILD: ``input_base`` with a bit in 5:0 or above 47
+     - BUILD: ``input_base`` with a bit in 3:0 or above 47
    * - INVALID
-     - PROBE: ``input_base`` or ``output_base`` with a bit in 5:0 or above
-       47, ``JOIN`` of 3, ``capacity`` below 32 (INNER) or 16 (SEMI, ANTI)
+     - PROBE: ``input_base`` with a bit in 3:0 or above 47, ``output_base``
+       with a bit in 5:0 or above 47, ``JOIN`` of 3, ``capacity`` below 32
+       (INNER) or 16 (SEMI, ANTI)
    * - TABLE_FULL
      - BUILD with ``count`` above 8,192
    * - NO_TABLE
@@ -149,6 +160,14 @@ are taken from the cycle after the start, because the output unit clears
 cycle. A stream command that is pending at an abort stays valid until it is
 taken, and the stream unit drops it.
 
+A ``stream_fe_error`` counts toward MEM_ERROR only until the table reports
+``output_full``. From the cycle of that ``table_fe_done`` on it is ignored,
+because the table has used no tuple of the failed read, and the job still
+ends OUTPUT_FULL. The stream unit can only raise such an error in the first
+two cycles after the done, before it sees the abort. An ``out_fe_error`` is
+always counted, so a record write that fails after OUTPUT_FULL still ends
+the job MEM_ERROR.
+
 Completion
 ----------
 
@@ -164,8 +183,9 @@ and ``last`` set.
    * - Field
      - Value
    * - ``status``
-     - Rejected: its decode status. Otherwise MEM_ERROR if a stream or
-       output error was seen, else OUTPUT_FULL, else COUNT_MISMATCH, else OK.
+     - Rejected: its decode status. Otherwise MEM_ERROR if an output error
+       or a counted stream error was seen, else OUTPUT_FULL, else
+       COUNT_MISMATCH, else OK.
    * - ``tuples``
      - PARTITION: ``part_fe_result.tuples`` of the second pass. BUILD and
        PROBE: ``table_fe_result.tuples``. Zero for a rejected job or
@@ -236,7 +256,8 @@ Assertions
      - AW and W held with stable payload, length 0 at a 32-byte address,
        one beat with every strobe, at most one completion in flight, a
        response only when one is owed, issued only after every unit was
-       idle, the credit count never above the ring size
+       idle, the credit count never above the ring size, a ``CQ_HEAD`` write
+       never raising the count except by an entry issued with it
    * - Jobs
      - Start only with every unit idle and abort low, ``fe_unit_job`` stable
        outside the start cycle, invalidate in the cycle before every BUILD
@@ -259,10 +280,16 @@ their slot address and phase.
 
 The run covers the register map and its masks, every INVALID rule with the
 valid edges beside it, TABLE_FULL and NO_TABLE and their precedence, the
-pass sequence of each opcode, read and write errors, OUTPUT_FULL alone and
-with a write error, COUNT_MISMATCH, random jobs on random ring sizes with
-lazy consumption, a full completion ring, a fetch error and restart, a
-completion write error, a refused enable, the interrupt, and a reset in
+pass sequence of each opcode, input bases at every 16-byte offset in a line,
+read and write errors, OUTPUT_FULL alone, with a write error and with a read
+error up to two cycles after the table's done, COUNT_MISMATCH, random jobs
+on random ring sizes with lazy consumption, a full completion ring, each
+kind of ``CQ_HEAD`` write (equal to the tail on a full ring, at the oldest
+entry, part of the entries, and outside them) with the completion count
+checked against the model after each, a fetch error and restart, a
+completion write error with ``INT_STATUS`` and ``JOBS_DONE`` checked, a
+descriptor fetched before a write of ``ENABLE`` 0 and before a failed
+completion that still runs, a refused enable, the interrupt, and a reset in
 mid-job with a register read and write waiting across the release. The same
 testbench also builds and passes under Verilator
 (``verilator --binary --timing``).

@@ -58,7 +58,8 @@ module fx_hj_frontend_cpl
   logic                                aw_fire;
   logic    [         RingIdxWidth-1:0] cq_mask;
   logic    [         RingIdxWidth-1:0] tail_next;
-  logic    [         RingIdxWidth-1:0] returned_gap;
+  logic    [         RingIdxWidth-1:0] head_gap;
+  logic    [           CountWidth-1:0] kept;
   logic    [           CountWidth-1:0] entries;
   logic    [HjAddrWidth-SlotShift-1:0] slot_address;
   hj_cpl_t                             entry;
@@ -136,9 +137,12 @@ module fx_hj_frontend_cpl
     end
   end
 
-  // Credits. A head write returns every entry from it up to the tail, so a
-  // head equal to the tail means an empty ring.
-  assign returned_gap = (cq_tail_q - csr_cq_head_value) & cq_mask;
+  // Credits. A head write returns every written entry before the new head,
+  // so the entries kept are the gap from the head to the tail when the head
+  // lies among the written entries. A head outside them returns them all,
+  // and a head equal to the tail gives a gap of 0 even on a full ring.
+  assign head_gap = (cq_tail_q - csr_cq_head_value) & cq_mask;
+  assign kept = (CountWidth'(head_gap) <= used_q) ? CountWidth'(head_gap) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +158,7 @@ module fx_hj_frontend_cpl
     end else if (csr_restart) begin
       used_q <= '0;
     end else if (csr_cq_head_write) begin
-      used_q <= CountWidth'(returned_gap) + CountWidth'(aw_fire);
+      used_q <= kept + CountWidth'(aw_fire);
     end else if (aw_fire) begin
       used_q <= used_q + 1'b1;
     end

@@ -102,13 +102,18 @@ module fx_hj_frontend_job
   logic                          all_idle;
   logic                          drain_done;
   logic                          mem_error;
+  logic                          table_full_done;
+  logic                          data_error;
   logic                          partition_last;
   hj_status_e                    run_status;
 
+  localparam logic [5:0] LineOffsetMask = 6'h3f;
+  localparam logic [5:0] TupleOffsetMask = 6'h0f;
+
   // Misaligned, or a bit above the port's address width
-  function automatic logic address_bad(input logic [63:0] address);
+  function automatic logic address_bad(input logic [63:0] address, input logic [5:0] offset_mask);
     logic [63:0] checked;
-    checked = address & {{(64 - HjAddrWidth) {1'b1}}, {(HjAddrWidth - 6) {1'b0}}, 6'h3f};
+    checked = address & {{(64 - HjAddrWidth) {1'b1}}, {(HjAddrWidth - 6) {1'b0}}, offset_mask};
     address_bad = (checked != '0);
   endfunction
 
@@ -117,9 +122,9 @@ module fx_hj_frontend_job
   assign is_partition = (desc.opcode == HJ_OP_PARTITION);
   assign is_build = (desc.opcode == HJ_OP_BUILD);
   assign is_probe = (desc.opcode == HJ_OP_PROBE);
-  assign input_bad = address_bad(desc.input_base);
-  assign output_bad = address_bad(desc.output_base);
-  assign table_bad = address_bad(desc.table_base);
+  assign input_bad = address_bad(desc.input_base, TupleOffsetMask);
+  assign output_bad = address_bad(desc.output_base, LineOffsetMask);
+  assign table_bad = address_bad(desc.table_base, LineOffsetMask);
   assign shift_end = {1'b0, desc.shift} + {1'b0, desc.bits};
   assign join_field = desc.flags[HjFlagJoinLsb+:2];
   assign capacity_short = (join_field == HJ_JOIN_INNER) ?
@@ -289,11 +294,18 @@ module fx_hj_frontend_job
 
   assign fe_unit_abort = abort_q;
 
-  // Results
+  // Results. A read error that comes once the table has stopped OUTPUT_FULL
+  // is ignored, because no tuple of that read was used, and the job keeps
+  // OUTPUT_FULL. A write error still counts.
+  assign table_full_done = (state_q == JobRun) && (job_q.opcode != HJ_OP_PARTITION) &&
+      table_fe_done && table_fe_result.output_full;
+  assign data_error = running && (out_fe_error ||
+      (stream_fe_error && !output_full_q && !table_full_done));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_error_q <= 1'b0;
-    end else if ((running && (stream_fe_error || out_fe_error)) || (state_q == JobStart)) begin
+    end else if (data_error || (state_q == JobStart)) begin
       mem_error_q <= (state_q != JobStart);
     end
   end
@@ -320,7 +332,7 @@ module fx_hj_frontend_job
   end
 
   // Completion entry
-  assign mem_error = mem_error_q || (running && (stream_fe_error || out_fe_error));
+  assign mem_error = mem_error_q || data_error;
 
   always_comb begin
     if (mem_error) begin

@@ -47,6 +47,7 @@ module fx_hj_frontend_checker
     input logic           [                1:0] int_enable,
     input logic           [                3:0] cq_log2,
     input logic           [ HjRingPtrWidth-1:0] cq_used,
+    input logic                                 cq_head_write,
     input logic                                 fetch_in_flight,
     input logic                                 desc_valid,
     input logic                                 job_active,
@@ -167,6 +168,12 @@ module fx_hj_frontend_checker
   assert property (@(posedge clk) disable iff (!rst_n) mem_fe_cpl_b_valid |-> cpl_b_wait);
   a_cq_credit :
   assert property (@(posedge clk) disable iff (!rst_n) cq_used <= (HjRingPtrWidth'(1) << cq_log2));
+  // A head write only returns entries, besides the one whose address goes out with it
+  a_cq_head_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_head_write |=> int'(cq_used) <= int'($past(
+      cq_used
+  )) + 1);
 
   // Job boundary
   a_start_when_idle :
@@ -244,6 +251,7 @@ bind fx_hj_frontend fx_hj_frontend_checker u_checker (
     .int_enable             (u_csr.int_enable_q),
     .cq_log2                (csr_cq_log2),
     .cq_used                (u_cpl.used_q),
+    .cq_head_write          (csr_cq_head_write),
     .fetch_in_flight        (u_fetch.in_flight_q),
     .desc_valid             (fetch_desc_valid),
     .job_active             (job_active),

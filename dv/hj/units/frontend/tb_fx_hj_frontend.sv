@@ -270,7 +270,7 @@ module tb_fx_hj_frontend;
     plan.desc = '0;
     plan.desc.opcode = 8'(opcode);
     plan.desc.user_tag = $urandom;
-    plan.desc.input_base = InputRegion + slot * JobStride;
+    plan.desc.input_base = InputRegion + slot * JobStride + 16 * $urandom_range(3);
     plan.desc.output_base = OutputRegion + slot * JobStride;
     plan.desc.table_base = TableRegion + slot * JobStride;
     plan.desc.count = count;
@@ -283,8 +283,7 @@ module tb_fx_hj_frontend;
     plan.desc.reserved_capacity = $urandom;
     plan.fault = fault;
     plan.records = (opcode == 3) ? $urandom_range(12) : 0;
-    if (fault inside {FaultWriteError, FaultOutputFull, FaultFullAndWriteError} && plan.records == 0)
-      plan.records = 1;
+    if ((fault == FaultWriteError || stops_full(fault)) && plan.records == 0) plan.records = 1;
     plan.tuples = (count != 0) ? $urandom_range(count - 1) : 0;
     plan.next_records = $urandom_range(5);
     return plan;
@@ -294,7 +293,7 @@ module tb_fx_hj_frontend;
   function automatic fault_e draw_fault(int unsigned opcode, int unsigned count);
     int unsigned pick;
     if (count == 0 || $urandom_range(99) < 75) return FaultNone;
-    pick = $urandom_range(3);
+    pick = $urandom_range(4);
     case (opcode)
       1: return (pick == 0) ? FaultReadError : (pick == 1) ? FaultWriteError : FaultMismatch;
       2: return FaultReadError;
@@ -303,7 +302,8 @@ module tb_fx_hj_frontend;
           0: return FaultReadError;
           1: return FaultWriteError;
           2: return FaultOutputFull;
-          default: return FaultFullAndWriteError;
+          3: return FaultFullAndWriteError;
+          default: return FaultFullThenReadError;
         endcase
       end
     endcase
@@ -471,7 +471,7 @@ module tb_fx_hj_frontend;
       plan = make_plan(1, 4, FaultNone);
       case (which)
         0: plan.desc.input_base[3] = 1;
-        1: plan.desc.output_base[5] = 1;
+        1: plan.desc.output_base[4] = 1;
         default: plan.desc.table_base[0] = 1;
       endcase
       plans.push_back(plan);
@@ -508,9 +508,19 @@ module tb_fx_hj_frontend;
     plan.desc.shift = 56;
     plans.push_back(plan);
 
+    // Input bases on each 16-byte boundary of a line are valid
+    for (int tuple = 0; tuple < 4; tuple++) begin
+      plan = make_plan(1, 5, FaultNone);
+      plan.desc.input_base[5:4] = 2'(tuple);
+      plans.push_back(plan);
+    end
+
     // BUILD fields, precedence over TABLE_FULL, and the size limit
     plan = make_plan(2, 4, FaultNone);
     plan.desc.input_base[4] = 1;
+    plans.push_back(plan);
+    plan = make_plan(2, 4, FaultNone);
+    plan.desc.input_base[2] = 1;
     plans.push_back(plan);
     plan = make_plan(2, 9000, FaultNone);
     plan.desc.input_base[47+1] = 1;
@@ -546,12 +556,22 @@ module tb_fx_hj_frontend;
     plan.desc.output_base[2] = 1;
     plans.push_back(plan);
     plan = make_plan(3, 4, FaultNone);
+    plan.desc.output_base[4] = 1;
+    plans.push_back(plan);
+    plan = make_plan(3, 4, FaultNone);
     plan.desc.table_base[2] = 1;
     plans.push_back(plan);
 
     // A BUILD of exactly 8,192, then PROBEs against its table
     plans.push_back(make_plan(2, 8192, FaultNone));
     plans.push_back(make_plan(3, 4, FaultNone));
+    plan = make_plan(3, 1, FaultNone);
+    plan.desc.input_base[5:4] = 2'b11;
+    plans.push_back(plan);
+    plan = make_plan(3, 4, FaultNone);
+    plan.desc.input_base[8] = 1;
+    plan.desc.input_base[3] = 1;
+    plans.push_back(plan);
     plan = make_plan(3, 0, FaultNone);
     plan.desc.capacity = 16;
     plan.desc.flags[2:1] = 1;
@@ -579,6 +599,9 @@ module tb_fx_hj_frontend;
     plans.push_back(make_plan(1, 5, FaultWriteError));
     plans.push_back(make_plan(3, 30, FaultOutputFull));
     plans.push_back(make_plan(3, 30, FaultFullAndWriteError));
+    plans.push_back(make_plan(3, 30, FaultFullThenReadError));
+    plans.push_back(make_plan(3, 7, FaultFullThenReadError));
+    plans.push_back(make_plan(3, 1, FaultFullThenReadError));
     plans.push_back(make_plan(3, 20, FaultWriteError));
     plans.push_back(make_plan(3, 64, FaultReadError));
     plans.push_back(make_plan(3, 3, FaultNone));
@@ -616,6 +639,138 @@ module tb_fx_hj_frontend;
     wait_drained();
     consume = 0;
     check(model.cpl_seen == 5, "completions after the ring was freed");
+  endtask
+
+  // CQ_HEAD writes of each kind on a ring of four entries. After each one
+  // the engine writes completions until the ring is full again or every
+  // posted job is done, and the count must match the model's.
+  typedef enum int {
+    HeadTail,
+    HeadOldest,
+    HeadPartial,
+    HeadKeepOne,
+    HeadOutside
+  } head_kind_e;
+
+  task automatic return_and_check(head_kind_e kind, int unsigned step, int unsigned posted);
+    int unsigned entries;
+    int unsigned held;
+    int unsigned oldest;
+    int unsigned head;
+    int unsigned expected_seen;
+    entries = 1 << cq_log2;
+    held = model.cpl_seen - model.cpl_consumed;
+    oldest = model.cpl_consumed % entries;
+    case (kind)
+      HeadTail: head = model.cq_tail;
+      HeadOldest: head = oldest;
+      HeadPartial: head = (oldest + $urandom_range(held - 1, 1)) % entries;
+      HeadKeepOne: head = (oldest + held - 1) % entries;
+      default: head = (model.cq_tail + $urandom_range(entries - held - 1, 1)) % entries;
+    endcase
+    lite.write(RegCqHead, head);
+    model.return_entries(head);
+    repeat (1500) @(posedge clk);
+    expected_seen = model.cpl_consumed + entries;
+    if (expected_seen > posted) expected_seen = posted;
+    check(model.cpl_seen == expected_seen, $sformatf(
+          "step %0d, %s head %0d: %0d completions, expected %0d",
+          step,
+          kind.name(),
+          head,
+          model.cpl_seen,
+          expected_seen
+          ));
+    lite.expect_read(RegCqHead, head, $sformatf("CQ_HEAD at step %0d", step));
+    lite.expect_read(RegCqTail, model.cq_tail, $sformatf("CQ_TAIL at step %0d", step));
+    lite.expect_read(RegSqHead, model.cpl_seen % (1 << sq_log2), $sformatf(
+                     "SQ_HEAD at step %0d", step));
+  endtask
+
+  task automatic post_jobs(int unsigned count, ref int unsigned posted);
+    repeat (count) post(make_plan(2, 3, FaultNone));
+    posted += count;
+    doorbell();
+  endtask
+
+  task automatic test_credit_returns();
+    int unsigned posted;
+    consume = 0;
+    posted  = 0;
+    configure(3, 2);
+    post_jobs(6, posted);
+    repeat (1500) @(posedge clk);
+    check(model.cpl_seen == 4, $sformatf("%0d completions in a ring of four", model.cpl_seen));
+    lite.expect_read(RegSqHead, 4, "SQ_HEAD with the completion ring full");
+    // Full ring, head equal to the tail: every entry comes back
+    return_and_check(HeadTail, 1, posted);
+    // Head at the oldest entry of a ring that is not full: nothing comes back
+    return_and_check(HeadOldest, 2, posted);
+    post_jobs(3, posted);
+    repeat (1500) @(posedge clk);
+    check(model.cpl_seen == 8, $sformatf("%0d completions after the oldest head", model.cpl_seen));
+    // Part of a full ring, then part of a ring that is not full
+    return_and_check(HeadPartial, 3, posted);
+    return_and_check(HeadPartial, 4, posted);
+    // A head past the tail, outside the written entries, returns them all
+    post_jobs(1, posted);
+    repeat (1500) @(posedge clk);
+    return_and_check(HeadKeepOne, 5, posted);
+    return_and_check(HeadOutside, 6, posted);
+    post_jobs(5, posted);
+    repeat (1500) @(posedge clk);
+    check(model.cpl_seen == model.cpl_consumed + 4, $sformatf(
+          "%0d completions after an outside head, %0d returned", model.cpl_seen, model.cpl_consumed
+          ));
+    consume = 1;
+    wait_drained();
+    consume = 0;
+    check(model.cpl_seen == posted, "completions after the last return");
+  endtask
+
+  // A descriptor fetched before the ring stops still runs and completes,
+  // whether ENABLE is written 0 or a completion write fails
+  task automatic test_stop_with_fetched();
+    job_plan plan;
+    bit [31:0] value;
+    bit [31:0] done_before;
+
+    configure(3, 3);
+    consume = 1;
+    post(make_plan(1, 400, FaultNone));
+    post(make_plan(2, 3, FaultNone));
+    doorbell();
+    do lite.read(RegSqHead, value); while (value != 2);
+    lite.write(RegCtrl, 0);
+    post(make_plan(2, 3, FaultNone), 0);
+    doorbell();
+    wait_drained();
+    repeat (300) @(posedge clk);
+    check(model.cpl_seen == 2, $sformatf("%0d completions after ENABLE 0", model.cpl_seen));
+    lite.expect_read(RegSqHead, 2, "SQ_HEAD after ENABLE 0");
+
+    configure(3, 3);
+    lite.read(RegJobsDone, done_before);
+    lite.write(RegIntStatus, 3);
+    memory.write_error[(cq_base>>5)] = 1;
+    post(make_plan(1, 400, FaultNone));
+    post(make_plan(2, 3, FaultNone));
+    doorbell();
+    do lite.read(RegSqHead, value); while (value != 2);
+    post(make_plan(2, 3, FaultNone), 0);
+    doorbell();
+    wait_drained();
+    repeat (300) @(posedge clk);
+    lite.read(RegStatus, value);
+    check(value[StatusCplError], "CPL_ERROR after a failed completion");
+    check(model.cpl_seen == 2, $sformatf("%0d completions after a failed one", model.cpl_seen));
+    lite.expect_read(RegSqHead, 2, "SQ_HEAD after a failed completion");
+    lite.expect_read(RegCqTail, 2, "CQ_TAIL after a failed and a good completion");
+    lite.expect_read(RegJobsDone, done_before + 1, "JOBS_DONE counts only the good completion");
+    lite.expect_read(RegIntStatus, 3, "INT_STATUS after a failed and a good completion");
+    memory.write_error.delete();
+    lite.write(RegIntStatus, 3);
+    consume = 0;
   endtask
 
   // A fetch error stops the ring, and enable restarts it
@@ -664,6 +819,7 @@ module tb_fx_hj_frontend;
     configure(3, 3);
     consume = 1;
     lite.read(RegJobsDone, done_before);
+    lite.write(RegIntStatus, 3);
     memory.write_error[(cq_base>>5)] = 1;
     plan = make_plan(1, 6, FaultNone);
     post(plan);
@@ -672,6 +828,8 @@ module tb_fx_hj_frontend;
     do lite.read(RegStatus, value); while (!value[StatusCplError]);
     lite.expect_read(RegCqTail, 1, "CQ_TAIL past the failed entry");
     lite.expect_read(RegJobsDone, done_before, "JOBS_DONE after a failed completion");
+    lite.expect_read(RegIntStatus, 2, "INT_STATUS after a failed completion, ERROR only");
+    lite.write(RegIntStatus, 3);
     plan = make_plan(2, 2, FaultNone);
     post(plan, 0);
     doorbell();
@@ -823,6 +981,8 @@ module tb_fx_hj_frontend;
     check_ring_registers("random jobs");
     consume = 0;
     test_credits();
+    test_credit_returns();
+    test_stop_with_fetched();
     test_fetch_error();
     test_cpl_error();
     test_refused_enable();

@@ -40,7 +40,8 @@ package tb_fx_hj_frontend_pkg;
     FaultWriteError,
     FaultOutputFull,
     FaultMismatch,
-    FaultFullAndWriteError
+    FaultFullAndWriteError,
+    FaultFullThenReadError
   } fault_e;
 
   int unsigned errors = 0;
@@ -52,6 +53,17 @@ package tb_fx_hj_frontend_pkg;
       errors++;
       $error("%s", message);
     end
+  endfunction
+
+  // Beats that hold the bytes of count tuples from a 16-byte aligned base
+  function automatic int unsigned input_beats(longint unsigned base, longint unsigned count);
+    if (count == 0) return 0;
+    return int'(((base + 16 * count - 1) >> 5) - (base >> 5)) + 1;
+  endfunction
+
+  // Faults that stop a PROBE OUTPUT_FULL first
+  function automatic bit stops_full(fault_e fault);
+    return fault inside {FaultOutputFull, FaultFullAndWriteError, FaultFullThenReadError};
   endfunction
 
   // Data of input beats, and of result beats, by beat index
@@ -102,8 +114,9 @@ package tb_fx_hj_frontend_pkg;
       expected_plan.delete();
     endfunction
 
-    function automatic bit address_bad(logic [63:0] address);
-      return (address[5:0] != 0) || (address[63:48] != 0);
+    // Input bases are 16-byte aligned, output and table bases 64-byte aligned
+    function automatic bit address_bad(logic [63:0] address, int unsigned alignment);
+      return (address % alignment != 0) || (address[63:48] != 0);
     endfunction
 
     // Status before any read, in the order of precedence
@@ -115,13 +128,13 @@ package tb_fx_hj_frontend_pkg;
       bad = 0;
       case (d.opcode)
         8'd1: begin
-          bad = address_bad(d.input_base) || address_bad(d.output_base) || address_bad(
-              d.table_base) || d.bits < 1 || d.bits > 8 || (int'(d.shift) + int'(d.bits)) > 64;
+          bad = address_bad(d.input_base, 16) || address_bad(d.output_base, 64) || address_bad(
+              d.table_base, 64) || d.bits < 1 || d.bits > 8 || (int'(d.shift) + int'(d.bits)) > 64;
         end
-        8'd2: bad = address_bad(d.input_base);
+        8'd2: bad = address_bad(d.input_base, 16);
         8'd3: begin
           record = (join_kind == 0) ? 32 : 16;
-          bad = address_bad(d.input_base) || address_bad(d.output_base) || join_kind == 3 ||
+          bad = address_bad(d.input_base, 16) || address_bad(d.output_base, 64) || join_kind == 3 ||
               d.capacity < record;
         end
         default: bad = 1;
@@ -146,7 +159,7 @@ package tb_fx_hj_frontend_pkg;
         record = (plan.desc.flags[2:1] == 0) ? 32 : 16;
         case (plan.fault)
           FaultReadError, FaultWriteError, FaultFullAndWriteError: status = HJ_STATUS_MEM_ERROR;
-          FaultOutputFull: status = HJ_STATUS_OUTPUT_FULL;
+          FaultOutputFull, FaultFullThenReadError: status = HJ_STATUS_OUTPUT_FULL;
           FaultMismatch: status = HJ_STATUS_COUNT_MISMATCH;
           default: status = HJ_STATUS_OK;
         endcase
@@ -155,8 +168,8 @@ package tb_fx_hj_frontend_pkg;
             8'd1: entry.tuples = (plan.fault == FaultMismatch) ? plan.tuples : plan.desc.count;
             8'd2: entry.tuples = plan.desc.count;
             default: begin
-              entry.tuples = (plan.fault == FaultOutputFull) ? plan.tuples : plan.desc.count;
-              entry.next_records = (plan.fault == FaultOutputFull) ? plan.next_records : 0;
+              entry.tuples = stops_full(plan.fault) ? plan.tuples : plan.desc.count;
+              entry.next_records = stops_full(plan.fault) ? plan.next_records : 0;
               entry.bytes_written = plan.records * record;
             end
           endcase
@@ -170,6 +183,23 @@ package tb_fx_hj_frontend_pkg;
       plans[plan.desc.input_base] = plan;
       expected.push_back(entry);
       expected_plan.push_back(plan);
+    endfunction
+
+    // A CQ_HEAD write returns every written entry before the new head,
+    // counted from the oldest entry not yet returned. A head equal to the
+    // tail, or one outside the written entries, returns them all.
+    function automatic void return_entries(int unsigned head);
+      int unsigned entries;
+      int unsigned held;
+      int unsigned distance;
+      entries = 1 << cq_log2;
+      held = cpl_seen - cpl_consumed;
+      distance = (head + entries - cpl_consumed % entries) % entries;
+      if (head == cq_tail || distance >= held) begin
+        cpl_consumed = cpl_seen;
+      end else begin
+        cpl_consumed += distance;
+      end
     endfunction
 
     // A completion write seen at the memory port
@@ -489,6 +519,7 @@ package tb_fx_hj_frontend_pkg;
     bit pass_complete;
     bit pass_first_beat;
     bit error_pulse;
+    int unsigned late_error_wait;
 
     // Partition and table
     bit pipe_busy;
@@ -527,6 +558,7 @@ package tb_fx_hj_frontend_pkg;
       pass_complete = 0;
       pass_first_beat = 0;
       error_pulse = 0;
+      late_error_wait = 0;
       pipe_busy = 0;
       done_pending = 0;
       table_valid = 0;
@@ -564,7 +596,7 @@ package tb_fx_hj_frontend_pkg;
             $sformatf("job %h: %0d table commits", done.desc.user_tag, commits));
       if (done.accepted) begin
         faulted = done.fault inside {FaultReadError, FaultWriteError, FaultOutputFull,
-                                     FaultFullAndWriteError};
+                                     FaultFullAndWriteError, FaultFullThenReadError};
         check(abort_seen == faulted, $sformatf(
               "job %h: abort %0d with fault %s", done.desc.user_tag, abort_seen, done.fault.name()
               ));
@@ -655,7 +687,7 @@ package tb_fx_hj_frontend_pkg;
         // Faults that the memory injects
         if (plan.fault == FaultReadError) begin
           longint unsigned beats;
-          beats = (plan.desc.count + 1) / 2;
+          beats = input_beats(plan.desc.input_base, plan.desc.count);
           memory.read_error[(plan.desc.input_base>>5)+$urandom_range(beats-1)] = 1;
         end
       end
@@ -672,7 +704,7 @@ package tb_fx_hj_frontend_pkg;
         pass_number++;
         pass_active = 1;
         pass_base = job.input_base >> 5;
-        beats_total = (job.count + 1) / 2;
+        beats_total = input_beats(job.input_base, job.count);
         beats_issued = 0;
         beats_received = 0;
         bursts_open = 0;
@@ -746,8 +778,7 @@ package tb_fx_hj_frontend_pkg;
       end
       if (!early) begin
         if (!pipe_busy) return;
-        if (job.opcode == HJ_OP_PROBE &&
-            (plan.fault inside {FaultOutputFull, FaultFullAndWriteError})) begin
+        if (job.opcode == HJ_OP_PROBE && stops_full(plan.fault)) begin
           if (!pass_first_beat) return;
         end else if (!pass_complete) begin
           return;
@@ -797,14 +828,12 @@ package tb_fx_hj_frontend_pkg;
           vif.part_fe_result.mismatch <= (plan.fault == FaultMismatch);
         end else begin
           table_done = 1;
-          vif.table_fe_result.output_full <= (job.opcode == HJ_OP_PROBE) &&
-              (plan.fault inside {FaultOutputFull, FaultFullAndWriteError});
-          vif.table_fe_result.tuples <= (plan.fault inside {FaultOutputFull,
-                                                            FaultFullAndWriteError}) ?
-              plan.tuples : job.count;
-          vif.table_fe_result.next_records <= (plan.fault inside {FaultOutputFull,
-                                                                  FaultFullAndWriteError}) ?
-              plan.next_records : 0;
+          vif.table_fe_result.output_full <= (job.opcode == HJ_OP_PROBE) && stops_full(plan.fault);
+          vif.table_fe_result.tuples <= stops_full(plan.fault) ? plan.tuples : job.count;
+          vif.table_fe_result.next_records <= stops_full(plan.fault) ? plan.next_records : 0;
+          // A read error of the input that is left, in the cycle of the
+          // table's done or up to two cycles later
+          if (plan.fault == FaultFullThenReadError) late_error_wait = 1 + $urandom_range(2);
         end
         done_pending = 0;
         pipe_busy = 0;
@@ -816,11 +845,15 @@ package tb_fx_hj_frontend_pkg;
       vif.table_fe_done <= table_done;
       vif.table_fe_valid <= table_valid;
       if (hash_busy != 0) hash_busy--;
-      vif.hash_fe_idle <= (hash_busy == 0);
-      vif.part_fe_idle <= !(pipe_busy && job.opcode == HJ_OP_PARTITION) || !job_open;
+      vif.hash_fe_idle  <= (hash_busy == 0);
+      vif.part_fe_idle  <= !(pipe_busy && job.opcode == HJ_OP_PARTITION) || !job_open;
       vif.table_fe_idle <= !(pipe_busy && job.opcode != HJ_OP_PARTITION) || !job_open;
 
       // Stream
+      if (late_error_wait != 0) begin
+        late_error_wait--;
+        if (late_error_wait == 0) error_pulse = 1;
+      end
       vif.stream_fe_error <= error_pulse;
       error_pulse = 0;
       vif.stream_fe_cmd_ready <= !pass_active && chance(70);
