@@ -44,28 +44,28 @@ Figures of ``make hj-synth`` on the block as it stands:
    * - Figure
      - Value
    * - Worst setup slack
-     - +218.7 ps
+     - +144.7 ps
    * - Total negative slack
      - 0 ps
    * - Failing endpoints
      - none
    * - Cells
-     - 48,684
+     - 48,657
    * - Registers
-     - 11,799
+     - 11,801
    * - Latches
      - 0
    * - Macros
      - 221
    * - Area, macros included
-     - 123,352.4 um2
+     - 123,363.0 um2
 
 Slacks are taken with an ideal clock and wires estimated by fan-out, before
 any repair. The same run also estimates the layout (wire loads, a clock
-tree and buffers at the ports) and then leaves 303 ps of the period to
-spare. In that estimate the worst path runs from the table's build stage
-through ``table_fe_idle`` into the enables of the front end's job register,
-which fan out to about 250 flops.
+tree and buffers at the ports) and then leaves 218 ps of the period to
+spare. In that estimate the worst path runs from the output base in the
+front end's job register to the line address of the partition unit's
+merge stage.
 
 Macros by type:
 
@@ -106,61 +106,61 @@ macros (the top row holds the glue at the top level and the output ports):
      - Worst slack (ps)
      - Worst path
    * - top
-     - 1,687
+     - 1,708
      - 0
      - 0
-     - 88.6
-     - 1,316.5
+     - 90.5
+     - 1,350.9
      - ``s_axil_bready`` to ``s_axil_wready``
    * - ``u_frontend``
-     - 3,774
-     - 1,141
+     - 3,808
+     - 1,142
      - 0
-     - 676.4
-     - 224.4
+     - 680.5
+     - 244.2
      - Queue head into the fetch address
    * - ``u_stream``
-     - 1,991
-     - 576
+     - 1,968
+     - 577
      - 4
-     - 1,413.6
-     - 662.3
-     - Beat counter decrement
+     - 1,412.3
+     - 648.0
+     - Front end abort into the FIFO level
    * - ``u_hash``
-     - 2,599
+     - 2,620
      - 551
      - 0
-     - 399.3
-     - 1,003.7
+     - 401.2
+     - 882.3
      - Skid flag into the first CRC stage
    * - ``u_partition``
-     - 15,755
+     - 15,585
      - 4,929
      - 8
-     - 9,034.7
-     - 273.0
-     - Pointer loop of stage 2
+     - 9,032.8
+     - 144.7
+     - Front end output base into the merge line address
    * - ``u_table``
-     - 14,297
+     - 14,362
      - 2,456
      - 204
-     - 109,153.6
-     - 405.0
+     - 109,157.3
+     - 219.0
      - Front end job state into the skip counter
    * - ``u_output``
-     - 5,383
+     - 5,390
      - 1,068
      - 5
-     - 1,945.4
-     - 218.7
+     - 1,946.3
+     - 372.6
      - Record kind into the 48-bit record address
    * - ``u_memory``
-     - 3,195
+     - 3,213
      - 1,076
      - 0
-     - 639.9
-     - 941.2
-     - Burst queue pointer into the AW slice
+     - 641.3
+     - 1,035.3
+     - AW slice spare flag into its main register
    * - ``u_rst_sync``
      - 3
      - 2
@@ -221,6 +221,15 @@ One round of fixes was enough, and no other path was changed. The table's
 directory, where the link RAM output drives the line address into 160
 slot-bank macros, meets the clock with the rest of the table unit, so its
 address and enables were not duplicated.
+
+A later change, the stream unit's start at a 16-byte aligned base, gave the
+command's beat count a 32-bit increment. Synthesis then shared one adder
+between that increment and the issue's subtract, with the command select in
+front of the carry chain, and the beat counter missed the clock by 90.3 ps.
+Writing the counter's next value as an AND-OR of the two results keeps the
+adders apart, and the unit now meets the clock by 648.0 ps. In the runs on
+the way there, the partition unit's path from the front end's output base
+moved between 87.8 and 146.8 ps of slack without a change to either unit.
 
 What was not run
 ----------------
