@@ -319,15 +319,28 @@ is missed. Windows are measured at the memory port.
 Results
 -------
 
-Every test and target run passed on seeds 1 and 2 with the seven units of
-the design and their bound checkers, run by ``make hj-top`` and
-``make hj-targets``. Beyond the make targets, ``random_mix`` and
-``random_errors`` also passed on seeds 3 to 26 with ``+ROUNDS=60``
-(``random_errors`` met 490 read errors, 364 write errors and 311 resets in
-4,729 jobs), and ``reset``, ``read_error``, ``write_error``, ``output_full``,
-``count_mismatch``, ``bucket_overflow``, ``cq_full``, ``fetch_error``,
-``cpl_error`` and ``enable_refused`` passed on seeds 3 to 6. No test is in the
-known-failing list.
+Before ``input_base`` became 16-byte aligned, every test and target run
+passed on seeds 1 and 2 with the seven units of the design and their bound
+checkers, run by ``make hj-top`` and ``make hj-targets``. On the current
+design every one of them still passes on seeds 1 and 2 except the four
+tests under Known issues below. Beyond the make targets, and before that
+change, ``random_mix`` and ``random_errors`` also passed on seeds 3 to 26
+with ``+ROUNDS=60`` (``random_errors`` met 490 read errors, 364 write errors
+and 311 resets in 4,729 jobs), and ``reset``, ``read_error``,
+``write_error``, ``output_full``, ``count_mismatch``, ``bucket_overflow``,
+``cq_full``, ``fetch_error``, ``cpl_error`` and ``enable_refused`` passed on
+seeds 3 to 6.
+
+Known issues
+~~~~~~~~~~~~
+
+Since the interface specification made ``input_base`` 16-byte aligned, four
+tests are in the known-failing list (``HJ_KNOWN_FAILING``): ``no_table``,
+``invalid``, ``random_mix`` and ``random_errors``. Their model still takes an
+input base 16 or 32 bytes past a 64-byte boundary as INVALID, while the
+design now runs such a job. With only the front end's input alignment check
+set back to 64 bytes, in a copy of the design, all four passed on seeds 1
+and 2, so they fail for this rule alone.
 
 The target runs measured these figures, the same on both seeds:
 
