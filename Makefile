@@ -225,15 +225,21 @@ HJ_TB_LIST := dv/hj/tb/tb.f
 HJ_UNIT_TESTS ?= table partition stream output frontend
 HJ_TOP_TESTS ?= smoke partition_boundaries partition_one partition_empty counts hash_modes \
 	count_mismatch bucket_overflow many_matches small_buffer no_table table_full stale_buckets \
-	read_error write_error output_full reset invalid enable_refused fetch_error cpl_error cq_full \
-	interrupt registers random_mix random_errors
+	read_error write_error output_full full_then_error reset invalid enable_refused fetch_error cpl_error \
+	cq_full interrupt registers odd_base random_mix random_errors
 HJ_TARGET_TESTS ?= rate_partition rate_build rate_probe rate_matches latency_probe
-# Tests that fail for a reason listed under the block's known issues
-HJ_KNOWN_FAILING ?=
+# Tests that fail for a reason listed under the block's known issues. The
+# design still rejects an input base that is not 64-byte aligned and ends a
+# PROBE MEM_ERROR on a read error after it stopped OUTPUT_FULL, so the tests
+# that use 16-byte bases, resume in place or read past such a stop fail until
+# it follows the interface specification. registers trips the front end's
+# completion credit assertion when the rings shrink from 4,096 entries to 4.
+HJ_KNOWN_FAILING ?= small_buffer many_matches output_full full_then_error odd_base random_mix \
+	random_errors registers
 HJ_TOP_FILES := -f $(HJ_RTL_LIST) -f $(MACRO_LIST) -f dv/hj/checkers/checkers.f -f $(HJ_TB_LIST)
 HJ_VERILATOR_LINT := verilator --lint-only -Wall --top-module fx_hj_top rtl/lint.vlt
 
-.PHONY: hj-lint hj-elab hj-test hj-units hj-top hj-targets \
+.PHONY: hj-lint hj-elab hj-test hj-units hj-top hj-targets hj-random-state hj-verilator-smoke \
 	$(addprefix hj-unit-,$(HJ_UNIT_TESTS)) $(addprefix hj-top-,$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS))
 
 hj-lint:
@@ -274,7 +280,30 @@ $(addprefix hj-top-,$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS)): hj-top-%:
 	  fi; \
 	done
 
-hj-test: hj-units hj-top hj-targets
+# Jobs from a random start state of every design flop
+hj-random-state:
+	@mkdir -p $(BUILD)/hj/top/random_state
+	@for seed in $(TOP_SEEDS); do \
+	  log=$(BUILD)/hj/top/random_state/seed$$seed.log; \
+	  $(call check_run,$(call sim_run_random_state,$(HJ_TOP_FILES),tb_fx_hj_top,$$seed,+TEST=smoke,$$log,fx_hj_top),$$log,hj random state seed $$seed); \
+	done
+
+hj-test: hj-units hj-top hj-targets hj-random-state
+
+# The top-level testbench built with Verilator, which later measures line
+# and branch coverage. Not part of CI yet.
+HJ_VERILATOR_TESTS ?= smoke random_mix
+HJ_VERILATOR_DIR := $(BUILD)/hj/verilator
+
+hj-verilator-smoke:
+	@mkdir -p $(HJ_VERILATOR_DIR)
+	@if verilator --binary --timing -Wno-fatal -j 2 --top-module tb_fx_hj_top -Mdir $(HJ_VERILATOR_DIR)/obj \
+	  $(HJ_TOP_FILES) > $(HJ_VERILATOR_DIR)/build.log 2>&1; then echo "hj verilator build passed"; \
+	  else echo "hj verilator build FAILED, see $(HJ_VERILATOR_DIR)/build.log"; tail -20 $(HJ_VERILATOR_DIR)/build.log; exit 1; fi
+	@for test in $(HJ_VERILATOR_TESTS); do for seed in $(TOP_SEEDS); do \
+	  log=$(HJ_VERILATOR_DIR)/$$test.seed$$seed.log; \
+	  $(call check_run,$(HJ_VERILATOR_DIR)/obj/Vtb_fx_hj_top +TEST=$$test +verilator+seed+$$seed +verilator+error+limit+100000 > $$log 2>&1,$$log,hj verilator $$test seed $$seed); \
+	done; done
 
 HJ_SYNTH_SDC := syn/fx_hj_top.sdc
 

@@ -115,7 +115,9 @@ each job's defined writes. It keeps these parts:
 - PROBE over that array for INNER, SEMI and ANTI, with skip, capacity,
   ``tuples``, ``next_records`` and ``bytes_written``.
 - MEM_ERROR where a job's input beats overlap a read error range, or its
-  defined writes overlap a write error range.
+  defined writes overlap a write error range. A PROBE that stops OUTPUT_FULL
+  uses only the beats up to the tuple it stops at, so an error range beyond
+  them leaves it OUTPUT_FULL.
 
 Checks
 ------
@@ -126,7 +128,8 @@ completion ring. After each completion the scoreboard compares host memory
 with the model's copy over the job's output array, partition table or result
 buffer and 256 bytes either side. Where the specification leaves bytes
 undefined (the output of COUNT_MISMATCH and MEM_ERROR, and the outputs of a
-job cut off by reset), the model takes them from host memory. At the end of
+job cut off by reset), the model takes them from host memory, and the 256
+bytes either side are still compared. At the end of
 the run every beat that either copy holds is compared, so a stray write
 anywhere is found.
 
@@ -140,6 +143,8 @@ The memory model checks each job's traffic as it happens:
 - a completion is one beat with every strobe set, at the next slot of the
   completion ring, only while the ring has a free entry, and only when no
   input read is outstanding and every job write has its response;
+- a descriptor fetch starts only while the entries written and not yet
+  returned, plus one if a job is held, are fewer than the ring's entries;
 - a job's first read comes only when every write of the job before has its
   response, and a second pass reads only after the last beat of the
   partition table has been sent;
@@ -178,6 +183,12 @@ Tests
    * - ``counts``
      - Counts 0, 1, 2, 3, 17 and 999 for every job and join kind
      - odd counts, beats past the end
+   * - ``odd_base``
+     - Every job and join kind with bit 4 of the input base set and counts
+       0, 1, 2, 3, 33 and 999, then with the first tuple in the last 16 bytes
+       of a 4 KiB page and counts 1, 2 and 77, and each job with bits 3:0 of
+       the input base set at counts 0 and 5
+     - 16-byte input bases, INVALID
    * - ``hash_modes``
      - RADIX and HASH with bits 1, 3, 4 and 8 and shifts 0 to 63
      - partition index
@@ -194,8 +205,9 @@ Tests
      - overflow chains, tag and key compare
    * - ``many_matches``
      - 8,192 copies of one key, PROBEs of that key into a 64 KiB and a
-       32,000-byte buffer resumed until they finish, every record checked
-       once against the model's full list, and 16-byte INNER and SEMI buffers
+       32,000-byte buffer resumed in place until they finish, every record
+       checked once against the model's full list, and 16-byte INNER and SEMI
+       buffers
      - H4
    * - ``small_buffer``
      - Capacities 0, 1, 15, 16, 31 and 32 for each join kind, a skip past
@@ -224,8 +236,16 @@ Tests
      - H2, MEM_ERROR
    * - ``output_full``
      - OUTPUT_FULL in mid-stream for each join kind, another PROBE behind it in
-       the ring, then the resumed jobs until done, records checked once
+       the ring, then the jobs resumed in place until done, records checked
+       once
      - H2, resume
+   * - ``full_then_error``
+     - PROBEs of each join kind that stop OUTPUT_FULL at tuple 3, 11 or 23,
+       the last tuple of its 4 KiB page, with read errors on the next two
+       pages of input, and an INNER one that also has a write error on its
+       41st and 42nd records. The run fails if no error response reached
+       the job.
+     - errors after OUTPUT_FULL
    * - ``reset``
      - Reset of the block alone during a BUILD, a PARTITION and a PROBE. A
        register read and write are presented before release and must be
@@ -247,7 +267,10 @@ Tests
      - fetch errors
    * - ``cpl_error``
      - A completion write error: ``CPL_ERROR``, ``CQ_TAIL`` past the entry,
-       no further fetch, then the restart
+       no ``INT_STATUS.COMPLETION`` and no count in ``JOBS_DONE`` for it, no
+       further fetch, then the restart. Then two jobs posted together with
+       the first completion failing: the second runs and completes if it was
+       fetched before the failure, and is never fetched otherwise.
      - completion errors
    * - ``cq_full``
      - A completion ring of two entries held full, then freed two at a time
@@ -259,12 +282,16 @@ Tests
    * - ``registers``
      - ID, reset values, unlisted offsets, ignored base bits, ignored byte
        strobes, read-only registers, ring indexes kept modulo the ring, a
-       ring size of 0 acting as 1, and rings of 4,096 (one set as 15)
-     - registers
+       ring size of 0 acting as 1, rings of 4,096 (one set as 15), sizes
+       read back as written, and ``CQ_HEAD`` writes on a ring of four held
+       full (head 1, then 3, then 3 again, equal to ``CQ_TAIL``), each
+       followed by exactly the completions it makes room for
+     - registers, credits
    * - ``random_mix``
      - 30 rounds of one to eight random jobs each (sizes up to 2,500 tuples,
-       every mode, some BUILDs above 8,192, some small buffers and skips, some
-       misaligned inputs) through a 4-slot submission ring and a 4-entry
+       every mode, some BUILDs above 8,192, some small buffers and skips, two
+       inputs in five at a base with bit 4 set, and a few with bits 3:0 set)
+       through a 4-slot submission ring and a 4-entry
        completion ring, with OUTPUT_FULL jobs resumed in the next round and
        random backpressure and delays
      - everything together
@@ -274,6 +301,43 @@ Tests
        their output, and one round in five resets the block alone at a
        random point, sets the rings up again and goes on
      - errors and reset under traffic
+
+Random start state
+------------------
+
+``make hj-random-state`` runs ``smoke`` on seeds 1 and 2 with every flop of
+``fx_hj_top`` starting at a random value drawn from the seed, instead of X.
+The testbench holds ``rst_n`` low from time 0 as in every other run, so the
+run shows that reset alone brings every control flop to a known state. It is
+part of ``make hj-test``.
+
+Verilator
+---------
+
+Line and branch coverage of the block is measured with Verilator, so the
+same testbench also builds there, with the same file lists as ``make
+hj-top``::
+
+   verilator --binary --timing -Wno-fatal --top-module tb_fx_hj_top \
+     -f rtl/hj/fx_hj.f -f dv/macros/macros.f -f dv/hj/checkers/checkers.f \
+     -f dv/hj/tb/tb.f
+
+The test is chosen with ``+TEST=<name>`` and the seed with
+``+verilator+seed+<n>``. Verilator stops a run at its first ``$error``
+unless ``+verilator+error+limit`` is raised, so the make target raises it and
+a failing run still ends with the usual summary. ``make hj-verilator-smoke``
+builds the binary in ``build/hj/verilator`` and runs ``smoke`` and
+``random_mix`` on seeds 1 and 2. It is not part of CI yet.
+
+Two things changed in the testbench for Verilator. It rejects an empty
+queue literal (``{}``) as a task argument, so a relation at an offset is
+made by its own function (``relation_at_offset``) instead of an extra
+argument after an empty payload list. It warns that an associative array
+index with a function call may be evaluated twice, so the model's partition
+count takes the index into a variable first. The remaining warnings are
+width warnings in the testbench and the bound checkers, which
+``-Wno-fatal`` lets through. The same seed draws different jobs in the two
+simulators, because their random generators differ.
 
 Target runs
 -----------
@@ -319,15 +383,42 @@ is missed. Windows are measured at the memory port.
 Results
 -------
 
-Every test and target run passed on seeds 1 and 2 with the seven units of
-the design and their bound checkers, run by ``make hj-top`` and
-``make hj-targets``. Beyond the make targets, ``random_mix`` and
-``random_errors`` also passed on seeds 3 to 26 with ``+ROUNDS=60``
-(``random_errors`` met 490 read errors, 364 write errors and 311 resets in
-4,729 jobs), and ``reset``, ``read_error``, ``write_error``, ``output_full``,
-``count_mismatch``, ``bucket_overflow``, ``cq_full``, ``fetch_error``,
-``cpl_error`` and ``enable_refused`` passed on seeds 3 to 6. No test is in the
-known-failing list.
+The tests below were run with ``make hj-top``, ``make hj-random-state`` and
+``make hj-verilator-smoke`` against the design as it stands. The
+specification now allows a 16-byte aligned input base, ignores a read error
+after a PROBE has stopped OUTPUT_FULL and returns completion entries by the
+new ``CQ_HEAD`` rule, and the design does not follow these rules yet. The
+tests that meet them fail and are in the known-failing list
+(``HJ_KNOWN_FAILING``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result on seeds 1 and 2
+   * - ``odd_base``, ``random_mix``, ``random_errors``
+     - Jobs with bit 4 of the input base set complete INVALID, and the
+       PROBEs after a failed BUILD complete NO_TABLE.
+   * - ``many_matches``, ``output_full``, ``small_buffer``
+     - A PROBE resumed at a tuple that is not on a 64-byte boundary
+       completes INVALID.
+   * - ``full_then_error``
+     - A PROBE stopped OUTPUT_FULL at tuple 3 completes MEM_ERROR with
+       every count 0 when a read of tuples after the stop gets an error
+       response. The model expects OUTPUT_FULL with ``tuples`` 3,
+       ``next_records`` 100 and 3,200 bytes.
+   * - ``registers``
+     - Passes on seed 1. On seed 2 the front end's bound checker
+       (``a_cq_credit``) fires while the rings are set up again with 16
+       slots and 4 entries after the rings of 4,096, before any job of the
+       new ring. Every check of the testbench itself passed.
+
+Every other test passed on both seeds, and so did ``smoke`` from a random
+start state. Under Verilator, ``smoke`` passed on seeds 1 and 2, and
+``random_mix`` of the testbench before the 16-byte bases were added passed
+on both seeds (150 and 165 jobs). The current ``random_mix`` fails there
+the same way as in the simulator. ``make hj-targets`` passed on both seeds
+with the figures below.
 
 The target runs measured these figures, the same on both seeds:
 
@@ -375,24 +466,17 @@ Readings of the specification
 Where the specification leaves a point open, the testbench takes the reading
 below. Each one is a question to settle in the specification.
 
-- The resume rule starts the next PROBE at ``input_base + 16 * tuples``, but
-  an input base that is not 64-byte aligned is INVALID. The tests resume in
-  place when that address is aligned and otherwise copy the remaining tuples
-  to an aligned buffer, which is correct under either reading.
-- An address field is checked for alignment even when the count is 0.
-- After MEM_ERROR of a PROBE the whole result buffer is undefined.
-- A read error range that overlaps a job's input always gives MEM_ERROR.
-  Tests never place one beyond the point where a PROBE stops OUTPUT_FULL.
-- ``CQ_HEAD`` keeps only the low ``CQ_SIZE`` bits, yet the free-entry test
-  counts ``CQ_TAIL - CQ_HEAD`` modulo 2^13. The tests hand entries back in
-  order and never write a ``CQ_HEAD`` that would make a full ring look
-  empty.
+- A read burst can hold the tuple a PROBE stops at and tuples after it. An
+  error on such a burst is an error on a read of tuples that are used, so
+  the tests place an error meant to be ignored in a later 4 KiB page, and
+  the model flags a test that does not.
+- Only the error on a read of tuples after the stop is ignored, whether its
+  response arrives before or after the stop.
 - ``BUSY`` stays set until the last completion's write response, so
   software reads ``STATUS`` until ``BUSY`` is 0 before it changes a base or
   size and sets ENABLE again.
 - After a completion write error the engine fetches nothing more, even a
-  descriptor posted afterwards, and the jobs before it are posted one at a
-  time so that no fetch is in flight at the error.
+  descriptor posted afterwards.
 - The register port takes an access in the cycle that ends at the third
   clock edge after ``rst_n`` rises. The ring needs its base and size
   registers before ENABLE, so the first access after reset is a base write,
@@ -409,7 +493,9 @@ Not checked
   long as they lie inside its input.
 - Partial-strobe beats are checked byte by byte, but the number of bursts
   and beats of a job is not.
-- The testbench has not been run under Verilator, so it gives no line or
-  branch coverage yet, and no test starts from a random state of the design.
+- Line and branch coverage is not measured yet. The testbench builds and
+  runs under Verilator, but only ``smoke`` and ``random_mix`` have been run
+  there.
+- Only ``smoke`` starts from a random state of the design.
 - The block's bound checkers are not part of this testbench. Their file list
   is built with it.

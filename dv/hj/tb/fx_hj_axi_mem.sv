@@ -178,6 +178,10 @@ class fx_hj_axi_mem;
           fx_hj_report::error($sformatf("%s: fetch of slot %0d should read 0x%012h with len 1", where,
                                         txn.job.slot, want));
       end
+      // Entries written and not returned, plus one for a job held, must leave room
+      if (cpl_issued - cq_released + (fetched.size() + fetch_inflight != 0) >= (1 << cq_log))
+        fx_hj_report::error($sformatf("%s: fetch with %0d completions written, %0d returned and %0d jobs held in a ring of %0d",
+                                      where, cpl_issued, cq_released, fetched.size() + fetch_inflight, 1 << cq_log));
       fetch_inflight++;
       txn.err = fx_hj_error_rules::overlaps(rules.fetch_reads, addr, addr + 32 * txn.beats);
     end else begin

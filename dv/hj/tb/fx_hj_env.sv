@@ -45,10 +45,30 @@ class fx_hj_env;
 
   function bit [47:0] relation(bit [63:0] keys[$], bit [63:0] payloads[$] = {});
     bit [47:0] base = alloc(16 * keys.size() + 64);
-    foreach (keys[i]) poke_tuple(base + 16 * i, keys[i], payloads.size() > i ? payloads[i] : {$urandom, $urandom});
-    // The tuple slot after an odd count holds noise that must never be used
-    if (keys.size() % 2 == 1) poke_tuple(base + 16 * keys.size(), {$urandom, $urandom}, {$urandom, $urandom});
+    fill_relation(base, keys, payloads);
     return base;
+  endfunction
+
+  // A relation at a 64-byte boundary plus offset, a multiple of 16
+  function bit [47:0] relation_at_offset(bit [63:0] keys[$], int unsigned offset);
+    bit [63:0] payloads[$];
+    bit [47:0] base = alloc(16 * keys.size() + 64 + offset) + offset;
+    fill_relation(base, keys, payloads);
+    return base;
+  endfunction
+
+  // A relation whose first tuple sits page_offset bytes into a 4 KiB page
+  function bit [47:0] relation_in_page(bit [63:0] keys[$], int unsigned page_offset, bit [63:0] payloads[$] = {});
+    bit [47:0] base = ((alloc(16 * keys.size() + 8192) + 4095) & ~48'hfff) + page_offset;
+    fill_relation(base, keys, payloads);
+    return base;
+  endfunction
+
+  function void fill_relation(bit [47:0] base, bit [63:0] keys[$], bit [63:0] payloads[$]);
+    foreach (keys[i]) poke_tuple(base + 16 * i, keys[i], payloads.size() > i ? payloads[i] : {$urandom, $urandom});
+    // The tuple slots either side of the relation hold noise that must never be used
+    poke_tuple(base + 16 * keys.size(), {$urandom, $urandom}, {$urandom, $urandom});
+    if (base[4]) poke_tuple(base - 16, {$urandom, $urandom}, {$urandom, $urandom});
   endfunction
 
   function fx_hj_desc_t blank(bit [7:0] opcode);
@@ -90,25 +110,14 @@ class fx_hj_env;
     return d;
   endfunction
 
-  // The resumed PROBE starts at tuple c.tuples. Where that tuple is not on a
-  // 64-byte boundary, software copies the rest of the relation to an aligned
-  // buffer, because the descriptor needs an aligned input base.
+  // The resumed PROBE starts at tuple c.tuples, in place
   function fx_hj_desc_t resume_desc(fx_hj_desc_t d, fx_hj_cpl_t c);
     fx_hj_desc_t next = d;
-    bit [47:0] from = d.input_base + 64'(c.tuples) * 16;
+    next.input_base = d.input_base + 64'(c.tuples) * 16;
     next.count = d.count - c.tuples;
     next.skip = c.next_records;
     next.output_base = alloc(d.capacity);
     next.user_tag = {8'hc1, 24'(tag_counter++)};
-    if (from[5:0] == 0) begin
-      next.input_base = from;
-    end else begin
-      next.input_base = alloc(16 * next.count + 64);
-      for (int unsigned i = 0; i < next.count; i++) begin
-        bit [127:0] t = sb.shadow.get_tuple(from + 16 * i);
-        poke_tuple(next.input_base + 16 * i, t[63:0], t[127:64]);
-      end
-    end
     return next;
   endfunction
 

@@ -149,23 +149,24 @@ class fx_hj_ref_model;
     return d.flags[2:1] == 0 ? 32 : 16;
   endfunction
 
-  static function bit addr_bad(bit [63:0] addr);
-    return addr[5:0] != 0 || addr[63:48] != 0;
+  // The input base is 16-byte aligned, the output and table bases 64-byte
+  static function bit addr_bad(bit [63:0] addr, int unsigned align = 64);
+    return (addr & 64'(align - 1)) != 0 || addr[63:48] != 0;
   endfunction
 
   // Checks made from the descriptor alone, in the order of precedence
   static function fx_hj_status_e decode_status(fx_hj_desc_t d);
     case (d.opcode)
       1: begin
-        if (addr_bad(d.input_base) || addr_bad(d.output_base) || addr_bad(d.table_base)) return StatusInvalid;
+        if (addr_bad(d.input_base, 16) || addr_bad(d.output_base) || addr_bad(d.table_base)) return StatusInvalid;
         if (d.bits < 1 || d.bits > 8 || int'(d.shift) + int'(d.bits) > 64) return StatusInvalid;
       end
       2: begin
-        if (addr_bad(d.input_base)) return StatusInvalid;
+        if (addr_bad(d.input_base, 16)) return StatusInvalid;
         if (d.count > TableTuples) return StatusTableFull;
       end
       3: begin
-        if (addr_bad(d.input_base) || addr_bad(d.output_base)) return StatusInvalid;
+        if (addr_bad(d.input_base, 16) || addr_bad(d.output_base)) return StatusInvalid;
         if (d.flags[2:1] == 3 || d.capacity < record_bytes(d)) return StatusInvalid;
       end
       default: return StatusInvalid;
@@ -173,11 +174,17 @@ class fx_hj_ref_model;
     return StatusOk;
   endfunction
 
-  static function fx_hj_range_t input_beats(fx_hj_desc_t d);
+  // Beats that hold tuples [first, first + count) of the job's input
+  static function fx_hj_range_t tuple_beats(fx_hj_desc_t d, longint unsigned first, longint unsigned count);
     fx_hj_range_t r;
-    r.lo = d.input_base[47:0];
-    r.hi = d.input_base[47:0] + ((64'(d.count) * 16 + 31) & ~64'd31);
+    bit [47:0] lo = d.input_base[47:0] + 16 * first;
+    r.lo = lo & ~48'h1f;
+    r.hi = count == 0 ? r.lo : (lo + 16 * count + 31) & ~48'h1f;
     return r;
+  endfunction
+
+  static function fx_hj_range_t input_beats(fx_hj_desc_t d);
+    return tuple_beats(d, 0, d.count);
   endfunction
 
   function bit [7:0] partition_of(fx_hj_desc_t d, bit [63:0] key);
@@ -264,7 +271,10 @@ class fx_hj_ref_model;
     end
 
     // First pass and table
-    for (int unsigned i = 0; i < d.count; i++) counts[partition_of(d, mem.get_u64(d.input_base + 16 * i))]++;
+    for (int unsigned i = 0; i < d.count; i++) begin
+      bit [7:0] p = partition_of(d, mem.get_u64(d.input_base + 16 * i));
+      counts[p]++;
+    end
     for (int p = 0; p < parts; p++) begin
       starts[p] = sum;
       sum += counts[p];
@@ -295,18 +305,18 @@ class fx_hj_ref_model;
     end
   endfunction
 
+  // A PROBE uses its tuples up to the one it stops at, so an error on a
+  // read of the tuples after that one is ignored
   local function void run_probe(fx_hj_desc_t d, fx_hj_mem_image mem, fx_hj_outcome e, bit read_error);
     int unsigned size = record_bytes(d);
     longint unsigned written = 0;
     fx_hj_range_t buffer = fx_hj_error_rules::range(d.output_base, d.output_base + d.capacity);
     fx_hj_range_t wrote;
+    fx_hj_range_t used;
+    fx_hj_range_t unused;
+    bit [47:0] record_addr[$];
+    bit [255:0] record_data[$];
     bit stopped = 0;
-
-    if (read_error) begin
-      e.cpl.status = StatusMemError;
-      e.undefined.push_back(buffer);
-      return;
-    end
 
     for (int unsigned i = 0; i < d.count && !stopped; i++) begin
       bit [127:0] t = mem.get_tuple(d.input_base + 16 * i);
@@ -320,16 +330,29 @@ class fx_hj_ref_model;
           stopped = 1;
           break;
         end
-        if (size == 32) mem.set_beat(d.output_base + written, record(d, t, r));
-        else mem.set_tuple(d.output_base + written, record(d, t, r)[127:0]);
+        record_addr.push_back(d.output_base + written);
+        record_data.push_back(record(d, t, r));
         written += size;
       end
     end
     if (!stopped) e.cpl.tuples = d.count;
     e.cpl.bytes_written = written;
 
+    // Read errors
+    if (read_error) begin
+      used = tuple_beats(d, 0, stopped ? e.cpl.tuples + 1 : d.count);
+      unused = tuple_beats(d, stopped ? e.cpl.tuples + 1 : d.count, stopped ? d.count - e.cpl.tuples - 1 : 0);
+      read_error = fx_hj_error_rules::overlaps(rules.input_reads, used.lo, used.hi);
+      // A burst can hold the last used tuple and later ones, so a test keeps
+      // an ignored error out of that tuple's 4 KiB page
+      if (!read_error && unused.hi > unused.lo &&
+          fx_hj_error_rules::overlaps(rules.input_reads, unused.lo, (used.hi + 4095) & ~48'hfff))
+        fx_hj_report::error($sformatf("PROBE tag 0x%08h: a read error after its stop shares a 4 KiB page with the last tuple used",
+                                      d.user_tag));
+    end
+
     wrote = fx_hj_error_rules::range(d.output_base, d.output_base + written);
-    if (written != 0 && fx_hj_error_rules::overlaps(rules.output_writes, wrote.lo, wrote.hi)) begin
+    if (read_error || written != 0 && fx_hj_error_rules::overlaps(rules.output_writes, wrote.lo, wrote.hi)) begin
       e.cpl = '0;
       e.cpl.user_tag = d.user_tag;
       e.cpl.opcode = d.opcode;
@@ -337,6 +360,10 @@ class fx_hj_ref_model;
       e.undefined.push_back(buffer);
       return;
     end
+
+    foreach (record_addr[i])
+      if (size == 32) mem.set_beat(record_addr[i], record_data[i]);
+      else mem.set_tuple(record_addr[i], record_data[i][127:0]);
     e.exact.push_back(buffer);
   endfunction
 

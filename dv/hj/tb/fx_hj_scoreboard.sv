@@ -76,7 +76,11 @@ class fx_hj_scoreboard;
     end
 
     if (!job.cpl_error) shadow.set_beat(job.cpl_addr, fx_hj_pack_cpl(e.cpl));
-    foreach (e.undefined[i]) shadow.copy_range(mem.image, e.undefined[i].lo, e.undefined[i].hi);
+    foreach (e.undefined[i]) begin
+      shadow.copy_range(mem.image, e.undefined[i].lo, e.undefined[i].hi);
+      bad += compare_range(e.undefined[i].lo - guard, e.undefined[i].lo, {what, " below an undefined range"});
+      bad += compare_range(e.undefined[i].hi, e.undefined[i].hi + guard, {what, " above an undefined range"});
+    end
     foreach (e.exact[i])
       bad += compare_range(e.exact[i].lo - guard, e.exact[i].hi + guard, what);
     bad += compare_range(job.cpl_addr, job.cpl_addr + 32, {what, " completion entry"});

@@ -28,6 +28,8 @@ class fx_hj_tests;
       "cq_full": begin fx_hj_test_cq_full t = new(env); test = t; end
       "interrupt": begin fx_hj_test_interrupt t = new(env); test = t; end
       "registers": begin fx_hj_test_registers t = new(env); test = t; end
+      "odd_base": begin fx_hj_test_odd_base t = new(env); test = t; end
+      "full_then_error": begin fx_hj_test_full_then_error t = new(env); test = t; end
       "random_mix": begin fx_hj_test_random_mix t = new(env); test = t; end
       "random_errors": begin fx_hj_test_random_errors t = new(env); test = t; end
       "rate_partition": begin fx_hj_test_rate_partition t = new(env); test = t; end

@@ -366,7 +366,7 @@ class fx_hj_test_no_table extends fx_hj_test;
     env.run_one(env.build_desc(build, 0), j);
     table_valid(1);
     probe_all(probe);
-    d = env.build_desc(build | 48'h10, 30);
+    d = env.build_desc(build | 48'h8, 30);
     env.run_one(d, j);
     table_valid(0);
     probe_all(probe);
@@ -515,7 +515,7 @@ class fx_hj_test_invalid extends fx_hj_test;
     for (int i = 0; i < 12; i++) begin
       d = env.partition_desc(in, 10, i % 2, 4, 2);
       case (i)
-        0: d.input_base |= 64'h20;
+        0: d.input_base |= 64'h8;
         1: d.output_base |= 64'h10;
         2: d.table_base |= 64'h8;
         3: d.input_base |= 64'h1 << 48;
@@ -537,7 +537,7 @@ class fx_hj_test_invalid extends fx_hj_test;
     d = env.build_desc(in, 10);
     d.input_base |= 64'h1 << 56;
     cases.push_back(d);
-    d = env.build_desc(in | 48'h20, 9000);
+    d = env.build_desc(in | 48'h4, 9000);
     cases.push_back(d);
 
     // PROBE fields
@@ -584,5 +584,65 @@ class fx_hj_test_invalid extends fx_hj_test;
 
     foreach (cases[i]) jobs.push_back(env.job(cases[i]));
     for (int i = 0; i < jobs.size(); i += 12) env.run_jobs(jobs[i:(i + 11 < jobs.size() ? i + 11 : jobs.size() - 1)]);
+  endtask
+endclass
+
+// Inputs that start in the high half of a beat, at the end of a 4 KiB page,
+// and bases with bits 3:0 set
+class fx_hj_test_odd_base extends fx_hj_test;
+  function new(fx_hj_env env);
+    super.new(env);
+  endfunction
+
+  task every_job(bit [47:0] build, bit [47:0] probe, int unsigned count);
+    fx_hj_job jobs[$];
+    jobs.push_back(env.job(env.partition_desc(build, count, 1, 3, 4)));
+    jobs.push_back(env.job(env.partition_desc(probe, count, 0, 5, 0)));
+    env.run_jobs(jobs);
+    join_round(build, count, probe, count);
+  endtask
+
+  virtual task body();
+    int unsigned counts[6] = '{0, 1, 2, 3, 33, 999};
+    int unsigned page_counts[3] = '{1, 2, 77};
+    bit [15:0] low_bits[4] = '{16'h1, 16'h8, 16'hf, 16'h14};
+    bit [63:0] keys[$];
+    bit [63:0] probe_keys[$];
+    bit [47:0] build;
+    bit [47:0] probe;
+    fx_hj_desc_t d;
+    fx_hj_desc_t bad[$];
+    fx_hj_job jobs[$];
+
+    random_keys(1000, 300, keys);
+    random_keys(1000, 400, probe_keys);
+
+    // Bit 4 of the base set
+    build = env.relation_at_offset(keys, 16);
+    probe = env.relation_at_offset(probe_keys, 16);
+    foreach (counts[i]) every_job(build, probe, counts[i]);
+
+    // First tuple in the last 16 bytes of a page
+    foreach (page_counts[i]) begin
+      bit [63:0] build_part[$] = keys[0:page_counts[i] - 1];
+      bit [63:0] probe_part[$] = probe_keys[0:page_counts[i] - 1];
+      every_job(env.relation_in_page(build_part, 4080), env.relation_in_page(probe_part, 4080), page_counts[i]);
+    end
+
+    // Bits 3:0 set, with and without tuples
+    foreach (low_bits[i]) for (int count = 0; count < 6; count += 5) begin
+      d = env.partition_desc(build, count, i % 2, 4, 0);
+      d.input_base ^= low_bits[i];
+      bad.push_back(d);
+      d = env.build_desc(build ^ low_bits[i], count);
+      bad.push_back(d);
+      d = env.probe_desc(probe ^ low_bits[i], count, i % 3, 4096);
+      bad.push_back(d);
+    end
+    foreach (bad[i]) jobs.push_back(env.job(bad[i]));
+    env.run_jobs(jobs);
+    foreach (jobs[i])
+      if (jobs[i].outcome.cpl.status != StatusInvalid)
+        fx_hj_report::error($sformatf("the model takes %s as valid", fx_hj_desc_string(jobs[i].desc)));
   endtask
 endclass

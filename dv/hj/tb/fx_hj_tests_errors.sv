@@ -310,6 +310,8 @@ class fx_hj_test_cpl_error extends fx_hj_test;
     env.drv.write(fx_hj_regs::IntEnable, 2);
     first.push_back(env.job(env.build_desc(in, 50)));
     env.run_jobs(first);
+    env.cycles(100);
+    env.drv.write(fx_hj_regs::IntStatus, 3);
     env.rules.cpl_writes.push_back(fx_hj_error_rules::range(env.agent.cq_base + 32, env.agent.cq_base + 64));
     second.push_back(env.job(env.probe_desc(in, 50, 0, 32 * 500)));
     env.run_jobs(second);
@@ -317,7 +319,8 @@ class fx_hj_test_cpl_error extends fx_hj_test;
     if (!second[0].cpl_error) fx_hj_report::error("completion write was not the failed one");
     env.drv.expect_reg(fx_hj_regs::Status, fx_hj_regs::CplError | fx_hj_regs::TableValid, '1, "CPL_ERROR");
     env.drv.expect_reg(fx_hj_regs::CqTail, 2, '1, "CQ_TAIL past the failed entry");
-    env.drv.expect_reg(fx_hj_regs::IntStatus, 2, 2, "INT_STATUS.ERROR");
+    env.drv.expect_reg(fx_hj_regs::IntStatus, 2, 3, "ERROR and no COMPLETION after a failed completion write");
+    env.drv.expect_reg(fx_hj_regs::JobsDone, 1, '1, "JOBS_DONE not counting the failed completion");
     if (env.axi.irq !== 1'b1) fx_hj_report::error("irq low with ERROR enabled and set");
 
     // The ring has stopped
@@ -335,6 +338,37 @@ class fx_hj_test_cpl_error extends fx_hj_test;
     third.delete();
     third.push_back(env.job(env.probe_desc(in, 50, 1, 16 * 50)));
     env.run_jobs(third);
+    fetched_then_stopped(in);
+  endtask
+
+  // Two jobs posted together, the first completion failing. A descriptor
+  // already fetched at the failure still runs and writes its completion, and
+  // one not yet fetched is never fetched.
+  task fetched_then_stopped(bit [47:0] in);
+    fx_hj_job jobs[$];
+    bit [31:0] done_before;
+    // JOBS_DONE counts at the last completion's write response
+    env.cycles(200);
+    env.drv.read(fx_hj_regs::JobsDone, done_before);
+    jobs.push_back(env.job(env.probe_desc(random_relation(2000, 20), 2000, 0, 32 * 8000)));
+    jobs.push_back(env.job(env.probe_desc(in, 50, 2, 16 * 50)));
+    env.rules.cpl_writes.push_back(fx_hj_error_rules::range(env.agent.cq_base + 32, env.agent.cq_base + 64));
+    env.agent.post(jobs);
+    while (!jobs[0].cpl_seen) @(posedge env.axi.clk);
+    env.cycles(1500);
+    if (jobs[1].fetch_last_beat != 0) begin
+      $display("the next descriptor was fetched before the completion error, so it must complete");
+      env.wait_checked(jobs[1:1]);
+      env.drv.expect_reg(fx_hj_regs::JobsDone, done_before + 1, '1, "JOBS_DONE after the job fetched before the stop");
+    end else begin
+      $display("the next descriptor was not fetched before the completion error");
+      env.drv.expect_reg(fx_hj_regs::JobsDone, done_before, '1, "JOBS_DONE after a failed completion");
+    end
+    env.drv.expect_reg(fx_hj_regs::Status, fx_hj_regs::CplError | fx_hj_regs::TableValid, '1, "CPL_ERROR");
+    env.rules.clear();
+    env.agent.disable_ring();
+    env.agent.wait_idle();
+    env.agent.enable();
   endtask
 endclass
 
@@ -445,8 +479,16 @@ class fx_hj_test_registers extends fx_hj_test;
     env.drv.expect_reg(fx_hj_regs::SqTail, 32'h0000_0001, 32'h0000_0fff, "SQ_TAIL kept modulo a ring of 2");
     env.drv.write(fx_hj_regs::SqTail, 0);
 
+    // Sizes read back as written
+    env.drv.write(fx_hj_regs::SqSize, 9);
+    env.drv.expect_reg(fx_hj_regs::SqSize, 9, 32'hf, "SQ_SIZE");
+    env.drv.write(fx_hj_regs::CqSize, 15);
+    env.drv.expect_reg(fx_hj_regs::CqSize, 15, 32'hf, "CQ_SIZE written as 15");
+
     // Ring sizes out of range act as 1 and 12: a ring of 0 holds two slots
     env.setup_rings(0, 0);
+    env.drv.expect_reg(fx_hj_regs::SqSize, 0, 32'hf, "SQ_SIZE written as 0");
+    env.drv.expect_reg(fx_hj_regs::CqSize, 0, 32'hf, "CQ_SIZE written as 0");
     begin
       fx_hj_job jobs[$];
       bit [47:0] in = random_relation(8, 4);
@@ -458,6 +500,8 @@ class fx_hj_test_registers extends fx_hj_test;
 
       // Rings of 4,096, one set as 15 and taken as 12
       env.setup_rings(15, 12);
+      env.drv.expect_reg(fx_hj_regs::SqSize, 15, 32'hf, "SQ_SIZE written as 15");
+      env.drv.expect_reg(fx_hj_regs::CqSize, 12, 32'hf, "CQ_SIZE");
       env.drv.expect_reg(fx_hj_regs::SqHead, 0, '1, "SQ_HEAD of a new ring");
       for (int i = 0; i < 3; i++) begin
         jobs.delete();
@@ -465,7 +509,40 @@ class fx_hj_test_registers extends fx_hj_test;
         env.run_jobs(jobs);
       end
     end
+    cq_head_returns();
     env.finish();
+  endtask
+
+  // Hand back entries of a ring of four by CQ_HEAD and count the
+  // completions that follow each write
+  task return_entries(bit [31:0] head, longint unsigned returned, longint unsigned want_issued, string what);
+    env.agent.consumed = returned;
+    env.mem.cq_released = returned;
+    env.drv.write(fx_hj_regs::CqHead, head);
+    env.cycles(1500);
+    if (env.mem.cpl_issued != want_issued)
+      fx_hj_report::error($sformatf("%s: %0d completions written, expected %0d", what, env.mem.cpl_issued, want_issued));
+    env.drv.expect_reg(fx_hj_regs::CqTail, 32'(want_issued % 4), '1, what);
+  endtask
+
+  task cq_head_returns();
+    fx_hj_job jobs[$];
+    bit [47:0] in = random_relation(20, 10);
+    env.setup_rings(4, 2);
+    env.agent.hold_cq = 1;
+    for (int i = 0; i < 12; i++) jobs.push_back(env.job(env.build_desc(in, 20 - i)));
+    env.agent.post(jobs);
+    env.cycles(2000);
+    if (env.mem.cpl_issued != 4)
+      fx_hj_report::error($sformatf("%0d completions written into a ring of 4 with none returned", env.mem.cpl_issued));
+
+    // Head 1 returns entry 0, head 3 then entries 1 and 2, and a head equal
+    // to CQ_TAIL on the full ring returns all four
+    return_entries(1, 1, 5, "CQ_HEAD 1 on a full ring");
+    return_entries(3, 3, 7, "CQ_HEAD 3 with entries 1 to 3 and 0 written");
+    return_entries(3, 7, 11, "CQ_HEAD equal to CQ_TAIL on a full ring");
+    env.agent.hold_cq = 0;
+    env.wait_checked(jobs);
   endtask
 endclass
 
@@ -554,5 +631,78 @@ class fx_hj_test_random_errors extends fx_hj_test_random_mix;
     end
     env.mem.set_backpressure(100);
     $display("random errors: %0d rounds, %0d resets", rounds, resets);
+  endtask
+endclass
+
+// A PROBE that stops OUTPUT_FULL with a read error on input after its stop,
+// and with a write error on a record before it
+class fx_hj_test_full_then_error extends fx_hj_test;
+  function new(fx_hj_env env);
+    super.new(env);
+  endfunction
+
+  // The stopping tuple is the last of its page, so no burst holds it and
+  // the tuples after it. Stops at tuples 3, 11 and 23 keep the input base
+  // 64-byte aligned.
+  task stop_then_read_error(bit [63:0] probe_keys[$], int unsigned join_kind, int unsigned stop_tuple,
+                            int unsigned capacity, fx_hj_status_e want, bit write_error);
+    fx_hj_desc_t d;
+    fx_hj_job j;
+    bit [47:0] next_page;
+    bit [47:0] base = env.relation_in_page(probe_keys, 4096 - 16 * (stop_tuple + 1));
+
+    d = env.probe_desc(base, probe_keys.size(), join_kind, capacity);
+    next_page = (base + 4095) & ~48'hfff;
+    env.rules.input_reads.push_back(fx_hj_error_rules::range(next_page + 64, next_page + 128));
+    env.rules.input_reads.push_back(fx_hj_error_rules::range(next_page + 4096 + 1024, next_page + 4096 + 1088));
+    if (write_error) env.rules.output_writes.push_back(fx_hj_error_rules::range(d.output_base + 64 * 20, d.output_base + 64 * 21));
+    env.run_one(d, j);
+    env.rules.clear();
+
+    $display("PROBE join %0d stopping at tuple %0d: status %0d, read errors met %0b, write errors met %0b",
+             join_kind, stop_tuple, j.outcome.cpl.status, j.read_error_seen, j.write_error_seen);
+    if (j.outcome.cpl.status != want || (want == StatusOutputFull && j.outcome.cpl.tuples != stop_tuple))
+      fx_hj_report::error($sformatf("the model gives %s for a PROBE meant to stop at tuple %0d with status %0d",
+                                    fx_hj_cpl_string(j.outcome.cpl), stop_tuple, want));
+    if (!j.read_error_seen)
+      fx_hj_report::error("no error response reached the PROBE, so the read error after its stop was not exercised");
+    if (write_error && !j.write_error_seen)
+      fx_hj_report::error("no write error response reached the PROBE");
+  endtask
+
+  virtual task body();
+    bit [63:0] key = {$urandom, $urandom};
+    bit [63:0] keys[$];
+    bit [63:0] payloads[$];
+    bit [63:0] probe_keys[$];
+    fx_hj_job jobs[$];
+
+    // 300 copies of one key among 500 others
+    random_keys(500, 0, keys);
+    for (int i = 0; i < 300; i++) keys.push_back(key);
+    keys.shuffle();
+    jobs.push_back(env.job(env.build_desc(env.relation(keys), keys.size())));
+    env.run_jobs(jobs);
+
+    // INNER stopping in the records of tuple 3
+    random_keys(3, 0, probe_keys);
+    probe_keys.push_back(key);
+    for (int i = 0; i < 700; i++) probe_keys.push_back(i % 3 == 0 ? keys[$urandom_range(keys.size() - 1)] : {$urandom, $urandom});
+    stop_then_read_error(probe_keys, 0, 3, 32 * 100, StatusOutputFull, 0);
+
+    // ANTI and SEMI stopping at tuples 11 and 23
+    probe_keys.delete();
+    random_keys(700, 0, probe_keys);
+    stop_then_read_error(probe_keys, 2, 11, 16 * 11, StatusOutputFull, 0);
+    probe_keys.delete();
+    for (int i = 0; i < 700; i++) probe_keys.push_back(keys[$urandom_range(keys.size() - 1)]);
+    stop_then_read_error(probe_keys, 1, 23, 16 * 23, StatusOutputFull, 0);
+
+    // A write error on a record before the stop still ends it MEM_ERROR
+    probe_keys.delete();
+    random_keys(3, 0, probe_keys);
+    probe_keys.push_back(key);
+    for (int i = 0; i < 700; i++) probe_keys.push_back({$urandom, $urandom});
+    stop_then_read_error(probe_keys, 0, 3, 32 * 100, StatusMemError, 1);
   endtask
 endclass

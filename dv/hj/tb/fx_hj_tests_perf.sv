@@ -137,11 +137,12 @@ class fx_hj_test_random_mix extends fx_hj_test;
     env.finish();
   endtask
 
+  // Two jobs in five read a relation that starts in the high half of a beat
   function bit [47:0] pool_relation(int unsigned n, int unsigned spread);
     bit [63:0] keys[$];
     repeat (n) keys.push_back($urandom_range(99) < spread ? {$urandom, $urandom} :
                               pool_keys[$urandom_range(pool_keys.size() - 1)]);
-    return env.relation(keys);
+    return env.relation_at_offset(keys, $urandom_range(4) < 2 ? 16 : 32 * $urandom_range(1));
   endfunction
 
   function fx_hj_desc_t random_desc();
@@ -165,7 +166,7 @@ class fx_hj_test_random_mix extends fx_hj_test;
                            $urandom_range(5) == 0 ? $urandom_range(4) : 0);
       end
     endcase
-    if ($urandom_range(24) == 0) d.input_base |= 64'h20;
+    if ($urandom_range(24) == 0) d.input_base |= 64'($urandom_range(15, 1));
     return d;
   endfunction
 
