@@ -494,10 +494,13 @@ writes (7, b, z) and ends OK.
 The table stays valid across PROBE jobs, so one build can serve several
 probe relations. A read or write error ends a PROBE MEM_ERROR and leaves the
 table valid. The contents of the result buffer are then undefined, and no
-byte outside its ``capacity`` bytes is written. Once a PROBE has stopped
-OUTPUT_FULL, an error on a read of its remaining input is ignored, because
-no tuple of that read is used, while a write error on its records still ends
-it MEM_ERROR. A read error ends a BUILD MEM_ERROR and leaves no valid table.
+byte outside its ``capacity`` bytes is written. A read error takes effect
+where its beat stands in the input: the tuples before the failed beat are
+still processed, and a PROBE that stops OUTPUT_FULL on one of them ends
+OUTPUT_FULL, because no tuple of the failed beat would be used. Otherwise a
+read error ends the PROBE MEM_ERROR. A write error on its records always
+ends it MEM_ERROR. A read error ends a BUILD MEM_ERROR and leaves no valid
+table.
 
 Errors
 ------

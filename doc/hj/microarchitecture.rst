@@ -110,8 +110,10 @@ accepted. It sends the ``count`` tuples in order to the hash unit and raises
 nothing. ``stream_fe_cmd_ready`` is high only while the unit is idle.
 
 A beat with a read error raises ``stream_fe_error`` for one cycle. The unit
-sends no tuple from that beat or any later beat of the pass, and keeps
-dropping beats until every issued read has returned.
+still sends the tuples of earlier beats, sends no tuple from that beat or
+any later beat of the pass, and keeps dropping beats until every issued read
+has returned. The front end raises the abort only once every unit is idle,
+so a PROBE that stops OUTPUT_FULL before the failed beat keeps that status.
 
 Hash unit
 ~~~~~~~~~

@@ -152,19 +152,21 @@ while it waits here, because the partition unit does not need the second
 command for it. The report is kept, the second command is still sent, and
 the job drains once the stream unit has taken it.
 
-``fe_unit_abort`` rises in the cycle after ``stream_fe_error``,
-``out_fe_error`` or a ``table_fe_done`` with ``output_full``, and falls at
-the next decode of an accepted job, so it is low in the start cycle. Errors
-are taken from the cycle after the start, because the output unit clears
-``out_fe_error`` at the start pulse and it can still be high in the start
-cycle. A stream command that is pending at an abort stays valid until it is
-taken, and the stream unit drops it.
+``fe_unit_abort`` rises in the cycle after ``out_fe_error``, a
+``table_fe_done`` with ``output_full``, or a read error that has come due,
+and falls at the next decode of an accepted job, so it is low in the start
+cycle. Errors are taken from the cycle after the start, because the output
+unit clears ``out_fe_error`` at the start pulse and it can still be high in
+the start cycle. A stream command that is pending at an abort stays valid
+until it is taken, and the stream unit drops it.
 
-A ``stream_fe_error`` counts toward MEM_ERROR only until the table reports
-``output_full``. From the cycle of that ``table_fe_done`` on it is ignored,
-because the table has used no tuple of the failed read, and the job still
-ends OUTPUT_FULL. The stream unit can only raise such an error in the first
-two cycles after the done, before it sees the abort. An ``out_fe_error`` is
+A ``stream_fe_error`` is held as pending rather than acted on at once. The
+stream unit still sends every tuple of the beats before the failed one, so
+we wait until the stream, hash, partition and table units are all idle,
+which means those tuples have been taken. The error then comes due and ends
+the job MEM_ERROR, unless the table has reported ``output_full`` by then. In
+that case no tuple of the failed beat would have been used and the job ends
+OUTPUT_FULL, whichever came first at the ports. An ``out_fe_error`` is
 always counted, so a record write that fails after OUTPUT_FULL still ends
 the job MEM_ERROR.
 

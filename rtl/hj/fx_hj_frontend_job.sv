@@ -74,6 +74,7 @@ module fx_hj_frontend_job
   logic                          stream_cmd_valid_q;
   logic                          abort_q;
   logic                          mem_error_q;
+  logic                          read_error_q;
   logic                          output_full_q;
   logic                          mismatch_q;
   logic       [HjCountWidth-1:0] tuples_q;
@@ -104,6 +105,7 @@ module fx_hj_frontend_job
   logic                          mem_error;
   logic                          table_full_done;
   logic                          data_error;
+  logic                          read_error_due;
   logic                          partition_last;
   hj_status_e                    run_status;
 
@@ -198,7 +200,7 @@ module fx_hj_frontend_job
   // from the last job can still be high in the start cycle. Errors are taken
   // only after it.
   assign running = (state_q == JobRun) || (state_q == JobBetween) || (state_q == JobDrain);
-  assign abort_set = running && (stream_fe_error || out_fe_error ||
+  assign abort_set = running && (read_error_due || out_fe_error ||
       (table_fe_done && table_fe_result.output_full));
   assign all_idle = stream_fe_idle && hash_fe_idle && part_fe_idle && table_fe_idle && out_fe_idle;
   assign drain_done = (state_q == JobDrain) && all_idle && !stream_cmd_valid_q;
@@ -294,13 +296,24 @@ module fx_hj_frontend_job
 
   assign fe_unit_abort = abort_q;
 
-  // Results. A read error that comes once the table has stopped OUTPUT_FULL
-  // is ignored, because no tuple of that read was used, and the job keeps
-  // OUTPUT_FULL. A write error still counts.
+  // Results. A read error takes effect where its beat stands in the input.
+  // The stream still sends every tuple before the failed beat, so we wait
+  // until those have all been taken. If the table has stopped OUTPUT_FULL by
+  // then, no tuple of the failed read would have been used and the job keeps
+  // OUTPUT_FULL. A write error always counts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_error_q <= 1'b0;
+    end else if ((running && stream_fe_error) || (state_q == JobStart)) begin
+      read_error_q <= (state_q != JobStart);
+    end
+  end
+
   assign table_full_done = (state_q == JobRun) && (job_q.opcode != HJ_OP_PARTITION) &&
       table_fe_done && table_fe_result.output_full;
-  assign data_error = running && (out_fe_error ||
-      (stream_fe_error && !output_full_q && !table_full_done));
+  assign read_error_due = running && read_error_q && stream_fe_idle && hash_fe_idle &&
+      part_fe_idle && table_fe_idle && !output_full_q && !table_full_done;
+  assign data_error = running && (out_fe_error || read_error_due);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -769,6 +769,12 @@ package tb_fx_hj_frontend_pkg;
         if (!pass_active) pipe_busy = 0;
         return;
       end
+      // After a read error the stream sends no more tuples, so the pipeline
+      // goes idle once the stream has drained, as the units do
+      if (pass_error && !pass_active) begin
+        pipe_busy = 0;
+        return;
+      end
       // A PARTITION of no tuples reports its second pass without waiting for
       // the second command, as the partition unit does.
       early = (job.opcode == HJ_OP_PARTITION) && (job.count == 0) && (part_dones == 1);
