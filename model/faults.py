@@ -92,26 +92,92 @@ FAULTS = [
         "deadlock",
     ),
     (
-        "overwrite_keeps_leaf",
-        "fx_protocol_small",
+        "shared_and_exclusive_together",
+        "fx_protocol",
         [(
-            "              ctx[c].delta := 0;\n",
-            "              ctx[c].delta := 0;\n              ctx[c].lnode := n;\n",
-        ), (
-            "      ctx[c].pass := PRefind;\n      ctx[c].phase := Look;\n",
-            "      ctx[c].cur := ctx[c].lnode;\n      ctx[c].target := TLeaf;\n"
-            "      ctx[c].phase := Acquire;\n",
+            "    d != c & (Holds(d, Shared) | Holds(d, Exclusive) | Waits(d) & Older(d, c))",
+            "    d != c & (Holds(d, Shared) | Holds(d, Exclusive)"
+            " | Waits(d) & Older(d, c) & ctx[d].want = Exclusive)",
         )],
-        "node left limbo while latched",
+        'invariant "tree latch exclusive per mode" failed',
+    ),
+    (
+        "exclusive_waits_for_younger",
+        "fx_protocol",
+        [(
+            "    d != c & (Holds(d, Shared) | Holds(d, Exclusive) | Waits(d) & Older(d, c))",
+            "    d != c & (Holds(d, Shared) | Holds(d, Exclusive) | Waits(d))",
+        )],
+        "deadlock",
+    ),
+    (
+        "release_before_count_add",
+        "fx_protocol",
+        [(
+            "    ctx[c].busy & ctx[c].phase = CountWait & !adds[c].valid",
+            "    ctx[c].busy & ctx[c].phase = CountWait",
+        )],
+        'invariant "tree equals the serial map once every update has retired" failed',
+    ),
+    (
+        "leaf_latch_released_at_read",
+        "fx_protocol",
+        [(
+            "      ctx[c].image := Edited(c, node[n]);\n",
+            "      ctx[c].image := Edited(c, node[n]);\n      ReleaseLeaf(c);\n",
+        ), (
+            "    undefine ctx[c].image;\n    ReleaseLeaf(c);\n",
+            "    undefine ctx[c].image;\n",
+        )],
+        'invariant "tree equals the serial map once every update has retired" failed',
+    ),
+    (
+        "lookup_ignores_high_fence",
+        "fx_protocol",
+        [(
+            "      elsif k >= nd.high then\n        Reached(RightLink);",
+            "      elsif false then\n        Reached(RightLink);",
+        )],
+        "lookup misses a committed key",
+    ),
+    (
+        "mark_before_reserve",
+        "fx_protocol",
+        [(
+            "    -- reserve first, and mark nothing when the reservation fails\n",
+            "    if ctx[c].change != CEdit & !ctx[c].marked then Mark(c); endif;\n",
+        ), (
+            "    if s = 0 & ctx[c].change != CEdit then Mark(c); endif;",
+            "    if s = 0 & ctx[c].change != CEdit & !ctx[c].marked then Mark(c); endif;",
+        )],
+        "NO_SPACE left the tree changed",
     ),
     (
         "no_space_without_retry",
-        "fx_protocol_limbo",
+        "fx_protocol",
         [(
-            "  if OtherReserved(c) > 0 | LimboCount() > 0 then",
-            "  if false then",
+            "      if LimboCount() > 0 then\n        Reached(SpaceWaitPoint);",
+            "      if false then\n        Reached(SpaceWaitPoint);",
         )],
         "NO_SPACE while the pool could hold the insert",
+    ),
+    (
+        "leaf_fill_not_checked",
+        "fx_protocol",
+        [(
+            "    if Safe(c, node[n].fill) then\n      ctx[c].image := Edited(c, node[n]);",
+            "    if true then\n      ctx[c].image := Edited(c, node[n]);",
+        )],
+        "leaf overflow",
+    ),
+    (
+        "path_reused_after_change",
+        "fx_protocol",
+        [(
+            "  if !ctx[c].stale & !isundefined(ctx[c].leaf) then",
+            "  if !isundefined(ctx[c].leaf) then",
+        )],
+        "pass one's path names a freed node",
     ),
 ]
 

@@ -1,38 +1,32 @@
--- Forssa-IDX ordering and latching protocol, message level
+-- Forssa-IDX update protocol with the tree latch, message level
 
 const
-  RINGS: 2;
-  CTXS: 4;
-  NODES: 4;
+  CTXS: 3;
   SLOTS: 2;
-  LIMBO: 2;
+  READS: 1;
+  NODES: 3;
   KEYS: 3;
   VALUES: 2;
-  ENTRIES: 3;
+  ENTRIES: 2;
   LEAF_MAX: 2;
-  LEAF_MIN: 1;
-  INNER_MAX: 3;
-  INNER_MIN: 2;
-  SEQS: 8;
-  RING0_OPS: 2;
-  RING1_OPS: 1;
+  STEPS: 5;
   SHAPES: 7;
   FIRST_SHAPE: 0;
   LAST_SHAPE: 6;
 
   -- cover points that some start trees cannot reach, false in a run of such trees
-  COVER_LOW_FENCE: true;
-  COVER_RIGHT_LINK: true;
-  COVER_SPACE_RETRY: true;
-  COVER_TREE_GREW: true;
-  COVER_RESERVE_FAILS: true;
-  COVER_LEAF_SPLIT: true;
+  COVER_SWITCH: true;
   COVER_ROOT_SPLIT: true;
-  COVER_BORROW_LEFT: true;
-  COVER_BORROW_RIGHT: true;
+  COVER_BORROW: true;
+  COVER_MERGE: true;
+  COVER_EMPTY_TREE: true;
+  COVER_EMPTY_INSERT: true;
+  COVER_NO_SPACE: true;
+  COVER_SPACE_WAIT: true;
+  COVER_RIGHT_LINK: true;
+  COVER_REDESCENT: true;
 
 type
-  ring_t: 0..RINGS-1;
   ctx_t: scalarset(CTXS);
   node_t: scalarset(NODES);
   key_t: 1..KEYS;
@@ -44,19 +38,19 @@ type
   level_t: 0..1;
   height_t: 0..2;
   age_t: 0..CTXS-1;
-  seq_t: 0..SEQS-1;
   delta_t: -1..1;
-  resv_t: 0..2;
+  step_t: 0..STEPS;
 
-  op_t: enum { Search, Insert, Delete, Count };
+  op_t: enum { Search, Count, Insert, Delete };
   status_t: enum { StOk, StNotFound, StNoSpace };
   alloc_t: enum { NFree, NUsed, NLimbo, NOther };
-  phase_t: enum { Wait, Look, Read, SlotWait, LimboWait, Acquire, Parked,
-                  Granted, Modify, SpaceWait, Done };
-  target_t: enum { TAnchor, TNode, TSibling, TLeaf };
-  pass_t: enum { PLookup, PFirst, PRefind };
-  change_t: enum { MLeaf, MRootLeaf, MSplit, MRootSplit, MEmpty, MBorrow, MMerge };
-  point_t: enum { LowFence, RightLink, SpaceRetry, TreeGrew, ReserveFails, LeafSplit, RootSplit, BorrowLeft, BorrowRight };
+  phase_t: enum { Wait, Look, Read, SlotWait, LatchWait, Granted, LeafWait, LeafHeld,
+                  LeafEdited, CountWait, Modify, SpaceWait };
+  mode_t: enum { Shared, Exclusive };
+  change_t: enum { CEdit, CEmptyInsert, CRootSplit, CEmptyTree, CBorrow, CMerge };
+  action_t: enum { AWrite, AFree, ATable };
+  point_t: enum { SwitchPath, RootSplit, Borrow, Merge, EmptyTree, EmptyInsert, NoSpace,
+                  SpaceWaitPoint, RightLink, Redescent };
 
   node_r: record
     dead: boolean;
@@ -72,55 +66,71 @@ type
     ccount: array [entry_t] of count_t;
   end;
 
+  -- a count-add, held by the cache's miss slot until its line fills
+  add_r: record
+    valid: boolean;
+    node: node_t;
+    idx: entry_t;
+    delta: delta_t;
+  end;
+
+  -- one step of a structural change, planned when the latch is granted
+  step_r: record
+    action: action_t;
+    node: node_t;
+    image: node_r;
+  end;
+
   ctx_r: record
     busy: boolean;
-    ring: ring_t;
-    seq: seq_t;
     age: age_t;
     op: op_t;
     key: key_t;
-    val: val_t;
     phase: phase_t;
-    pass: pass_t;
-    target: target_t;
+    passone: boolean;
     inpass: boolean;
-    delta: delta_t;
-    slot: boolean;
-    reserve: resv_t;
-    limbo_res: resv_t;
-    held: array [node_t] of boolean;
-    hold_anchor: boolean;
     cur: node_t;
     level: level_t;
-    atroot: boolean;
-    pnode: node_t;
-    idx: entry_t;
-    lnode: node_t;
-    snode: node_t;
-    sib_left: boolean;
-    change: change_t;
-    step: 0..4;
-    newa: node_t;
-    newb: node_t;
-    status: status_t;
     result: 0..KEYS;
+    status: status_t;
+
+    -- pass one's path and whether a structure change has been marked since
+    delta: delta_t;
+    parent: node_t;
+    idx: entry_t;
+    leaf: node_t;
+    fill: fill_t;
+    stale: boolean;
+
+    slot: boolean;
+    want: mode_t;
+    hold: mode_t;
+    leaf_held: boolean;
+    image: node_r;
+
+    change: change_t;
+    marked: boolean;
+    steps: 0..STEPS;
+    step: step_t;
+    plan: array [0..STEPS-1] of step_r;
+    new_root: node_t;
+    new_height: height_t;
   end;
 
 var
   node: array [node_t] of node_r;
   alloc: array [node_t] of alloc_t;
   lmask: array [node_t] of array [ctx_t] of boolean;
-  owner: array [node_t] of ctx_t;
-  anchor_owner: ctx_t;
+  leaf_owner: array [node_t] of ctx_t;
   parked_on: array [ctx_t] of node_t;
-  parked_anchor: array [ctx_t] of boolean;
   root: node_t;
   height: height_t;
+  in_progress: boolean;
   ctx: array [ctx_t] of ctx_r;
-  ring_head: array [ring_t] of seq_t;
-  ring_tail: array [ring_t] of seq_t;
+  adds: array [ctx_t] of add_r;
   amap: array [key_t] of 0..VALUES;
-  ring_left: array [ring_t] of 0..RING0_OPS;
+  issued: 0..CTXS;
+  reads: 0..READS;
 
 
 -- Counters
@@ -149,32 +159,6 @@ begin
   return n;
 end;
 
-function Reserved(): 0..2*CTXS;
-var n: 0..2*CTXS;
-begin
-  n := 0;
-  for c: ctx_t do if ctx[c].busy then n := n + ctx[c].reserve; endif; endfor;
-  return n;
-end;
-
-function OtherReserved(me: ctx_t): 0..2*CTXS;
-var n: 0..2*CTXS;
-begin
-  n := 0;
-  for c: ctx_t do
-    if c != me & ctx[c].busy then n := n + ctx[c].reserve; endif;
-  endfor;
-  return n;
-end;
-
-function LimboReserved(): 0..2*CTXS;
-var n: 0..2*CTXS;
-begin
-  n := 0;
-  for c: ctx_t do if ctx[c].busy then n := n + ctx[c].limbo_res; endif; endfor;
-  return n;
-end;
-
 function SlotsUsed(): 0..CTXS;
 var n: 0..CTXS;
 begin
@@ -193,25 +177,25 @@ begin
   return n;
 end;
 
-
--- Op classes and hazards
-
-function IsPoint(o: op_t): boolean;
-begin
-  return o != Count;
-end;
-
 function Writes(o: op_t): boolean;
 begin
   return o = Insert | o = Delete;
 end;
 
+function UpdatesInFlight(): boolean;
+begin
+  return exists c: ctx_t do ctx[c].busy & Writes(ctx[c].op) endexists;
+end;
+
+
+-- Hazards of the dispatcher
+
 function Conflict(a: ctx_t; b: ctx_t): boolean;
 begin
-  if IsPoint(ctx[a].op) & IsPoint(ctx[b].op) then
-    return ctx[a].key = ctx[b].key & (Writes(ctx[a].op) | Writes(ctx[b].op));
+  if ctx[a].op = Count | ctx[b].op = Count then
+    return Writes(ctx[a].op) | Writes(ctx[b].op);
   endif;
-  return Writes(ctx[a].op) | Writes(ctx[b].op);
+  return ctx[a].key = ctx[b].key & (Writes(ctx[a].op) | Writes(ctx[b].op));
 end;
 
 function Older(a: ctx_t; b: ctx_t): boolean;
@@ -244,136 +228,221 @@ begin
   return pick;
 end;
 
-procedure CopyEntry(var dst: node_r; d: entry_t; src: node_r; s: entry_t);
+function EmptyLeaf(low: fence_t; high: fence_t): node_r;
+var nd: node_r;
 begin
-  dst.key[d] := src.key[s];
-  if src.level = 0 then
-    dst.val[d] := src.val[s];
-    undefine dst.child[d];
-    undefine dst.ccount[d];
-  else
-    undefine dst.val[d];
-    dst.child[d] := src.child[s];
-    dst.ccount[d] := src.ccount[s];
-  endif;
+  undefine nd;
+  nd.dead := false;
+  nd.level := 0;
+  nd.fill := 0;
+  nd.count := 0;
+  nd.low := low;
+  nd.high := high;
+  return nd;
 end;
 
-procedure ClearEntry(var nd: node_r; i: entry_t);
-begin
-  undefine nd.key[i];
-  undefine nd.val[i];
-  undefine nd.child[i];
-  undefine nd.ccount[i];
-end;
-
--- open a hole at position p
-procedure OpenAt(var nd: node_r; p: entry_t);
-var i: 0..ENTRIES;
-begin
-  assert nd.fill < ENTRIES "node overflow";
-  i := nd.fill;
-  while i > p do
-    CopyEntry(nd, i, nd, i - 1);
-    i := i - 1;
-  end;
-  nd.fill := nd.fill + 1;
-end;
-
-procedure RemoveAt(var nd: node_r; p: entry_t);
-var i: 0..ENTRIES;
-begin
-  i := p;
-  while i + 1 < nd.fill do
-    CopyEntry(nd, i, nd, i + 1);
-    i := i + 1;
-  end;
-  ClearEntry(nd, nd.fill - 1);
-  nd.fill := nd.fill - 1;
-end;
-
-procedure LeafPut(var nd: node_r; k: key_t; v: val_t);
-var p: 0..ENTRIES;
-begin
-  p := 0;
-  for i: entry_t do
-    if i < nd.fill then
-      if nd.key[i] < k then p := i + 1; endif;
-    endif;
-  endfor;
-  OpenAt(nd, p);
-  nd.key[p] := k;
-  nd.val[p] := v;
-  nd.count := nd.fill;
-end;
-
-procedure LeafDrop(var nd: node_r; k: key_t);
-var i: -1..ENTRIES-1;
-begin
-  i := Find(nd, k);
-  assert i >= 0 "delete of a key missing from its leaf";
-  RemoveAt(nd, i);
-  nd.count := nd.fill;
-end;
-
--- append the entries of src to dst
-procedure Append(var dst: node_r; src: node_r);
-begin
-  for i: entry_t do
-    if i < src.fill then
-      CopyEntry(dst, dst.fill, src, i);
-      dst.fill := dst.fill + 1;
-    endif;
-  endfor;
-  dst.count := dst.fill;
-end;
-
--- leaf image with k inserted, possibly one entry too many for a leaf
-function Inserted(nd: node_r; k: key_t; v: val_t): node_r;
+-- leaf image with k set to v, added when missing
+function LeafPut(nd: node_r; k: key_t; v: val_t): node_r;
 var r: node_r;
+    p: 0..ENTRIES;
+    i: -1..ENTRIES-1;
 begin
   r := nd;
-  LeafPut(r, k, v);
+  i := Find(r, k);
+  if i >= 0 then
+    r.val[i] := v;
+    return r;
+  endif;
+  if r.fill = ENTRIES then error "leaf overflow"; endif;
+  p := 0;
+  for j: entry_t do
+    if j < r.fill then
+      if r.key[j] < k then p := j + 1; endif;
+    endif;
+  endfor;
+  if p = 0 & r.fill = 1 then
+    r.key[1] := r.key[0];
+    r.val[1] := r.val[0];
+  endif;
+  r.key[p] := k;
+  r.val[p] := v;
+  r.fill := r.fill + 1;
+  r.count := r.fill;
   return r;
 end;
 
-
--- Latches
-
-procedure Grant(c: ctx_t; n: node_t);
+function LeafDrop(nd: node_r; k: key_t): node_r;
+var r: node_r;
+    i: -1..ENTRIES-1;
 begin
-  if ctx[c].phase != Parked then error "latch hand-off to a context that is not parked"; endif;
-  if ctx[c].target = TSibling then
-    if ctx[c].snode != n then error "latch hand-off for the wrong node"; endif;
-  elsif ctx[c].target = TAnchor then
-    error "node latch handed to a context parked on the anchor";
-  else
-    if ctx[c].cur != n then error "latch hand-off for the wrong node"; endif;
+  r := nd;
+  i := Find(r, k);
+  if i < 0 then error "delete of a key missing from its leaf"; endif;
+  if i = 0 & r.fill = 2 then
+    r.key[0] := r.key[1];
+    r.val[0] := r.val[1];
   endif;
+  undefine r.key[r.fill - 1];
+  undefine r.val[r.fill - 1];
+  r.fill := r.fill - 1;
+  r.count := r.fill;
+  return r;
+end;
+
+function Edited(c: ctx_t; nd: node_r): node_r;
+begin
+  if ctx[c].delta = -1 then
+    return LeafDrop(nd, ctx[c].key);
+  endif;
+  return LeafPut(nd, ctx[c].key, 1);
+end;
+
+-- a leaf edit keeps the leaf between one entry and full
+function Safe(c: ctx_t; fill: fill_t): boolean;
+begin
+  switch ctx[c].delta
+  case 0: return true;
+  case 1: return fill < LEAF_MAX;
+  else return fill >= 2;
+  endswitch;
+end;
+
+-- the checks of a latched leaf: tree, level, dead flag, fences and key presence
+function LeafValid(c: ctx_t; n: node_t): boolean;
+var nd: node_r;
+    k: key_t;
+begin
+  if alloc[n] != NUsed then return false; endif;
+  nd := node[n];
+  k := ctx[c].key;
+  if nd.dead | nd.level != 0 | k < nd.low | k >= nd.high then return false; endif;
+  return (Find(nd, k) >= 0) = (ctx[c].delta != 1);
+end;
+
+
+-- Cover points of some start trees
+
+function InRun(p: point_t): boolean;
+begin
+  switch p
+  case SwitchPath: return COVER_SWITCH;
+  case RootSplit: return COVER_ROOT_SPLIT;
+  case Borrow: return COVER_BORROW;
+  case Merge: return COVER_MERGE;
+  case EmptyTree: return COVER_EMPTY_TREE;
+  case EmptyInsert: return COVER_EMPTY_INSERT;
+  case NoSpace: return COVER_NO_SPACE;
+  case SpaceWaitPoint: return COVER_SPACE_WAIT;
+  case RightLink: return COVER_RIGHT_LINK;
+  case Redescent: return COVER_REDESCENT;
+  endswitch;
+end;
+
+procedure Reached(p: point_t);
+begin
+  switch p
+  case SwitchPath: cover "leaf edit switches to the structural path" true;
+  case RootSplit: cover "root split" true;
+  case Borrow: cover "borrow" true;
+  case Merge: cover "merge and root collapse" true;
+  case EmptyTree: cover "tree emptied" true;
+  case EmptyInsert: cover "insert into an empty tree" true;
+  case NoSpace: cover "NO_SPACE" true;
+  case SpaceWaitPoint: cover "wait for a quiet pool" true;
+  case RightLink: cover "lookup follows a right link" true;
+  case Redescent: cover "leaf edit descends again" true;
+  endswitch;
+end;
+
+
+-- Tree latch
+
+function Holds(c: ctx_t; m: mode_t): boolean;
+begin
+  if !ctx[c].busy | isundefined(ctx[c].hold) then return false; endif;
+  return ctx[c].hold = m;
+end;
+
+function Waits(c: ctx_t): boolean;
+begin
+  return ctx[c].busy & ctx[c].phase = LatchWait;
+end;
+
+-- the grant rule of one waiter, from the holders and the older waiters
+function Grantable(c: ctx_t): boolean;
+begin
+  if !Waits(c) then return false; endif;
+  if ctx[c].want = Shared then
+    return !exists d: ctx_t do
+      d != c & (Holds(d, Exclusive) | Waits(d) & Older(d, c) & ctx[d].want = Exclusive)
+    endexists;
+  endif;
+  return !exists d: ctx_t do
+    d != c & (Holds(d, Shared) | Holds(d, Exclusive) | Waits(d) & Older(d, c))
+  endexists;
+end;
+
+procedure GrantTree(c: ctx_t);
+begin
+  if ctx[c].phase != LatchWait | !isundefined(ctx[c].hold) then
+    error "tree latch granted to a slot that is not waiting";
+  endif;
+  ctx[c].hold := ctx[c].want;
+  undefine ctx[c].want;
+  ctx[c].phase := Granted;
+end;
+
+procedure ReleaseTree(c: ctx_t; m: mode_t);
+begin
+  if isundefined(ctx[c].hold) then error "release of a tree latch that is not held"; endif;
+  if ctx[c].hold != m then error "tree latch released in the wrong mode"; endif;
+  undefine ctx[c].hold;
+end;
+
+procedure RequestTree(c: ctx_t; m: mode_t);
+begin
+  ctx[c].want := m;
+  ctx[c].phase := LatchWait;
+end;
+
+
+-- Leaf latch
+
+procedure GrantLeaf(c: ctx_t; n: node_t);
+begin
+  if ctx[c].phase != LeafWait then error "leaf latch handed to a slot that is not parked"; endif;
+  if parked_on[c] != n | ctx[c].leaf != n then error "leaf latch handed over for the wrong node"; endif;
   undefine parked_on[c];
-  owner[n] := c;
-  ctx[c].held[n] := true;
-  ctx[c].phase := Granted;
+  leaf_owner[n] := c;
+  ctx[c].leaf_held := true;
+  ctx[c].phase := LeafHeld;
 end;
 
-procedure GrantAnchor(c: ctx_t);
+procedure RequestLeaf(c: ctx_t);
+var n: node_t;
 begin
-  if ctx[c].phase != Parked | ctx[c].target != TAnchor then
-    error "anchor hand-off to a context that is not parked on it";
+  n := ctx[c].leaf;
+  if isundefined(leaf_owner[n]) then
+    leaf_owner[n] := c;
+    ctx[c].leaf_held := true;
+    ctx[c].phase := LeafHeld;
+  else
+    cover "leaf edit parks on the leaf latch" true;
+    parked_on[c] := n;
+    ctx[c].phase := LeafWait;
   endif;
-  parked_anchor[c] := false;
-  anchor_owner := c;
-  ctx[c].hold_anchor := true;
-  ctx[c].phase := Granted;
 end;
 
--- release and hand the latch to the oldest waiter
-procedure Release(c: ctx_t; n: node_t);
-var next: ctx_t;
+-- release and hand the latch to the oldest parked slot
+procedure ReleaseLeaf(c: ctx_t);
+var n: node_t;
+    next: ctx_t;
 begin
-  if isundefined(owner[n]) then error "release of a free latch"; endif;
-  if owner[n] != c | !ctx[c].held[n] then error "release of a latch held by another context"; endif;
-  ctx[c].held[n] := false;
-  undefine owner[n];
+  n := ctx[c].leaf;
+  if !ctx[c].leaf_held | isundefined(leaf_owner[n]) then error "release of a leaf latch that is not held"; endif;
+  if leaf_owner[n] != c then error "release of a leaf latch held by another slot"; endif;
+  ctx[c].leaf_held := false;
+  undefine leaf_owner[n];
   undefine next;
   for w: ctx_t do
     if !isundefined(parked_on[w]) then
@@ -384,100 +453,32 @@ begin
       endif;
     endif;
   endfor;
-  if !isundefined(next) then Grant(next, n); endif;
-end;
-
-procedure ReleaseAnchor(c: ctx_t);
-var next: ctx_t;
-begin
-  if isundefined(anchor_owner) then error "release of a free anchor"; endif;
-  if anchor_owner != c | !ctx[c].hold_anchor then error "anchor released by a context that does not hold it"; endif;
-  ctx[c].hold_anchor := false;
-  undefine anchor_owner;
-  undefine next;
-  for w: ctx_t do
-    if parked_anchor[w] then
-      if isundefined(next) then next := w;
-      elsif Older(w, next) then next := w;
-      endif;
-    endif;
-  endfor;
-  if !isundefined(next) then GrantAnchor(next); endif;
-end;
-
-procedure ReleaseAll(c: ctx_t);
-begin
-  for n: node_t do
-    if ctx[c].held[n] then Release(c, n); endif;
-  endfor;
-  if ctx[c].hold_anchor then ReleaseAnchor(c); endif;
-end;
-
--- a safe node is latched, so its ancestors go, with their counts
-procedure ReleaseAncestors(c: ctx_t; n: node_t);
-var p: node_t;
-begin
-  if ctx[c].hold_anchor then ReleaseAnchor(c); endif;
-  if !isundefined(ctx[c].pnode) then
-    p := ctx[c].pnode;
-    if p != n & ctx[c].held[p] then
-      node[p].count := node[p].count + ctx[c].delta;
-      node[p].ccount[ctx[c].idx] := node[p].ccount[ctx[c].idx] + ctx[c].delta;
-      Release(c, p);
-      undefine ctx[c].pnode;
-      undefine ctx[c].idx;
-    endif;
-  endif;
+  if !isundefined(next) then GrantLeaf(next, n); endif;
 end;
 
 
--- Reservations, allocation and reclaim
-
--- the reservation becomes e, or stays as it was when e is not available
-function SetReserve(c: ctx_t; e: resv_t): boolean;
-begin
-  if e <= ctx[c].reserve then
-    ctx[c].reserve := e;
-    return true;
-  endif;
-  if FreeNodes() - Reserved() >= e - ctx[c].reserve then
-    ctx[c].reserve := e;
-    return true;
-  endif;
-  return false;
-end;
-
-function Refers(c: ctx_t; n: node_t): boolean;
-begin
-  if !ctx[c].busy then return false; endif;
-  if ctx[c].held[n] then return true; endif;
-  if !isundefined(ctx[c].cur) then if ctx[c].cur = n then return true; endif; endif;
-  if !isundefined(ctx[c].lnode) then if ctx[c].lnode = n then return true; endif; endif;
-  if !isundefined(ctx[c].pnode) then if ctx[c].pnode = n then return true; endif; endif;
-  if !isundefined(ctx[c].snode) then if ctx[c].snode = n then return true; endif; endif;
-  return false;
-end;
+-- Allocation and reclaim
 
 procedure Allocate(c: ctx_t; n: node_t);
 begin
-  assert alloc[n] = NFree "allocation of a node that is not free";
-  assert ctx[c].reserve > 0 "allocation without a reservation";
+  if alloc[n] != NFree then error "allocation of a node that is not free"; endif;
   for d: ctx_t do
-    if Refers(d, n) then error "freed node reused while a context still holds its id"; endif;
+    if ctx[d].busy & ctx[d].phase = Read then
+      if ctx[d].cur = n then error "free node reused while a lookup still reads it"; endif;
+    endif;
   endfor;
-  ctx[c].reserve := ctx[c].reserve - 1;
   alloc[n] := NUsed;
+  undefine node[n];
+  node[n].dead := false;
 end;
 
-procedure ToLimbo(c: ctx_t; n: node_t);
+procedure ToLimbo(n: node_t);
 begin
-  assert ctx[c].limbo_res > 0 "node freed without a limbo reservation";
-  assert alloc[n] = NUsed "node freed twice";
-  ctx[c].limbo_res := ctx[c].limbo_res - 1;
+  if alloc[n] != NUsed then error "node freed twice"; endif;
   node[n].dead := true;
   alloc[n] := NLimbo;
   for d: ctx_t do
-    if ctx[d].busy then lmask[n][d] := ctx[d].inpass; else lmask[n][d] := false; endif;
+    lmask[n][d] := ctx[d].busy & ctx[d].inpass;
   endfor;
 end;
 
@@ -489,211 +490,47 @@ begin
   endfor;
 end;
 
-
--- Node writes
-
-procedure WriteLatched(c: ctx_t; n: node_t; nd: node_r);
+procedure WriteNode(n: node_t; nd: node_r);
 begin
-  if alloc[n] != NUsed | node[n].dead then error "write into a freed node"; endif;
-  if isundefined(owner[n]) then error "latched write without the latch"; endif;
-  if owner[n] != c then error "latched write without the latch"; endif;
-  node[n] := nd;
-end;
-
--- a new node is written by its allocator without a latch
-procedure WriteNew(c: ctx_t; n: node_t; nd: node_r);
-begin
-  if alloc[n] != NUsed then error "write into a freed node"; endif;
-  if !isundefined(owner[n]) then error "new node written while another context holds its latch"; endif;
+  if alloc[n] != NUsed then error "write into a node that is not in use"; endif;
+  if node[n].dead then error "write into a dead node"; endif;
   node[n] := nd;
 end;
 
 
--- Context bookkeeping
+-- Structure version and the change in progress
 
-procedure ClearWork(c: ctx_t);
+-- every path read before this point stops being reusable
+procedure BumpVersion();
 begin
-  undefine ctx[c].target;
-  undefine ctx[c].cur;
-  undefine ctx[c].level;
-  undefine ctx[c].atroot;
-  undefine ctx[c].pnode;
-  undefine ctx[c].idx;
-  undefine ctx[c].lnode;
-  undefine ctx[c].snode;
-  undefine ctx[c].sib_left;
-  undefine ctx[c].change;
-  undefine ctx[c].step;
-  undefine ctx[c].newa;
-  undefine ctx[c].newb;
-end;
-
-procedure Complete(c: ctx_t; s: status_t; r: count_t);
-begin
-  ctx[c].status := s;
-  ctx[c].result := r;
-  ctx[c].phase := Done;
-  undefine ctx[c].pass;
-  ClearWork(c);
-end;
-
--- end of an update, the slot and what is left of its reservations go back
-procedure Finish(c: ctx_t; s: status_t; r: count_t);
-begin
-  assert !ctx[c].hold_anchor "update finished holding the anchor";
-  for n: node_t do assert !ctx[c].held[n] "update finished holding a latch"; endfor;
-  ctx[c].slot := false;
-  ctx[c].reserve := 0;
-  ctx[c].limbo_res := 0;
-  Complete(c, s, r);
-end;
-
-procedure StartPassTwo(c: ctx_t);
-begin
-  ClearWork(c);
-  ctx[c].target := TAnchor;
-  ctx[c].phase := Acquire;
-end;
-
-procedure NoSpace(c: ctx_t; e: resv_t);
-begin
-  ReleaseAll(c);
-  ctx[c].reserve := 0;
-  if OtherReserved(c) > 0 | LimboCount() > 0 then
-    ClearWork(c);
-    ctx[c].phase := SpaceWait;
-  else
-    if FreeNodes() + LimboCount() >= e then error "NO_SPACE while the pool could hold the insert"; endif;
-    Finish(c, StNoSpace, 0);
-  endif;
-end;
-
-
--- Pass two decisions
-
-function Safe(c: ctx_t; nd: node_r): boolean;
-begin
-  if ctx[c].delta = 0 then return true; endif;
-  if ctx[c].delta = 1 then
-    if nd.level = 0 then return nd.fill < LEAF_MAX; endif;
-    return nd.fill < INNER_MAX;
-  endif;
-  if ctx[c].atroot then
-    if nd.level = 0 then return nd.fill >= 2; endif;
-    return nd.fill >= 3;
-  endif;
-  if nd.level = 0 then return nd.fill > LEAF_MIN; endif;
-  return nd.fill > INNER_MIN;
-end;
-
--- the leaf is latched and valid
-procedure AtLeaf(c: ctx_t; n: node_t);
-var e: resv_t;
-    p: node_t;
-begin
-  ctx[c].lnode := n;
-  undefine ctx[c].cur;
-  if ctx[c].delta = 0 | Safe(c, node[n]) then
-    ctx[c].change := MLeaf;
-    ctx[c].step := 0;
-    ctx[c].phase := Modify;
-  elsif ctx[c].delta = 1 then
-    if ctx[c].atroot then
-      assert ctx[c].hold_anchor "root split without the anchor";
-      e := 2;
-      ctx[c].change := MRootSplit;
-    else
-      assert ctx[c].held[ctx[c].pnode] "split without the parent latch";
-      e := 1;
-      ctx[c].change := MSplit;
-    endif;
-    if SetReserve(c, e) then
-      ctx[c].step := 0;
-      ctx[c].phase := Modify;
-    else
-      undefine ctx[c].change;
-      NoSpace(c, e);
-    endif;
-  elsif ctx[c].atroot then
-    assert ctx[c].hold_anchor "root leaf emptied without the anchor";
-    ctx[c].change := MEmpty;
-    ctx[c].step := 0;
-    ctx[c].phase := Modify;
-  else
-    p := ctx[c].pnode;
-    assert ctx[c].held[p] "underflow without the parent latch";
-    if ctx[c].idx > 0 then
-      ctx[c].snode := node[p].child[ctx[c].idx - 1];
-      ctx[c].sib_left := true;
-    else
-      ctx[c].snode := node[p].child[ctx[c].idx + 1];
-      ctx[c].sib_left := false;
-    endif;
-    ctx[c].target := TSibling;
-    ctx[c].phase := Acquire;
-  endif;
-end;
-
-
--- Checks
-
--- contexts of a ring hold exactly the sequence numbers between tail and head
-function RingConsistent(r: ring_t): boolean;
-var n: 0..SEQS;
-    found: boolean;
-    q: seq_t;
-begin
-  n := (ring_head[r] - ring_tail[r] + SEQS) % SEQS;
-  for j: 0..SEQS-1 do
-    if j < n then
-      q := (ring_tail[r] + j) % SEQS;
-      found := false;
-      for c: ctx_t do
-        if ctx[c].busy then
-          if ctx[c].ring = r & ctx[c].seq = q then
-            if found then return false; endif;
-            found := true;
-          endif;
-        endif;
-      endfor;
-      if !found then return false; endif;
-    endif;
+  for d: ctx_t do
+    if ctx[d].busy & !isundefined(ctx[d].stale) then ctx[d].stale := true; endif;
   endfor;
-  for c: ctx_t do
-    if ctx[c].busy then
-      if ctx[c].ring = r & (ctx[c].seq - ring_tail[r] + SEQS) % SEQS >= n then return false; endif;
-    endif;
-  endfor;
-  return true;
 end;
 
--- ages are 0 to busy-1 and ring order agrees with age
-function AgesConsistent(): boolean;
-var b: 0..CTXS;
+procedure Mark(c: ctx_t);
 begin
-  b := BusyCount();
-  for c: ctx_t do
-    if ctx[c].busy then
-      if ctx[c].age >= b then return false; endif;
-      for d: ctx_t do
-        if d != c & ctx[d].busy then
-          if ctx[d].age = ctx[c].age then return false; endif;
-          if ctx[d].ring = ctx[c].ring & Older(d, c)
-             & (ctx[d].seq - ring_tail[ctx[d].ring] + SEQS) % SEQS
-               > (ctx[c].seq - ring_tail[ctx[c].ring] + SEQS) % SEQS then
-            return false;
-          endif;
-        endif;
-      endfor;
-    endif;
-  endfor;
-  return true;
+  if in_progress then error "two structure changes in progress on one tree"; endif;
+  in_progress := true;
+  ctx[c].marked := true;
+  BumpVersion();
 end;
+
+procedure Unmark(c: ctx_t);
+begin
+  if !in_progress | !ctx[c].marked then error "unmark of a tree that this slot did not mark"; endif;
+  in_progress := false;
+  ctx[c].marked := false;
+  BumpVersion();
+end;
+
+
+-- Tree image against the serial map
 
 function LeafMatches(nd: node_r; low: fence_t; high: fence_t): boolean;
 begin
   if nd.dead | nd.level != 0 | nd.low != low | nd.high != high then return false; endif;
-  if nd.fill < 1 | nd.fill > LEAF_MAX | nd.count != nd.fill then return false; endif;
+  if nd.fill < 1 | nd.count != nd.fill then return false; endif;
   for i: entry_t do
     if i < nd.fill then
       if nd.key[i] < low | nd.key[i] >= high | nd.key[i] = 0 | nd.key[i] > KEYS then return false; endif;
@@ -704,7 +541,7 @@ begin
   return true;
 end;
 
--- with nothing in flight the tree holds exactly the serial map
+-- keys, values, fences, links, counts and the pool, with no change in flight
 function TreeMatchesMap(): boolean;
 var used: 0..NODES;
     keys: 0..KEYS+KEYS;
@@ -712,10 +549,11 @@ var used: 0..NODES;
     ch: node_r;
     high: fence_t;
 begin
+  if in_progress then return false; endif;
   used := 0;
   for n: node_t do
     if alloc[n] = NUsed then used := used + 1; endif;
-    if alloc[n] != NUsed & !node[n].dead then return false; endif;
+    if alloc[n] = NUsed & node[n].dead then return false; endif;
   endfor;
   if height = 0 then
     return isundefined(root) & used = 0 & Present() = 0;
@@ -728,66 +566,298 @@ begin
     return used = 1 & LeafMatches(nd, 0, KEYS + 1) & nd.fill = Present();
   endif;
   if nd.dead | nd.level != 1 | nd.low != 0 | nd.high != KEYS + 1 then return false; endif;
-  if nd.fill < 2 | used != nd.fill + 1 | nd.count != Present() | nd.key[0] != 0 then return false; endif;
+  if nd.fill != 2 | used != 3 | nd.count != Present() | nd.key[0] != 0 then return false; endif;
   keys := 0;
   for i: entry_t do
-    if i < nd.fill then
-      if alloc[nd.child[i]] != NUsed then return false; endif;
-      ch := node[nd.child[i]];
-      if i + 1 < nd.fill then high := nd.key[i + 1]; else high := KEYS + 1; endif;
-      if i > 0 then if nd.key[i] <= nd.key[i - 1] then return false; endif; endif;
-      if !LeafMatches(ch, nd.key[i], high) then return false; endif;
-      if nd.ccount[i] != ch.fill then return false; endif;
-      if i + 1 < nd.fill then
-        if isundefined(ch.right) then return false; endif;
-        if ch.right != nd.child[i + 1] then return false; endif;
-      else
-        if !isundefined(ch.right) then return false; endif;
-      endif;
-      for j: entry_t do
-        if j < i then if nd.child[j] = nd.child[i] then return false; endif; endif;
-      endfor;
-      keys := keys + ch.fill;
+    if alloc[nd.child[i]] != NUsed then return false; endif;
+    ch := node[nd.child[i]];
+    if i + 1 < nd.fill then high := nd.key[i + 1]; else high := KEYS + 1; endif;
+    if !LeafMatches(ch, nd.key[i], high) then return false; endif;
+    if nd.ccount[i] != ch.fill then return false; endif;
+    if i = 0 then
+      if isundefined(ch.right) then return false; endif;
+      if ch.right != nd.child[1] then return false; endif;
+    else
+      if !isundefined(ch.right) then return false; endif;
+    endif;
+    keys := keys + ch.fill;
+  endfor;
+  return keys = Present() & nd.child[0] != nd.child[1];
+end;
+
+
+-- Retirement
+
+procedure Retire(c: ctx_t);
+var k: key_t;
+begin
+  if ctx[c].slot & !isundefined(ctx[c].hold) then error "retired holding the tree latch"; endif;
+  if ctx[c].leaf_held | ctx[c].marked then
+    error "retired holding a leaf latch or a mark";
+  endif;
+  if ctx[c].inpass then EndPass(c); endif;
+  if ctx[c].op != Count then k := ctx[c].key; endif;
+  switch ctx[c].op
+  case Search:
+    if ctx[c].status = StOk then
+      if amap[k] != ctx[c].result then error "lookup returns a wrong value"; endif;
+    elsif amap[k] != 0 then
+      error "lookup misses a committed key";
+    endif;
+  case Count:
+    if ctx[c].result != Present() then error "COUNT differs from the serial map"; endif;
+  case Insert:
+    if ctx[c].status = StOk then amap[k] := 1; endif;
+  case Delete:
+    if ctx[c].status = StOk then
+      if amap[k] = 0 then error "delete of a key that the serial map lacks"; endif;
+      amap[k] := 0;
+    elsif amap[k] != 0 then
+      error "NOT_FOUND for a committed key";
+    endif;
+  endswitch;
+  undefine ctx[c];
+  ctx[c].busy := false;
+end;
+
+
+-- the path and pass one's findings are not read again
+procedure DropPath(c: ctx_t);
+begin
+  undefine ctx[c].parent;
+  undefine ctx[c].idx;
+  undefine ctx[c].leaf;
+  undefine ctx[c].fill;
+  undefine ctx[c].stale;
+  undefine ctx[c].delta;
+end;
+
+
+-- Structural change plan, from the images as the change reads them
+
+procedure AddStep(c: ctx_t; a: action_t; n: node_t; nd: node_r);
+var s: 0..STEPS-1;
+begin
+  s := ctx[c].steps;
+  ctx[c].plan[s].action := a;
+  ctx[c].plan[s].node := n;
+  if a = AWrite then ctx[c].plan[s].image := nd; endif;
+  ctx[c].steps := s + 1;
+end;
+
+procedure AddTable(c: ctx_t; n: node_t; h: height_t);
+var s: 0..STEPS-1;
+begin
+  s := ctx[c].steps;
+  ctx[c].plan[s].action := ATable;
+  ctx[c].new_root := n;
+  ctx[c].new_height := h;
+  ctx[c].steps := s + 1;
+end;
+
+function FreeNode(skip: node_t): node_t;
+var pick: node_t;
+begin
+  undefine pick;
+  for n: node_t do
+    if alloc[n] = NFree & isundefined(pick) then
+      if isundefined(skip) then pick := n; elsif n != skip then pick := n; endif;
     endif;
   endfor;
-  return keys = Present();
+  return pick;
 end;
 
-function Idle(): boolean;
+-- nodes the change needs from the allocator
+function Need(c: ctx_t): 0..2;
 begin
-  return BusyCount() = 0;
-end;
-
-
--- Cover points of some start trees
-
-function InRun(p: point_t): boolean;
-begin
-  switch p
-  case LowFence: return COVER_LOW_FENCE;
-  case RightLink: return COVER_RIGHT_LINK;
-  case SpaceRetry: return COVER_SPACE_RETRY;
-  case TreeGrew: return COVER_TREE_GREW;
-  case ReserveFails: return COVER_RESERVE_FAILS;
-  case LeafSplit: return COVER_LEAF_SPLIT;
-  case RootSplit: return COVER_ROOT_SPLIT;
-  case BorrowLeft: return COVER_BORROW_LEFT;
-  case BorrowRight: return COVER_BORROW_RIGHT;
+  switch ctx[c].change
+  case CEmptyInsert: return 1;
+  case CRootSplit: return 2;
+  else return 0;
   endswitch;
 end;
 
-procedure Reached(p: point_t);
+-- classify at the leaf of the current path
+procedure Classify(c: ctx_t);
+var sib: node_t;
 begin
-  switch p
-  case LowFence: cover "lookup restarts below the low fence" true;
-  case RightLink: cover "lookup follows a right link" true;
-  case SpaceRetry: cover "insert retries for space" true;
-  case TreeGrew: cover "delete finds the tree grew" true;
-  case ReserveFails: cover "reservation fails at a safe node" true;
-  case LeafSplit: cover "leaf split" true;
-  case RootSplit: cover "root split" true;
-  case BorrowLeft: cover "borrow from the left" true;
-  case BorrowRight: cover "borrow from the right" true;
+  if height = 0 then
+    if ctx[c].delta != 1 then error "update of a key in an empty tree"; endif;
+    ctx[c].change := CEmptyInsert;
+  elsif Safe(c, node[ctx[c].leaf].fill) then
+    ctx[c].change := CEdit;
+  elsif ctx[c].delta = 1 then
+    if height = 2 then error "leaf split below the root"; endif;
+    ctx[c].change := CRootSplit;
+  elsif height = 1 then
+    ctx[c].change := CEmptyTree;
+  else
+    sib := node[ctx[c].parent].child[1 - ctx[c].idx];
+    if node[sib].fill >= 2 then
+      ctx[c].change := CBorrow;
+    else
+      ctx[c].change := CMerge;
+    endif;
+  endif;
+end;
+
+procedure Plan(c: ctx_t; a: node_t; b: node_t);
+var x: node_t;
+    p: node_t;
+    s: node_t;
+    i: entry_t;
+    leaf: node_r;
+    sib: node_r;
+    par: node_r;
+    big: array [0..2] of key_t;
+    vals: array [0..2] of val_t;
+    j: 0..3;
+    nd: node_r;
+    k: key_t;
+begin
+  ctx[c].steps := 0;
+  ctx[c].step := 0;
+  k := ctx[c].key;
+  if height > 0 then
+    x := ctx[c].leaf;
+    leaf := node[x];
+  endif;
+  if height = 2 then
+    p := ctx[c].parent;
+    i := ctx[c].idx;
+    par := node[p];
+    s := par.child[1 - i];
+    sib := node[s];
+  endif;
+  undefine nd;
+  switch ctx[c].change
+
+  case CEdit:
+    AddStep(c, AWrite, x, Edited(c, leaf));
+    if height = 2 & ctx[c].delta != 0 then
+      par.count := par.count + ctx[c].delta;
+      par.ccount[i] := par.ccount[i] + ctx[c].delta;
+      AddStep(c, AWrite, p, par);
+    endif;
+
+  case CEmptyInsert:
+    AddStep(c, AWrite, a, LeafPut(EmptyLeaf(0, KEYS + 1), k, 1));
+    AddTable(c, a, 1);
+
+  case CRootSplit:
+    -- three keys: the old root keeps the lowest, the new right leaf the other two
+    j := 0;
+    for e: entry_t do
+      if j = e & k < leaf.key[e] then
+        big[j] := k;
+        vals[j] := 1;
+        j := j + 1;
+      endif;
+      big[j] := leaf.key[e];
+      vals[j] := leaf.val[e];
+      j := j + 1;
+    endfor;
+    if j = 2 then
+      big[2] := k;
+      vals[2] := 1;
+    endif;
+    nd := EmptyLeaf(big[1], KEYS + 1);
+    nd.key[0] := big[1];
+    nd.val[0] := vals[1];
+    nd.key[1] := big[2];
+    nd.val[1] := vals[2];
+    nd.fill := 2;
+    nd.count := 2;
+    AddStep(c, AWrite, a, nd);
+    undefine nd;
+    nd.dead := false;
+    nd.level := 1;
+    nd.low := 0;
+    nd.high := KEYS + 1;
+    nd.fill := 2;
+    nd.count := 3;
+    nd.key[0] := 0;
+    nd.child[0] := x;
+    nd.ccount[0] := 1;
+    nd.key[1] := big[1];
+    nd.child[1] := a;
+    nd.ccount[1] := 2;
+    AddStep(c, AWrite, b, nd);
+    AddTable(c, b, 2);
+    nd := EmptyLeaf(0, big[1]);
+    nd.key[0] := big[0];
+    nd.val[0] := vals[0];
+    nd.fill := 1;
+    nd.count := 1;
+    nd.right := a;
+    AddStep(c, AWrite, x, nd);
+
+  case CEmptyTree:
+    AddTable(c, x, 0);
+    AddStep(c, AFree, x, nd);
+
+  case CBorrow:
+    leaf := LeafDrop(leaf, k);
+    if i = 0 then
+      -- the right sibling gives its lowest key
+      leaf.key[0] := sib.key[0];
+      leaf.val[0] := sib.val[0];
+      leaf.fill := 1;
+      leaf.count := 1;
+      leaf.high := sib.key[1];
+      sib := LeafDrop(sib, sib.key[0]);
+      sib.low := leaf.high;
+      par.key[1] := leaf.high;
+    else
+      -- the left sibling gives its highest key
+      leaf.key[0] := sib.key[1];
+      leaf.val[0] := sib.val[1];
+      leaf.fill := 1;
+      leaf.count := 1;
+      leaf.low := sib.key[1];
+      sib := LeafDrop(sib, sib.key[1]);
+      sib.high := leaf.low;
+      par.key[1] := leaf.low;
+    endif;
+    par.ccount[0] := 1;
+    par.ccount[1] := 1;
+    par.count := 2;
+    AddStep(c, AWrite, x, leaf);
+    AddStep(c, AWrite, p, par);
+    AddStep(c, AWrite, s, sib);
+
+  case CMerge:
+    -- the left node keeps every entry and becomes the root leaf
+    if i = 0 then
+      nd := sib;
+      nd.low := 0;
+      AddStep(c, AWrite, x, nd);
+      undefine nd;
+      par.fill := 1;
+      par.count := 1;
+      par.ccount[0] := 1;
+      undefine par.key[1];
+      undefine par.child[1];
+      undefine par.ccount[1];
+      AddStep(c, AWrite, p, par);
+      AddStep(c, AFree, s, nd);
+      AddTable(c, x, 1);
+    else
+      nd := sib;
+      nd.high := KEYS + 1;
+      undefine nd.right;
+      AddStep(c, AWrite, s, nd);
+      undefine nd;
+      par.fill := 1;
+      par.count := 1;
+      undefine par.key[1];
+      undefine par.child[1];
+      undefine par.ccount[1];
+      AddStep(c, AWrite, p, par);
+      AddStep(c, AFree, x, nd);
+      AddTable(c, s, 1);
+    endif;
+    AddStep(c, AFree, p, nd);
   endswitch;
 end;
 
@@ -796,12 +866,8 @@ end;
 
 procedure MakeLeaf(n: node_t; low: fence_t; high: fence_t; k0: key_t; k1: 0..KEYS);
 begin
-  undefine node[n];
   alloc[n] := NUsed;
-  node[n].dead := false;
-  node[n].level := 0;
-  node[n].low := low;
-  node[n].high := high;
+  node[n] := EmptyLeaf(low, high);
   node[n].key[0] := k0;
   node[n].val[0] := VALUES;
   node[n].fill := 1;
@@ -837,7 +903,7 @@ begin
   height := 2;
 end;
 
--- trees at the start, values at VALUES so that an overwrite shows
+-- values at VALUES, so that an overwrite shows
 procedure Init(shape: 0..SHAPES-1);
 var n: array [0..NODES-1] of node_t;
     j: 0..NODES;
@@ -845,74 +911,62 @@ begin
   undefine node;
   j := 0;
   for i: node_t do
-    node[i].dead := true;
     alloc[i] := NFree;
     n[j] := i;
     j := j + 1;
   endfor;
   undefine lmask;
-  undefine owner;
-  undefine anchor_owner;
+  undefine leaf_owner;
   undefine parked_on;
-  for c: ctx_t do parked_anchor[c] := false; endfor;
   undefine root;
   height := 0;
+  in_progress := false;
   undefine ctx;
   for c: ctx_t do ctx[c].busy := false; endfor;
-  for r: ring_t do ring_head[r] := 0; ring_tail[r] := 0; endfor;
-  ring_left[0] := RING0_OPS;
-  ring_left[1] := RING1_OPS;
+  undefine adds;
+  for c: ctx_t do adds[c].valid := false; endfor;
   for k: key_t do amap[k] := 0; endfor;
+  issued := 0;
+  reads := 0;
 
   switch shape
   case 0:
     -- empty
   case 1:
+    -- root leaf with one key
+    MakeLeaf(n[0], 0, KEYS + 1, 2, 0);
+    root := n[0];
+    height := 1;
+  case 2:
     -- full root leaf
     MakeLeaf(n[0], 0, KEYS + 1, 1, 2);
     root := n[0];
     height := 1;
-  case 2:
+  case 3:
     -- two leaves that borrow
     MakeLeaf(n[1], 0, 2, 1, 0);
     MakeLeaf(n[2], 2, KEYS + 1, 2, 3);
     MakeRoot(n[0], n[1], n[2], 2);
-  case 3:
-    -- a merge and a collapse either way
+  case 4:
+    -- two leaves that merge
     MakeLeaf(n[1], 0, 3, 1, 0);
     MakeLeaf(n[2], 3, KEYS + 1, 3, 0);
     MakeRoot(n[0], n[1], n[2], 3);
-  case 4:
-    -- three leaves, the pool full
-    MakeLeaf(n[1], 0, 2, 1, 0);
-    MakeLeaf(n[2], 2, 3, 2, 0);
-    MakeLeaf(n[3], 3, KEYS + 1, 3, 0);
-    MakeRoot(n[0], n[1], n[2], 2);
-    node[n[0]].fill := 3;
-    node[n[0]].key[2] := 3;
-    node[n[0]].child[2] := n[3];
-    node[n[0]].ccount[2] := 1;
-    node[n[0]].count := 3;
-    node[n[2]].right := n[3];
   case 5:
-    -- two leaves, the last free node held by another tree
-    MakeLeaf(n[1], 0, 2, 1, 0);
-    MakeLeaf(n[2], 2, KEYS + 1, 2, 0);
-    MakeRoot(n[0], n[1], n[2], 2);
-    alloc[n[3]] := NOther;
-  case 6:
     -- full root leaf, one node free and one in limbo
     MakeLeaf(n[0], 0, KEYS + 1, 1, 2);
     root := n[0];
     height := 1;
     alloc[n[1]] := NLimbo;
     for c: ctx_t do lmask[n[1]][c] := false; endfor;
-    alloc[n[3]] := NOther;
+  case 6:
+    -- full root leaf, one node free and one held by another tree
+    MakeLeaf(n[0], 0, KEYS + 1, 1, 2);
+    root := n[0];
+    height := 1;
+    alloc[n[1]] := NOther;
   endswitch;
 end;
-
-
--- Start
 
 ruleset shape: FIRST_SHAPE..LAST_SHAPE do
   startstate "start tree"
@@ -926,8 +980,8 @@ ruleset shape: FIRST_SHAPE..LAST_SHAPE do
   end;
 endruleset;
 
-rule "rings drained, start again"
-  Idle() & ring_left[0] = 0 & ring_left[1] = 0
+rule "every command retired, start again"
+  issued = CTXS & BusyCount() = 0 & forall c: ctx_t do !adds[c].valid endforall
 ==>
 begin
   Init(FIRST_SHAPE);
@@ -936,29 +990,24 @@ end;
 
 -- Dispatch and hazards
 
-ruleset r: ring_t; o: op_t; k: key_t; c: ctx_t do
+ruleset o: op_t; k: key_t; c: ctx_t do
   rule "dispatch"
-    !ctx[c].busy & ring_left[r] > 0 & (o != Count | k = 1)
+    !ctx[c].busy & issued < CTXS & (o != Count | k = 1)
+    & (Writes(o) | reads < READS)
   ==>
-  var age: age_t;
   begin
-    age := BusyCount();
+    undefine ctx[c];
     ctx[c].busy := true;
-    ctx[c].ring := r;
-    ctx[c].seq := ring_head[r];
-    ring_head[r] := (ring_head[r] + 1) % SEQS;
-    ring_left[r] := ring_left[r] - 1;
-    ctx[c].age := age;
+    ctx[c].age := issued;
+    issued := issued + 1;
+    if !Writes(o) then reads := reads + 1; endif;
     ctx[c].op := o;
     if o != Count then ctx[c].key := k; endif;
-    if o = Insert then ctx[c].val := 1; endif;
     ctx[c].phase := Wait;
     ctx[c].inpass := false;
     ctx[c].slot := false;
-    ctx[c].reserve := 0;
-    ctx[c].limbo_res := 0;
-    for n: node_t do ctx[c].held[n] := false; endfor;
-    ctx[c].hold_anchor := false;
+    ctx[c].leaf_held := false;
+    ctx[c].marked := false;
   end;
 endruleset;
 
@@ -968,17 +1017,13 @@ ruleset c: ctx_t do
     & !exists d: ctx_t do d != c & ctx[d].busy & Older(d, c) & Conflict(c, d) endexists
   ==>
   begin
+    ctx[c].passone := Writes(ctx[c].op);
     ctx[c].phase := Look;
-    if IsPoint(ctx[c].op) & Writes(ctx[c].op) then
-      ctx[c].pass := PFirst;
-    else
-      ctx[c].pass := PLookup;
-    endif;
   end;
 endruleset;
 
 
--- Latch-free lookups
+-- Latch-free lookups and pass one
 
 ruleset c: ctx_t do
   rule "read tree table"
@@ -986,16 +1031,21 @@ ruleset c: ctx_t do
   ==>
   begin
     ctx[c].inpass := true;
+    if ctx[c].passone then
+      ctx[c].stale := in_progress;
+      undefine ctx[c].parent;
+      undefine ctx[c].idx;
+    endif;
     if height = 0 then
       EndPass(c);
-      if ctx[c].pass = PRefind then error "overwrite found an empty tree"; endif;
       if ctx[c].op = Insert then
         ctx[c].delta := 1;
+        undefine ctx[c].leaf;
         ctx[c].phase := SlotWait;
-      elsif ctx[c].op = Count then
-        Complete(c, StOk, 0);
       else
-        Complete(c, StNotFound, 0);
+        ctx[c].status := StNotFound;
+        ctx[c].result := 0;
+        Retire(c);
       endif;
     else
       ctx[c].cur := root;
@@ -1015,6 +1065,7 @@ ruleset c: ctx_t do
       k: key_t;
   begin
     n := ctx[c].cur;
+    if alloc[n] = NFree | alloc[n] = NOther then error "lookup reads a node that was freed under it"; endif;
     nd := node[n];
     if nd.dead | nd.level != ctx[c].level then
       cover "lookup restarts" true;
@@ -1022,12 +1073,13 @@ ruleset c: ctx_t do
       undefine ctx[c].level;
       ctx[c].phase := Look;
     elsif ctx[c].op = Count then
-      EndPass(c);
-      Complete(c, StOk, nd.count);
+      ctx[c].status := StOk;
+      ctx[c].result := nd.count;
+      Retire(c);
     else
       k := ctx[c].key;
       if k < nd.low then
-        Reached(LowFence);
+        cover "lookup restarts below the low fence" true;
         undefine ctx[c].cur;
         undefine ctx[c].level;
         ctx[c].phase := Look;
@@ -1036,47 +1088,48 @@ ruleset c: ctx_t do
         if isundefined(nd.right) then error "key above the high fence at the right edge"; endif;
         ctx[c].cur := nd.right;
       elsif nd.level = 1 then
+        if ctx[c].passone then
+          ctx[c].parent := n;
+          ctx[c].idx := ChildIndex(nd, k);
+        endif;
         ctx[c].cur := nd.child[ChildIndex(nd, k)];
         ctx[c].level := 0;
       else
         i := Find(nd, k);
         undefine ctx[c].cur;
         undefine ctx[c].level;
-        switch ctx[c].pass
-        case PLookup:
-          EndPass(c);
-          if i < 0 then Complete(c, StNotFound, 0); else Complete(c, StOk, nd.val[i]); endif;
-        case PFirst:
-          EndPass(c);
+        EndPass(c);
+        if !ctx[c].passone then
           if i < 0 then
-            if ctx[c].op = Delete then
-              Complete(c, StNotFound, 0);
-            else
-              ctx[c].delta := 1;
-              ctx[c].phase := SlotWait;
-            endif;
+            ctx[c].status := StNotFound;
+            ctx[c].result := 0;
           else
-            if ctx[c].op = Delete then
-              ctx[c].delta := -1;
-            else
-              ctx[c].delta := 0;
-            endif;
-            ctx[c].phase := SlotWait;
+            ctx[c].status := StOk;
+            ctx[c].result := nd.val[i];
           endif;
-        case PRefind:
-          if i < 0 then error "overwrite lost its key"; endif;
-          ctx[c].lnode := n;
-          ctx[c].cur := n;
-          ctx[c].target := TLeaf;
-          ctx[c].phase := Acquire;
-        endswitch;
+          Retire(c);
+        elsif ctx[c].op = Delete & i < 0 then
+          ctx[c].status := StNotFound;
+          Retire(c);
+        else
+          if ctx[c].op = Delete then
+            ctx[c].delta := -1;
+          elsif i < 0 then
+            ctx[c].delta := 1;
+          else
+            ctx[c].delta := 0;
+          endif;
+          ctx[c].leaf := n;
+          ctx[c].fill := nd.fill;
+          ctx[c].phase := SlotWait;
+        endif;
       endif;
     endif;
   end;
 endruleset;
 
 
--- Update slots and limbo reservations
+-- Update slot and tree latch
 
 ruleset c: ctx_t do
   rule "take update slot"
@@ -1084,446 +1137,251 @@ ruleset c: ctx_t do
   ==>
   begin
     ctx[c].slot := true;
-    if ctx[c].delta = 0 then
-      ctx[c].pass := PRefind;
-      ctx[c].phase := Look;
-    elsif ctx[c].delta = -1 then
-      ctx[c].phase := LimboWait;
+    if isundefined(ctx[c].leaf) then
+      RequestTree(c, Exclusive);
+    elsif Safe(c, ctx[c].fill) then
+      RequestTree(c, Shared);
     else
-      StartPassTwo(c);
+      RequestTree(c, Exclusive);
     endif;
   end;
 endruleset;
 
-ruleset c: ctx_t do
-  rule "reserve limbo"
-    ctx[c].busy & ctx[c].phase = LimboWait
-    & height > ctx[c].limbo_res
-    & LimboCount() + LimboReserved() + height - ctx[c].limbo_res <= LIMBO
-  ==>
-  begin
-    ctx[c].limbo_res := height;
-    StartPassTwo(c);
-  end;
-endruleset;
-
-ruleset c: ctx_t do
-  rule "retry after reservations settle"
-    ctx[c].busy & ctx[c].phase = SpaceWait
-    & OtherReserved(c) = 0 & LimboCount() = 0
-  ==>
-  begin
-    Reached(SpaceRetry);
-    StartPassTwo(c);
-  end;
-endruleset;
-
-
--- Latched accesses
-
-ruleset c: ctx_t do
-  rule "request latch"
-    ctx[c].busy & ctx[c].phase = Acquire
-  ==>
-  var n: node_t;
-  begin
-    if ctx[c].target = TAnchor then
-      if isundefined(anchor_owner) then
-        anchor_owner := c;
-        ctx[c].hold_anchor := true;
-        ctx[c].phase := Granted;
-      else
-        parked_anchor[c] := true;
-        ctx[c].phase := Parked;
-      endif;
-    else
-      if ctx[c].target = TSibling then n := ctx[c].snode; else n := ctx[c].cur; endif;
-      if isundefined(owner[n]) then
-        owner[n] := c;
-        ctx[c].held[n] := true;
-        ctx[c].phase := Granted;
-      else
-        cover "context parks on a node latch" true;
-        parked_on[c] := n;
-        ctx[c].phase := Parked;
-      endif;
-    endif;
-  end;
-endruleset;
-
-ruleset c: ctx_t do
-  rule "anchor granted"
-    ctx[c].busy & ctx[c].phase = Granted & ctx[c].target = TAnchor
-  ==>
-  begin
-    if ctx[c].delta = -1 & height > ctx[c].limbo_res then
-      Reached(TreeGrew);
-      ReleaseAnchor(c);
-      ctx[c].phase := LimboWait;
-    elsif height = 0 then
-      if ctx[c].delta != 1 then error "update of an empty tree"; endif;
-      if SetReserve(c, 1) then
-        ctx[c].change := MRootLeaf;
-        ctx[c].step := 0;
-        ctx[c].phase := Modify;
-      else
-        NoSpace(c, 1);
-      endif;
-    else
-      ctx[c].cur := root;
-      ctx[c].level := height - 1;
-      ctx[c].atroot := true;
-      ctx[c].target := TNode;
-      ctx[c].phase := Acquire;
-    endif;
-  end;
-endruleset;
-
-ruleset c: ctx_t do
-  rule "node granted"
-    ctx[c].busy & ctx[c].phase = Granted & ctx[c].target = TNode
-  ==>
-  var n: node_t;
-      nd: node_r;
-      k: key_t;
-      worst: resv_t;
-  begin
-    n := ctx[c].cur;
-    nd := node[n];
-    k := ctx[c].key;
-    if nd.dead | nd.level != ctx[c].level | k < nd.low | k >= nd.high then
-      -- latch coupling from the anchor leaves no way here
-      error "pass two found a changed node under its parent latch";
-    else
-      if Safe(c, nd) then
-        if ctx[c].delta = 1 then worst := nd.level; else worst := 0; endif;
-        if SetReserve(c, worst) then
-          ReleaseAncestors(c, n);
-        else
-          Reached(ReserveFails);
-        endif;
-      endif;
-      if nd.level = 1 then
-        if !isundefined(ctx[c].pnode) then error "second internal level in a height-two tree"; endif;
-        ctx[c].pnode := n;
-        ctx[c].idx := ChildIndex(nd, k);
-        ctx[c].cur := nd.child[ctx[c].idx];
-        ctx[c].level := 0;
-        ctx[c].atroot := false;
-        ctx[c].phase := Acquire;
-      else
-        AtLeaf(c, n);
-      endif;
-    endif;
-  end;
-endruleset;
-
-ruleset c: ctx_t do
-  rule "overwrite leaf granted"
-    ctx[c].busy & ctx[c].phase = Granted & ctx[c].target = TLeaf
-  ==>
-  var n: node_t;
-      nd: node_r;
-      i: -1..ENTRIES-1;
-      k: key_t;
-      old: val_t;
-  begin
-    n := ctx[c].lnode;
-    nd := node[n];
-    k := ctx[c].key;
-    i := -1;
-    if !nd.dead then
-      if nd.level = 0 & nd.low <= k & k < nd.high then i := Find(nd, k); endif;
-    endif;
-    if i >= 0 then
-      old := nd.val[i];
-      nd.val[i] := ctx[c].val;
-      WriteLatched(c, n, nd);
-      Release(c, n);
-      if ctx[c].inpass then EndPass(c); endif;
-      Finish(c, StOk, old);
-    else
-      cover "overwrite falls back to pass two" true;
-      Release(c, n);
-      if ctx[c].inpass then EndPass(c); endif;
-      StartPassTwo(c);
-    endif;
-  end;
-endruleset;
-
-ruleset c: ctx_t do
-  rule "sibling granted"
-    ctx[c].busy & ctx[c].phase = Granted & ctx[c].target = TSibling
-  ==>
-  var s: node_t;
-  begin
-    s := ctx[c].snode;
-    if node[s].dead | node[s].level != 0 then error "sibling changed under its parent latch"; endif;
-    if node[s].fill > LEAF_MIN then
-      ctx[c].change := MBorrow;
-    else
-      ctx[c].change := MMerge;
-    endif;
-    ctx[c].step := 0;
-    ctx[c].phase := Modify;
-  end;
-endruleset;
-
-
--- Modification
-
-ruleset c: ctx_t; n: node_t do
-  rule "allocate node"
-    ctx[c].busy & ctx[c].phase = Modify & ctx[c].step = 0 & alloc[n] = NFree
-    & ((ctx[c].change = MRootLeaf | ctx[c].change = MSplit | ctx[c].change = MRootSplit)
-       & isundefined(ctx[c].newa)
-     | ctx[c].change = MRootSplit & !isundefined(ctx[c].newa) & isundefined(ctx[c].newb))
-  ==>
-  begin
-    Allocate(c, n);
-    if isundefined(ctx[c].newa) then ctx[c].newa := n; else ctx[c].newb := n; endif;
-  end;
-endruleset;
-
-function Allocated(c: ctx_t): boolean;
+-- one decision per cycle: every waiter that passes its rule is granted together
+rule "tree latch grant"
+  exists c: ctx_t do Grantable(c) endexists
+==>
+var granted: array [ctx_t] of boolean;
+    together: 0..CTXS;
 begin
-  switch ctx[c].change
-  case MRootLeaf, MSplit: return !isundefined(ctx[c].newa);
-  case MRootSplit: return !isundefined(ctx[c].newb);
-  else return true;
-  endswitch;
+  together := 0;
+  for c: ctx_t do
+    granted[c] := Grantable(c);
+    if granted[c] then together := together + 1; endif;
+  endfor;
+  if together > 1 then cover "shared latch granted to two slots together" true; endif;
+  for c: ctx_t do
+    if granted[c] then GrantTree(c); endif;
+  endfor;
 end;
 
+-- the path is pass one's when no change was marked since pass one read the
+-- tree table, otherwise a descent under the latch, where nothing moves
+procedure TakePath(c: ctx_t);
+var nd: node_r;
+    k: key_t;
+begin
+  if !ctx[c].stale & !isundefined(ctx[c].leaf) then
+    if alloc[ctx[c].leaf] != NUsed | node[ctx[c].leaf].dead then
+      error "pass one's path names a freed node";
+    endif;
+    return;
+  endif;
+  if ctx[c].hold = Shared then Reached(Redescent); endif;
+  k := ctx[c].key;
+  undefine ctx[c].parent;
+  undefine ctx[c].idx;
+  undefine ctx[c].leaf;
+  if height = 2 then
+    nd := node[root];
+    ctx[c].parent := root;
+    ctx[c].idx := ChildIndex(nd, k);
+    ctx[c].leaf := nd.child[ctx[c].idx];
+  elsif height = 1 then
+    ctx[c].leaf := root;
+  endif;
+  ctx[c].stale := false;
+end;
+
+
+-- Leaf edit under the shared latch
+
 ruleset c: ctx_t do
-  rule "modify"
-    ctx[c].busy & ctx[c].phase = Modify & Allocated(c)
+  rule "shared latch granted"
+    ctx[c].busy & ctx[c].phase = Granted & ctx[c].hold = Shared
   ==>
-  var x: node_t;
-      s: node_t;
-      p: node_t;
-      y: node_t;
-      top: node_t;
-      nd: node_r;
-      big: node_r;
-      left: node_r;
-      right: node_r;
-      par: node_r;
-      k: key_t;
-      i: -1..ENTRIES-1;
-      old: count_t;
   begin
-    k := ctx[c].key;
-    if !isundefined(ctx[c].lnode) then x := ctx[c].lnode; endif;
-    switch ctx[c].change
+    TakePath(c);
+    if isundefined(ctx[c].leaf) then
+      -- another insert's tree was emptied since pass one
+      Reached(SwitchPath);
+      ReleaseTree(c, Shared);
+      RequestTree(c, Exclusive);
+    else
+      RequestLeaf(c);
+    endif;
+  end;
+endruleset;
 
-    case MLeaf:
-      nd := node[x];
-      i := Find(nd, k);
-      old := 0;
-      if ctx[c].delta = 1 then
-        assert i < 0 "insert of a present key";
-        LeafPut(nd, k, ctx[c].val);
-      elsif ctx[c].delta = 0 then
-        assert i >= 0 "overwrite of a missing key";
-        old := nd.val[i];
-        nd.val[i] := ctx[c].val;
+ruleset c: ctx_t do
+  rule "leaf read"
+    ctx[c].busy & ctx[c].phase = LeafHeld
+  ==>
+  var n: node_t;
+  begin
+    n := ctx[c].leaf;
+    if !LeafValid(c, n) then error "leaf check failed under the shared latch"; endif;
+    if Safe(c, node[n].fill) then
+      ctx[c].image := Edited(c, node[n]);
+      ctx[c].phase := LeafEdited;
+    else
+      Reached(SwitchPath);
+      ReleaseLeaf(c);
+      ReleaseTree(c, Shared);
+      undefine ctx[c].fill;
+      RequestTree(c, Exclusive);
+    endif;
+  end;
+endruleset;
+
+ruleset c: ctx_t do
+  rule "leaf write"
+    ctx[c].busy & ctx[c].phase = LeafEdited
+  ==>
+  begin
+    WriteNode(ctx[c].leaf, ctx[c].image);
+    undefine ctx[c].image;
+    ReleaseLeaf(c);
+    if !isundefined(ctx[c].parent) & ctx[c].delta != 0 then
+      if adds[c].valid then error "second count-add of one slot"; endif;
+      adds[c].valid := true;
+      adds[c].node := ctx[c].parent;
+      adds[c].idx := ctx[c].idx;
+      adds[c].delta := ctx[c].delta;
+    endif;
+    DropPath(c);
+    ctx[c].phase := CountWait;
+  end;
+endruleset;
+
+-- a count-add from its issue to its line, through a miss slot if it misses
+ruleset c: ctx_t do
+  rule "count-add applied"
+    adds[c].valid
+  ==>
+  var n: node_t;
+      i: entry_t;
+  begin
+    n := adds[c].node;
+    i := adds[c].idx;
+    if alloc[n] != NUsed | node[n].dead then error "count-add to a freed node"; endif;
+    if node[n].level != 1 | i >= node[n].fill then error "count-add to a missing entry"; endif;
+    node[n].count := node[n].count + adds[c].delta;
+    node[n].ccount[i] := node[n].ccount[i] + adds[c].delta;
+    undefine adds[c];
+    adds[c].valid := false;
+  end;
+endruleset;
+
+ruleset c: ctx_t do
+  rule "shared latch released"
+    ctx[c].busy & ctx[c].phase = CountWait & !adds[c].valid
+  ==>
+  begin
+    ReleaseTree(c, Shared);
+    ctx[c].slot := false;
+    ctx[c].status := StOk;
+    Retire(c);
+  end;
+endruleset;
+
+
+-- Structural change under the exclusive latch
+
+ruleset c: ctx_t do
+  rule "exclusive latch granted"
+    ctx[c].busy & ctx[c].phase = Granted & ctx[c].hold = Exclusive
+  ==>
+  var a: node_t;
+      b: node_t;
+      need: 0..2;
+  begin
+    TakePath(c);
+    Classify(c);
+    need := Need(c);
+    undefine a;
+    undefine b;
+
+    -- reserve first, and mark nothing when the reservation fails
+    if FreeNodes() < need then
+      ReleaseTree(c, Exclusive);
+      undefine ctx[c].change;
+      if LimboCount() > 0 then
+        Reached(SpaceWaitPoint);
+        ctx[c].phase := SpaceWait;
       else
-        assert i >= 0 "delete of a missing key";
-        old := nd.val[i];
-        LeafDrop(nd, k);
+        Reached(NoSpace);
+        if FreeNodes() + LimboCount() >= need then error "NO_SPACE while the pool could hold the insert"; endif;
+        if !TreeMatchesMap() then error "NO_SPACE left the tree changed"; endif;
+        ctx[c].slot := false;
+        ctx[c].status := StNoSpace;
+        Retire(c);
       endif;
-      WriteLatched(c, x, nd);
-      ReleaseAll(c);
-      Finish(c, StOk, old);
-
-    case MRootLeaf:
-      y := ctx[c].newa;
-      undefine nd;
-      nd.dead := false;
-      nd.level := 0;
-      nd.fill := 0;
-      nd.low := 0;
-      nd.high := KEYS + 1;
-      LeafPut(nd, k, ctx[c].val);
-      WriteNew(c, y, nd);
-      root := y;
-      height := 1;
-      ReleaseAll(c);
-      Finish(c, StOk, 0);
-
-    case MSplit, MRootSplit:
-      big := Inserted(node[x], k, ctx[c].val);
-      y := ctx[c].newa;
-      undefine right;
-      right.dead := false;
-      right.level := 0;
-      right.fill := 1;
-      CopyEntry(right, 0, big, 2);
-      right.count := 1;
-      right.low := big.key[2];
-      right.high := big.high;
-      if isundefined(big.right) then undefine right.right; else right.right := big.right; endif;
-      if ctx[c].step = 0 then
-        Reached(LeafSplit);
-        WriteNew(c, y, right);
-        ctx[c].step := 1;
-      elsif ctx[c].step = 1 then
-        if ctx[c].change = MSplit then
-          p := ctx[c].pnode;
-          par := node[p];
-          OpenAt(par, ctx[c].idx + 1);
-          par.key[ctx[c].idx + 1] := big.key[2];
-          par.child[ctx[c].idx + 1] := y;
-          par.ccount[ctx[c].idx + 1] := 1;
-          par.ccount[ctx[c].idx] := 2;
-          par.count := par.count + 1;
-          WriteLatched(c, p, par);
-        else
-          Reached(RootSplit);
-          top := ctx[c].newb;
-          undefine par;
-          par.dead := false;
-          par.level := 1;
-          par.fill := 2;
-          par.low := 0;
-          par.high := KEYS + 1;
-          par.key[0] := 0;
-          par.child[0] := x;
-          par.ccount[0] := 2;
-          par.key[1] := big.key[2];
-          par.child[1] := y;
-          par.ccount[1] := 1;
-          par.count := 3;
-          WriteNew(c, top, par);
-          root := top;
-          height := 2;
-        endif;
-        ctx[c].step := 2;
-      else
-        left := big;
-        RemoveAt(left, 2);
-        left.count := left.fill;
-        left.high := big.key[2];
-        left.right := y;
-        WriteLatched(c, x, left);
-        ReleaseAll(c);
-        Finish(c, StOk, 0);
+    else
+      if need > 0 then
+        a := FreeNode(b);
+        Allocate(c, a);
       endif;
-
-    case MEmpty:
-      if ctx[c].step = 0 then
-        cover "tree emptied" true;
-        undefine root;
-        height := 0;
-        ctx[c].step := 1;
-      else
-        i := Find(node[x], k);
-        old := node[x].val[i];
-        ToLimbo(c, x);
-        ReleaseAll(c);
-        Finish(c, StOk, old);
+      if need > 1 then
+        b := FreeNode(a);
+        Allocate(c, b);
       endif;
+      Plan(c, a, b);
+      DropPath(c);
+      ctx[c].phase := Modify;
+    endif;
+  end;
+endruleset;
 
-    case MBorrow, MMerge:
-      s := ctx[c].snode;
-      p := ctx[c].pnode;
-      i := ctx[c].idx;
-      par := node[p];
+ruleset c: ctx_t do
+  rule "wait for a quiet pool"
+    ctx[c].busy & ctx[c].phase = SpaceWait & LimboCount() = 0
+  ==>
+  begin
+    RequestTree(c, Exclusive);
+  end;
+endruleset;
 
-      if ctx[c].step = 0 then
-        -- receiver or merged node, from the images before the change
-        ctx[c].result := node[x].val[Find(node[x], k)];
-        nd := node[x];
-        LeafDrop(nd, k);
-        if ctx[c].sib_left then left := node[s]; right := nd; else left := nd; right := node[s]; endif;
-        if ctx[c].change = MBorrow then
-          if ctx[c].sib_left then
-            Reached(BorrowLeft);
-            CopyEntry(right, right.fill, left, left.fill - 1);
-            right.fill := right.fill + 1;
-            right.count := right.fill;
-            right.low := left.key[left.fill - 1];
-            WriteLatched(c, x, right);
-          else
-            Reached(BorrowRight);
-            CopyEntry(left, left.fill, right, 0);
-            left.fill := left.fill + 1;
-            left.count := left.fill;
-            left.high := right.key[1];
-            WriteLatched(c, x, left);
-          endif;
-        else
-          cover "merge" true;
-          Append(left, right);
-          left.high := right.high;
-          if isundefined(right.right) then undefine left.right; else left.right := right.right; endif;
-          if ctx[c].sib_left then WriteLatched(c, s, left); else WriteLatched(c, x, left); endif;
-        endif;
-        ctx[c].step := 1;
-
-      elsif ctx[c].step = 1 then
-        -- parent
-        if ctx[c].change = MBorrow then
-          if ctx[c].sib_left then
-            par.key[i] := node[x].low;
-            par.ccount[i] := node[x].fill;
-            par.ccount[i - 1] := node[s].fill - 1;
-          else
-            par.key[i + 1] := node[x].high;
-            par.ccount[i] := node[x].fill;
-            par.ccount[i + 1] := node[s].fill - 1;
-          endif;
-        else
-          if ctx[c].sib_left then
-            par.ccount[i - 1] := node[s].fill;
-            RemoveAt(par, i);
-          else
-            par.ccount[i] := node[x].fill;
-            RemoveAt(par, i + 1);
-          endif;
-        endif;
-        par.count := par.count - 1;
-        WriteLatched(c, p, par);
-        ctx[c].step := 2;
-
-      elsif ctx[c].step = 2 & ctx[c].change = MBorrow then
-        -- donor
-        nd := node[s];
-        if ctx[c].sib_left then
-          RemoveAt(nd, nd.fill - 1);
-          nd.high := node[x].low;
-        else
-          RemoveAt(nd, 0);
-          nd.low := nd.key[0];
-        endif;
-        nd.count := nd.fill;
-        WriteLatched(c, s, nd);
-        ReleaseAll(c);
-        Finish(c, StOk, ctx[c].result);
-
-      elsif ctx[c].step = 2 then
-        -- right node dies
-        if ctx[c].sib_left then ToLimbo(c, x); else ToLimbo(c, s); endif;
-        Release(c, x);
-        Release(c, s);
-        if node[p].fill = 1 then
-          if !ctx[c].hold_anchor then error "root collapse without the anchor"; endif;
-          ctx[c].step := 3;
-        else
-          ReleaseAll(c);
-          Finish(c, StOk, ctx[c].result);
-        endif;
-      elsif ctx[c].step = 3 then
-        cover "root collapse" true;
-        root := node[p].child[0];
-        height := 1;
-        ctx[c].step := 4;
-      else
-        ToLimbo(c, p);
-        ReleaseAll(c);
-        Finish(c, StOk, ctx[c].result);
-      endif;
+ruleset c: ctx_t do
+  rule "structural step"
+    ctx[c].busy & ctx[c].phase = Modify & ctx[c].step < ctx[c].steps
+  ==>
+  var s: step_t;
+  begin
+    s := ctx[c].step;
+    if s = 0 & ctx[c].change != CEdit then Mark(c); endif;
+    switch ctx[c].plan[s].action
+    case AWrite:
+      WriteNode(ctx[c].plan[s].node, ctx[c].plan[s].image);
+    case AFree:
+      ToLimbo(ctx[c].plan[s].node);
+    case ATable:
+      if ctx[c].new_height = 0 then undefine root; else root := ctx[c].new_root; endif;
+      height := ctx[c].new_height;
     endswitch;
+    undefine ctx[c].plan[s];
+    ctx[c].step := s + 1;
+  end;
+endruleset;
+
+ruleset c: ctx_t do
+  rule "structural change done"
+    ctx[c].busy & ctx[c].phase = Modify & ctx[c].step = ctx[c].steps
+  ==>
+  begin
+    switch ctx[c].change
+    case CRootSplit: Reached(RootSplit);
+    case CBorrow: Reached(Borrow);
+    case CMerge: Reached(Merge);
+    case CEmptyTree: Reached(EmptyTree);
+    case CEmptyInsert: Reached(EmptyInsert);
+    else
+    endswitch;
+    if ctx[c].marked then Unmark(c); endif;
+    ReleaseTree(c, Exclusive);
+    ctx[c].slot := false;
+    ctx[c].status := StOk;
+    Retire(c);
   end;
 endruleset;
 
@@ -1532,113 +1390,38 @@ endruleset;
 
 ruleset n: node_t do
   rule "node leaves limbo"
-    alloc[n] = NLimbo & forall c: ctx_t do !lmask[n][c] endforall
+    alloc[n] = NLimbo & forall d: ctx_t do !lmask[n][d] endforall
   ==>
   begin
-    if !isundefined(owner[n]) then error "node left limbo while latched"; endif;
     alloc[n] := NFree;
     undefine node[n];
-    node[n].dead := true;
     undefine lmask[n];
   end;
 endruleset;
 
 
--- Retirement
+-- Invariants
 
-ruleset c: ctx_t do
-  rule "retire"
-    ctx[c].busy & ctx[c].phase = Done
-    & !exists d: ctx_t do d != c & ctx[d].busy & ctx[d].ring = ctx[c].ring & Older(d, c) endexists
-  ==>
-  var k: key_t;
-      r: ring_t;
-      a: age_t;
-  begin
-    r := ctx[c].ring;
-    if ctx[c].seq != ring_tail[r] then error "retirement out of ring order"; endif;
-    ring_tail[r] := (ring_tail[r] + 1) % SEQS;
+invariant "tree latch exclusive per mode"
+  forall c: ctx_t do
+    Holds(c, Exclusive) -> forall d: ctx_t do d = c | !Holds(d, Shared) & !Holds(d, Exclusive) endforall
+  endforall;
 
-    if ctx[c].slot | ctx[c].reserve != 0 | ctx[c].limbo_res != 0 | ctx[c].inpass
-       | ctx[c].hold_anchor | !isundefined(parked_on[c]) | parked_anchor[c] then
-      error "context retired holding resources";
-    endif;
-    for n: node_t do
-      if ctx[c].held[n] then error "context retired holding a latch"; endif;
-      if alloc[n] = NLimbo then
-        if lmask[n][c] then error "context retired with a limbo mask bit"; endif;
-      endif;
-    endfor;
-
-    -- serial replay at the commit point
-    switch ctx[c].op
-    case Search:
-      k := ctx[c].key;
-      if amap[k] = 0 then
-        if ctx[c].status != StNotFound then error "SEARCH differs from serial order"; endif;
-      else
-        if ctx[c].status != StOk | ctx[c].result != amap[k] then error "SEARCH differs from serial order"; endif;
-      endif;
-    case Insert:
-      k := ctx[c].key;
-      if ctx[c].status = StOk then
-        if ctx[c].result != amap[k] then error "INSERT previous value differs from serial order"; endif;
-        amap[k] := ctx[c].val;
-      elsif ctx[c].status != StNoSpace then
-        error "INSERT with an unexpected status";
-      endif;
-    case Delete:
-      k := ctx[c].key;
-      if amap[k] = 0 then
-        if ctx[c].status != StNotFound then error "DELETE differs from serial order"; endif;
-      else
-        if ctx[c].status != StOk | ctx[c].result != amap[k] then error "DELETE differs from serial order"; endif;
-        amap[k] := 0;
-      endif;
-    case Count:
-      if ctx[c].status != StOk | ctx[c].result != Present() then error "COUNT differs from serial order"; endif;
-    endswitch;
-
-    a := ctx[c].age;
-    undefine ctx[c];
-    ctx[c].busy := false;
-    for d: ctx_t do
-      if ctx[d].busy then
-        if ctx[d].age > a then ctx[d].age := ctx[d].age - 1; endif;
-      endif;
-    endfor;
-  end;
-endruleset;
-
-
--- Properties
-
-invariant "exclusive latch ownership"
+invariant "leaf latch exclusive"
   forall n: node_t do
-    forall c: ctx_t do
-      ctx[c].busy -> (ctx[c].held[n] = (!isundefined(owner[n]) & owner[n] = c))
-    endforall
+    isundefined(leaf_owner[n])
+    | ctx[leaf_owner[n]].busy & ctx[leaf_owner[n]].leaf_held & ctx[leaf_owner[n]].leaf = n
   endforall
   & forall c: ctx_t do
-      ctx[c].busy -> (ctx[c].hold_anchor = (!isundefined(anchor_owner) & anchor_owner = c))
-    endforall;
+    ctx[c].busy & ctx[c].leaf_held
+    -> !isundefined(leaf_owner[ctx[c].leaf]) & leaf_owner[ctx[c].leaf] = c & Holds(c, Shared)
+  endforall;
 
-invariant "latches owned by live contexts"
-  forall n: node_t do
-    !isundefined(owner[n]) -> ctx[owner[n]].busy
+invariant "tree latch holders have slots"
+  forall c: ctx_t do
+    ctx[c].busy & !isundefined(ctx[c].hold) -> ctx[c].slot
   endforall
-  & (!isundefined(anchor_owner) -> ctx[anchor_owner].busy);
+  & SlotsUsed() <= SLOTS;
 
-invariant "contexts accounted per ring"
-  forall r: ring_t do RingConsistent(r) endforall
-  & AgesConsistent();
-
-invariant "slots within budget"
-  SlotsUsed() <= SLOTS;
-
-invariant "reservations covered"
-  Reserved() <= FreeNodes()
-  & LimboCount() + LimboReserved() <= LIMBO;
-
-invariant "idle tree equals the serial map"
-  Idle() -> TreeMatchesMap();
+invariant "tree equals the serial map once every update has retired"
+  UpdatesInFlight() | TreeMatchesMap();

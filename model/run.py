@@ -9,27 +9,11 @@ import sys
 import time
 from pathlib import Path
 
-# Run name, model file and the constants changed for the run. The protocol
-# model runs once per group of start trees, and a cover point that no tree of
-# the group can reach is switched off for that run.
+# Run name, model file and the constants changed for the run. A cover point
+# that no start tree of a run can reach is switched off for that run.
 RUNS = [
-    ("fx_protocol_small", "model/fx_protocol.m",
-     {"FIRST_SHAPE": 0, "LAST_SHAPE": 2,
-      "COVER_SPACE_RETRY": False, "COVER_RESERVE_FAILS": False}),
-    ("fx_protocol_merge", "model/fx_protocol.m",
-     {"FIRST_SHAPE": 3, "LAST_SHAPE": 3,
-      "COVER_LOW_FENCE": False, "COVER_TREE_GREW": False, "COVER_RESERVE_FAILS": False,
-      "COVER_BORROW_RIGHT": False}),
-    ("fx_protocol_pool_full", "model/fx_protocol.m",
-     {"FIRST_SHAPE": 4, "LAST_SHAPE": 4,
-      "COVER_LOW_FENCE": False, "COVER_RIGHT_LINK": False, "COVER_SPACE_RETRY": False,
-      "COVER_TREE_GREW": False, "COVER_LEAF_SPLIT": False, "COVER_ROOT_SPLIT": False}),
-    ("fx_protocol_pool_shared", "model/fx_protocol.m",
-     {"FIRST_SHAPE": 5, "LAST_SHAPE": 5,
-      "COVER_RIGHT_LINK": False, "COVER_TREE_GREW": False, "COVER_BORROW_LEFT": False}),
-    ("fx_protocol_limbo", "model/fx_protocol.m",
-     {"FIRST_SHAPE": 6, "LAST_SHAPE": 6,
-      "COVER_LOW_FENCE": False, "COVER_BORROW_RIGHT": False}),
+    ("fx_protocol", "model/fx_protocol.m", {}),
+    ("fx_protocol_three_slots", "model/fx_protocol.m", {"SLOTS": 3, "READS": 0}),
     ("fx_dispatch_pipe", "model/fx_dispatch_pipe.m", {}),
     ("fx_dispatch_pipe_keys", "model/fx_dispatch_pipe.m", {"NumContexts": 3, "NumKeys": 2}),
     ("fx_dispatch_pipe_points", "model/fx_dispatch_pipe.m", {"NumKeys": 2, "TreeOps": 0}),
