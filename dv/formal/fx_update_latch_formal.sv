@@ -263,6 +263,7 @@ module fx_update_latch_formal
 
     always_comb begin
       if (rst_n && parked_q[s]) begin
+        park_entry_range : assert (32'(park_entry_q[s]) < Entries);
         park_on_held : assert (park_key_held);
         park_entry_free : assert (!model_held_q[s][park_entry_q[s]]);
         park_key_agrees :

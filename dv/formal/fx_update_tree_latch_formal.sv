@@ -1,0 +1,248 @@
+// Formal harness of the tree latch table at a reduced size
+module fx_update_tree_latch_formal
+  import fx_pkg::*;
+#(
+    parameter  int unsigned Slots     = 4,
+    parameter  int unsigned TreeWidth = 1,
+    localparam int unsigned SlotWidth = (Slots > 1) ? $clog2(Slots) : 1
+) (
+    input logic                                clk,
+    input logic [    Slots-1:0]                request_valid,
+    input logic [    Slots-1:0]                request_exclusive,
+    input logic [    Slots-1:0][TreeWidth-1:0] request_tree,
+    input logic [    Slots-1:0]                release_valid,
+    input logic                                start_valid,
+    input logic [SlotWidth-1:0]                start_slot,
+    input logic                                end_valid,
+    input logic [SlotWidth-1:0]                end_slot
+);
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  logic [Slots-1:0]                grant;
+  logic [Slots-1:0]                held;
+  logic [Slots-1:0]                exclusive;
+  logic [Slots-1:0][TreeWidth-1:0] tree;
+  logic [Slots-1:0][    Slots-1:0] older_q;
+
+  fx_update_tree_latch #(
+      .Slots    (Slots),
+      .TreeWidth(TreeWidth)
+  ) u_dut (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .slot_tlatch_request_valid    (request_valid),
+      .slot_tlatch_request_exclusive(request_exclusive),
+      .slot_tlatch_request_tree     (request_tree),
+      .slot_tlatch_release          (release_valid),
+      .slot_tlatch_older            (older_q),
+      .tlatch_slot_grant            (grant),
+      .tlatch_slot_held             (held),
+      .tlatch_slot_exclusive        (exclusive),
+      .tlatch_slot_tree             (tree)
+  );
+
+  // Slots in use and their age order, kept as the update engine keeps them
+  logic [Slots-1:0] busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q  <= '0;
+      older_q <= '0;
+    end else begin
+      if (end_valid) begin
+        busy_q[end_slot] <= 1'b0;
+      end
+      if (start_valid) begin
+        busy_q[start_slot] <= 1'b1;
+        for (int s = 0; s < Slots; s++) begin
+          older_q[start_slot][s] <= 1'b0;
+          older_q[s][start_slot] <= busy_q[s];
+        end
+      end
+    end
+  end
+
+  // Latches as the grants and releases report them, and last cycle's requests
+  logic [Slots-1:0]                model_held_q;
+  logic [Slots-1:0]                model_exclusive_q;
+  logic [Slots-1:0][TreeWidth-1:0] model_tree_q;
+  logic [Slots-1:0]                waited_q;
+  logic [Slots-1:0]                waited_exclusive_q;
+  logic [Slots-1:0][TreeWidth-1:0] waited_tree_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_held_q <= '0;
+      model_exclusive_q <= '0;
+      model_tree_q <= '0;
+      waited_q <= '0;
+      waited_exclusive_q <= '0;
+      waited_tree_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (grant[s]) begin
+          model_held_q[s] <= 1'b1;
+          model_exclusive_q[s] <= request_exclusive[s];
+          model_tree_q[s] <= request_tree[s];
+        end
+        if (release_valid[s]) begin
+          model_held_q[s] <= 1'b0;
+        end
+      end
+      waited_q <= request_valid & ~grant;
+      waited_exclusive_q <= request_exclusive;
+      waited_tree_q <= request_tree;
+    end
+  end
+
+  // A well-behaved slot: it requests only while busy and holding nothing, it
+  // keeps its request unchanged until the grant, it releases only what it
+  // holds and never while requesting, and it ends holding and asking nothing.
+  always_comb begin
+    if (rst_n) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (request_valid[s]) begin
+          assume (busy_q[s] && !model_held_q[s] && !release_valid[s]);
+        end
+        if (waited_q[s]) begin
+          assume (request_valid[s] && (request_exclusive[s] == waited_exclusive_q[s]) &&
+                  (request_tree[s] == waited_tree_q[s]));
+        end
+        if (release_valid[s]) begin
+          assume (model_held_q[s]);
+        end
+      end
+      if (start_valid) begin
+        assume (32'(start_slot) < Slots && !busy_q[start_slot]);
+      end
+      if (end_valid) begin
+        assume (32'(end_slot) < Slots && busy_q[end_slot] && !model_held_q[end_slot]);
+        assume (!request_valid[end_slot] && !(start_valid && (start_slot == end_slot)));
+      end
+    end
+  end
+
+  // Conflicts between two slots of one tree
+  function automatic logic holder_conflict(input int s, input int t);
+    return (t != s) && model_held_q[t] && (model_tree_q[t] == request_tree[s]) &&
+        (model_exclusive_q[t] || request_exclusive[s]);
+  endfunction
+
+  function automatic logic waiter_conflict(input int s, input int t);
+    return (t != s) && request_valid[t] && !model_held_q[t] && older_q[t][s] &&
+        (request_tree[t] == request_tree[s]) && (request_exclusive[t] || request_exclusive[s]);
+  endfunction
+
+  // Properties
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    logic conflict_held;
+    logic conflict_older;
+    logic alone;
+    logic together;
+
+    always_comb begin
+      conflict_held = 1'b0;
+      conflict_older = 1'b0;
+      alone = 1'b1;
+      together = 1'b1;
+      for (int t = 0; t < Slots; t++) begin
+        if (holder_conflict(s, t)) conflict_held = 1'b1;
+        if (waiter_conflict(s, t)) conflict_older = 1'b1;
+        if ((t != s) && held[t] && (tree[t] == tree[s]) && (exclusive[t] || exclusive[s])) begin
+          alone = 1'b0;
+        end
+        if ((t != s) && grant[t] && (request_tree[t] == request_tree[s]) &&
+            (request_exclusive[t] || request_exclusive[s])) begin
+          together = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        // An exclusive holder is alone on its tree, and shared holders meet
+        // no exclusive one
+        if (held[s]) begin
+          exclusive_alone : assert (alone);
+        end
+
+        // Grants in age order, only to a waiting slot, and never two
+        // conflicting ones in one cycle
+        if (grant[s]) begin
+          grant_waiting : assert (request_valid[s] && !held[s]);
+          grant_age_order : assert (!conflict_older);
+          grant_no_holder : assert (!conflict_held);
+          grant_together : assert (together);
+        end
+
+        // A waiter that conflicts with nothing is granted in its cycle
+        if (request_valid[s] && !held[s] && !conflict_held && !conflict_older) begin
+          grant_not_held_back : assert (grant[s]);
+        end
+
+        // Every grant is held until its one release, and no longer
+        held_agrees : assert (held[s] == model_held_q[s]);
+        if (held[s]) begin
+          mode_agrees : assert (exclusive[s] == model_exclusive_q[s] && tree[s] == model_tree_q[s]);
+        end
+
+        slot_state : assert (busy_q[s] || (!model_held_q[s] && !waited_q[s]));
+        order_irreflexive : assert (!older_q[s][s]);
+      end
+    end
+  end
+
+  // The age order is a strict total order of the busy slots
+  for (genvar s = 0; s < Slots; s++) begin : g_order
+    logic total;
+    logic transitive;
+
+    always_comb begin
+      total = 1'b1;
+      transitive = 1'b1;
+      for (int t = 0; t < Slots; t++) begin
+        if (busy_q[s] && busy_q[t] && (t != s) && (older_q[s][t] == older_q[t][s])) begin
+          total = 1'b0;
+        end
+        for (int u = 0; u < Slots; u++) begin
+          if (busy_q[s] && busy_q[t] && busy_q[u] && older_q[s][t] && older_q[t][u] &&
+              !older_q[s][u]) begin
+            transitive = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        order_total : assert (total);
+        order_transitive : assert (transitive);
+      end
+    end
+  end
+
+  // Reachability of the interesting grants
+  logic [Slots-1:0] shared_grant;
+  logic [Slots-1:0] exclusive_grant;
+
+  assign shared_grant    = grant & ~request_exclusive;
+  assign exclusive_grant = grant & request_exclusive;
+
+  always_comb begin
+    if (rst_n) begin
+      two_shared_granted : cover ($countones(shared_grant) > 1);
+      shared_beside_holder : cover (($countones(held & ~exclusive) > 0) && (shared_grant != '0));
+      exclusive_after_wait : cover ((exclusive_grant & waited_q) != '0);
+      all_trees_exclusive : cover ($countones(held & exclusive) > 1);
+      younger_shared_held_back : cover ((request_valid & ~held & ~grant & ~request_exclusive) != '0
+                                        && (held & exclusive) == '0);
+    end
+  end
+
+endmodule
