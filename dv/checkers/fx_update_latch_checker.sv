@@ -1,4 +1,4 @@
-// Assertions of the update engine's latch table, attached with bind
+// Assertions of the update engine's leaf latch and tree latch tables, attached with bind
 module fx_update_latch_checker
   import fx_pkg::*;
 #(
@@ -25,6 +25,7 @@ module fx_update_latch_checker
     input logic [        Slots-1:0][      Entries-1:0]                    held_q,
     input logic [        Slots-1:0][      Entries-1:0][LatchKeyWidth-1:0] key_q,
     input logic [        Slots-1:0]                                       park_valid_q,
+    input logic [        Slots-1:0][   EntryWidth-1:0]                    park_entry_q,
     input logic [        Slots-1:0][LatchKeyWidth-1:0]                    park_key_q
 );
 
@@ -83,9 +84,39 @@ module fx_update_latch_checker
     end
   end
 
+  // Latches as the grants, hand-offs and releases report them
+  logic [Slots-1:0][Entries-1:0] model_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_held_q <= '0;
+    end else begin
+      if (slot_latch_release_valid) begin
+        model_held_q[slot_latch_release_slot][slot_latch_release_entry] <= 1'b0;
+      end
+      if (latch_slot_handoff_valid) begin
+        model_held_q[latch_slot_handoff_slot][park_entry_q[latch_slot_handoff_slot]] <= 1'b1;
+      end
+      if (latch_slot_try_granted) begin
+        model_held_q[slot_latch_try_slot][slot_latch_try_entry] <= 1'b1;
+      end
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // A slot tries only a free entry of its own, and only when not parked
+  a_try_legal :
+  assert property (slot_latch_try_valid |->
+                   32'(slot_latch_try_entry) < Entries &&
+                   !held_q[slot_latch_try_slot][slot_latch_try_entry] &&
+                   !park_valid_q[slot_latch_try_slot]);
+
+  // Every latch is held from its grant or hand-off to its one release
+  a_held_agrees :
+  assert property (held_q == model_held_q);
 
   // A release carries the key of the entry it releases
   a_release_key :
@@ -115,9 +146,14 @@ module fx_update_latch_checker
   assert property (parked_waiter != '0 |->
                    latch_slot_handoff_valid || (latch_slot_try_granted && try_waits));
 
-  // A parked slot always waits on a key that some slot holds
+  // A parked slot always waits on a key that some slot holds, for an entry in range
   a_park_on_held :
   assert property ((park_valid_q & ~park_key_held) == '0);
+
+  for (genvar s = 0; s < Slots; s++) begin : g_park
+    a_park_entry_range :
+    assert property (park_valid_q[s] |-> 32'(park_entry_q[s]) < Entries);
+  end
 
 endmodule
 
@@ -126,3 +162,131 @@ bind fx_update_latch fx_update_latch_checker #(
     .Entries      (Entries),
     .LatchKeyWidth(LatchKeyWidth)
 ) u_fx_update_latch_checker (.*);
+
+module fx_update_tree_latch_checker
+  import fx_pkg::*;
+#(
+    parameter int unsigned Slots     = NumUpdateSlots,
+    parameter int unsigned TreeWidth = TreeIdWidth
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [Slots-1:0]                    slot_tlatch_request_valid,
+    input logic [Slots-1:0]                    slot_tlatch_request_exclusive,
+    input logic [Slots-1:0][    TreeWidth-1:0] slot_tlatch_request_tree,
+    input logic [Slots-1:0]                    slot_tlatch_release,
+    input logic [Slots-1:0][        Slots-1:0] slot_tlatch_older,
+    input logic [Slots-1:0]                    tlatch_slot_grant,
+    input logic [Slots-1:0]                    tlatch_slot_held,
+    input logic [Slots-1:0]                    tlatch_slot_exclusive,
+    input logic [Slots-1:0][    TreeWidth-1:0] tlatch_slot_tree
+);
+
+  // Latches as the grants and releases report them
+  logic [Slots-1:0] model_held_q;
+  logic [Slots-1:0] waited_q;
+  logic [Slots-1:0] waited_exclusive_q;
+  logic [Slots-1:0][TreeWidth-1:0] waited_tree_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_held_q <= '0;
+      waited_q <= '0;
+      waited_exclusive_q <= '0;
+      waited_tree_q <= '0;
+    end else begin
+      model_held_q <= (model_held_q | tlatch_slot_grant) & ~slot_tlatch_release;
+      waited_q <= slot_tlatch_request_valid & ~tlatch_slot_grant;
+      waited_exclusive_q <= slot_tlatch_request_exclusive;
+      waited_tree_q <= slot_tlatch_request_tree;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    logic alone;
+    logic conflict_held;
+    logic conflict_older;
+    logic together;
+
+    always_comb begin
+      alone = 1'b1;
+      conflict_held = 1'b0;
+      conflict_older = 1'b0;
+      together = 1'b1;
+      for (int t = 0; t < Slots; t++) begin
+        if (t != s) begin
+          if (tlatch_slot_held[t] && tlatch_slot_held[s] &&
+              (tlatch_slot_tree[t] == tlatch_slot_tree[s]) &&
+              (tlatch_slot_exclusive[t] || tlatch_slot_exclusive[s])) begin
+            alone = 1'b0;
+          end
+          if (tlatch_slot_held[t] && (tlatch_slot_tree[t] == slot_tlatch_request_tree[s]) &&
+              (tlatch_slot_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
+            conflict_held = 1'b1;
+          end
+          if (slot_tlatch_request_valid[t] && !tlatch_slot_held[t] && slot_tlatch_older[t][s] &&
+              (slot_tlatch_request_tree[t] == slot_tlatch_request_tree[s]) &&
+              (slot_tlatch_request_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
+            conflict_older = 1'b1;
+          end
+          if (tlatch_slot_grant[t] && tlatch_slot_grant[s] &&
+              (slot_tlatch_request_tree[t] == slot_tlatch_request_tree[s]) &&
+              (slot_tlatch_request_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
+            together = 1'b0;
+          end
+        end
+      end
+    end
+
+    // An exclusive holder is alone on its tree, and shared holders meet no exclusive one
+    a_exclusive_alone :
+    assert property (alone);
+
+    // Grants in age order, only to a waiting slot, never two conflicting ones together
+    a_grant_waiting :
+    assert property (tlatch_slot_grant[s] |-> slot_tlatch_request_valid[s] && !tlatch_slot_held[s]);
+    a_grant_age_order :
+    assert property (tlatch_slot_grant[s] |-> !conflict_older && !conflict_held);
+    a_grant_together :
+    assert property (together);
+    a_grant_not_held_back :
+    assert property (slot_tlatch_request_valid[s] && !tlatch_slot_held[s] && !conflict_held &&
+                     !conflict_older |-> tlatch_slot_grant[s]);
+
+    // Every grant is held until its one release, and no longer
+    a_held_agrees :
+    assert property (tlatch_slot_held[s] == model_held_q[s]);
+
+    // A well-behaved slot asks only while it holds nothing, keeps its request
+    // until the grant, and releases only what it holds
+    a_request_unheld :
+    assert property (slot_tlatch_request_valid[s] |-> !model_held_q[s] && !slot_tlatch_release[s]);
+    a_request_stable :
+    assert property (waited_q[s] |-> slot_tlatch_request_valid[s] &&
+                     slot_tlatch_request_exclusive[s] == waited_exclusive_q[s] &&
+                     slot_tlatch_request_tree[s] == waited_tree_q[s]);
+    a_release_held :
+    assert property (slot_tlatch_release[s] |-> model_held_q[s]);
+
+    // Two waiters are always ordered, or both could be granted at once
+    a_older_strict :
+    assert property (!slot_tlatch_older[s][s]);
+    for (genvar t = 0; t < Slots; t++) begin : g_pair
+      if (t != s) begin : g_other
+        a_older_total :
+        assert property (slot_tlatch_request_valid[s] && slot_tlatch_request_valid[t] |->
+                         slot_tlatch_older[s][t] != slot_tlatch_older[t][s]);
+      end
+    end
+  end
+
+endmodule
+
+bind fx_update_tree_latch fx_update_tree_latch_checker #(
+    .Slots    (Slots),
+    .TreeWidth(TreeWidth)
+) u_fx_update_tree_latch_checker (.*);
