@@ -1,130 +1,143 @@
 Protocol model
 ==============
 
-The ordering and latching protocol of the update engine is checked with a
-message-level Murphi model, ``model/fx_protocol.m``, before the latch RTL is
-written. Every step of the model is one message or one node access of the
-design: a dispatch, a hazard release, a tree table read, a latch-free node
-read, a latch request, park or hand-off, a reservation, an allocation, one
-whole-node write, a limbo release and a retirement. Steps of different
-contexts interleave freely, so the model covers every order in which these
-messages can arrive. A step that finds its receiver in a state that does not
-expect the message (a latch handed to a context that is not parked on it, a
-release of a latch the context does not hold, a write into a freed node) is an
-error.
+The update protocol with the tree latch is checked with a message-level
+Murphi model, ``model/fx_protocol.m``. Every step of the model is one message
+or one node access of the design: a dispatch, a hazard release, a tree table
+read, a latch-free node read, an update slot, a tree latch request and grant
+decision, a leaf latch request, park or hand-off, a leaf read and a leaf
+write, a count-add reaching its line, one step of a structural change, a node
+leaving limbo and a retirement. Steps of different commands interleave
+freely, so the model covers every order in which these messages can arrive. A
+message that its receiver does not expect is an error: a tree latch granted
+to a slot that is not waiting, a leaf latch handed to a slot that is not
+parked on it, a release of a latch that is not held or held in the other
+mode, a write into a node that is dead or not in use, a count-add to a freed
+node or a missing entry, and a second mark of a tree.
 
 The model is run with rumur on two threads, and the generated C is compiled
-with ``-O2 -mcx16``. For the run ``fx_protocol_merge``, for example::
+with ``-O2 -mcx16``::
 
-  rumur --threads 2 --pack-state off --output build/model/fx_protocol_merge.c build/model/fx_protocol_merge.m
-  cc -O2 -mcx16 -o build/model/fx_protocol_merge build/model/fx_protocol_merge.c -lpthread
-  build/model/fx_protocol_merge
+  rumur --threads 2 --pack-state off --output build/model/fx_protocol.c build/model/fx_protocol.m
+  cc -O2 -mcx16 -o build/model/fx_protocol build/model/fx_protocol.c -lpthread
+  build/model/fx_protocol
 
 ``make model`` runs these steps for every run of every model through
 ``model/run.py``. It copies each model into the build folder with the
 constants of its run and prints the states, wall time, peak memory and result
 of each run. ``make model-NAME`` runs one of them (``make
-model-fx_protocol_merge``, for example), and ``MODEL_THREADS`` sets the thread
-count. Unpacked states cost only memory, which these models have to spare. A
-run is meant to finish within five minutes.
+model-fx_protocol_three_slots``, for example), and ``MODEL_THREADS`` sets the
+thread count. A run is meant to finish within five minutes.
 
 Size of the model
 -----------------
 
-The model is the smallest system in which requests collide.
+The model is the smallest system in which the requests of the tree latch and
+the leaf latch collide, on one tree whose leaf fills and empties.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Size in the model
-   * - Rings
-     - 2. Ring 0 issues two commands and ring 1 one, chosen freely.
-   * - Contexts
-     - 4
+   * - Commands
+     - 3 per run, each of SEARCH, COUNT of the whole tree, INSERT (new key
+       or overwrite) or DELETE, at most one of them a SEARCH or COUNT
    * - Update slots
-     - 2
+     - 2, or 3 in ``fx_protocol_three_slots``, where all three commands are
+       updates
    * - Trees
-     - 1, at most two levels high
+     - 1, at most two levels high, so the root has two leaves
    * - Keys
      - 3, values 1 and 2
    * - Leaf
      - at most 2 entries, at least 1
-   * - Internal node
-     - at most 3 children, at least 2
    * - Node pool
-     - 4 nodes, some of which can belong to another tree
-   * - Limbo
-     - 2 entries
-   * - Commands
-     - SEARCH, INSERT (new key and overwrite), DELETE, COUNT of the whole
-       tree as the tree reader
+     - 3 nodes, one of which can belong to another tree
 
-The model starts from seven trees, chosen so that every structure change is
-within reach of three commands:
+Seven start trees put every structural change within reach of three
+commands:
 
 0. an empty tree,
-1. a full root leaf,
-2. two leaves that borrow in either direction,
-3. two leaves that merge and collapse the root,
-4. three leaves with the pool full,
-5. two leaves with the last free node held by another tree,
-6. a full root leaf with one free node and one node in limbo.
+1. a root leaf with one key,
+2. a full root leaf,
+3. two leaves that borrow,
+4. two leaves that merge and collapse the root,
+5. a full root leaf with one free node and one node in limbo,
+6. a full root leaf with one free node and the last node held by another
+   tree.
 
-Initial values are 2 and inserts write 1, so an overwrite is visible. Each run
-of ``make model`` starts from a range of these trees, set by ``FIRST_SHAPE``
-and ``LAST_SHAPE``. When both rings are drained and the engine is idle, the
-model starts again from the first tree of its run.
+Start values are 2 and inserts write 1, so an overwrite is visible. When all
+three commands have retired and every count-add has reached its line, the
+model starts again from the first tree.
 
 What the model contains
 -----------------------
 
 The model holds the node images (fences, level, fill, dead flag, right link,
-counts, entries), the tree table (root and height), the anchor and node
-latches with their parked waiters, the allocator's free and limbo state with a
-context mask per limbo node, and 32 contexts cut down to four. It models:
+counts, entries), the tree table (root, height and the change in progress),
+the tree latch of every slot in both modes, the leaf latches with their
+parked slots, the count-adds on their way to their lines, and the
+allocator's free and limbo state with a mask per limbo node. It models:
 
-- dispatch order, the hazard rules of the ordering section of the interface
-  specification, hazards held to retirement and in-order retirement per ring,
-- the serial result at retirement, which stands for the CSN point,
-- pass one, the overwrite path and pass two from the anchor,
-- node latches taken top-down and handed to the oldest parked waiter,
-- the reservation that lets ancestors go only when it covers the worst case
-  below, with count-adds applied as each ancestor is released,
-- sibling latching under the parent latch, split, borrow in both directions,
-  merge, root split, root collapse, an insert into an empty tree and a delete
-  that empties it, each as the node writes in the order the microarchitecture
-  gives,
-- latch-free lookups with fence and dead-flag checks, right-link moves and
+- dispatch with the hazards of the ordering section of the interface
+  specification held to retirement (a point write against every op of its
+  key, COUNT against every writer),
+- the serial result at retirement, which stands for the commit point,
+- pass one as a latch-free lookup that records its path, the leaf's fill and
+  whether the structure is still the one it read,
+- the update slot, taken after pass one while nothing is held,
+- the tree latch, with one grant decision that grants every waiter passing
+  its rule together: a shared request waits for an exclusive holder and
+  older exclusive waiters, an exclusive request for every holder and every
+  older waiter,
+- the leaf edit under the shared latch: pass one's path or a descent under
+  the latch, the leaf latch with hand-off to the oldest parked slot, the
+  leaf checks, the edit on the read image, the leaf write, the count-add to
+  the parent, and the release of the shared latch once the count-add has
+  reached its line,
+- the switch of a leaf edit whose leaf another edit has filled or drained,
+  or whose tree has been emptied, to the structural path,
+- structural changes under the exclusive latch: the insert into an empty
+  tree, the root split, a root leaf emptied, the borrow in both directions,
+  and the merge with the root collapse, each reserving its nodes before it
+  marks the tree and writing its nodes in the order the microarchitecture
+  gives, then unmarking,
+- NO_SPACE, and the wait for a quiet pool,
+- latch-free lookups with the fence and dead-flag checks, right-link moves and
   restarts from the tree table,
-- the limbo mask per traversal pass, limbo reservations of deletes and the
-  return of a node to the free pool.
+- limbo masks for every command in a traversal, and the return of a node to
+  the free pool.
 
 What the model leaves out
 -------------------------
 
-- Node splits below the root. With three keys and a minimum fill of one, no
-  leaf of a two-level tree can be full with a key missing from its range, so
-  only the root split is reached. The root split uses the same write order
-  (new right node, then parent, then the shrunken left node). A fourth key
-  made the run too large.
-- Trees of three or more levels. Internal splits, merges of internal nodes and
-  a reservation held at a level-1 node while another insert fails at a leaf
-  below a different level-1 node need a third level.
-- The path cache, the node cache, MSHRs, the write-back buffer, tree ids and
-  structure versions. Lookups always start at the root from the tree table.
-- Commit sequence numbers as counters. The serial result check at retirement
-  covers what they promise, because retirement is the CSN point.
-- Ring budgets of more than three commands in flight together. With two
-  commands on ring 0 and two on ring 1 the run exceeded five minutes
-  (more than 4.5 million states after about four minutes and not finished).
-- A liveness proof that every op can retire. A rumur ``liveness`` property
-  that every state can reach an idle engine was written and run, but its proof
-  ran at about a hundred states per second against five million states and was
-  stopped. The run checks deadlock instead: a state from which no step leads
-  elsewhere is an error. A context that can be overtaken forever (a waiter in
-  ``SpaceWait`` below, or a lookup that keeps restarting) is therefore not
-  excluded by the model.
+- Four commands in flight. With four commands and three slots the run from
+  all seven trees passed 4.4 million states with 366,000 queued at 274 s and
+  was stopped at five minutes, and the run from the borrowing tree alone was
+  stopped at five minutes too. So three slots are checked only with three
+  updates and no lookup beside them.
+- Splits below the root and trees of three levels. With three keys and a
+  minimum fill of one, no leaf of a two-level tree is full with a key of its
+  range missing. A split below the root has the write order of the root
+  split (new right node, then parent, then the shrunken left node).
+- More than one tree. The grant decision of one tree never looks at another
+  tree's latches, and limbo masks per tree have nothing to separate.
+- The path cache. Pass one always starts at the root. A pass one that
+  starts at the leaf has no path, which the design treats like a changed
+  structure, and that case is reached here through the version rule.
+- Node cache hits and misses as such. A count-add is one message from its
+  issue to its line. A hit and a miss that is held by its miss slot differ
+  only in when the message arrives, and the model takes every arrival order.
+- Limbo reservations of deletes and the size of limbo, which the model does
+  not bound.
+- Rings, ring order and commit sequence numbers. An update retires when it
+  releases its latch. The ordering model of the dispatcher covers retirement.
+- The service order of the node cache for latch holders (finding L2 of the
+  design review), which changes timing only.
+- Reset.
+- Liveness beyond deadlock, as before. A state from which no step leads
+  elsewhere is an error.
 
 Properties
 ----------
@@ -134,231 +147,232 @@ Properties
 
    * - Property
      - How it is checked
-   * - Exclusive latch ownership
-     - Invariant. The latch table and the contexts agree on every holder, and
-       at most one context holds each node or the anchor.
-   * - Serial results
-     - At retirement each result is compared with the result of the same
-       command on a map that the retirements update in order. With nothing in
-       flight the tree must hold exactly that map, with exact fences, fills,
-       counts, right links and pool accounting.
-   * - Ring order
-     - Each context carries its ring sequence number, and retirement must
-       take the ring's next number.
-   * - No reuse of a referenced node
-     - An allocation fails if any context still holds the node's id. A node
-       that leaves limbo while it is latched is an error.
-   * - No context lost or freed twice
-     - Invariant on the sequence numbers and ages of each ring, and a check at
-       retirement that the context holds no slot, latch, reservation or limbo
-       bit.
-   * - Reservations
-     - Invariants that node reservations never exceed free nodes and limbo
-       occupancy plus limbo reservations never exceed the limbo.
-   * - Legal NO_SPACE
-     - At the decision, free nodes plus limbo nodes must be fewer than the
-       insert needs.
-   * - Deadlock
-     - rumur's default deadlock check.
+   * - Tree latch exclusive per mode
+     - Invariant. An exclusive holder is the only holder of the tree, and
+       every holder has an update slot.
+   * - Leaf latch exclusive
+     - Invariant. The latch table and the slots agree on every holder, and a
+       slot holds a leaf latch only under the shared tree latch.
+   * - No lost leaf edit, exact counts
+     - Invariant. With no update in flight, the tree holds exactly the map of
+       the serial results, with exact fences, fills, right links, parent
+       counts and pool accounting. COUNT must return the serial count.
+   * - Lookups find every committed key
+     - At retirement a SEARCH must return the serial map's value, and a
+       DELETE's NOT_FOUND must agree with it.
+   * - NO_SPACE leaves the tree unchanged
+     - At the decision the tree must equal the serial map with no change in
+       progress, and free plus limbo nodes must be fewer than the need.
+   * - No cycle of waits
+     - rumur's deadlock check.
 
-Cover points report that each mechanism is reached: lookup restarts (at a
-dead node and below the low fence), right-link moves, parking on a latch,
-leaf split, root split, borrow from the left and the right, merge, root
-collapse, emptying the tree, a reservation that fails at a safe node, an
-overwrite that falls back to pass two, a delete that finds the tree grew and
-an insert that retries for space.
-
-rumur reports a cover point that a run never reaches as an error, and not
-every start tree reaches every point. Each point that some trees cannot reach
-therefore has a switch at the top of the model (``COVER_LOW_FENCE``,
-``COVER_RESERVE_FAILS`` and so on). A run whose trees cannot reach a point
-sets its switch to false, and each of its start states then counts the point
-once, so that run's report shows the point hit as many times as the run has
-start trees. The switch changes no property or rule. ``make model`` stops
-before it builds anything if a switch is false in every run of a model, and
-every point is hit in at least one run with its switch on. Which points each
-run switches off is given with the results below.
+Cover points report that each mechanism is reached: a lookup restart (at a
+dead node and below the low fence), a right-link move, two shared grants in
+one decision, a slot parked on a leaf latch, a leaf edit that descends again,
+the switch to the structural path, the root split, the borrow, the merge with
+the root collapse, the tree emptied, the insert into an empty tree, NO_SPACE
+and the wait for a quiet pool. rumur reports a cover point that a run never
+reaches as an error. Each point has a switch at the top of the model
+(``COVER_SWITCH``, ``COVER_NO_SPACE`` and so on) for a run whose trees cannot
+reach it, and both runs reach every point with every switch on.
 
 Rules the model fixes
 ---------------------
 
 The model needed these decisions. They are rules of the design.
 
-- An overwrite that has its update slot finds the leaf again by a fresh
-  latch-free descent, and its limbo bit stays set until the leaf write is
-  done. Pass one hands no node id to the overwrite.
-- An INSERT completes NO_SPACE only when its exact need at the leaf cannot be
-  reserved while no other command holds a node reservation and limbo is
-  empty. Otherwise it releases its latches and its reservation and waits, with
-  its slot, until no other reservation is held and limbo is empty, then starts
-  pass two again from the anchor.
-- At every safe node the reservation is set to the worst case below that node,
-  so an insert returns nodes it no longer needs before it releases the
-  ancestors. A reservation that fails leaves the earlier one in place.
-- A delete reserves as many limbo entries as the tree is high when it takes its
-  slot. Under the anchor latch it compares the height again. If the tree has
-  grown, it releases the anchor, raises its reservation while it holds no
-  latch and starts pass two again. The worst case is one node per level, so a
-  reservation of height plus one is not needed, and it would not cover a tree
-  that grew by two levels.
-- An underflowing leaf borrows from or merges with its left sibling when it has
-  one, otherwise with its right sibling. A merge always keeps the left node.
-- A split keeps the lower entries in the old node and moves the upper ones to
-  the new right node.
-- A node written by its allocator before it is linked is written without a
-  latch, so no other context may hold a latch on it. The reuse rule above
-  guarantees this.
-- Pass two validates every latched node, but the check never fails: every
-  pass-two node is reached from a latched parent, and the model treats a
-  failure as an error. Only the overwrite path can find a changed leaf.
+- The structure version is compared as "changed or not". The model marks
+  every saved path stale when a change marks or unmarks the tree, which is a
+  version counter that never wraps. The real counter must be wide enough
+  that it cannot wrap while one command waits between its pass one and its
+  latch grant.
+- Pass one can follow a right link, and then its saved parent entry does not
+  point at its leaf. Its path is never reused, because a right link is only
+  followed after a split that marked the tree after pass one read the tree
+  table. No further check is needed.
+- A command that turned structural and finds, under the exclusive latch, a
+  leaf that another edit has made safe again edits the leaf and writes the
+  parent's counts itself. It does not mark the tree, because no separator,
+  child or fence changes.
+- A leaf edit whose descent under the shared latch finds the tree empty (a
+  delete emptied it since pass one) is an insert into an empty tree and
+  continues on the structural path.
+- A structural change reads the nodes it changes once it holds the latch and
+  writes them in the plan's order. Because every shared holder has released
+  only after its count-adds reached their lines, nothing changes those nodes
+  in between.
+- NO_SPACE is decided only when limbo is empty. Otherwise the slot releases
+  the exclusive latch, keeps its slot, waits until limbo is empty and asks
+  for the latch again.
+- A root split keeps the lowest key in the old root and moves the upper two
+  to the new right leaf. A merge keeps the left node.
+- The leaf checks under the shared latch (level, dead flag, fences, key
+  presence) never fail in the model, which treats a failure as an error.
+  They stay in the design as checks.
 
 Findings
 --------
 
-Overwrite into a reused leaf
-  The overwrite as first planned kept the leaf id from pass one and cleared its
-  limbo bit at the end of pass one. Counterexample, from the tree of two leaves
-  ``[1]`` and ``[2 3]``: INSERT 2 on ring 1 finds key 2 in the right leaf,
-  takes its slot and parks on that leaf's latch. DELETE 1 on ring 0 borrows
-  key 2 into the left leaf, and DELETE 3 then merges the right leaf into the
-  left one and marks it dead. The latch of the dead leaf is handed to the
-  parked INSERT, the leaf's limbo mask is empty, and the leaf returns to the
-  free pool while the INSERT holds its latch. The next allocation would reuse
-  it under the INSERT. With the fresh descent and the limbo bit held to the
-  leaf write, the model finds no such state, and the overwrite falls back to
-  pass two when its leaf has changed.
+The revised rules hold at these sizes: no run reports an error, and every
+cover point is reached. The model was built alongside planted faults, one for
+each property and one for each finding of the revision's review that the
+model can show, and every counterexample below is the shortest trace that
+rumur reports for its fault (one thread, breadth first). Each one is written
+as a directed case in ``dv/cases/protocol_cases.txt``.
 
-NO_SPACE that a serial order would not give
-  With the rule as first planned, an insert failed whenever its reservation
-  failed. Counterexample, from a full root leaf ``[1 2]`` with one free node
-  and one node in limbo whose readers have finished: INSERT 3 needs two nodes
-  for the root split, only one can be reserved, and the INSERT completes
-  NO_SPACE, although the limbo node returns to the pool a moment later. The
-  same happens when another insert holds a worst-case reservation that it will
-  give back, but that form needs a tree of three levels and is not in the
-  model. With the waiting rule above the model finds no illegal NO_SPACE.
+Shared and exclusive waiters granted together (finding L1)
+  From a root leaf holding k2, an INSERT of k1 (a leaf edit, shared) and a
+  younger DELETE of k2 (which empties the tree, exclusive) both wait for the
+  latch at one decision. With an exclusive rule that waits only for older
+  exclusive waiters, both are granted together and the tree latch invariant
+  fails. The expected result is that the DELETE waits until the INSERT has
+  released, and the tree ends with k1 alone.
 
-Limbo reservation of a delete
-  A reservation of height plus one entries can never be met by a limbo smaller
-  than that, and it does not cover a tree that grows by more than one level
-  between the slot and the anchor. The height check under the anchor replaces
-  it.
+Exclusive waiters that wait for younger ones
+  On an empty tree two INSERTs both need the exclusive latch. If an
+  exclusive request waits for every other waiter rather than only the older
+  ones, each waits for the other and the model deadlocks. The expected result
+  is that the older one goes first.
 
-Pass-two validation
-  The validation under the latch in pass two never fails in the model. It is
-  kept in the design as a check, and a failure there is reported like the
-  model's error.
+Release before the count-add has landed (finding L4)
+  From two leaves ``[k1]`` and ``[k2 k3]``, a DELETE of k2 edits the right
+  leaf and issues a count-add to the root. If the shared latch is released,
+  and the command retires, while the count-add is still on its way, the tree
+  is left with a wrong count at the root once no update is in flight, which
+  a COUNT would return. The expected count is 2.
+
+Leaf latch released before the leaf write (lost edit)
+  From a root leaf holding k2, an INSERT of k1 and an overwrite of k2 both
+  hold the shared latch. If the leaf latch is released when the leaf is read
+  rather than when the write is accepted, both read the same image and the
+  second write loses the first edit.
+
+Lookup across a root split
+  A SEARCH of k2 reads the tree table while the root is a full leaf
+  ``[k1 k2]``. An INSERT of k3 splits the root before the SEARCH reads it,
+  so it finds the old root shrunken to ``[k1]`` with k2 at its high fence. A
+  lookup that does not follow the right link misses k2.
+
+Mark before reserve (finding L3)
+  From a full root leaf with one free node, an INSERT of k3 needs two nodes.
+  If the change marks the tree before it reserves, NO_SPACE leaves the count
+  of changes in progress raised, and the check of an unchanged tree at
+  NO_SPACE fails.
+
+NO_SPACE without the wait for a quiet pool
+  From a full root leaf with one free node and one in limbo, an INSERT of k3
+  completes NO_SPACE although the limbo node is about to return. This is the
+  counterexample of the first release's model, and it still holds under the
+  tree latch.
+
+Leaf filled by another edit
+  From a root leaf holding k2, INSERTs of k1 and k3 both see a leaf with room
+  in pass one. The first fills it. If the second does not check the fill
+  again under its leaf latch, it overflows the leaf instead of switching to
+  the structural path.
+
+Path reused after a change
+  From a root leaf holding k2, a DELETE of k2 and a younger INSERT of k1 run
+  their pass ones together. The DELETE empties the tree first. If the INSERT
+  reuses pass one's path without comparing the structure version, it latches
+  the dead leaf. The expected result is a descent under the shared latch
+  that finds the tree empty and continues as an insert into an empty tree.
 
 Results
 -------
 
-One run from all seven trees explored 5,378,875 states in 363 s on two threads
-at a load average of about 30 on eight cores (456 s and 382 s in other runs of
-the same target, peak memory 685 MB). That is longer than a model may take, so
-``make model`` now runs the protocol model five times, each from its own range
-of start trees. A state that a run reaches is reachable from one of its own
-trees, and the restart after the rings drain goes back to a tree of the same
-run. The states of the five runs together are therefore exactly those of the
-single run, and each run checks every invariant, every assertion, the error on
-an unexpected message and deadlock on its states. What a run leaves out is the
-states reached only from the trees of the other runs, and the cover points
-that its own trees cannot reach.
+Both runs start from all seven trees. The figures are from one run of ``time
+make model`` on two threads while the machine ran at a load average of about
+17 to 33 on eight cores. The whole target, with the three runs of the
+dispatcher model and the generation and compilation of every verifier, took
+8 min 9 s.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Start trees
-     - Cover points switched off
+     - Slots, commands
      - States
      - Wall time
      - Peak memory
-   * - ``fx_protocol_small``
-     - 0 to 2
-     - insert retries for space, reservation fails at a safe node
-     - 1,455,733
-     - 84 s
-     - 186 MB
-   * - ``fx_protocol_merge``
-     - 3
-     - restart below the low fence, delete finds the tree grew, reservation
-       fails at a safe node, borrow from the right
-     - 1,104,782
-     - 58 s
-     - 145 MB
-   * - ``fx_protocol_pool_full``
-     - 4
-     - restart below the low fence, right-link move, insert retries for
-       space, delete finds the tree grew, leaf split, root split
-     - 1,120,889
-     - 54 s
-     - 147 MB
-   * - ``fx_protocol_pool_shared``
-     - 5
-     - right-link move, delete finds the tree grew, borrow from the left
-     - 1,133,990
-     - 56 s
-     - 148 MB
-   * - ``fx_protocol_limbo``
-     - 6
-     - restart below the low fence, borrow from the right
-     - 781,098
-     - 45 s
-     - 100 MB
+     - Result
+   * - ``fx_protocol``
+     - 2 slots, 3 commands with at most one SEARCH or COUNT
+     - 937,667
+     - 61 s
+     - 176 MB
+     - no error
+   * - ``fx_protocol_three_slots``
+     - 3 slots, 3 updates
+     - 589,343
+     - 43 s
+     - 109 MB
+     - no error
 
-The figures are from one run of ``time make model`` on two threads while the
-machine ran at a load average of 11 to 20 on eight cores, with no error in any
-run. The whole target took 7 min 25 s. States that are reachable from trees of
-two runs are explored in both, so the five counts add up to 5,596,492 rather
-than the 5,378,875 of the single run. The single-tree runs of the next
-paragraph were made at a load of 35 to 45 and took up to 1.7 times as long as
-here (tree 3 took 100 s against 58 s). At that ratio ``fx_protocol_small``
-would take about two and a half minutes. That run itself was not repeated
-under the heavier load.
+The planted faults are run by ``make model-faults``, each in a copy of
+``fx_protocol`` on one thread, so the search is breadth first and the report
+is the shortest trace. A faulty run stops at the first error, so its state
+count is that explored when the error was found. ``python3 model/faults.py
+--only NAME`` plants one fault.
 
-Before the split, a cut into two runs (trees 0 to 3 and 4 to 6) was tried by
-hand on one thread each. It took 542 s and 603 s, and the first run failed
-because the reservation that fails at a safe node is reached only from the
-later trees. The cover switches above remove that failure. The trees were
-grouped from single-tree runs by hand on two threads, which found 139,420,
-431,275, 887,942, 1,104,782, 1,120,889, 1,133,990 and 781,098 states for
-trees 0 to 6 in 19 s to 100 s each. Trees 3 to 6 are each nearly as large
-as trees 0 to 2 together, so they run alone.
-
-The earlier overwrite and NO_SPACE rules are planted faults of ``make
-model-faults``. Each is planted in a copy of the run whose trees reach it,
-and the copy runs on one thread, so the search is breadth first. A faulty run
-stops at the first error, so its state count is that explored when the error
-was found. ``python3 model/faults.py --only NAME`` plants one fault. Both
-faults were reported in one run of ``time make model-faults``, which with the
-nine faults of the pipeline model took 4 min 0 s at a load average of 10 to
-17.
+Every fault was reported by the check it was planted for in one run of
+``time make model-faults``, which with the nine faults of the dispatcher's
+pipeline model took 11 min 45 s, most of it in compiling the nine copies of
+the protocol model. The states are those explored when the error was found.
 
 .. list-table::
    :header-rows: 1
 
    * - Fault
-     - Run
      - Change in the copy
      - Reported
      - States
      - Wall time
-   * - ``overwrite_keeps_leaf``
-     - ``fx_protocol_small``
-     - The overwrite keeps the leaf id from pass one and takes its latch
-       without a fresh descent.
-     - "node left limbo while latched"
-     - 1,186,725
-     - 130 s
+   * - ``shared_and_exclusive_together``
+     - An exclusive request waits only for older exclusive waiters (finding L1).
+     - invariant "tree latch exclusive per mode"
+     - 177,118
+     - 9 s
+   * - ``exclusive_waits_for_younger``
+     - An exclusive request waits for every waiter, older or younger.
+     - deadlock
+     - 136,699
+     - 7 s
+   * - ``release_before_count_add``
+     - The shared latch is released, and the command retires, while its count-add is on its way (finding L4).
+     - invariant "tree equals the serial map once every update has retired"
+     - 193,624
+     - 9 s
+   * - ``leaf_latch_released_at_read``
+     - The leaf latch is released when the leaf is read, not when it is written.
+     - invariant "tree equals the serial map once every update has retired"
+     - 573,334
+     - 29 s
+   * - ``lookup_ignores_high_fence``
+     - A lookup never follows a right link.
+     - "lookup misses a committed key"
+     - 365,083
+     - 18 s
+   * - ``mark_before_reserve``
+     - A structural change marks the tree before it reserves, and NO_SPACE does not unmark it (finding L3).
+     - "NO_SPACE left the tree changed"
+     - 73,962
+     - 4 s
    * - ``no_space_without_retry``
-     - ``fx_protocol_limbo``
-     - An insert whose reservation fails completes NO_SPACE at once.
+     - A failed reservation completes NO_SPACE at once, with nodes in limbo.
      - "NO_SPACE while the pool could hold the insert"
-     - 151,044
-     - 16 s
-
-Both counterexamples are directed tests in the protocol cases of the
-testbench.
+     - 70,341
+     - 3 s
+   * - ``leaf_fill_not_checked``
+     - The leaf edit does not check the leaf's fill again under its latch.
+     - "leaf overflow"
+     - 410,509
+     - 21 s
+   * - ``path_reused_after_change``
+     - Pass one's path is reused without comparing the structure version.
+     - "pass one's path names a freed node"
+     - 461,755
+     - 23 s
 
 Dispatcher pipeline model
 -------------------------
@@ -491,9 +505,8 @@ Results
 ~~~~~~~
 
 The figures below are from the same run of ``time make model`` as the
-protocol model's, on two threads at a load average of 11 to 20 on eight
-cores. The whole target, with the five protocol runs and the generation and
-compilation of every verifier, took 7 min 25 s.
+protocol model's, on two threads at a load average of about 17 to 33 on eight
+cores.
 
 .. list-table::
    :header-rows: 1
@@ -505,17 +518,17 @@ compilation of every verifier, took 7 min 25 s.
      - Result
    * - ``fx_dispatch_pipe``
      - 124,689
-     - 18 s
+     - 31 s
      - 14 MB
      - no error
    * - ``fx_dispatch_pipe_keys``
      - 23,906
-     - 3 s
+     - 4 s
      - 14 MB
      - no error
    * - ``fx_dispatch_pipe_points``
      - 177,883
-     - 32 s
+     - 78 s
      - 15 MB
      - no error
 
@@ -526,7 +539,7 @@ Each fault below was planted in a copy of the model by ``make model-faults``,
 which changes the model text in the build folder and checks that rumur
 reports the expected error. The copies have the sizes of the
 ``fx_dispatch_pipe`` run and run on one thread, so the search is breadth
-first and the report is the same every time. The same target plants the two
+first and the report is the same every time. The same target plants the nine
 faults of the protocol model, which are given with its results.
 
 .. list-table::
