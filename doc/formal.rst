@@ -2,16 +2,18 @@ Formal proofs
 =============
 
 Two blocks carry formal proofs with SymbiYosys: the dispatcher's ordering
-and context bookkeeping, and the update engine's latch table. Each proof
+and context bookkeeping, and the update engine's two latch tables, the tree
+latch (``fx_update_tree_latch``) and the leaf latch (``fx_update_latch``). Each proof
 instantiates the block at a reduced size inside a harness, drives every
 input freely within the port rules and checks the properties with immediate
 assertions, which is the form that Yosys accepts. The same properties are
 written as concurrent assertions in the bound checkers, so every unit
 simulation checks them at the full size as well.
 
-Both blocks take their sizes as module parameters. ``fx_dispatch`` has
-``Contexts`` and ``Rings`` (32 and 8 by default), and ``fx_update_latch`` has
-``Slots``, ``Entries`` and ``LatchKeyWidth`` (8, 10 and 33 by default). The
+The blocks take their sizes as module parameters. ``fx_dispatch`` has
+``Contexts`` and ``Rings`` (32 and 8 by default), ``fx_update_tree_latch``
+has ``Slots`` and ``TreeWidth`` (8 and 6), and ``fx_update_latch`` has
+``Slots``, ``Entries`` and ``LatchKeyWidth`` (8, 10 and 33). The
 round robin of retirement wraps at a power of two, so ``Rings`` must be one.
 The sizes can only shrink, because the records between the units carry
 5-bit context and 3-bit ring fields.
@@ -33,36 +35,48 @@ Runs
      - abc bmc3
      - bounded, 20 cycles after reset
      - pass
-     - 91 s
+     - 79 s
    * - ``formal/dispatch_order.sby``, task ``cover``
      - the same
      - smtbmc yices
      - reachability, up to 16 cycles
      - every cover reached
      - 4 s
-   * - ``formal/update_latch.sby``, task ``prove``
-     - ``fx_update_latch_formal``, 3 slots, 2 entries, 4-bit keys
+   * - ``formal/update_latch.sby``, task ``tree_prove``
+     - ``fx_update_tree_latch_formal``, 4 slots, 2 trees
      - smtbmc yices
      - k-induction, depth 4
      - full proof
-     - 75 s
-   * - ``formal/update_latch.sby``, task ``bmc``
+     - 1 s
+   * - ``formal/update_latch.sby``, task ``tree_cover``
      - the same
-     - abc bmc3
-     - bounded, 10 cycles
-     - pass
-     - 8 s
-   * - ``formal/update_latch.sby``, task ``cover``
+     - smtbmc yices
+     - reachability, up to 8 cycles
+     - every cover reached
+     - under 1 s
+   * - ``formal/update_latch.sby``, task ``leaf_one_prove``
+     - ``fx_update_latch_formal``, 4 slots, 1 entry, 3-bit keys
+     - smtbmc yices
+     - k-induction, depth 4
+     - full proof
+     - 2 s
+   * - ``formal/update_latch.sby``, task ``leaf_one_cover``
      - the same
      - smtbmc yices
      - reachability, up to 12 cycles
      - every cover reached
-     - 1 s
+     - under 1 s
+   * - ``formal/update_latch.sby``, task ``leaf_two_prove``
+     - ``fx_update_latch_formal``, 3 slots, 2 entries, 4-bit keys
+     - smtbmc yices
+     - k-induction, depth 4
+     - full proof
+     - 35 s
 
 Times are the processor time that SymbiYosys reports for one ``make
-formal``, about three minutes for all five. That run took 26.5 minutes of
-wall-clock time, because the machine was shared at a load average of about
-90 on eight cores. The work directories go to
+formal``, about two minutes for all seven. That run took 4 min 57 s of
+wall-clock time on a machine shared at a load average of about 17 to 33 on
+eight cores. The work directories go to
 ``build/formal``. A run passes only when SymbiYosys ends with ``DONE (PASS``,
 so an undecided induction counts as a failure.
 
@@ -138,19 +152,73 @@ compare. Tags are only copied, and a record with the wrong tag shows up as
 soon as the tracked op's tag differs from the others, which the solver can
 choose.
 
-Latch table
------------
+Tree latch
+----------
 
-The harness keeps its own model of the table from the ports: which slot and
-entry hold which key, and which slots are parked on which key. Slots start
-and end freely, and the harness keeps their age order as ``fx_update`` does,
-so a starting slot is younger than every busy one. The inputs follow these
-rules:
+The harness drives ``fx_update_tree_latch`` at four slots and two trees
+(``TreeWidth`` of 1) and keeps its own record of the latches from the ports:
+a grant sets a slot's latch with the mode and tree of its request, and a
+release clears it. Slots start and end freely, and the harness keeps their
+age order as ``fx_update`` does, so a starting slot is younger than every
+busy one. The inputs are those of a well-behaved slot, written as
+assumptions:
 
-- only a busy slot that is not parked tries, and only on an entry that it
-  does not hold,
+- a slot asks only while it is busy and holds no tree latch, and never in
+  the cycle of its own release,
+- a request that is not granted stays in the next cycle with the same mode
+  and tree,
+- a slot releases only the latch it holds,
+- a slot ends only when it holds and asks for nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``exclusive_alone``
+     - An exclusive holder is the only holder of its tree, so a shared holder
+       never meets an exclusive one.
+   * - ``grant_age_order``
+     - No slot is granted while an older waiter of its tree waits in a
+       conflicting mode (either of them exclusive).
+   * - ``grant_no_holder``, ``grant_together``
+     - No slot is granted beside a conflicting holder, and no two
+       conflicting slots are granted in one cycle.
+   * - ``grant_waiting``
+     - A grant goes only to a slot that asks and does not hold.
+   * - ``grant_not_held_back``
+     - A waiter with no conflicting holder and no older conflicting waiter is
+       granted in its cycle, so the rule is exact as well as safe.
+   * - ``held_agrees``, ``mode_agrees``
+     - The table holds a latch exactly from its grant to its release, with
+       the mode and tree of the grant, so every latch is released exactly
+       once.
+
+The induction also needs ``slot_state`` (only busy slots hold or wait) and
+the order invariants ``order_irreflexive``, ``order_total`` and
+``order_transitive``. Two trees are enough because the table compares tree
+ids only for equality, and any two slots are either on one tree or not.
+
+Leaf latch
+----------
+
+The harness of ``fx_update_latch`` keeps its own model of the table from the
+ports: which slot and entry hold which key, and which slots are parked on
+which key. Slots start and end freely with the same age order as above. The
+inputs follow these rules of a well-behaved slot:
+
+- only a busy slot that is not parked tries, and only on an entry in range
+  that it does not hold,
 - a release names a held entry,
 - a slot ends only with nothing held and not parked.
+
+The tree latch rules let a slot hold one leaf latch, so the table is proved
+at one entry per slot (four slots, 3-bit keys). It is also proved at two
+entries per slot (three slots, 4-bit keys), which covers the choice of entry.
+The default of ten entries was tried and is not proved. A k-induction at
+three slots, ten entries and 5-bit keys was stopped after ten minutes in the
+solver. A bounded run at 6-bit keys with abc bmc3 checked four cycles in
+33 s and had not finished the fifth after 14 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -160,7 +228,8 @@ rules:
    * - ``exclusive``
      - No key is held by two entries at once, in the same slot or in two.
    * - ``held_agrees``, ``key_agrees``, ``park_agrees``, ``park_key_agrees``
-     - The table's held bits, keys and parked slots agree with the model.
+     - The table's held bits, keys and parked slots agree with the model, so
+       every latch is held from its grant or hand-off to its one release.
    * - ``free_granted``
      - A try of a key that nobody holds is granted in its cycle.
    * - ``try_handoff_legal``, ``try_handoff_oldest``
@@ -177,18 +246,45 @@ rules:
        never left parked.
 
 The induction also needs ``park_entry_free`` (a parked slot's target entry
-is free) and the order invariants ``order_irreflexive``, ``order_total``,
-``order_transitive`` and ``slot_state``. The key width is set to 4 bits by a
-parameter. The table only compares keys for equality and copies them, and at
-most six held keys, three parked keys and one try are live, so sixteen values
-are enough to rename any trace.
+is free), ``park_entry_range`` (that entry exists) and the order invariants
+``order_irreflexive``, ``order_total``, ``order_transitive`` and
+``slot_state``. Without ``park_entry_range`` the induction at one entry
+starts from a parked slot whose entry number is 1. The entry fields are one
+bit wide even for one entry, and a hand-off to entry 1 writes nothing, so
+the latch is lost. No run from reset reaches that state, because every try
+names entry 0, and the checker asserts the range in simulation.
+
+The key widths are large enough to rename any trace. The table only compares
+keys for equality and copies them, and with one entry per slot at most four
+held keys and one tried key are live (five of eight values), with two
+entries at most six held keys and one tried key (seven of sixteen).
+
+Checkers
+--------
+
+``dv/checkers/fx_update_latch_checker.sv`` holds both checkers, bound to the
+module types ``fx_update_tree_latch`` and ``fx_update_latch`` so that they
+follow every instance. Each proved property is a concurrent assertion there
+(``a_exclusive_alone``, ``a_grant_age_order``, ``a_grant_together``,
+``a_grant_not_held_back``, ``a_held_agrees`` and so on for the tree latch,
+``a_exclusive``, ``a_held_agrees``, ``a_handoff_oldest`` and the others for
+the leaf latch), checked against the checker's own record of grants and
+releases. The assumptions of the harnesses are assertions there too
+(``a_request_unheld``, ``a_request_stable``, ``a_release_held``,
+``a_try_legal``, ``a_release_key``), so a simulation checks that the update
+engine is the well-behaved slot of the proof. The tree latch checker also
+asserts that two waiting slots are always ordered by age
+(``a_older_total``), because two unordered exclusive waiters of one tree
+would both be granted.
 
 Planted faults
 --------------
 
-Each fault was put into a copy of the RTL in the build folder and
-run with the ``bmc`` task of its proof. Each one fails. The dispatcher's faults were
-run again on the RTL with the half age matrix and the script with the ROM
+Each fault was put into a copy of the RTL in the build folder and run with
+its proof, the dispatcher's with the ``bmc`` task and the latch tables' as a
+bounded run of 8 cycles with the script of their proof task. Each one fails
+at a cycle that a run from reset reaches. The dispatcher's faults were run
+again on the RTL with the half age matrix and the script with the ROM
 mapping, and each failed at the same cycle as before.
 
 .. list-table::
@@ -204,13 +300,25 @@ mapping, and each failed at the same cycle as before.
      - ``ring_lists``, ``sel_done``, ``older_info`` at cycle 5
    * - Allocation by the hold flags instead of the valid flags
      - ``alloc_free`` at cycle 2
-   * - Latch hand-off to the youngest waiter
-     - ``handoff_oldest`` at cycle 4
-   * - Latch try granted on a matching release even when an older slot waits
+   * - Tree latch whose exclusive request waits only for older exclusive
+       waiters (finding L1)
+     - ``grant_together``, ``grant_age_order`` at cycle 3
+   * - Tree latch whose shared request ignores an exclusive holder
+     - ``grant_no_holder`` at cycle 3
+   * - Tree latch that waits for younger waiters instead of older ones
+     - ``grant_age_order``, ``grant_not_held_back`` at cycle 3
+   * - Leaf latch hand-off to the youngest waiter, one entry per slot
+     - ``try_handoff_oldest`` at cycle 4
+   * - Leaf latch try granted on a matching release even when an older slot
+       waits, one entry per slot
      - ``try_handoff_oldest``, ``handoff_alone`` at cycle 4
 
 In simulation, the same compare-bypass and youngest-waiter faults trip
-``a_order_search`` and ``a_handoff_oldest`` of the bound checkers.
+``a_order_search`` and ``a_handoff_oldest`` of the bound checkers. The tree
+latch is not yet instantiated in the design, so its checker was run only in a
+small testbench in the build folder that drives four slots at random. It
+passed on the RTL, and the first fault of the table tripped
+``a_grant_together``, ``a_grant_age_order`` and ``a_exclusive_alone``.
 
 What is not proved
 ------------------
@@ -234,9 +342,18 @@ What is not proved
   holder never waits, and the unit testbench's watchdog covers the rest.
 - Commit sequence numbers, the result payloads and the op data in the RAMs
   are not checked. The unit testbench's scoreboard covers them.
-- The sizes are four contexts and two rings, and three slots with two
-  entries. Larger sizes and the default sizes are covered by simulation
-  only.
-- The latch table is proved with the port rules above as assumptions. That
-  ``fx_update`` keeps them is checked in simulation by its own checker
-  (``a_release_held``, ``a_try_free_entry``).
+- The sizes are four contexts and two rings, four slots on two trees for
+  the tree latch, and four slots with one entry or three slots with two
+  entries for the leaf latch. Larger sizes, the ten entries that the leaf
+  latch has by default, and the eight slots and 64 trees of the design are
+  covered by simulation only.
+- Progress of the tree latch is not proved as liveness.
+  ``grant_not_held_back`` shows that a waiter with nothing older or holding
+  in its way is granted at once, and with the age order that makes every
+  wait end once the slots ahead of it release. That they release is the
+  update engine's part.
+- Both latch tables are proved with the rules of a well-behaved slot as
+  assumptions. That ``fx_update`` keeps them is checked in simulation by the
+  assertions named above and by its own checker (``a_release_held``,
+  ``a_try_free_entry``). The tree latch checker runs only once the tree
+  latch is instantiated in ``fx_update``.
