@@ -344,3 +344,68 @@ handed in against the rules are marked as such.
      - wrong result (rules broken)
      - None yet, listed as a known issue.
      - ``set_fault_halt``, listed as failing
+
+Review of the tree latch revision
+---------------------------------
+
+The first release missed the 70/30 target because every insert crabbed down
+from the anchor. The revised plan gives each tree a latch with a shared and
+an exclusive mode, and a reviewer who had no part in the revision read it
+against the requirements. Each finding below was checked and the plan was
+fixed. The last column names the model run or proof that covers it so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An exclusive holder releases while an older slot waits shared and a
+       younger one exclusive. Both pass their grant rule in the same cycle,
+       and the split rewrites the parent while the leaf edit adds to its old
+       entry, so keys and counts are lost. Two exclusive waiters can also be
+       granted together.
+     - corruption
+     - One grant decision per tree per cycle in age order. An exclusive
+       request needs no holder and no older waiter in either mode.
+     - Tree latch proof (``make formal``, task ``tree_prove``:
+       ``exclusive_alone``, ``grant_together``, ``grant_age_order``), and the
+       protocol model's latch invariant (``make model``) with its planted
+       fault ``shared_and_exclusive_together`` (``make model-faults``).
+   * - Under the exclusive latch the split takes no node latches, so its
+       accesses queue by op age behind lookups. At full load a split holds
+       the latch about 190 cycles against one split per 240, the latch
+       saturates, and the first release's failure returns.
+     - missed target
+     - Every access of a tree-latch holder is served ahead of unlatched
+       ones, exclusive holders first.
+     - Neither the model nor the proofs, which have no timing.
+   * - A structural change marked the tree (count, version, path cache)
+       before it reserved. A failed reservation left the count raised
+       forever, so no path was reused or cached again on that tree.
+     - degraded until reset
+     - Reserve first. Mark the tree just before the first write, and unmark
+       on every exit after marking.
+     - Protocol model check of an unchanged tree at NO_SPACE (``make
+       model``) with its planted fault ``mark_before_reserve`` (``make
+       model-faults``).
+   * - A count-add to an evicted ancestor misses after the slot released
+       its shared latch and retired. A later COUNT, or a split that rewrites
+       that node, runs before the add is applied.
+     - corruption
+     - A missed count-add is held by its miss slot and applied first when
+       the line fills. The shared latch is released, and the command
+       retires, only once every count-add is applied.
+     - Protocol model invariant of exact counts once every update has
+       retired (``make model``) with its planted fault
+       ``release_before_count_add`` (``make model-faults``).
+   * - A long scan of one tree holds a context bit in the limbo mask of
+       every node freed in any tree, so limbo fills and every delete waits
+       for the scan.
+     - starvation
+     - Masks take only contexts traversing the freed node's tree. A delete
+       reserves limbo only when it turns structural.
+     - Neither the model, which has one tree and no limbo reservations, nor
+       the proofs.

@@ -109,8 +109,8 @@ Other checks and their figures:
 | --- | --- | --- |
 | line and branch coverage of `rtl/`, target 90% | 99.6% of lines, 99.4% of branches, 79 of 109 cover-point bins | `make coverage` |
 | planted faults (32 one-line faults across the eight units) | 31 caught, 1 waived with its reason | `make mutants` |
-| formal proofs of dispatch ordering, contexts freed once, latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
-| protocol models, five runs of the latch and node protocol and three of the dispatcher's pipeline | all pass, longest run 84 s on two threads | `make model` |
+| formal proofs of dispatch ordering, contexts freed once, tree latch modes and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
+| protocol models, two runs of the tree latch protocol and three of the dispatcher's pipeline | all pass, longest run 78 s on two threads | `make model` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 33 and 32 cycles | `make top-cache_port_saturation` |
 | synthesis at the slow corner, 400 MHz | worst setup slack +34.0 ps, no failing endpoint, 730,490 cells, 140,895 registers (budget 150,000), 211,635 um2 | `make synth` |
 | synthesized whole-design netlist, smoke test and reset from unknown state | both pass | `make netlist-smoke`, `make netlist-reset` |
@@ -191,9 +191,11 @@ Each item is a line and its reason.
   budget.
 - The formal proof of the dispatcher is bounded at 20 cycles after reset. Two
   attempts at an induction proof did not close (the next invariant needed is
-  written in `doc/formal.rst`). The latch table has a full proof at three
-  slots.
-- The protocol model has no liveness proof, and the pipeline model's runs
+  written in `doc/formal.rst`). The tree latch has a full proof at four
+  slots, and the leaf latch at one and two entries per slot but not at its
+  default of ten.
+- The protocol model has no liveness proof and runs at most three commands
+  on one tree of two levels, and the pipeline model's runs
   keep the free contexts in order, so they do not check which free context
   the allocator takes. No run combines four contexts, two keys and tree
   operations.
