@@ -16,7 +16,10 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases \
 	reset_update reset_scan reset_set fatal_modify fatal_second_pass fatal_split tree_fault set_error \
 	set_error_build prefetch_error flush_traffic ring_reenable pool_write_busy tree_fault_scan \
-	update_fault_delete update_fault_insert set_fault_halt
+	update_fault_delete update_fault_insert set_fault_halt \
+	leaf_edit_pair leaf_edit_parent_split lookup_during_edit count_add_race leaf_fill_race \
+	no_space_exclusive reset_latch_traffic latch_release_waiters no_space_recover evicted_ancestor \
+	scan_beside_merges ring_reenable_refused set_reuse_freed status_cover
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
@@ -24,8 +27,11 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # from decode. update_fault_delete merges into a sibling that fails its
 # checks, and set_fault_halt reads a stale cached copy of a node that a set
 # operation allocated, both on trees that break the hand-in rules. A known
-# issue prints its figure, or else its first errors.
-KNOWN_FAILING ?= latency_mix latency_mix_one_tree update_fault_delete set_fault_halt
+# issue prints its figure, or else its first errors. ring_reenable_refused
+# writes ENABLE 1 while RING_STATUS.ACTIVE reads 1, and the ring restarts
+# where the interface specification has the write refused.
+KNOWN_FAILING ?= latency_mix latency_mix_one_tree update_fault_delete set_fault_halt \
+	ring_reenable_refused
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))

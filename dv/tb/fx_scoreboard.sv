@@ -38,9 +38,12 @@ class fx_scoreboard;
   longint unsigned set_keys_written;
   longint unsigned no_order;
 
-  // Coverage of what the checks saw
+  // Coverage of what the checks saw. cov_pair holds the opcode's low four
+  // bits (0 for an unknown opcode) above the status.
   bit [7:0] cov_opcode;
   fx_status_e cov_status;
+  bit [7:0] cov_pair;
+  longint unsigned pair_count[bit [7:0]];
   bit cov_compose;
   bit cov_result_write;
   int unsigned cov_ring;
@@ -68,8 +71,48 @@ class fx_scoreboard;
     cp_ring: coverpoint cov_ring { bins ring[] = {[0:7]}; }
     cp_compose: coverpoint cov_compose;
     cp_result_write: coverpoint cov_result_write;
-    x_op_status: cross cp_opcode, cp_status;
+
+    // Only the pairs the interface specification allows
+    cp_op_status: coverpoint cov_pair {
+      bins search[] = {8'h10, 8'h11, 8'h13, 8'h15};
+      bins insert[] = {8'h20, 8'h22, 8'h23, 8'h25};
+      bins delete[] = {8'h30, 8'h31, 8'h33, 8'h35};
+      bins pred[] = {8'h40, 8'h41, 8'h43, 8'h45};
+      bins succ[] = {8'h50, 8'h51, 8'h53, 8'h55};
+      bins min[] = {8'h60, 8'h61, 8'h63, 8'h65};
+      bins max[] = {8'h70, 8'h71, 8'h73, 8'h75};
+      bins count[] = {8'h80, 8'h83, 8'h85};
+      bins scan[] = {8'h90, 8'h93, 8'h95};
+      bins union_op[] = {8'ha0, 8'ha2, 8'ha3, 8'ha4, 8'ha5};
+      bins intersect_op[] = {8'hb0, 8'hb2, 8'hb3, 8'hb4, 8'hb5};
+      bins difference[] = {8'hc0, 8'hc2, 8'hc3, 8'hc4, 8'hc5};
+      bins unknown = {8'h03};
+    }
   endgroup
+
+  // The same pairs as cp_op_status, for the run's own count and the check
+  static const bit [7:0] LegalPairList[] = '{
+    8'h10, 8'h11, 8'h13, 8'h15, 8'h20, 8'h22, 8'h23, 8'h25, 8'h30, 8'h31, 8'h33, 8'h35,
+    8'h40, 8'h41, 8'h43, 8'h45, 8'h50, 8'h51, 8'h53, 8'h55, 8'h60, 8'h61, 8'h63, 8'h65,
+    8'h70, 8'h71, 8'h73, 8'h75, 8'h80, 8'h83, 8'h85, 8'h90, 8'h93, 8'h95,
+    8'ha0, 8'ha2, 8'ha3, 8'ha4, 8'ha5, 8'hb0, 8'hb2, 8'hb3, 8'hb4, 8'hb5,
+    8'hc0, 8'hc2, 8'hc3, 8'hc4, 8'hc5, 8'h03};
+  static const int unsigned LegalPairs = 50;
+
+  static function bit [7:0] pair_of(bit [7:0] opcode, fx_status_e status);
+    return {fx_ref_model::modelled(opcode) ? opcode[3:0] : 4'h0, status};
+  endfunction
+
+  static function bit legal_pair(bit [7:0] pair);
+    foreach (LegalPairList[i]) if (LegalPairList[i] == pair) return 1;
+    return 0;
+  endfunction
+
+  function int unsigned legal_pairs_missing();
+    int unsigned missing = 0;
+    foreach (LegalPairList[i]) if (!pair_count.exists(LegalPairList[i])) missing++;
+    return missing;
+  endfunction
 
   function new(fx_ref_model model);
     this.model = model;
@@ -162,6 +205,11 @@ class fx_scoreboard;
     op_count[c.desc.opcode]++;
     cov_opcode = c.desc.opcode;
     cov_status = cpl.status;
+    cov_pair = pair_of(c.desc.opcode, cpl.status);
+    pair_count[cov_pair]++;
+    if (!legal_pair(cov_pair))
+      mismatch(c, "status that the interface specification does not allow for this opcode",
+               "a status of the command's row in the command table");
     cov_compose = c.desc.compose[0].enable | c.desc.compose[1].enable | c.desc.compose[2].enable |
                   c.desc.compose[3].enable;
     cov_result_write = c.desc.flags.result_write;
@@ -600,6 +648,7 @@ class fx_scoreboard;
       $display("  %0d commands completed where the pool allowed either OK or NO_SPACE", model.either_seen);
     foreach (op_count[op]) $display("  opcode 0x%02h: %0d", op, op_count[op]);
     foreach (status_count[s]) $display("  status %0d: %0d", s, status_count[s]);
+    $display("  legal opcode and status pairs hit: %0d of %0d", LegalPairs - legal_pairs_missing(), LegalPairs);
     $display("  completion coverage %0.1f%%", cg_cpl.get_coverage());
   endfunction
 endclass

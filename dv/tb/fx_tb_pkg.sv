@@ -18,5 +18,6 @@ package fx_tb_pkg;
   `include "fx_tests_errors.sv"
   `include "fx_tests_registers.sv"
   `include "fx_tests_faults.sv"
+  `include "fx_tests_latch.sv"
   `include "fx_test_list.sv"
 endpackage

@@ -61,6 +61,20 @@ class fx_tests;
       "update_fault_delete": begin fx_test_update_fault t = new(env, 1, 0); test = t; end
       "update_fault_insert": begin fx_test_update_fault t = new(env, 0, 1); test = t; end
       "set_fault_halt": begin fx_test_set_fault_halt t = new(env); test = t; end
+      "leaf_edit_pair": begin fx_test_leaf_edit_pair t = new(env); test = t; end
+      "leaf_edit_parent_split": begin fx_test_leaf_edit_parent_split t = new(env); test = t; end
+      "lookup_during_edit": begin fx_test_lookup_during_edit t = new(env); test = t; end
+      "count_add_race": begin fx_test_count_add_race t = new(env); test = t; end
+      "leaf_fill_race": begin fx_test_leaf_fill_race t = new(env); test = t; end
+      "no_space_exclusive": begin fx_test_no_space_exclusive t = new(env); test = t; end
+      "reset_latch_traffic": begin fx_test_reset_latch_traffic t = new(env); test = t; end
+      "latch_release_waiters": begin fx_test_latch_release_waiters t = new(env); test = t; end
+      "no_space_recover": begin fx_test_no_space_recover t = new(env); test = t; end
+      "evicted_ancestor": begin fx_test_evicted_ancestor t = new(env); test = t; end
+      "scan_beside_merges": begin fx_test_scan_beside_merges t = new(env); test = t; end
+      "ring_reenable_refused": begin fx_test_ring_reenable_refused t = new(env); test = t; end
+      "set_reuse_freed": begin fx_test_set_reuse_freed t = new(env); test = t; end
+      "status_cover": begin fx_test_status_cover t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
