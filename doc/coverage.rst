@@ -73,9 +73,61 @@ Verilator and the testbench
 
 Verilator does not evaluate ``get_coverage()``, so the scoreboard's summary
 line prints 0% under Verilator. The bins are counted from the merged data
-instead. Verilator also ignores ``binsof``, so the cross of opcode and status
-holds every pair, including pairs that cannot occur (an unknown opcode with
-OK, for example).
+instead. Verilator also ignores ``binsof``, so a cross of opcode and status
+would hold every pair, including pairs that cannot occur (an unknown opcode
+with OK, for example). The covergroup therefore has no cross, and the pairs
+are a cover point of their own, described below.
+
+Opcode and status pairs
+-----------------------
+
+The scoreboard samples each completion's pair as one 8-bit value, the
+opcode's low four bits above the four status bits, with 0 in place of an
+unknown opcode. ``cp_op_status`` has a bin for each pair that the command
+table of the interface specification allows, 50 in all, and the scoreboard
+reports any other pair as a mismatch. A command can complete INVALID through
+a tree id above 63 or a bad composition field, and MEM_ERROR through a node
+read error, whatever its opcode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Pairs with a bin
+     - Left out, and why
+   * - SEARCH, PRED, SUCC, MIN, MAX
+     - OK, NOT_FOUND, INVALID, MEM_ERROR
+     - NO_SPACE and OUTPUT_NOT_EMPTY, because a lookup allocates nothing and
+       has no output tree
+   * - INSERT
+     - OK, NO_SPACE, INVALID, MEM_ERROR
+     - NOT_FOUND, because an INSERT of a present key overwrites it, and
+       OUTPUT_NOT_EMPTY
+   * - DELETE
+     - OK, NOT_FOUND, INVALID, MEM_ERROR
+     - NO_SPACE, because a delete never needs a new node, and
+       OUTPUT_NOT_EMPTY
+   * - COUNT
+     - OK, INVALID, MEM_ERROR
+     - NOT_FOUND, because an empty range counts 0 with OK, and NO_SPACE and
+       OUTPUT_NOT_EMPTY
+   * - SCAN
+     - OK, INVALID, MEM_ERROR
+     - NOT_FOUND, because an empty range writes 0 pairs with OK, NO_SPACE,
+       because a scan writes no node, and OUTPUT_NOT_EMPTY
+   * - UNION, INTERSECT, DIFFERENCE
+     - OK, NO_SPACE, INVALID, OUTPUT_NOT_EMPTY, MEM_ERROR
+     - NOT_FOUND, because an empty result completes OK with a count of 0
+   * - Unknown opcode
+     - INVALID
+     - Every other status
+
+NOT_FOUND for SCAN and the set operations and NO_SPACE for SCAN are
+therefore left out, while NO_SPACE for the set operations has its bins.
+``make top-status_cover`` hits all 50 pairs in one
+run and fails if one is missing. The whole covergroup now has 81 bins (13
+opcode, 6 status, 8 ring, 2 each for composition and result write, and the
+50 pairs).
 
 Associative arrays in Verilator return nothing from ``next()`` and ``prev()``
 when the start key is absent. The search unit testbench therefore walks its
@@ -129,12 +181,11 @@ merged.
      - 4981/5003 (99.6%)
      - 1859/1871 (99.4%)
 
-Both totals meet the 90% target. Of the 109 covergroup bins, 79 were hit.
-The 30 that were not are all in the cross of opcode and status. Most of them
-cannot occur (NO_SPACE for a lookup, OUTPUT_NOT_EMPTY outside the set
-operations, any status but INVALID for an unknown opcode), and the rest are
-NOT_FOUND and NO_SPACE for scans and set operations and a few statuses of
-INSERT and DELETE that no test provokes.
+Both totals meet the 90% target. Of the 109 covergroup bins of that
+commit, 79 were hit. The 30 that were not were all in the cross of opcode
+and status that the covergroup had then, and most of them cannot occur. The
+cross has since been replaced by the cover point of legal pairs above, and
+this table has not been measured again with it.
 
 The largest areas that were not reached in this run, as the script lists
 them: ``fx_scanset_fetch.sv`` lines 324-330, ``fx_search_select.sv`` lines

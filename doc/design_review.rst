@@ -344,3 +344,65 @@ handed in against the rules are marked as such.
      - wrong result (rules broken)
      - None yet, listed as a known issue.
      - ``set_fault_halt``, listed as failing
+
+Review of the tree latch revision
+---------------------------------
+
+The update engine replaces the anchor and latch crabbing with a per-tree
+latch in a shared and an exclusive mode, and the revised plan was read by a
+reviewer who had no part in it. The findings and their fixes are below. The
+last column names the top-level tests that drive each case through the
+ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An exclusive holder releases while an older slot waits shared and a
+       younger one waits exclusive. Both pass their grant rule in the same
+       cycle, so the split rewrites the parent while the leaf edit adds to
+       its old entry, and keys and counts are lost. Two exclusive waiters
+       can also be granted together.
+     - corruption
+     - One grant decision per tree per cycle, in slot age order. An
+       exclusive request needs no holder and no older waiter of either mode.
+     - ``latch_release_waiters``, with ``leaf_edit_parent_split`` and
+       ``count_add_race``
+   * - Under the exclusive latch a split takes no node latches, so its
+       accesses queue by command age behind lookups. At full load a split
+       holds the latch for about 190 cycles against one split per 240, and
+       the latch saturates.
+     - missed target
+     - Every access of a tree-latch holder is served ahead of unlatched
+       ones, exclusive holders first.
+     - ``latency_mix`` and ``latency_mix_one_tree``
+   * - A structural change marked the tree (change count, structure version,
+       path cache) before it reserved nodes. A failed reservation left the
+       count raised, so no path was reused or cached on that tree again.
+     - degraded until reset
+     - Reserve first, mark the tree just before the first node write, and
+       unmark it on every exit after marking.
+     - ``no_space_recover``, ``no_space_exclusive``
+   * - A count-add to an evicted ancestor misses after its slot released the
+       shared latch and retired. A later COUNT, or a split that rewrites
+       that node from the fill, runs before the add, so the count is lost or
+       lands on a shifted entry.
+     - corruption
+     - A missed count-add is held by its miss slot and applied first when
+       the line fills. The shared latch is released, and the command
+       retires, only once every count-add is applied.
+     - ``evicted_ancestor``, ``count_add_race``
+   * - A long scan of one tree holds a context bit in the limbo mask of
+       every node freed in any tree. Limbo fills with another tree's merged
+       nodes, and every delete waits for the scan.
+     - starvation
+     - Masks take only contexts traversing the freed node's tree, and scans
+       and set inputs never enter one. A delete reserves limbo only when it
+       turns structural.
+     - ``scan_beside_merges``, which prints the DELETE latency beside the
+       scan and without it, since the interface specification gives no
+       bound

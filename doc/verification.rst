@@ -624,6 +624,125 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        tree id. If it completes OK instead, the output must pass the tree
        checker after a flush, and SEARCHes of every output key and 100 random
        lookups of the output must complete as the model gives them.
+   * - ``leaf_edit_pair``
+     - Sixteen trees of height 2 and 3, four rounds. In each tree two INSERTs
+       of new keys and an overwrite go to one leaf of 17 to 27 keys from
+       three rings back to back, with a DELETE from the same leaf on odd
+       rounds, and SEARCHes of both new keys and COUNTs of the leaf's range
+       come from the other rings.
+   * - ``leaf_edit_parent_split``
+     - Trees whose parents hold 30 entries over leaves that alternate 30 and
+       20 keys (a full root at height 2, full level-1 nodes at height 3). An
+       INSERT that splits a full leaf, and with it the parent, goes out
+       together with INSERTs and a DELETE in the 20-key leaves on both sides
+       from other rings, COUNTs of the parent's range and of the whole tree,
+       and PRED and SUCC across the split leaf. A tree of height 2 must read
+       height 3 afterwards.
+   * - ``lookup_during_edit``
+     - Ten INSERTs of new keys into one leaf of 15 to 18 keys from rings 0
+       and 1, each followed by three SEARCH, PRED, SUCC or COUNT commands
+       from rings 2 to 7 around the keys just posted, and SEARCHes of every
+       new key at the end. Eight trees, three rounds with more read jitter
+       each time.
+   * - ``count_add_race``
+     - Height-3 trees whose leaves alternate full and partial. INSERTs into
+       partial leaves from rings 0 to 3 run beside INSERTs that split full
+       leaves from rings 4 and 5, with COUNTs of the whole tree, of random
+       ranges and of the split leaves from rings 6 and 7, and 30 random
+       COUNTs per tree once they have retired. The tree checker then checks
+       every subtree and child count.
+   * - ``leaf_fill_race``
+     - A leaf of 29 keys gets two new keys from two rings at once, so one
+       INSERT fills it and the other must split it. In the second half the
+       mirror case runs: a leaf of 16 keys loses two keys from two rings, so
+       the second DELETE must merge or borrow. SEARCHes of both keys and
+       COUNTs of the leaf's range follow. Sixteen trees a round, four rounds.
+   * - ``no_space_exclusive``
+     - A height-2 tree with a full root over leaves that alternate full and
+       partial, a three-node tree at minimum fill, and two free nodes. Three
+       INSERTs that each need three nodes go out with INSERTs into partial
+       leaves and overwrites from other rings. All three must complete
+       NO_SPACE with the tree unchanged while the others succeed. The small
+       tree is then deleted to empty, and an INSERT into a full leaf must now
+       succeed and raise the height to 3. Last, an INSERT into the empty tree
+       takes one of the two nodes left. The model knows the free nodes and
+       the shape of the tree, so every outcome is predicted exactly, and the
+       pool balance runs after each step.
+   * - ``reset_latch_traffic``
+     - Four rounds of 600 commands (INSERTs of new keys into leaves of every
+       fill, overwrites, DELETEs and lookups) on a height-3 tree at
+       alternating fill, a minimum-fill tree and a random one, under 20 to
+       40 cycles of read latency. The reset comes 30, 200, 700 and 2,000
+       cycles into the traffic, at the first cycle after that (within 400)
+       with an update in flight and a node read outstanding. A read of
+       ``ID`` and a ring register write presented in the first cycle after
+       the release must be taken in it, every register and all 64 trees
+       must read as after reset, and MIN, COUNT and SEARCH on every tree must
+       find nothing. Fresh trees then take 300 checked commands. Fails unless
+       a reset landed with updates in flight.
+   * - ``latch_release_waiters``
+     - In a height-3 tree, an INSERT that splits a full leaf, 0 to 8 cycles
+       later an INSERT into a partial leaf under the same parent, and 0 to 8
+       cycles after that an INSERT that splits another full leaf there
+       (sometimes two), each from its own ring. The older leaf edit and the
+       younger split thus wait for the first split together. COUNTs of the
+       parent's range and of the whole tree and lookups follow. Twelve trees,
+       three rounds. Fails unless 20 trials could be set up.
+   * - ``no_space_recover``
+     - A height-2 tree full to the root and one free node. Four INSERTs of
+       new keys must complete NO_SPACE. Then SEARCHes of 300 keys (each
+       twice), overwrites and lookups, DELETEs that take every other leaf to
+       29 keys, and, with a larger pool, INSERTs into every leaf, which fill
+       the 29-key leaves and split the others. The tree must reach height 3.
+       The tree checker and the pool balance run after each phase.
+   * - ``evicted_ancestor``
+     - A height-4 tree whose leaves alternate full and partial, and a second
+       height-4 tree. Eight trials, each on another level-1 node with 30
+       children: a SEARCH below it warms it, 20 SEARCHes of leaves of both
+       trees in its cache set (node ids with the same low six bits, more
+       leaves than a set has ways) go out, and 0 to 70 cycles later an
+       INSERT into a partial leaf below it, with COUNTs of its range and of
+       the whole tree. An INSERT into one of its full leaves then splits it,
+       between more COUNTs. Fails unless the level-1 node was read from
+       memory while an INSERT below it was in flight in at least one trial.
+   * - ``scan_beside_merges``
+     - A SCAN of a whole height-3 tree of about 2,000 keys beside 250
+       DELETEs of a minimum-fill tree from one ring, under 60 cycles of read
+       latency, and 250 more DELETEs without the scan, each run on a warm
+       tree. The interface specification gives no bound on the DELETE
+       latency, so the test prints the worst and mean from descriptor
+       arrival to completion write on a ``DELETE_LATENCY`` line for each
+       case, and the span of the scan.
+   * - ``ring_reenable_refused``
+     - Ring 0 holds 5, 8 or 11 lookups in flight behind 600-cycle reads while
+       ``RING_STATUS.ACTIVE`` reads 1, and ``RING_CTRL`` is written 0 (which
+       must read back 0) and then 1. The enable must be refused: ``ENABLE``
+       reads 0, ``SQ_HEAD``, ``SQ_TAIL`` and ``CQ_HEAD`` are unchanged,
+       ``CQ_TAIL`` does not go back and ``RING_STATUS.ENABLE_REFUSED`` is
+       set. Every command must then complete once into the ring as it was,
+       found by its phase, and ``ENABLE_REFUSED`` must stay set until an
+       enable with the ring at rest is accepted, which clears it and sets
+       the pointers to 0. A last refused enable is followed by a reset, which
+       must clear the bit too.
+   * - ``set_reuse_freed``
+     - A pool with no never-used ids. A tree of twelve minimum-fill leaves is
+       read whole, so the engine holds its nodes in the cache, and four
+       DELETEs each merge a leaf, whose ids pass through limbo to the free
+       stack. A UNION of a 40-key tree with an empty one then builds its
+       output on those ids, and SEARCH and SUCC of every output key, MIN,
+       MAX, COUNT, a SCAN and random lookups follow at once, then the tree
+       checker, the pool balance and DELETEs in the output. Fails unless an
+       output node took an id that the engine had read before, and unless
+       ``BUMP`` stayed where it was.
+   * - ``status_cover``
+     - Every legal pair of opcode and status (see the coverage notes) in one
+       run: OK and NOT_FOUND on a healthy tree and on an empty one,
+       OUTPUT_NOT_EMPTY into outputs just filled, INVALID for every opcode
+       through a tree id above 63 and for unknown opcodes, MEM_ERROR for
+       every command on a tree whose root answers every read with
+       ``SLVERR``, and NO_SPACE for an INSERT into a tree full to the root
+       and for the three set operations, with two free nodes. Fails unless
+       all 50 pairs were hit.
 
 Targets
 ~~~~~~~
@@ -746,9 +865,15 @@ Coverage
 
 The scoreboard samples a covergroup on every completion: opcode (each lookup,
 INSERT and DELETE, SCAN and the set operations, unknown), status (OK,
-NOT_FOUND, NO_SPACE, INVALID, MEM_ERROR), ring, use of composition and of a
-result write, and the cross of opcode and status. The memory model counts
-injected errors per kind and node reads. The cover bins include OUTPUT_NOT_EMPTY.
+NOT_FOUND, NO_SPACE, INVALID, OUTPUT_NOT_EMPTY, MEM_ERROR), ring, use of
+composition and of a result write, and the pairs of opcode and status that
+the command table allows. The other simulator ignores ``binsof``, so a cross
+would count pairs that cannot occur. We sample the pair as one value instead
+(the opcode's low four bits above the status, 0 for an unknown opcode) and
+give a bin only to the 50 legal pairs, which the coverage notes list. Any
+other pair is reported as a mismatch, and every run prints how many legal
+pairs it hit. The memory model counts injected errors per kind and node
+reads.
 The scoreboard also counts checked scan pairs and buffer bytes, keys written
 by set operations and completions where the pool allowed either outcome, and
 the memory model counts free-list reads and writes. Line and branch coverage
@@ -797,6 +922,17 @@ NO_SPACE is predicted exactly only in ``no_space`` and in the first part of
 ``protocol_cases``. Near pool exhaustion with commands in flight the
 testbench accepts either outcome and checks only that a failed command left
 no trace, through the replay, the tree checker and the pool balance.
+
+The ports do not show whether a leaf edit reused its first pass's path or
+whether a lookup started from the path cache, so ``no_space_recover`` checks
+only that lookups and edits after a NO_SPACE complete correctly. Nor do they
+show when a count-add runs: ``evicted_ancestor`` counts memory reads of the
+level-1 node while the INSERT below it is in flight, which covers a miss of
+the first pass as well as one of a count-add. ``latch_release_waiters``
+spreads the three INSERTs over 0 to 16 cycles and cannot see whether the two
+waiters were released in one cycle. ``scan_beside_merges`` prints the
+DELETE latency and does not check it, because the interface specification
+gives no bound.
 
 Node write errors and free-list errors are not tested. A read error in an
 update's second pass is reached only through cache pressure on the sets of
