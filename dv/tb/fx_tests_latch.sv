@@ -576,7 +576,7 @@ class fx_test_reset_latch_traffic extends fx_latch_test;
       settle_latch();
       checked_commands += 300;
     end
-    $display("%0d of %0d resets landed with updates in flight and node reads outstanding", landed, offsets.size());
+    $display("%0d of %0d resets landed with updates in flight and node reads outstanding", landed, $size(offsets));
     if (landed == 0) fx_report::error("no reset landed with updates in flight");
     min_commands = checked_commands;
   endtask
