@@ -209,7 +209,7 @@ class fx_test_leaf_edit_parent_split extends fx_latch_test;
       end
       settle_latch();
 
-      // Every parent grew a level or a sibling
+      // A full root that split raises the height
       for (int t = 0; t < 8; t++) begin
         bit [31:0] info;
         env.drv.write(fx_regs::TreeSel, t);
@@ -583,7 +583,7 @@ class fx_test_reset_latch_traffic extends fx_latch_test;
 endclass
 
 // An older leaf edit and a younger split wait on a split's exclusive hold of
-// one tree and are released in one cycle
+// one tree, and can be released in one cycle
 class fx_test_latch_release_waiters extends fx_latch_test;
   function new(fx_env env);
     super.new(env);
