@@ -127,7 +127,12 @@ therefore left out, while NO_SPACE for the set operations has its bins.
 ``make top-status_cover`` hits all 50 pairs in one
 run and fails if one is missing. The whole covergroup now has 81 bins (13
 opcode, 6 status, 8 ring, 2 each for composition and result write, and the
-50 pairs).
+50 pairs). All 81 were hit when ``dv/coverage/run.sh`` ran every test of
+``TOP_TESTS`` and ``TARGET_TESTS`` with seed 1 at commit ``7f77462``, with
+the unit testbenches left out and two runs at a time, merging the passing
+runs (the five tests listed as known issues failed and were not merged).
+The line and branch figures of that run leave out the unit tests, so the
+table below still stands for them.
 
 Associative arrays in Verilator return nothing from ``next()`` and ``prev()``
 when the start key is absent. The search unit testbench therefore walks its
