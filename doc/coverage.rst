@@ -78,6 +78,11 @@ would hold every pair, including pairs that cannot occur (an unknown opcode
 with OK, for example). The covergroup therefore has no cross, and the pairs
 are a cover point of their own, described below.
 
+Associative arrays in Verilator return nothing from ``next()`` and ``prev()``
+when the start key is absent. The search unit testbench therefore walks its
+reference map only from a key that is present, into a sorted list that its
+SUCC and PRED reference searches.
+
 Opcode and status pairs
 -----------------------
 
@@ -124,20 +129,15 @@ read error, whatever its opcode.
 
 NOT_FOUND for SCAN and the set operations and NO_SPACE for SCAN are
 therefore left out, while NO_SPACE for the set operations has its bins.
-``make top-status_cover`` hits all 50 pairs in one
-run and fails if one is missing. The whole covergroup now has 81 bins (13
-opcode, 6 status, 8 ring, 2 each for composition and result write, and the
-50 pairs). All 81 were hit when ``dv/coverage/run.sh`` ran every test of
-``TOP_TESTS`` and ``TARGET_TESTS`` with seed 1 at commit ``7f77462``, with
-the unit testbenches left out and two runs at a time, merging the passing
-runs (the five tests listed as known issues failed and were not merged).
-The line and branch figures of that run leave out the unit tests, so the
-table below still stands for them.
-
-Associative arrays in Verilator return nothing from ``next()`` and ``prev()``
-when the start key is absent. The search unit testbench therefore walks its
-reference map only from a key that is present, into a sorted list that its
-SUCC and PRED reference searches.
+``make top-status_cover`` hits all 50 pairs in one run and fails if one is
+missing. The whole covergroup has 81 bins (13 opcode, 6 status, 8 ring, 2
+each for composition and result write, and the 50 pairs). All 81 were hit
+when ``dv/coverage/run.sh`` ran every test of ``TOP_TESTS`` and
+``TARGET_TESTS`` with seed 1 at commit ``7f77462``, with the unit
+testbenches left out and two runs at a time, merging the passing runs. The
+five tests listed as known issues failed there and were not merged. The
+line and branch figures of that run leave out the unit tests, so the figures
+under Results below still stand for them.
 
 Results
 -------
