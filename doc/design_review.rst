@@ -346,7 +346,7 @@ handed in against the rules are marked as such.
        engine writes and counts the write as answered only after that, so
        the publish follows it. A write-back of such an id that is still
        pending is dropped.
-     - ``set_fault_halt``
+     - ``set_fault_halt``, and ``set_reuse_freed`` on well-formed trees
 
 Review of the tree latch revision
 ---------------------------------
@@ -355,11 +355,12 @@ The first release missed the 70/30 target because every insert crabbed down
 from the anchor. The revised plan gives each tree a latch with a shared and
 an exclusive mode, and a reviewer who had no part in the revision read it
 against the requirements. Each finding below was checked and the plan was
-fixed. The last column names the model run or proof that covers it so far.
+fixed. The last column names the proof, the model run and the top-level
+tests that cover it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 10 34 24
+   :widths: 32 10 30 28
 
    * - Failing case
      - Severity
@@ -373,10 +374,11 @@ fixed. The last column names the model run or proof that covers it so far.
      - corruption
      - One grant decision per tree per cycle in age order. An exclusive
        request needs no holder and no older waiter in either mode.
-     - Tree latch proof (``make formal``, task ``tree_prove``:
-       ``exclusive_alone``, ``grant_together``, ``grant_age_order``), and the
-       protocol model's latch invariant (``make model``) with its planted
-       fault ``shared_and_exclusive_together`` (``make model-faults``).
+     - Tree latch proof (``make formal``, task ``tree_prove``), the protocol
+       model's latch invariant (``make model``) with its planted fault
+       ``shared_and_exclusive_together`` (``make model-faults``), and the
+       top-level tests ``latch_release_waiters``,
+       ``leaf_edit_parent_split`` and ``count_add_race``
    * - Under the exclusive latch the split takes no node latches, so its
        accesses queue by op age behind lookups. At full load a split holds
        the latch about 190 cycles against one split per 240, the latch
@@ -384,16 +386,18 @@ fixed. The last column names the model run or proof that covers it so far.
      - missed target
      - Every access of a tree-latch holder is served ahead of unlatched
        ones, exclusive holders first.
-     - Neither the model nor the proofs, which have no timing.
+     - ``make top-latency_mix`` and ``make top-latency_mix_one_tree``, with
+       the tree latch waits in their phase breakdown. The model and the
+       proofs have no timing.
    * - A structural change marked the tree (count, version, path cache)
        before it reserved. A failed reservation left the count raised
        forever, so no path was reused or cached again on that tree.
      - degraded until reset
      - Reserve first. Mark the tree just before the first write, and unmark
        on every exit after marking.
-     - Protocol model check of an unchanged tree at NO_SPACE (``make
-       model``) with its planted fault ``mark_before_reserve`` (``make
-       model-faults``).
+     - Protocol model check of an unchanged tree at NO_SPACE with its
+       planted fault ``mark_before_reserve``, and the top-level tests
+       ``no_space_recover`` and ``no_space_exclusive``
    * - A count-add to an evicted ancestor misses after the slot released
        its shared latch and retired. A later COUNT, or a split that rewrites
        that node, runs before the add is applied.
@@ -402,13 +406,15 @@ fixed. The last column names the model run or proof that covers it so far.
        the line fills. The shared latch is released, and the command
        retires, only once every count-add is applied.
      - Protocol model invariant of exact counts once every update has
-       retired (``make model``) with its planted fault
-       ``release_before_count_add`` (``make model-faults``).
+       retired with its planted fault ``release_before_count_add``, and the
+       top-level tests ``evicted_ancestor`` and ``count_add_race``
    * - A long scan of one tree holds a context bit in the limbo mask of
        every node freed in any tree, so limbo fills and every delete waits
        for the scan.
      - starvation
-     - Masks take only contexts traversing the freed node's tree. A delete
-       reserves limbo only when it turns structural.
-     - Neither the model, which has one tree and no limbo reservations, nor
-       the proofs.
+     - Masks take only contexts traversing the freed node's tree, and scans
+       and set inputs never enter one. A delete reserves limbo only when it
+       turns structural.
+     - ``scan_beside_merges``, which prints the DELETE latency beside the
+       scan and without it, since the interface specification gives no
+       bound. The model has one tree and no limbo reservations.
