@@ -44,26 +44,26 @@ Figures of ``make hj-synth`` on the block as it stands:
    * - Figure
      - Value
    * - Worst setup slack
-     - +144.7 ps
+     - +232.1 ps
    * - Total negative slack
      - 0 ps
    * - Failing endpoints
      - none
    * - Cells
-     - 48,657
+     - 48,938
    * - Registers
-     - 11,801
+     - 11,802
    * - Latches
      - 0
    * - Macros
      - 221
    * - Area, macros included
-     - 123,363.0 um2
+     - 123,374.6 um2
 
 Slacks are taken with an ideal clock and wires estimated by fan-out, before
 any repair. The same run also estimates the layout (wire loads, a clock
-tree and buffers at the ports) and then leaves 218 ps of the period to
-spare. In that estimate the worst path runs from the output base in the
+tree and buffers at the ports) and then leaves about 218 ps of the period
+to spare, as measured before the last front end change. In that estimate the worst path runs from the output base in the
 front end's job register to the line address of the partition unit's
 merge stage.
 
@@ -106,61 +106,61 @@ macros (the top row holds the glue at the top level and the output ports):
      - Worst slack (ps)
      - Worst path
    * - top
-     - 1,708
+     - 1,963
      - 0
      - 0
-     - 90.5
-     - 1,350.9
+     - 101.3
+     - 1,359.8
      - ``s_axil_bready`` to ``s_axil_wready``
    * - ``u_frontend``
-     - 3,808
-     - 1,142
+     - 3,803
+     - 1,143
      - 0
-     - 680.5
-     - 244.2
-     - Queue head into the fetch address
+     - 680.6
+     - 244.6
+     - Ring head into the fetch address
    * - ``u_stream``
-     - 1,968
+     - 1,963
      - 577
      - 4
-     - 1,412.3
-     - 648.0
+     - 1,412.0
+     - 461.2
      - Front end abort into the FIFO level
    * - ``u_hash``
-     - 2,620
+     - 2,605
      - 551
      - 0
-     - 401.2
-     - 882.3
+     - 400.1
+     - 853.6
      - Skid flag into the first CRC stage
    * - ``u_partition``
-     - 15,585
+     - 15,233
      - 4,929
      - 8
-     - 9,032.8
-     - 144.7
+     - 9,027.7
+     - 232.1
      - Front end output base into the merge line address
    * - ``u_table``
-     - 14,362
+     - 14,612
      - 2,456
      - 204
-     - 109,157.3
-     - 219.0
-     - Front end job state into the skip counter
+     - 109,158.3
+     - 304.9
+     - Build read hit into the overflow line allocator
    * - ``u_output``
-     - 5,390
+     - 5,541
      - 1,068
      - 5
-     - 1,946.3
-     - 372.6
-     - Record kind into the 48-bit record address
+     - 1,952.5
+     - 364.6
+     - Record address increment
    * - ``u_memory``
-     - 3,213
+     - 3,215
      - 1,076
      - 0
      - 641.3
-     - 1,035.3
-     - AW slice spare flag into its main register
+     - 1,006.7
+     - Output queue into the AW slice
    * - ``u_rst_sync``
      - 3
      - 2
