@@ -62,10 +62,9 @@ Figures of ``make hj-synth`` on the block as it stands:
 
 Slacks are taken with an ideal clock and wires estimated by fan-out, before
 any repair. The same run also estimates the layout (wire loads, a clock
-tree and buffers at the ports) and then leaves about 218 ps of the period
-to spare, as measured before the last front end change. In that estimate the worst path runs from the output base in the
-front end's job register to the line address of the partition unit's
-merge stage.
+tree and buffers at the ports) and then leaves 185 ps of the period to
+spare. In that estimate the worst path runs from the hash unit's skid flag
+to the stream unit's FIFO level.
 
 Macros by type:
 
