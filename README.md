@@ -22,8 +22,9 @@ every result matches a serial execution in commit-sequence order.
 ## Features
 
 - Registers and doorbells on AXI4-Lite, eight submission and completion rings
-  with phase bits, and a level interrupt. The register header for software is
-  in `include/fx_regs.h`.
+  with phase bits, and a level interrupt. A ring enable while the ring's
+  commands are in flight is refused and flagged in `RING_STATUS`. The
+  register header for software is in `include/fx_regs.h`.
 - SEARCH, INSERT (with overwrite), DELETE, PRED, SUCC, MIN, MAX, COUNT, SCAN,
   UNION, INTERSECT and DIFFERENCE.
 - Key composition from four result registers per ring, with decode waiting on
@@ -169,10 +170,6 @@ Each item is a line and its reason.
 - An update that gives up its second pass on a tree that breaks the hand-in
   rules leaves the subtree counts on its path off by up to 64, as the
   specification states. `make top-update_fault_insert` shows exactly +64.
-- A ring must not be re-enabled while commands fetched from it are in
-  flight (`RING_STATUS.ACTIVE` reads 1), as the specification states. The
-  hardware does not refuse such a write, and old commands then complete into
-  the restarted ring.
 - A set operation that meets a node read error in its building pass after it
   allocated a node halts the engine with a fatal error. The nodes it kept are
   recovered by the restore procedure of the interface specification, not
