@@ -212,3 +212,80 @@ Each item is a line and its reason.
   the port budgets of the units.
 - Area is high for the node count: 211,635 um2, of which the node cache's
   macros take about half.
+
+# Hash-join and radix-partitioning engine
+
+The repository also holds a companion block of the same accelerator, a
+hash-join and radix-partitioning engine. It splits relations of 16-byte
+tuples in host memory into partitions and joins a partition of one relation
+against a partition of another. It shares no state with the index engine and
+builds and tests alone, from its own file list `rtl/hj/fx_hj.f`, with its
+top `fx_hj_top`. Only the RAM wrappers and the reset synchronizer are common
+files.
+
+```
+ AXI4-Lite --> fx_hj_frontend --(job, pass commands)---------------------+
+   irq <----   registers, ring,                                          |
+               decode, jobs,     fx_hj_stream --> fx_hj_hash --> fx_hj_partition --+
+               completions        reads, FIFO      CRC-64,   \    counts, lines    |
+                  ^                    ^           fields     +-> fx_hj_table --> fx_hj_output
+                  |                    |                          build, probe    records, lines
+                  +--------------- fx_hj_memory <------------------------------------+
+                                   AXI4 manager --> AXI4
+```
+
+## Features
+
+- One submission ring of 64-byte job descriptors and one completion ring of
+  32-byte entries, with a doorbell, phase bits and a level interrupt. The
+  register header for software is `include/fx_hj_regs.h`.
+- PARTITION into 2 to 256 partitions by key bits (RADIX) or CRC-64 bits
+  (HASH), in two passes with a partition table, write-combining lines and a
+  stable order within each partition. COUNT_MISMATCH when the input changes
+  between the passes, with no write outside the output.
+- BUILD of up to 8,192 tuples into an on-chip table of a tuple store and a
+  directory of eight-slot bucket lines with overflow lines, and PROBE with
+  INNER, SEMI and ANTI joins. Records come in probe order and matches in
+  build order. A PROBE that fills its buffer stops OUTPUT_FULL with the
+  counts to resume it, even within one probe tuple's matches.
+- Every INVALID case, TABLE_FULL and NO_TABLE decided before any read, and
+  read and write errors that end a job MEM_ERROR once its reads have
+  returned and its writes have their responses.
+- An input stream with eight 16-beat reads in flight, and a write path that
+  streams one 32-byte record per cycle.
+
+The specification is `doc/hj/interface.rst`. The microarchitecture, unit
+documents, design review, verification plan and synthesis results are in
+`doc/hj/`.
+
+## Running
+
+`make hj-lint`, `make hj-elab` and `make hj-test` (unit tests, top-level
+tests, target runs and a run from a random start state) are part of
+`make ci`, and so are the block's planted faults (`make hj-mutants`).
+`make hj-synth` synthesizes the block outside CI, and `make
+hj-verilator-smoke` builds the top-level testbench under Verilator.
+
+## Measured results
+
+Figures from the top-level testbench against a 150 ns memory model with no
+backpressure, the same on seeds 1 and 2, and from synthesis at the slow
+corner.
+
+| measure | target | measured | make target |
+| --- | --- | --- | --- |
+| PARTITION of 65,536 tuples into 256 partitions, HASH, each pass | at least 0.9 tuples per cycle | 0.996 and 0.992 | `make hj-top-rate_partition` |
+| BUILD of 8,192 distinct keys | at least 0.9 tuples per cycle | 0.984 | `make hj-top-rate_build` |
+| PROBE of 65,536 tuples, full table, half matching, INNER | at least 0.9 tuples per cycle | 0.983 | `make hj-top-rate_probe` |
+| records of one probe tuple with many matches | one INNER record per cycle | 1.000 | `make hj-top-rate_matches` |
+| idle PROBE of one matching tuple, descriptor's last beat to completion write | at most 200 cycles | 154 cycles | `make hj-top-latency_probe` |
+| synthesis at 400 MHz | no failing endpoint | worst slack +232.1 ps, 48,938 cells, 11,802 registers, 221 macros, 123,375 um2 | `make hj-synth` |
+
+## Known issues
+
+- The block has not been laid out, proved equal to its netlist, measured for
+  line and branch coverage or given formal proofs yet.
+- `m_axi_rready` and `m_axi_bready` are driven by the synchronized reset net
+  itself, so they rise in the first cycle out of reset. Synthesis reports
+  that net over its slew limit before any repair. It meets timing there, but
+  the two outputs are not driven from a flop of their own.
