@@ -40,7 +40,7 @@ MUTANT_UNITS ?= $(UNIT_TESTS)
 
 all: lint test elab
 
-ci: lint elab test formal coverage mutants
+ci: lint elab test formal coverage mutants hj-lint hj-elab hj-test hj-mutants
 
 # Lint of the shipped file list
 lint:
