@@ -34,6 +34,7 @@ module fx_nodecache
     input  logic                              upd_cache_count_add_valid,
     input  fx_count_add_t                     upd_cache_count_add,
     output logic                              cache_upd_count_add_ready,
+    output logic                              cache_upd_count_add_done,
     input  logic                              upd_cache_write_valid,
     input  fx_node_write_t                    upd_cache_write,
     output logic                              cache_upd_write_ready,
@@ -550,5 +551,8 @@ module fx_nodecache
       .cache_mem_wb       (cache_mem_wb),
       .mem_cache_wb_ready (mem_cache_wb_ready)
   );
+
+  // A count-add is applied when its write half reaches the banks
+  assign cache_upd_count_add_done = count_write_s2;
 
 endmodule

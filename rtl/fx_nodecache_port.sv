@@ -1,9 +1,11 @@
-// Node request ports of the cache. A free slot goes to the update, scan and
-// search ports in round robin, starting after the port served last. Each port
-// counts the cycles its request has waited, and once one of them reaches the
-// wait limit the slot choice serves node requests ahead of the cache's own
-// held operations. A port tag follows every accepted request for the four
-// cycles to its response.
+// Node request ports of the cache. A latched read of the update engine, whose
+// slot holds a tree latch, takes a free slot first. Otherwise the slot goes to
+// the update, scan and search ports in round robin, starting after the port
+// served last, and the round robin also decides once another port has waited
+// out its limit. Each port counts the cycles its request has waited, and once
+// one of them reaches the wait limit the slot choice serves node requests
+// ahead of the cache's own held operations. A port tag follows every accepted
+// request for the four cycles to its response.
 module fx_nodecache_port
   import fx_pkg::*;
 #(
@@ -13,7 +15,7 @@ module fx_nodecache_port
     input logic clk,
     input logic rst_n,
 
-    // The access kind is not used here, because latched reads are served like reads
+    // Only the kind of the update request is used
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic         upd_cache_req_valid,
     input  fx_node_req_t upd_cache_req,
@@ -55,6 +57,8 @@ module fx_nodecache_port
   logic [NumPorts-1:0] port_ready;
   logic [NumPorts-1:0] port_accept;
   logic [NumPorts-1:0] port_ahead;
+  logic [NumPorts-1:0] turn_ahead;
+  logic update_first;
   logic [NumPorts-1:0] port_win;
   port_e last_q;
   port_e port_s0;
@@ -73,21 +77,36 @@ module fx_nodecache_port
   always_comb begin
     unique case (last_q)
       PortUpdate: begin
-        port_ahead[PortScan]   = 1'b0;
-        port_ahead[PortSearch] = port_valid[PortScan];
-        port_ahead[PortUpdate] = port_valid[PortScan] || port_valid[PortSearch];
+        turn_ahead[PortScan]   = 1'b0;
+        turn_ahead[PortSearch] = port_valid[PortScan];
+        turn_ahead[PortUpdate] = port_valid[PortScan] || port_valid[PortSearch];
       end
       PortScan: begin
-        port_ahead[PortSearch] = 1'b0;
-        port_ahead[PortUpdate] = port_valid[PortSearch];
-        port_ahead[PortScan]   = port_valid[PortSearch] || port_valid[PortUpdate];
+        turn_ahead[PortSearch] = 1'b0;
+        turn_ahead[PortUpdate] = port_valid[PortSearch];
+        turn_ahead[PortScan]   = port_valid[PortSearch] || port_valid[PortUpdate];
       end
       default: begin
-        port_ahead[PortUpdate] = 1'b0;
-        port_ahead[PortScan]   = port_valid[PortUpdate];
-        port_ahead[PortSearch] = port_valid[PortUpdate] || port_valid[PortScan];
+        turn_ahead[PortUpdate] = 1'b0;
+        turn_ahead[PortScan]   = port_valid[PortUpdate];
+        turn_ahead[PortSearch] = port_valid[PortUpdate] || port_valid[PortScan];
       end
     endcase
+  end
+
+  // Latched reads first, unless another port has waited out its limit. The
+  // update port's own valid stays out of its ready.
+  assign update_first = (upd_cache_req.kind == AccessLatchedRead) &&
+      !(port_valid[PortSearch] && port_waited_out[PortSearch]) &&
+      !(port_valid[PortScan] && port_waited_out[PortScan]);
+
+  always_comb begin
+    port_ahead = turn_ahead;
+    if (update_first) begin
+      port_ahead[PortUpdate] = 1'b0;
+      port_ahead[PortSearch] = turn_ahead[PortSearch] || port_valid[PortUpdate];
+      port_ahead[PortScan]   = turn_ahead[PortScan] || port_valid[PortUpdate];
+    end
   end
 
   // The request that wins a free slot is picked without the slot's state, so

@@ -3,7 +3,9 @@ module fx_nodecache_checker
   import fx_pkg::*;
 #(
     // Longest wait of a node request port with a valid request
-    parameter int unsigned WaitBound = 36
+    parameter int unsigned WaitBound = 36,
+    // Wait after which a port is no longer passed by latched update reads
+    parameter int unsigned WaitLimit = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -157,7 +159,7 @@ module fx_nodecache_checker
       scan_accept, 4
   ));
 
-  // Ports served in round robin
+  // Ports served in round robin, after latched update reads
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {upd_accept, scan_accept, search_accept}
@@ -188,9 +190,17 @@ module fx_nodecache_checker
           end
         end
 
-        a_round_robin :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          owed_q && port_valid[waiting] |-> !port_accept[served]);
+        // A latched update read may pass a port that has not waited out its limit
+        if (served == PortUpdate) begin : g_latched
+          a_round_robin :
+          assert property (@(posedge clk) disable iff (!rst_n)
+            owed_q && port_valid[waiting] && !(upd_cache_req.kind == AccessLatchedRead &&
+            wait_q[waiting] < WaitLimit) |-> !port_accept[served]);
+        end else begin : g_plain
+          a_round_robin :
+          assert property (@(posedge clk) disable iff (!rst_n)
+            owed_q && port_valid[waiting] |-> !port_accept[served]);
+        end
       end
     end
   end
@@ -207,6 +217,13 @@ module fx_nodecache_checker
       end
     end
   end
+
+  // A latched update read loses a free slot only to a port that has waited out its limit
+  a_latched_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_free_s0 && upd_cache_req_valid && upd_cache_req.kind == AccessLatchedRead && !upd_accept |->
+      (search_cache_req_valid && wait_q[PortSearch] >= WaitLimit) ||
+      (scan_cache_req_valid && wait_q[PortScan] >= WaitLimit));
 
   a_upd_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wait_q[PortUpdate] <= WaitBound);
