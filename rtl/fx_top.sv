@@ -159,6 +159,7 @@ module fx_top
   logic            upd_cache_count_add_valid;
   fx_count_add_t   upd_cache_count_add;
   logic            cache_upd_count_add_ready;
+  logic            cache_upd_count_add_done;
   logic            upd_cache_write_valid;
   fx_node_write_t  upd_cache_write;
   logic            cache_upd_write_ready;
@@ -388,6 +389,7 @@ module fx_top
     .upd_cache_count_add_valid    (upd_cache_count_add_valid),
     .upd_cache_count_add          (upd_cache_count_add),
     .cache_upd_count_add_ready    (cache_upd_count_add_ready),
+    .cache_upd_count_add_done     (cache_upd_count_add_done),
     .upd_cache_write_valid        (upd_cache_write_valid),
     .upd_cache_write              (upd_cache_write),
     .cache_upd_write_ready        (cache_upd_write_ready),
@@ -455,6 +457,7 @@ module fx_top
     .upd_cache_count_add_valid    (upd_cache_count_add_valid),
     .upd_cache_count_add          (upd_cache_count_add),
     .cache_upd_count_add_ready    (cache_upd_count_add_ready),
+    .cache_upd_count_add_done     (cache_upd_count_add_done),
     .upd_cache_write_valid        (upd_cache_write_valid),
     .upd_cache_write              (upd_cache_write),
     .cache_upd_write_ready        (cache_upd_write_ready),

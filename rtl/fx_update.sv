@@ -1,9 +1,10 @@
 // Update engine for INSERT and DELETE after their first pass. Each op takes
-// one of eight slots and makes a latched descent from its tree's anchor,
-// releasing ancestors with count-adds wherever a node is safe and the node
-// reservation covers the worst case below. Descents of all slots interleave
-// on shared ports. Edits inside one leaf overlap in fx_update_edit, and
-// structural changes run one slot at a time in fx_update_modify.
+// one of eight slots and asks for its tree's latch, shared for an edit inside
+// one leaf and exclusive for a structural change. A leaf edit latches only its
+// leaf and adds its count delta to the ancestors from its saved path. Descents
+// of all slots interleave on shared ports, edits inside one leaf overlap in
+// fx_update_edit, and structural changes run one slot at a time in
+// fx_update_modify.
 module fx_update
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -35,6 +36,7 @@ module fx_update
     output logic           upd_cache_count_add_valid,
     output fx_count_add_t  upd_cache_count_add,
     input  logic           cache_upd_count_add_ready,
+    input  logic           cache_upd_count_add_done,
     output logic           upd_cache_write_valid,
     output fx_node_write_t upd_cache_write,
     input  logic           cache_upd_write_ready,
@@ -65,9 +67,6 @@ module fx_update
 
   localparam int unsigned Slots = NumUpdateSlots;
   localparam int unsigned SlotWidth = $clog2(NumUpdateSlots);
-  localparam int unsigned Entries = LatchEntries;
-  localparam int unsigned EntryWidth = LatchEntryWidth;
-  localparam int unsigned LatchKeyWidth = NodeIdWidth + 1;
   localparam int unsigned KindWidth = UpdateKindWidth;
 
   // Slot fields
@@ -75,6 +74,7 @@ module fx_update
   logic              [        Slots-1:0]                                       busy_slot;
   logic              [        Slots-1:0]                                       pass_slot;
   logic              [        Slots-1:0]                                       wake_error;
+  logic              [        Slots-1:0]                                       exclusive_slot;
   logic              [        Slots-1:0][   CtxIdWidth-1:0]                    ctx;
   logic              [        Slots-1:0][    KindWidth-1:0]                    kind;
   logic              [        Slots-1:0][  TreeIdWidth-1:0]                    tree;
@@ -96,10 +96,8 @@ module fx_update
   logic              [        Slots-1:0][    MaxHeight-1:0][    FillWidth-1:0] path_fill;
   logic              [        Slots-1:0][  NodeIdWidth-1:0]                    sibling_id;
   logic              [        Slots-1:0]                                       sibling_left;
-  logic              [        Slots-1:0][   EntryWidth-1:0]                    count_pick;
-  logic              [        Slots-1:0][   EntryWidth-1:0]                    plain_pick;
-  logic              [        Slots-1:0][   EntryWidth-1:0]                    slot_try_entry;
-  logic              [        Slots-1:0][LatchKeyWidth-1:0]                    slot_try_key;
+  logic              [        Slots-1:0][   LevelWidth-1:0]                    count_pick;
+  logic              [        Slots-1:0][    MaxHeight-1:0]                    count_left;
   logic              [        Slots-1:0]                                       edit_wait;
   logic              [        Slots-1:0]                                       edit_reread;
   logic              [        Slots-1:0]                                       edit_remove;
@@ -140,17 +138,25 @@ module fx_update
   logic              [    SlotWidth-1:0]                                       start_slot;
   logic                                                                        try_valid;
   logic              [    SlotWidth-1:0]                                       try_slot;
-  logic              [   EntryWidth-1:0]                                       try_entry;
-  logic              [LatchKeyWidth-1:0]                                       try_key;
+  logic              [  NodeIdWidth-1:0]                                       try_key;
   logic                                                                        try_granted;
   logic                                                                        release_valid;
   logic              [    SlotWidth-1:0]                                       release_slot;
-  logic              [   EntryWidth-1:0]                                       release_entry;
-  logic              [LatchKeyWidth-1:0]                                       release_key;
+  logic              [  NodeIdWidth-1:0]                                       release_key;
   logic                                                                        handoff_valid;
   logic              [    SlotWidth-1:0]                                       handoff_slot;
-  logic              [        Slots-1:0][      Entries-1:0]                    held;
-  logic              [        Slots-1:0][      Entries-1:0][LatchKeyWidth-1:0] latch_key;
+  logic              [        Slots-1:0][  LeafLatches-1:0]                    held;
+  logic              [        Slots-1:0][  LeafLatches-1:0][  NodeIdWidth-1:0] latch_key;
+  logic              [        Slots-1:0][  NodeIdWidth-1:0]                    leaf_key;
+
+  // Tree latches
+  logic              [        Slots-1:0]                                       tlatch_request;
+  logic              [        Slots-1:0]                                       tlatch_exclusive;
+  logic              [        Slots-1:0]                                       tlatch_release;
+  logic              [        Slots-1:0]                                       tlatch_grant;
+  logic              [        Slots-1:0]                                       tlatch_held;
+  logic              [        Slots-1:0]                                       tlatch_held_exclusive;
+  logic              [        Slots-1:0][  TreeIdWidth-1:0]                    tlatch_tree;
 
   // Node visits
   logic                                                                        visit_valid_s1;
@@ -167,8 +173,8 @@ module fx_update
   logic                                                                        mod_busy;
   logic                                                                        mod_done_valid;
   logic                                                                        mod_done_cascade;
-  logic              [      Entries-1:0]                                       mod_done_plain;
-  logic              [      Entries-1:0]                                       mod_done_count;
+  logic                                                                        mod_done_fault;
+  logic              [    MaxHeight-1:0]                                       mod_done_count;
   logic                                                                        mod_alloc_fire;
   logic                                                                        mod_free_fire;
   logic                                                                        mod_req_valid;
@@ -237,15 +243,19 @@ module fx_update
         .slot_ports_want_plain        (want_plain[s]),
         .slot_ports_want_token        (want_token[s]),
         .slot_ports_want_result       (want_result[s]),
+        .slot_ports_count_pick        (count_pick[s]),
+        .tlatch_slot_grant            (tlatch_grant[s]),
+        .tlatch_slot_held             (tlatch_held[s]),
+        .slot_tlatch_request_valid    (tlatch_request[s]),
+        .slot_tlatch_request_exclusive(tlatch_exclusive[s]),
+        .slot_tlatch_release          (tlatch_release[s]),
         .latch_slot_try_granted       (try_granted),
         .latch_slot_handoff           (handoff_valid && (handoff_slot == SlotWidth'(s))),
-        .latch_slot_held              (held[s]),
-        .slot_latch_try_entry         (slot_try_entry[s]),
-        .slot_latch_try_key           (slot_try_key[s]),
-        .slot_ports_count_pick        (count_pick[s]),
-        .slot_latch_plain_pick        (plain_pick[s]),
+        .latch_slot_held              (held[s][0]),
         .cache_slot_tree_height       (cache_upd_tree_read.tree.height),
         .cache_slot_tree_root         (cache_upd_tree_read.tree.root),
+        .cache_slot_tree_version      (cache_upd_tree_read.tree.version),
+        .cache_slot_tree_busy         (cache_upd_tree_read.tree.busy != '0),
         .visit_slot_valid_s1          (visit_valid_s1 && (visit_slot_s1 == SlotWidth'(s))),
         .visit_slot_outcome_s1        (visit_outcome_s1),
         .visit_slot_ok_s1             (visit_ok_s1),
@@ -261,7 +271,7 @@ module fx_update
         .mod_slot_cmd_valid           (mod_cmd_valid),
         .mod_slot_done                (mod_done_valid && (token_slot == SlotWidth'(s))),
         .mod_slot_done_cascade        (mod_done_cascade),
-        .mod_slot_done_plain          (mod_done_plain),
+        .mod_slot_done_fault          (mod_done_fault),
         .mod_slot_done_count          (mod_done_count),
         .mod_slot_alloc               (mod_alloc_fire && (token_slot == SlotWidth'(s))),
         .mod_slot_free                (mod_free_fire && (token_slot == SlotWidth'(s))),
@@ -276,6 +286,7 @@ module fx_update
         .slot_top_free                (free_slot[s]),
         .slot_top_pass                (pass_slot[s]),
         .slot_top_wake_error          (wake_error[s]),
+        .slot_top_exclusive           (exclusive_slot[s]),
         .slot_ctx                     (ctx[s]),
         .slot_kind                    (kind[s]),
         .slot_tree                    (tree[s]),
@@ -297,8 +308,11 @@ module fx_update
         .slot_path_fill               (path_fill[s]),
         .slot_sibling_id              (sibling_id[s]),
         .slot_sibling_left            (sibling_left[s]),
+        .slot_count_left              (count_left[s]),
         .slot_restarts                (restarts[s])
     );
+
+    assign leaf_key[s] = latch_key[s][0];
   end
 
   fx_update_ports u_ports (
@@ -308,6 +322,7 @@ module fx_update
       .slot_ports_start_slot        (start_slot),
       .slot_ports_busy              (busy_slot),
       .ports_slot_older             (older),
+      .slot_ports_exclusive         (exclusive_slot),
       .slot_ports_want_try          (want_try),
       .slot_ports_want_tree         (want_tree),
       .slot_ports_want_read         (want_read),
@@ -345,17 +360,12 @@ module fx_update
       .slot_ports_unreserve_part    (unreserve_part),
       .slot_ports_target            (target),
       .slot_ports_limbo_held        (limbo_held),
-      .slot_ports_try_entry         (slot_try_entry),
-      .slot_ports_try_key           (slot_try_key),
-      .slot_ports_plain_pick        (plain_pick),
-      .latch_ports_key              (latch_key),
+      .latch_ports_key              (leaf_key),
       .ports_latch_try_valid        (try_valid),
       .ports_latch_try_slot         (try_slot),
-      .ports_latch_try_entry        (try_entry),
       .ports_latch_try_key          (try_key),
       .ports_latch_release_valid    (release_valid),
       .ports_latch_release_slot     (release_slot),
-      .ports_latch_release_entry    (release_entry),
       .ports_latch_release_key      (release_key),
       .mod_ports_req_valid          (mod_req_valid),
       .mod_ports_req_id             (mod_req_id),
@@ -373,6 +383,7 @@ module fx_update
       .upd_cache_count_add_valid    (upd_cache_count_add_valid),
       .upd_cache_count_add          (upd_cache_count_add),
       .cache_upd_count_add_ready    (cache_upd_count_add_ready),
+      .cache_upd_count_add_done     (cache_upd_count_add_done),
       .ports_slot_count_busy        (count_busy),
       .upd_mem_reserve_valid        (upd_mem_reserve_valid),
       .upd_mem_reserve_count        (upd_mem_reserve_count),
@@ -389,17 +400,36 @@ module fx_update
       .upd_fe_tree_fault            (upd_fe_tree_fault)
   );
 
-  fx_update_latch u_latch (
+  // Tree latches in two modes
+  fx_update_tree_latch u_tree_latch (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .slot_tlatch_request_valid    (tlatch_request),
+      .slot_tlatch_request_exclusive(tlatch_exclusive),
+      .slot_tlatch_request_tree     (tree),
+      .slot_tlatch_release          (tlatch_release),
+      .slot_tlatch_older            (older),
+      .tlatch_slot_grant            (tlatch_grant),
+      .tlatch_slot_held             (tlatch_held),
+      .tlatch_slot_exclusive        (tlatch_held_exclusive),
+      .tlatch_slot_tree             (tlatch_tree)
+  );
+
+  // One leaf latch per slot
+  fx_update_latch #(
+      .Entries      (LeafLatches),
+      .LatchKeyWidth(NodeIdWidth)
+  ) u_latch (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .slot_latch_try_valid    (try_valid),
       .slot_latch_try_slot     (try_slot),
-      .slot_latch_try_entry    (try_entry),
+      .slot_latch_try_entry    (1'b0),
       .slot_latch_try_key      (try_key),
       .latch_slot_try_granted  (try_granted),
       .slot_latch_release_valid(release_valid),
       .slot_latch_release_slot (release_slot),
-      .slot_latch_release_entry(release_entry),
+      .slot_latch_release_entry(1'b0),
       .slot_latch_release_key  (release_key),
       .slot_latch_older        (older),
       .latch_slot_handoff_valid(handoff_valid),
@@ -443,11 +473,10 @@ module fx_update
       .slot_mod_path_fill         (path_fill[token_slot]),
       .slot_mod_sibling_id        (sibling_id[token_slot]),
       .slot_mod_sibling_left      (sibling_left[token_slot]),
-      .slot_mod_held              (held[token_slot]),
       .mod_slot_busy              (mod_busy),
       .mod_slot_done_valid        (mod_done_valid),
       .mod_slot_done_cascade      (mod_done_cascade),
-      .mod_slot_done_plain        (mod_done_plain),
+      .mod_slot_done_fault        (mod_done_fault),
       .mod_slot_done_count        (mod_done_count),
       .mod_slot_alloc_fire        (mod_alloc_fire),
       .mod_slot_free_fire         (mod_free_fire),
@@ -478,9 +507,9 @@ module fx_update
       .mod_read_error             (mod_read_error)
   );
 
-  // A leaf visit goes straight to its edit unless the structural engine waits for the datapath
-  assign edit_go = edit_reread[visit_slot_s1] || (!mod_cmd_valid && visit_ok_s1 &&
-      (visit_outcome_s1 == RspHit) && visit_leaf_only[visit_slot_s1]);
+  // A leaf read under the leaf latch goes to its edit only if the leaf passed its checks
+  // and is still safe
+  assign edit_go = edit_reread[visit_slot_s1] && visit_ok_s1 && visit_leaf_only[visit_slot_s1];
 
   fx_update_edit u_edit (
       .clk                  (clk),
@@ -522,8 +551,8 @@ module fx_update
   assign upd_mem_pass_active = pass_mask;
 
   logic unused_tree_read;
-  assign unused_tree_read = ^{cache_upd_tree_read.path, cache_upd_tree_read.tree.version,
-                              cache_upd_tree_read.tree.busy, cache_upd_tree_read.tree.pin};
+  assign unused_tree_read = ^{cache_upd_tree_read.path, cache_upd_tree_read.tree.pin,
+                              tlatch_held_exclusive, tlatch_tree, count_left};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

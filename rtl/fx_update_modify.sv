@@ -1,16 +1,17 @@
 // Structural modification of one update slot at a time, level by level up the
-// slot's latched chain. At each level it rereads the sibling and parent it
-// needs and then the node, whose response goes straight into the datapath with
-// the command, and writes the returned images with the tree table change and
-// the frees in the order that latch-free readers rely on. A split cascade
-// writes the new right nodes on the way up and replays each level's command on
-// the way down to write the shrunken left nodes last.
+// slot's saved path, under the slot's exclusive tree latch. At each level it
+// rereads the sibling and parent it needs and then the node, whose response
+// goes straight into the datapath with the command, and writes the returned
+// images with the tree table change and the frees in the order that
+// latch-free readers rely on. A split cascade writes the new right nodes on
+// the way up and replays each level's command on the way down to write the
+// shrunken left nodes last. A sibling that fails its checks ends the step
+// before anything is written.
 module fx_update_modify
   import fx_pkg::*;
   import fx_update_pkg::*;
 #(
     localparam int unsigned SlotWidth = $clog2(NumUpdateSlots),
-    localparam int unsigned Entries   = 10,
     localparam int unsigned KindWidth = 2
 ) (
     input logic clk,
@@ -30,12 +31,11 @@ module fx_update_modify
     input  logic [  MaxHeight-1:0][    FillWidth-1:0] slot_mod_path_fill,
     input  logic [NodeIdWidth-1:0]                    slot_mod_sibling_id,
     input  logic                                      slot_mod_sibling_left,
-    input  logic [    Entries-1:0]                    slot_mod_held,
     output logic                                      mod_slot_busy,
     output logic                                      mod_slot_done_valid,
     output logic                                      mod_slot_done_cascade,
-    output logic [    Entries-1:0]                    mod_slot_done_plain,
-    output logic [    Entries-1:0]                    mod_slot_done_count,
+    output logic                                      mod_slot_done_fault,
+    output logic [  MaxHeight-1:0]                    mod_slot_done_count,
     output logic                                      mod_slot_alloc_fire,
     output logic                                      mod_slot_free_fire,
 
@@ -98,6 +98,7 @@ module fx_update_modify
   logic                                                 down_q;
   logic              [  MaxHeight-1:0]                  written_q;
   logic                                                 change_open_q;
+  logic                                                 fault_q;
   logic              [  MaxHeight-1:0][   KeyWidth-1:0] rec_separator_q;
   logic              [  MaxHeight-1:0][ CountWidth-1:0] rec_left_q;
   logic              [  MaxHeight-1:0][ CountWidth-1:0] rec_right_q;
@@ -150,6 +151,11 @@ module fx_update_modify
   logic                                                 image_wanted;
   logic                                                 write_advance;
   logic                                                 merge_step;
+  logic              [EntryIdxWidth-1:0]                sibling_entry;
+  logic              [   KeyWidth-1:0]                  shared_fence;
+  logic                                                 sibling_fence_ok;
+  logic                                                 sibling_ok;
+  logic                                                 sibling_check;
 
   // Levels
   assign parent_level = level_q + LevelWidth'(1);
@@ -225,7 +231,7 @@ module fx_update_modify
     else read_target = 2'd0;
   end
 
-  assign mod_req_valid = (state_q == ModRead);
+  assign mod_req_valid = (state_q == ModRead) && !sibling_check;
   always_comb begin
     unique case (read_target)
       2'd0: mod_req_id = slot_mod_path_id[level_q];
@@ -238,7 +244,23 @@ module fx_update_modify
       (cache_upd_rsp.requester == RequesterWidth'(RequesterBase) + RequesterWidth'(slot_q));
   assign my_wake = cache_wake_valid && (state_q == ModWake) &&
       cache_wake.mask[RequesterUpdateBase+int'(slot_q)];
-  assign mod_read_error = my_wake && cache_wake.error;
+  // Sibling checks, from the registered sibling and parent images before the node read.
+  // The fence that the sibling shares with the node is the parent's key between them.
+  assign sibling_entry = slot_mod_sibling_left ? slot_mod_path_index[parent_level] :
+      slot_mod_path_index[parent_level] + EntryIdxWidth'(1);
+  assign shared_fence = parent_image_q.entries[sibling_entry].key;
+  assign sibling_fence_ok = slot_mod_sibling_left ?
+      (!sibling_image_q.header.flags.high_inf && sibling_image_q.header.high_fence == shared_fence) :
+      (!sibling_image_q.header.flags.low_inf && sibling_image_q.header.low_fence == shared_fence);
+  assign sibling_ok = (sibling_image_q.header.tree == slot_mod_tree) &&
+      (sibling_image_q.header.level == level_q) && !sibling_image_q.header.flags.dead &&
+      sibling_fence_ok;
+  assign sibling_check = (state_q == ModRead) && plan_rebalance_q && (read_target == 2'd0) &&
+      !sibling_ok;
+
+  // A failed check above the first level finds the tree half changed, so it halts like a
+  // read error there
+  assign mod_read_error = (my_wake && cache_wake.error) || (sibling_check && (level_q != '0));
   assign node_hit = my_response && (cache_upd_rsp.outcome == RspHit) && (read_target == 2'd0);
 
   // Write sequence: even steps place a tree table change, odd steps an image
@@ -283,20 +305,18 @@ module fx_update_modify
   assign upd_mem_free_id = free_pending_q[0] ? free_id_q[0] : free_id_q[1];
   assign mod_slot_free_fire = upd_mem_free_valid && mem_upd_free_ready;
 
-  // Release masks at the end
+  // Count-adds owed at the end
   fx_update_modify_release u_release (
-      .cascade_done       ((state_q == ModDone) && (plan_after_q == AfterCascade)),
       .cascade            (plan_after_q == AfterCascade),
-      .level              (level_q),
       .written            (written_q),
       .kind               (slot_mod_kind),
-      .held               (slot_mod_held),
-      .mod_slot_done_plain(mod_slot_done_plain),
+      .height             (slot_mod_height),
       .mod_slot_done_count(mod_slot_done_count)
   );
 
   assign mod_slot_done_valid = (state_q == ModDone);
-  assign mod_slot_done_cascade = (plan_after_q == AfterCascade);
+  assign mod_slot_done_cascade = (plan_after_q == AfterCascade) && !fault_q;
+  assign mod_slot_done_fault = fault_q;
   assign mod_slot_busy = (state_q != ModIdle);
 
   logic unused_result;
@@ -311,6 +331,7 @@ module fx_update_modify
       down_q <= 1'b0;
       written_q <= '0;
       change_open_q <= 1'b0;
+      fault_q <= 1'b0;
       read_pending_q <= '0;
       alloc_need_q <= '0;
       new_id_q <= '0;
@@ -340,6 +361,7 @@ module fx_update_modify
             down_q <= 1'b0;
             written_q <= '0;
             change_open_q <= 1'b0;
+            fault_q <= 1'b0;
             state_q <= ModPlan;
           end
         end
@@ -377,7 +399,12 @@ module fx_update_modify
         end
 
         ModRead: begin
-          if (mod_req_taken) state_q <= ModResponse;
+          if (sibling_check) begin
+            fault_q <= 1'b1;
+            state_q <= (level_q == '0) ? ModDone : ModHalt;
+          end else if (mod_req_taken) begin
+            state_q <= ModResponse;
+          end
         end
 
         ModResponse: begin

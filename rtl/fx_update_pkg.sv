@@ -14,38 +14,35 @@ package fx_update_pkg;
   localparam logic [UpdateKindWidth-1:0] UpdateInsert = 2'd1;
   localparam logic [UpdateKindWidth-1:0] UpdateDelete = 2'd2;
 
-  // Latch entries of a slot: the anchor, one per path level, the sibling
-  localparam int unsigned LatchEntries = 10;
-  localparam int unsigned LatchEntryWidth = 4;
-  localparam int unsigned LatchEntryAnchor = 0;
-  localparam int unsigned LatchEntrySibling = 9;
+  // Leaf latch of a slot, the only node latch
+  localparam int unsigned LeafLatches = 1;
 
   // Failed node checks of one second pass, up to and including the give-up
   localparam int unsigned RestartCountWidth = $clog2(RestartLimit + 1);
 
+  // Limbo entries a structural delete reserves beyond the tree height
+  localparam int unsigned LimboSpare = 1;
+
   typedef enum logic [4:0] {
     SlotFree,
-    SlotAnchorTry,
-    SlotLatchWait,
+    SlotLatchAsk,
     SlotTreeRead,
     SlotTreeWait,
-    SlotNodeTry,
     SlotRead,
     SlotReadWait,
     SlotMissWait,
-    SlotReserve,
-    SlotRelease,
-    SlotNext,
-    SlotLeaf,
-    SlotQuiet,
-    SlotLimbo,
-    SlotSiblingTry,
-    SlotModifyWait,
-    SlotModify,
+    SlotLeafTry,
+    SlotLeafWait,
     SlotEditRead,
     SlotEditWait,
     SlotEditMiss,
     SlotEditRun,
+    SlotLeaf,
+    SlotQuiet,
+    SlotLimbo,
+    SlotModifyWait,
+    SlotModify,
+    SlotRelease,
     SlotUnreserve,
     SlotResult,
     SlotHalt

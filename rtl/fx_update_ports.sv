@@ -1,17 +1,15 @@
 // Shared ports of the update slots. Each port goes to the oldest slot that
-// wants it, by an age matrix written when a slot starts. The ports with a
-// ready (node requests, count-adds, results) go through registers, so a
-// request never changes while it waits, and so do the latch tries and
-// releases, which keeps the arbitration out of the latch table's paths.
+// wants it, by an age matrix written when a slot starts, and node reads go to
+// exclusive tree latch holders first. The ports with a ready (node requests,
+// count-adds, results) go through registers, so a request never changes while
+// it waits, and so do the leaf latch tries and releases. A count-add stays
+// charged to its slot until the node cache reports it applied.
 module fx_update_ports
   import fx_pkg::*;
   import fx_update_pkg::*;
 #(
     localparam int unsigned Slots = NumUpdateSlots,
-    localparam int unsigned SlotWidth = $clog2(NumUpdateSlots),
-    localparam int unsigned Entries = LatchEntries,
-    localparam int unsigned EntryWidth = LatchEntryWidth,
-    localparam int unsigned LatchKeyWidth = NodeIdWidth + 1
+    localparam int unsigned SlotWidth = $clog2(NumUpdateSlots)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +19,7 @@ module fx_update_ports
     input  logic [SlotWidth-1:0]            slot_ports_start_slot,
     input  logic [    Slots-1:0]            slot_ports_busy,
     output logic [    Slots-1:0][Slots-1:0] ports_slot_older,
+    input  logic [    Slots-1:0]            slot_ports_exclusive,
 
     // Wants and grants
     input  logic [Slots-1:0] slot_ports_want_try,
@@ -56,26 +55,21 @@ module fx_update_ports
     input logic [Slots-1:0][    NodeIdWidth-1:0]                    slot_ports_next_id,
     input logic [Slots-1:0][      MaxHeight-1:0][  NodeIdWidth-1:0] slot_ports_path_id,
     input logic [Slots-1:0][      MaxHeight-1:0][EntryIdxWidth-1:0] slot_ports_path_index,
-    input logic [Slots-1:0][     EntryWidth-1:0]                    slot_ports_count_pick,
+    input logic [Slots-1:0][     LevelWidth-1:0]                    slot_ports_count_pick,
     input logic [Slots-1:0][    HeightWidth-1:0]                    slot_ports_goal,
     input logic [Slots-1:0][    HeightWidth-1:0]                    slot_ports_node_held,
     input logic [Slots-1:0]                                         slot_ports_unreserve_part,
     input logic [Slots-1:0][    HeightWidth-1:0]                    slot_ports_target,
     input logic [Slots-1:0][    HeightWidth-1:0]                    slot_ports_limbo_held,
 
-    // Latch tries and releases
-    input logic [Slots-1:0][EntryWidth-1:0] slot_ports_try_entry,
-    input logic [Slots-1:0][LatchKeyWidth-1:0] slot_ports_try_key,
-    input logic [Slots-1:0][EntryWidth-1:0] slot_ports_plain_pick,
-    input logic [Slots-1:0][Entries-1:0][LatchKeyWidth-1:0] latch_ports_key,
+    // Leaf latch tries and releases
+    input logic [Slots-1:0][NodeIdWidth-1:0] latch_ports_key,
     output logic ports_latch_try_valid,
     output logic [SlotWidth-1:0] ports_latch_try_slot,
-    output logic [EntryWidth-1:0] ports_latch_try_entry,
-    output logic [LatchKeyWidth-1:0] ports_latch_try_key,
+    output logic [NodeIdWidth-1:0] ports_latch_try_key,
     output logic ports_latch_release_valid,
     output logic [SlotWidth-1:0] ports_latch_release_slot,
-    output logic [EntryWidth-1:0] ports_latch_release_entry,
-    output logic [LatchKeyWidth-1:0] ports_latch_release_key,
+    output logic [NodeIdWidth-1:0] ports_latch_release_key,
 
     // Structural engine reads
     input  logic                   mod_ports_req_valid,
@@ -100,6 +94,7 @@ module fx_update_ports
     output logic                      upd_cache_count_add_valid,
     output fx_count_add_t             upd_cache_count_add,
     input  logic                      cache_upd_count_add_ready,
+    input  logic                      cache_upd_count_add_done,
     output logic          [Slots-1:0] ports_slot_count_busy,
 
     // Reservations
@@ -125,8 +120,9 @@ module fx_update_ports
   fx_node_req_t                                     req_q;
   logic                                             count_valid_q;
   logic          [    SlotWidth-1:0]                count_slot_q;
-  logic          [   EntryWidth-1:0]                count_entry_q;
   fx_count_add_t                                    count_add_q;
+  logic                                             count_held_q;
+  logic          [    SlotWidth-1:0]                count_held_slot_q;
   logic                                             result_valid_q;
   fx_result_t                                       result_q;
   logic                                             tree_fault_q;
@@ -147,7 +143,8 @@ module fx_update_ports
   logic          [    SlotWidth-1:0]                tree_slot;
   logic          [    SlotWidth-1:0]                read_slot;
   logic          [    SlotWidth-1:0]                count_slot;
-  logic          [   EntryWidth-1:0]                count_level;
+  logic          [   LevelWidth-1:0]                count_level;
+  logic          [        Slots-1:0]                read_exclusive;
   logic          [        Slots-1:0]                reserve_asked;
   logic          [        Slots-1:0]                reserve_pick;
   logic          [    SlotWidth-1:0]                reserve_slot;
@@ -162,17 +159,11 @@ module fx_update_ports
   logic          [    SlotWidth-1:0]                try_slot;
   logic                                             try_valid_q;
   logic          [    SlotWidth-1:0]                try_slot_q;
-  logic          [   EntryWidth-1:0]                try_entry_q;
-  logic          [LatchKeyWidth-1:0]                try_key_q;
-  logic                                             release_pick;
+  logic          [  NodeIdWidth-1:0]                try_key_q;
   logic          [    SlotWidth-1:0]                plain_slot;
-  logic          [   EntryWidth-1:0]                plain_entry;
-  logic          [LatchKeyWidth-1:0]                plain_key;
-  logic          [LatchKeyWidth-1:0]                count_key;
   logic                                             release_valid_q;
   logic          [    SlotWidth-1:0]                release_slot_q;
-  logic          [   EntryWidth-1:0]                release_entry_q;
-  logic          [LatchKeyWidth-1:0]                release_key_q;
+  logic          [  NodeIdWidth-1:0]                release_key_q;
 
   // Oldest requester first
   function automatic logic [Slots-1:0] fx_oldest(input logic [Slots-1:0] want,
@@ -221,8 +212,10 @@ module fx_update_ports
   assign try_pick = fx_oldest(slot_ports_want_try & ~try_asked, older_q);
   assign ports_slot_grant_try = try_asked;
   assign ports_slot_grant_tree = fx_oldest(slot_ports_want_tree, older_q);
+  // Exclusive holders read first, so a structural change never queues behind leaf edits
+  assign read_exclusive = slot_ports_want_read & slot_ports_exclusive;
   assign ports_slot_grant_read = (req_load && !mod_ports_req_valid) ? fx_oldest(
-      slot_ports_want_read, older_q
+      (read_exclusive != '0) ? read_exclusive : slot_ports_want_read, older_q
   ) : '0;
   assign reserve_asked = reserve_valid_q ? (Slots'(1) << reserve_slot_q) : '0;
   assign reserve_pick = fx_oldest(slot_ports_want_reserve & ~reserve_asked, older_q);
@@ -231,7 +224,7 @@ module fx_update_ports
   assign ports_slot_grant_limbo = fx_oldest(slot_ports_want_limbo, older_q);
   assign ports_slot_grant_limbo_return = fx_oldest(slot_ports_want_limbo_return, older_q);
   assign ports_slot_grant_count = count_load ? fx_oldest(slot_ports_want_count, older_q) : '0;
-  assign ports_slot_grant_plain = !count_accept ? fx_oldest(slot_ports_want_plain, older_q) : '0;
+  assign ports_slot_grant_plain = fx_oldest(slot_ports_want_plain, older_q);
   assign ports_slot_grant_token = (!mod_ports_busy && !token_start_q) ? fx_oldest(
       slot_ports_want_token, older_q
   ) : '0;
@@ -240,7 +233,7 @@ module fx_update_ports
   assign tree_slot = fx_slot_of(ports_slot_grant_tree);
   assign read_slot = fx_slot_of(ports_slot_grant_read);
   assign count_slot = fx_slot_of(ports_slot_grant_count);
-  assign count_level = slot_ports_count_pick[count_slot] - EntryWidth'(1);
+  assign count_level = slot_ports_count_pick[count_slot];
   assign reserve_slot = fx_slot_of(reserve_pick);
   assign unreserve_slot = fx_slot_of(ports_slot_grant_unreserve);
   assign limbo_slot = fx_slot_of(ports_slot_grant_limbo);
@@ -289,12 +282,10 @@ module fx_update_ports
     if (!rst_n) begin
       count_valid_q <= 1'b0;
       count_slot_q  <= '0;
-      count_entry_q <= '0;
       count_add_q   <= '0;
     end else if (count_load) begin
       count_valid_q <= ports_slot_grant_count != '0;
       count_slot_q <= count_slot;
-      count_entry_q <= slot_ports_count_pick[count_slot];
       count_add_q.id <= slot_ports_path_id[count_slot][count_level];
       count_add_q.entry <= slot_ports_path_index[count_slot][count_level];
       count_add_q.delta <= (slot_ports_kind[count_slot] == UpdateDelete) ? '1 : CountWidth'(1);
@@ -304,72 +295,76 @@ module fx_update_ports
   assign upd_cache_count_add_valid = count_valid_q;
   assign upd_cache_count_add = count_add_q;
 
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      ports_slot_count_busy[s] = count_valid_q && (count_slot_q == SlotWidth'(s));
+  // The node cache holds one count-add at a time and takes the next only
+  // after it has applied the last, so one register follows the applied one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_held_q <= 1'b0;
+      count_held_slot_q <= '0;
+    end else begin
+      if (count_accept) begin
+        count_held_q <= 1'b1;
+        count_held_slot_q <= count_slot_q;
+      end else if (cache_upd_count_add_done) begin
+        count_held_q <= 1'b0;
+      end
     end
   end
 
-  // Latch try register
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      ports_slot_count_busy[s] = (count_valid_q && (count_slot_q == SlotWidth'(s))) ||
+          (count_held_q && (count_held_slot_q == SlotWidth'(s)));
+    end
+  end
+
+  // Leaf latch try register
   //
   // The oldest slot that wants a try is loaded here and tries in the next cycle, when the
-  // register is its grant. A slot in SlotNext already asks for the try of the level below,
-  // so a traversal loses no cycle. The slot in the register is not picked again.
+  // register is its grant. The slot in the register is not picked again.
   assign try_slot = fx_slot_of(try_pick);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       try_valid_q <= 1'b0;
       try_slot_q  <= '0;
-      try_entry_q <= '0;
       try_key_q   <= '0;
     end else begin
       try_valid_q <= try_pick != '0;
       if (try_pick != '0) begin
-        try_slot_q  <= try_slot;
-        try_entry_q <= slot_ports_try_entry[try_slot];
-        try_key_q   <= slot_ports_try_key[try_slot];
+        try_slot_q <= try_slot;
+        try_key_q  <= slot_ports_next_id[try_slot];
       end
     end
   end
 
   assign ports_latch_try_valid = try_valid_q;
   assign ports_latch_try_slot = try_slot_q;
-  assign ports_latch_try_entry = try_entry_q;
   assign ports_latch_try_key = try_key_q;
 
-  // Release register
+  // Leaf latch release register
   //
-  // A count-add is released in the cycle its add is accepted, a plain release in any other
-  // cycle. The released key is read from the latch table at the pick and travels with the
-  // release. The entry stays held until the release has left this register, so the key
-  // cannot change in between. A slot leaves its release state only after its last release
-  // has left the register.
-  assign release_pick = count_accept || (ports_slot_grant_plain != '0);
+  // The released key is read from the latch table at the pick and travels with the
+  // release. The latch stays held until the release has left this register, so the key
+  // cannot change in between.
   assign plain_slot = fx_slot_of(ports_slot_grant_plain);
-  assign plain_entry = slot_ports_plain_pick[plain_slot];
-  assign plain_key = latch_ports_key[plain_slot][plain_entry];
-  assign count_key = latch_ports_key[count_slot_q][count_entry_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= 1'b0;
       release_slot_q  <= '0;
-      release_entry_q <= '0;
       release_key_q   <= '0;
     end else begin
-      release_valid_q <= release_pick;
-      if (release_pick) begin
-        release_slot_q  <= count_accept ? count_slot_q : plain_slot;
-        release_entry_q <= count_accept ? count_entry_q : plain_entry;
-        release_key_q   <= count_accept ? count_key : plain_key;
+      release_valid_q <= ports_slot_grant_plain != '0;
+      if (ports_slot_grant_plain != '0) begin
+        release_slot_q <= plain_slot;
+        release_key_q  <= latch_ports_key[plain_slot];
       end
     end
   end
 
   assign ports_latch_release_valid = release_valid_q;
   assign ports_latch_release_slot  = release_slot_q;
-  assign ports_latch_release_entry = release_entry_q;
   assign ports_latch_release_key   = release_key_q;
 
   // Node reservations from registers

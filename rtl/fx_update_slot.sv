@@ -1,15 +1,14 @@
-// One update slot. It holds an op from its start to its result and makes the
-// latched descent, the reservations and the releases of that op, asking the
-// shared ports for each step. Edits inside one leaf and structural changes
-// run outside the slot, which waits for their done signal.
+// One update slot. It holds an op from its start to its result. The slot first
+// asks for its tree's latch in shared mode, descends without node latches,
+// latches the leaf and hands the leaf read to the edit unit. A leaf that the
+// edit would overflow or drain sends the op back, holding nothing, to ask for
+// the tree latch in exclusive mode, where it reserves its exact need and runs
+// the structural engine. Count-adds from the saved path are issued at the
+// end, and the tree latch is released only once every one has been applied.
 module fx_update_slot
   import fx_pkg::*;
   import fx_update_pkg::*;
-#(
-    localparam int unsigned Entries       = LatchEntries,
-    localparam int unsigned EntryWidth    = LatchEntryWidth,
-    localparam int unsigned LatchKeyWidth = NodeIdWidth + 1
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -44,45 +43,51 @@ module fx_update_slot
     output logic slot_ports_want_plain,
     output logic slot_ports_want_token,
     output logic slot_ports_want_result,
+    output logic [LevelWidth-1:0] slot_ports_count_pick,
 
-    // Latches
-    input  logic                     latch_slot_try_granted,
-    input  logic                     latch_slot_handoff,
-    input  logic [      Entries-1:0] latch_slot_held,
-    output logic [   EntryWidth-1:0] slot_latch_try_entry,
-    output logic [LatchKeyWidth-1:0] slot_latch_try_key,
-    output logic [   EntryWidth-1:0] slot_ports_count_pick,
-    output logic [   EntryWidth-1:0] slot_latch_plain_pick,
+    // Tree latch
+    input  logic tlatch_slot_grant,
+    input  logic tlatch_slot_held,
+    output logic slot_tlatch_request_valid,
+    output logic slot_tlatch_request_exclusive,
+    output logic slot_tlatch_release,
+
+    // Leaf latch
+    input logic latch_slot_try_granted,
+    input logic latch_slot_handoff,
+    input logic latch_slot_held,
 
     // Tree table, node visits and wakes
-    input logic         [  HeightWidth-1:0] cache_slot_tree_height,
-    input logic         [  NodeIdWidth-1:0] cache_slot_tree_root,
-    input logic                             visit_slot_valid_s1,
-    input fx_node_rsp_e                     visit_slot_outcome_s1,
-    input logic                             visit_slot_ok_s1,
-    input logic         [    FillWidth-1:0] visit_slot_fill_s1,
-    input logic         [EntryIdxWidth-1:0] visit_slot_index_s1,
-    input logic         [  NodeIdWidth-1:0] visit_slot_child_s1,
-    input logic         [  NodeIdWidth-1:0] visit_slot_sibling_s1,
-    input logic                             visit_slot_has_left_s1,
-    input logic                             cache_slot_wake,
-    input logic                             cache_slot_wake_error,
+    input logic         [   HeightWidth-1:0] cache_slot_tree_height,
+    input logic         [   NodeIdWidth-1:0] cache_slot_tree_root,
+    input logic         [  VersionWidth-1:0] cache_slot_tree_version,
+    input logic                              cache_slot_tree_busy,
+    input logic                              visit_slot_valid_s1,
+    input fx_node_rsp_e                      visit_slot_outcome_s1,
+    input logic                              visit_slot_ok_s1,
+    input logic         [     FillWidth-1:0] visit_slot_fill_s1,
+    input logic         [ EntryIdxWidth-1:0] visit_slot_index_s1,
+    input logic         [   NodeIdWidth-1:0] visit_slot_child_s1,
+    input logic         [   NodeIdWidth-1:0] visit_slot_sibling_s1,
+    input logic                              visit_slot_has_left_s1,
+    input logic                              cache_slot_wake,
+    input logic                              cache_slot_wake_error,
 
     // Leaf edits and the structural engine
-    input  logic               edit_slot_accepted,
-    input  logic               edit_slot_done,
-    input  logic               mod_slot_cmd_valid,
-    input  logic               mod_slot_done,
-    input  logic               mod_slot_done_cascade,
-    input  logic [Entries-1:0] mod_slot_done_plain,
-    input  logic [Entries-1:0] mod_slot_done_count,
-    input  logic               mod_slot_alloc,
-    input  logic               mod_slot_free,
-    input  logic               mod_slot_read_error,
-    output logic               slot_edit_wait,
-    output logic               slot_edit_reread,
-    output logic               slot_edit_remove,
-    output logic               slot_edit_leaf_only,
+    input  logic                 edit_slot_accepted,
+    input  logic                 edit_slot_done,
+    input  logic                 mod_slot_cmd_valid,
+    input  logic                 mod_slot_done,
+    input  logic                 mod_slot_done_cascade,
+    input  logic                 mod_slot_done_fault,
+    input  logic [MaxHeight-1:0] mod_slot_done_count,
+    input  logic                 mod_slot_alloc,
+    input  logic                 mod_slot_free,
+    input  logic                 mod_slot_read_error,
+    output logic                 slot_edit_wait,
+    output logic                 slot_edit_reread,
+    output logic                 slot_edit_remove,
+    output logic                 slot_edit_leaf_only,
 
     // Reservations
     input logic mem_upd_reserve_ok,
@@ -93,6 +98,7 @@ module fx_update_slot
     output logic                                          slot_top_free,
     output logic                                          slot_top_pass,
     output logic                                          slot_top_wake_error,
+    output logic                                          slot_top_exclusive,
     output logic [     CtxIdWidth-1:0]                    slot_ctx,
     output logic [UpdateKindWidth-1:0]                    slot_kind,
     output logic [    TreeIdWidth-1:0]                    slot_tree,
@@ -114,14 +120,11 @@ module fx_update_slot
     output logic [      MaxHeight-1:0][    FillWidth-1:0] slot_path_fill,
     output logic [    NodeIdWidth-1:0]                    slot_sibling_id,
     output logic                                          slot_sibling_left,
+    output logic [      MaxHeight-1:0]                    slot_count_left,
 
     // Failed node checks of the pass
     output logic [RestartCountWidth-1:0] slot_restarts
 );
-
-  localparam logic [Entries-1:0] LeafEntry = Entries'(1) << 1;
-  localparam logic [Entries-1:0] LeafWritten = Entries'(1) << LatchEntryAnchor |
-      Entries'(1) << 1 | Entries'(1) << LatchEntrySibling;
 
   // Slot registers
   fx_update_slot_state_e                       state_q;
@@ -136,74 +139,75 @@ module fx_update_slot
   logic                  [     LevelWidth-1:0] level_q;
   logic                  [     LevelWidth-1:0] work_level_q;
   logic                  [    NodeIdWidth-1:0] next_id_q;
-  logic                  [    HeightWidth-1:0] target_q;
+  logic                  [    HeightWidth-1:0] limbo_target_q;
   logic                  [    HeightWidth-1:0] node_held_q;
   logic                  [    HeightWidth-1:0] limbo_held_q;
   logic                                        no_space_q;
-  logic                  [        Entries-1:0] plain_q;
-  logic                  [        Entries-1:0] count_q;
+  logic                                        exclusive_q;
+  logic                                        plain_q;
+  logic                  [      MaxHeight-1:0] count_q;
   logic                                        pass_q;
   logic                                        edit_finished_q;
+  logic                  [RestartCountWidth-1:0] restarts_q;
+
+  // Structure version and change flag as the slot's last descent read them
+  logic                                        path_valid_q;
+  logic                  [   VersionWidth-1:0] path_version_q;
+  logic                                        path_busy_q;
 
   // Decisions
   logic                  [    HeightWidth-1:0] need;
   logic                                        path_record;
   logic                  [    HeightWidth-1:0] goal;
-  logic                  [        Entries-1:0] above;
-  logic                                        safe_visit;
-  logic                                        underflow_leaf;
   logic                                        leaf_only;
   logic                                        visit_leaf_only;
   logic                                        edit_wait;
   logic                                        wake_error;
+  logic                                        release_done;
+  logic                                        path_reuse;
+  logic                                        limit_next;
+  logic                  [      MaxHeight-1:0] ancestors;
 
   // Path record and decisions
   assign path_record = (state_q == SlotReadWait) && visit_slot_valid_s1 &&
       (visit_slot_outcome_s1 == RspHit) && visit_slot_ok_s1;
 
   fx_update_slot_path u_path (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .slot_path_kind          (kind_q),
-      .slot_path_height        (height_q),
-      .slot_path_level         (level_q),
-      .slot_path_work_level    (work_level_q),
-      .slot_path_next_id       (next_id_q),
-      .slot_path_record        (path_record),
-      .visit_path_fill_s1      (visit_slot_fill_s1),
-      .visit_path_index_s1     (visit_slot_index_s1),
-      .visit_path_sibling_s1   (visit_slot_sibling_s1),
-      .visit_path_has_left_s1  (visit_slot_has_left_s1),
-      .path_slot_id            (slot_path_id),
-      .path_slot_index         (slot_path_index),
-      .path_slot_fill          (slot_path_fill),
-      .path_slot_need          (need),
-      .path_slot_sibling_id    (slot_sibling_id),
-      .path_slot_sibling_left  (slot_sibling_left),
-      .path_slot_underflow_leaf(underflow_leaf),
-      .path_slot_leaf_only     (leaf_only)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .slot_path_kind        (kind_q),
+      .slot_path_height      (height_q),
+      .slot_path_level       (level_q),
+      .slot_path_work_level  (work_level_q),
+      .slot_path_next_id     (next_id_q),
+      .slot_path_record      (path_record),
+      .visit_path_fill_s1    (visit_slot_fill_s1),
+      .visit_path_index_s1   (visit_slot_index_s1),
+      .visit_path_sibling_s1 (visit_slot_sibling_s1),
+      .visit_path_has_left_s1(visit_slot_has_left_s1),
+      .path_slot_id          (slot_path_id),
+      .path_slot_index       (slot_path_index),
+      .path_slot_fill        (slot_path_fill),
+      .path_slot_need        (need),
+      .path_slot_sibling_id  (slot_sibling_id),
+      .path_slot_sibling_left(slot_sibling_left),
+      .path_slot_leaf_only   (leaf_only)
   );
 
   fx_update_slot_decide u_decide (
       .slot_decide_state             (state_q),
       .slot_decide_kind              (kind_q),
-      .slot_decide_tree              (tree_q),
       .slot_decide_height            (height_q),
-      .slot_decide_level             (level_q),
-      .slot_decide_next_id           (next_id_q),
-      .slot_decide_target            (target_q),
       .slot_decide_node_held         (node_held_q),
       .slot_decide_limbo_held        (limbo_held_q),
+      .slot_decide_limbo_target      (limbo_target_q),
       .slot_decide_plain             (plain_q),
       .slot_decide_count             (count_q),
       .path_decide_need              (need),
-      .path_decide_sibling_id        (slot_sibling_id),
       .visit_decide_fill_s1          (visit_slot_fill_s1),
       .mod_decide_cmd_valid          (mod_slot_cmd_valid),
       .decide_slot_goal              (goal),
-      .decide_slot_above             (above),
       .decide_slot_visit_leaf_only   (visit_leaf_only),
-      .decide_slot_safe_visit        (safe_visit),
       .decide_slot_edit_wait         (edit_wait),
       .decide_ports_want_try         (slot_ports_want_try),
       .decide_ports_want_tree        (slot_ports_want_tree),
@@ -216,19 +220,29 @@ module fx_update_slot
       .decide_ports_want_plain       (slot_ports_want_plain),
       .decide_ports_want_token       (slot_ports_want_token),
       .decide_ports_want_result      (slot_ports_want_result),
-      .decide_ports_count_pick       (slot_ports_count_pick),
-      .decide_latch_plain_pick       (slot_latch_plain_pick),
-      .decide_latch_try_entry        (slot_latch_try_entry),
-      .decide_latch_try_key          (slot_latch_try_key)
+      .decide_ports_count_pick       (slot_ports_count_pick)
   );
 
-  // Failed node checks, up to the restart limit
-  logic [RestartCountWidth-1:0] restarts_q;
-
   // Wakes of slots parked on a cache miss
+  assign wake_error = cache_slot_wake && cache_slot_wake_error &&
+      ((state_q == SlotMissWait) || (state_q == SlotEditMiss));
+
+  // Every exit from a latched phase goes through the release state, which
+  // drops the tree latch in its last cycle
+  assign release_done = (state_q == SlotRelease) && !plain_q && (count_q == '0) &&
+      !ports_slot_count_busy;
+
+  // Pass one's levels above the leaf serve again only if no structural change ran since
+  assign path_reuse = path_valid_q && (cache_slot_tree_version == path_version_q) &&
+      !cache_slot_tree_busy && !path_busy_q && (cache_slot_tree_height == height_q);
+
+  assign limit_next = (restarts_q == RestartCountWidth'(RestartLimit - 1));
+
+  // Ancestors of the leaf, one count-add each
   always_comb begin
-    wake_error = cache_slot_wake && cache_slot_wake_error &&
-        ((state_q == SlotMissWait) || (state_q == SlotEditMiss));
+    for (int l = 0; l < MaxHeight; l++) begin
+      ancestors[l] = (l != 0) && (HeightWidth'(l) < height_q);
+    end
   end
 
   // Slot control
@@ -246,14 +260,18 @@ module fx_update_slot
       level_q <= '0;
       work_level_q <= '0;
       next_id_q <= '0;
-      target_q <= '0;
+      limbo_target_q <= '0;
       node_held_q <= '0;
       limbo_held_q <= '0;
       no_space_q <= '0;
+      exclusive_q <= '0;
       restarts_q <= '0;
       plain_q <= '0;
       count_q <= '0;
       pass_q <= '0;
+      path_valid_q <= '0;
+      path_version_q <= '0;
+      path_busy_q <= '0;
     end else begin
       unique case (state_q)
         SlotFree: begin
@@ -266,31 +284,20 @@ module fx_update_slot
             if (disp_upd_start.op.opcode == OpDelete) kind_q <= UpdateDelete;
             else if (disp_upd_start.found) kind_q <= UpdateOverwrite;
             else kind_q <= UpdateInsert;
+            height_q <= '0;
             node_held_q <= '0;
             limbo_held_q <= '0;
+            limbo_target_q <= '0;
             no_space_q <= 1'b0;
+            exclusive_q <= 1'b0;
             restarts_q <= '0;
-            state_q <= SlotAnchorTry;
+            path_valid_q <= 1'b0;
+            state_q <= SlotLatchAsk;
           end
         end
 
-        SlotAnchorTry, SlotNodeTry, SlotSiblingTry: begin
-          if (ports_slot_grant_try) begin
-            if (state_q == SlotAnchorTry) after_q <= SlotTreeRead;
-            else if (state_q == SlotNodeTry) after_q <= SlotRead;
-            else after_q <= SlotModifyWait;
-            if (latch_slot_try_granted) begin
-              if (state_q == SlotAnchorTry) state_q <= SlotTreeRead;
-              else if (state_q == SlotNodeTry) state_q <= SlotRead;
-              else state_q <= SlotModifyWait;
-            end else begin
-              state_q <= SlotLatchWait;
-            end
-          end
-        end
-
-        SlotLatchWait: begin
-          if (latch_slot_handoff) state_q <= after_q;
+        SlotLatchAsk: begin
+          if (tlatch_slot_grant) state_q <= SlotTreeRead;
         end
 
         SlotTreeRead: begin
@@ -302,21 +309,41 @@ module fx_update_slot
 
         SlotTreeWait: begin
           if (ports_slot_tree_data) begin
-            height_q  <= cache_slot_tree_height;
-            level_q   <= LevelWidth'(cache_slot_tree_height - HeightWidth'(1));
+            height_q <= cache_slot_tree_height;
+            level_q <= LevelWidth'(cache_slot_tree_height - HeightWidth'(1));
             next_id_q <= cache_slot_tree_root;
-            if (kind_q == UpdateDelete && cache_slot_tree_height > limbo_held_q) begin
-              // The tree grew since the limbo reservation, so we drop the anchor and reserve more
-              target_q <= cache_slot_tree_height;
-              plain_q  <= latch_slot_held;
-              count_q  <= '0;
-              after_q  <= SlotLimbo;
-              state_q  <= SlotRelease;
+            path_version_q <= cache_slot_tree_version;
+            path_busy_q <= cache_slot_tree_busy;
+            if (exclusive_q && kind_q == UpdateDelete &&
+                cache_slot_tree_height + HeightWidth'(LimboSpare) > limbo_held_q) begin
+              // The tree grew since the limbo reservation, so we let go and reserve more
+              limbo_target_q <= cache_slot_tree_height + HeightWidth'(LimboSpare);
+              plain_q <= 1'b0;
+              count_q <= '0;
+              after_q <= SlotLimbo;
+              state_q <= SlotRelease;
             end else if (cache_slot_tree_height == '0) begin
               level_q <= '0;
-              state_q <= SlotLeaf;
+              if (exclusive_q) begin
+                state_q <= SlotLeaf;
+              end else begin
+                exclusive_q <= 1'b1;
+                plain_q <= 1'b0;
+                count_q <= '0;
+                after_q <= SlotLatchAsk;
+                state_q <= SlotRelease;
+              end
+            end else if (exclusive_q && path_reuse) begin
+              // The leaf id is still in place from the shared attempt
+              level_q   <= '0;
+              next_id_q <= next_id_q;
+              state_q   <= SlotRead;
+            end else if (cache_slot_tree_height == HeightWidth'(1) && !exclusive_q) begin
+              path_valid_q <= 1'b1;
+              state_q <= SlotLeafTry;
             end else begin
-              state_q <= SlotNodeTry;
+              path_valid_q <= 1'b0;
+              state_q <= SlotRead;
             end
           end
         end
@@ -332,25 +359,21 @@ module fx_update_slot
                 if (!visit_slot_ok_s1) begin
                   // The failure that reaches the restart limit gives up with MEM_ERROR
                   restarts_q <= restarts_q + RestartCountWidth'(1);
-                  plain_q <= latch_slot_held;
+                  plain_q <= 1'b0;
                   count_q <= '0;
-                  after_q <= (restarts_q == RestartCountWidth'(RestartLimit - 1)) ?
-                      SlotUnreserve : SlotAnchorTry;
+                  after_q <= limit_next ? SlotUnreserve : SlotLatchAsk;
                   state_q <= SlotRelease;
-                end else if (level_q == '0 && edit_slot_accepted) begin
-                  // The leaf is safe, so the ancestors go while its edit is in the datapath
-                  plain_q <= latch_slot_held & ~LeafEntry;
-                  count_q <= '0;
-                  if (kind_q != UpdateOverwrite) begin
-                    plain_q <= latch_slot_held & LeafWritten & ~LeafEntry;
-                    count_q <= latch_slot_held & ~LeafWritten;
-                  end
-                  after_q <= SlotEditRun;
-                  state_q <= SlotRelease;
+                end else if (level_q == '0) begin
+                  state_q <= SlotLeaf;
                 end else begin
                   next_id_q <= visit_slot_child_s1;
-                  target_q  <= (kind_q == UpdateInsert) ? HeightWidth'(level_q) : '0;
-                  state_q   <= safe_visit ? SlotReserve : SlotNext;
+                  level_q <= level_q - LevelWidth'(1);
+                  if (level_q == LevelWidth'(1) && !exclusive_q) begin
+                    path_valid_q <= 1'b1;
+                    state_q <= SlotLeafTry;
+                  end else begin
+                    state_q <= SlotRead;
+                  end
                 end
               end
               RspParked: state_q <= SlotMissWait;
@@ -367,31 +390,14 @@ module fx_update_slot
           end
         end
 
-        SlotReserve: begin
-          // A failed reservation keeps the ancestors latched and the earlier reservation
-          if (goal == node_held_q || ports_slot_grant_unreserve ||
-              (ports_slot_grant_reserve && mem_upd_reserve_ok)) begin
-            node_held_q <= goal;
-            plain_q <= latch_slot_held & (above | (Entries'(1) << LatchEntryAnchor));
-            count_q <= '0;
-            if (kind_q != UpdateOverwrite) begin
-              plain_q <= latch_slot_held & (Entries'(1) << LatchEntryAnchor);
-              count_q <= latch_slot_held & above;
-            end
-            after_q <= SlotNext;
-            state_q <= SlotRelease;
-          end else if (ports_slot_grant_reserve) begin
-            state_q <= SlotNext;
+        SlotLeafTry: begin
+          if (ports_slot_grant_try) begin
+            state_q <= latch_slot_try_granted ? SlotEditRead : SlotLeafWait;
           end
         end
 
-        SlotNext: begin
-          if (level_q == '0) begin
-            state_q <= SlotLeaf;
-          end else begin
-            level_q <= level_q - LevelWidth'(1);
-            state_q <= SlotNodeTry;
-          end
+        SlotLeafWait: begin
+          if (latch_slot_handoff) state_q <= SlotEditRead;
         end
 
         SlotLeaf: begin
@@ -400,13 +406,12 @@ module fx_update_slot
             node_held_q <= goal;
             work_level_q <= '0;
             next_id_q <= slot_path_id[0];
-            if (underflow_leaf) state_q <= SlotSiblingTry;
-            else if (leaf_only) state_q <= SlotEditRead;
+            if (leaf_only) state_q <= SlotEditRead;
             else state_q <= SlotModifyWait;
           end else if (ports_slot_grant_reserve) begin
-            // NO_SPACE only with the pool quiet, otherwise wait for it without latches
+            // NO_SPACE only with the pool quiet, otherwise wait for it holding nothing
             no_space_q <= mem_upd_pool_quiet;
-            plain_q <= latch_slot_held;
+            plain_q <= 1'b0;
             count_q <= '0;
             after_q <= mem_upd_pool_quiet ? SlotUnreserve : SlotQuiet;
             state_q <= SlotRelease;
@@ -415,13 +420,15 @@ module fx_update_slot
 
         SlotQuiet: begin
           if (ports_slot_grant_unreserve) node_held_q <= '0;
-          if (node_held_q == '0 && mem_upd_pool_quiet) state_q <= SlotAnchorTry;
+          if (node_held_q == '0 && mem_upd_pool_quiet) state_q <= SlotLatchAsk;
         end
 
         SlotLimbo: begin
-          if (ports_slot_grant_limbo && mem_upd_limbo_reserve_ok) begin
-            limbo_held_q <= target_q;
-            state_q <= SlotAnchorTry;
+          if (limbo_target_q <= limbo_held_q) begin
+            state_q <= SlotLatchAsk;
+          end else if (ports_slot_grant_limbo && mem_upd_limbo_reserve_ok) begin
+            limbo_held_q <= limbo_target_q;
+            state_q <= SlotLatchAsk;
           end
         end
 
@@ -431,15 +438,21 @@ module fx_update_slot
 
         SlotModify: begin
           if (mod_slot_done) begin
-            plain_q <= mod_slot_done_plain;
-            count_q <= mod_slot_done_count;
-            if (mod_slot_done_cascade) begin
+            if (mod_slot_done_fault) begin
+              restarts_q <= restarts_q + RestartCountWidth'(1);
+              plain_q <= 1'b0;
+              count_q <= '0;
+              after_q <= limit_next ? SlotUnreserve : SlotLatchAsk;
+              state_q <= SlotRelease;
+            end else if (mod_slot_done_cascade) begin
               work_level_q <= work_level_q + LevelWidth'(1);
-              after_q <= SlotSiblingTry;
+              state_q <= SlotModifyWait;
             end else begin
+              plain_q <= 1'b0;
+              count_q <= mod_slot_done_count;
               after_q <= SlotUnreserve;
+              state_q <= SlotRelease;
             end
-            state_q <= SlotRelease;
           end
           if (mod_slot_alloc) begin
             node_held_q <= node_held_q - HeightWidth'(1);
@@ -457,7 +470,27 @@ module fx_update_slot
         SlotEditWait: begin
           if (visit_slot_valid_s1) begin
             unique case (visit_slot_outcome_s1)
-              RspHit:    state_q <= edit_slot_accepted ? SlotEditRun : SlotEditRead;
+              RspHit: begin
+                if (edit_slot_accepted) begin
+                  state_q <= SlotEditRun;
+                end else if (!visit_slot_ok_s1 || (exclusive_q && !visit_leaf_only)) begin
+                  restarts_q <= restarts_q + RestartCountWidth'(1);
+                  plain_q <= latch_slot_held;
+                  count_q <= '0;
+                  after_q <= limit_next ? SlotUnreserve : SlotLatchAsk;
+                  state_q <= SlotRelease;
+                end else if (!visit_leaf_only) begin
+                  // Another edit filled or drained the leaf since pass one
+                  exclusive_q <= 1'b1;
+                  plain_q <= latch_slot_held;
+                  count_q <= '0;
+                  limbo_target_q <= height_q + HeightWidth'(LimboSpare);
+                  after_q <= (kind_q == UpdateDelete) ? SlotLimbo : SlotLatchAsk;
+                  state_q <= SlotRelease;
+                end else begin
+                  state_q <= SlotEditRead;
+                end
+              end
               RspParked: state_q <= SlotEditMiss;
               default:   state_q <= SlotEditRead;
             endcase
@@ -473,13 +506,9 @@ module fx_update_slot
         end
 
         SlotEditRun: begin
-          if (edit_finished_q || (edit_slot_done)) begin
+          if (edit_finished_q || edit_slot_done) begin
             plain_q <= latch_slot_held;
-            count_q <= '0;
-            if (kind_q != UpdateOverwrite) begin
-              plain_q <= latch_slot_held & LeafWritten;
-              count_q <= latch_slot_held & ~LeafWritten;
-            end
+            count_q <= (kind_q == UpdateOverwrite) ? '0 : ancestors;
             after_q <= SlotUnreserve;
             state_q <= SlotRelease;
           end
@@ -487,8 +516,9 @@ module fx_update_slot
 
         SlotRelease: begin
           if (ports_slot_grant_count) count_q[slot_ports_count_pick] <= 1'b0;
-          if (ports_slot_grant_plain) plain_q[slot_latch_plain_pick] <= 1'b0;
-          if (plain_q == '0 && count_q == '0 && !ports_slot_count_busy) begin
+          if (ports_slot_grant_plain) plain_q <= 1'b0;
+          if (release_done) begin
+            pass_q  <= 1'b0;
             state_q <= after_q;
           end
         end
@@ -510,17 +540,10 @@ module fx_update_slot
           state_q <= SlotHalt;
         end
       endcase
-
-      // A slot is in its pass from the tree table read until its last latch is released
-      if (state_q == SlotRelease && plain_q == '0 && count_q == '0 &&
-          !ports_slot_count_busy && (after_q == SlotQuiet || after_q == SlotLimbo ||
-          after_q == SlotUnreserve)) begin
-        pass_q <= 1'b0;
-      end
     end
   end
 
-  // Edits that finish while their slot still releases the ancestors
+  // Edits whose leaf write is accepted in the cycle the edit is
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       edit_finished_q <= '0;
@@ -533,10 +556,16 @@ module fx_update_slot
     end
   end
 
+  // Tree latch
+  assign slot_tlatch_request_valid = (state_q == SlotLatchAsk);
+  assign slot_tlatch_request_exclusive = exclusive_q;
+  assign slot_tlatch_release = release_done && tlatch_slot_held;
+
   // Slot fields
   assign slot_top_free = (state_q == SlotFree);
   assign slot_top_pass = pass_q;
   assign slot_top_wake_error = wake_error;
+  assign slot_top_exclusive = exclusive_q && tlatch_slot_held;
   assign slot_ctx = ctx_q;
   assign slot_kind = kind_q;
   assign slot_tree = tree_q;
@@ -550,10 +579,11 @@ module fx_update_slot
   assign slot_work_level = work_level_q;
   assign slot_next_id = next_id_q;
   assign slot_goal = goal;
-  assign slot_target = target_q;
+  assign slot_target = limbo_target_q;
   assign slot_node_held = node_held_q;
   assign slot_limbo_held = limbo_held_q;
-  assign slot_unreserve_part = (state_q == SlotReserve) || (state_q == SlotLeaf);
+  assign slot_unreserve_part = (state_q == SlotLeaf);
+  assign slot_count_left = count_q;
   assign slot_edit_wait = edit_wait;
   assign slot_edit_reread = (state_q == SlotEditWait);
   assign slot_edit_remove = (kind_q == UpdateDelete);

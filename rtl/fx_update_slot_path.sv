@@ -29,7 +29,6 @@ module fx_update_slot_path
     output logic [HeightWidth-1:0] path_slot_need,
     output logic [NodeIdWidth-1:0] path_slot_sibling_id,
     output logic                   path_slot_sibling_left,
-    output logic                   path_slot_underflow_leaf,
     output logic                   path_slot_leaf_only
 );
 
@@ -91,16 +90,16 @@ module fx_update_slot_path
   assign parent_level = slot_path_work_level + LevelWidth'(1);
   assign path_slot_sibling_left = has_left_q[parent_level];
   assign path_slot_sibling_id = sibling_q[parent_level];
-  assign path_slot_underflow_leaf = (kind == UpdateDelete) && (height > HeightWidth'(1)) &&
-      (fill_q[0] == FillWidth'(MinFill));
 
   // Edits that stay inside a non-root leaf, or a root leaf that keeps a key
   always_comb begin
     unique case (kind)
       UpdateOverwrite: path_slot_leaf_only = height != '0;
       UpdateInsert: path_slot_leaf_only = (height != '0) && (fill_q[0] < FillWidth'(NodeEntries));
-      default:
-      path_slot_leaf_only = (height > HeightWidth'(1)) && (fill_q[0] > FillWidth'(MinFill));
+      default: begin
+        path_slot_leaf_only = (height > HeightWidth'(1)) ? (fill_q[0] > FillWidth'(MinFill)) :
+            (height == HeightWidth'(1)) && (fill_q[0] >= FillWidth'(2));
+      end
     endcase
   end
 

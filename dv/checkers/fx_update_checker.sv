@@ -34,16 +34,26 @@ module fx_update_checker
     input logic            upd_fe_tree_fault,
 
     input logic                          try_granted,
-    input logic [NumUpdateSlots-1:0][9:0] held,
-    input logic [NumUpdateSlots-1:0][9:0][NodeIdWidth:0] latch_key,
+    input logic [NumUpdateSlots-1:0]     leaf_held,
+    input logic [NumUpdateSlots-1:0][NodeIdWidth-1:0] leaf_key,
     input logic                          release_valid,
     input logic [2:0]                    release_slot,
-    input logic [3:0]                    release_entry,
     input logic                          try_valid,
     input logic [2:0]                    try_slot,
-    input logic [3:0]                    try_entry,
-    input logic                          count_accept,
+    input logic                          count_valid_q,
     input logic [2:0]                    count_slot_q,
+    input logic [NumUpdateSlots-1:0]     count_busy,
+    input logic [NumUpdateSlots-1:0][MaxHeight-1:0] count_left,
+    input logic                          cache_upd_count_add_done,
+    input logic                          count_held_q,
+
+    input logic [NumUpdateSlots-1:0]     tlatch_held,
+    input logic [NumUpdateSlots-1:0]     tlatch_held_exclusive,
+    input logic [NumUpdateSlots-1:0][TreeIdWidth-1:0] tlatch_tree,
+    input logic [NumUpdateSlots-1:0]     tlatch_release,
+    input logic [NumUpdateSlots-1:0][TreeIdWidth-1:0] slot_tree,
+    input logic                          leaf_write,
+    input logic [2:0]                    leaf_write_slot,
 
     input logic [NumUpdateSlots-1:0]     free_slot,
     input logic [NumUpdateSlots-1:0]     want_limbo,
@@ -53,7 +63,7 @@ module fx_update_checker
     input logic                          result_load,
     input logic                          handoff_valid,
     input logic [2:0]                    handoff_slot,
-    input logic [NodeIdWidth:0]          try_key,
+    input logic [NodeIdWidth-1:0]        try_key,
 
     input logic                          mod_busy,
     input logic [2:0]                    token_slot,
@@ -71,19 +81,21 @@ module fx_update_checker
   localparam logic [2:0] PlanRootCollapse = 3'd2;
   localparam logic [2:0] PlanRootEmpty = 3'd3;
 
-  logic exclusive;
+  // A leaf latch has one holder, and an exclusive tree latch holder is alone on its tree
+  logic leaf_alone;
+  logic tree_alone;
 
   always_comb begin
-    exclusive = 1'b1;
+    leaf_alone = 1'b1;
+    tree_alone = 1'b1;
     for (int s = 0; s < NumUpdateSlots; s++) begin
-      for (int e = 0; e < 10; e++) begin
-        for (int t = 0; t < NumUpdateSlots; t++) begin
-          for (int f = 0; f < 10; f++) begin
-            if ((s != t || e != f) && held[s][e] && held[t][f] &&
-                latch_key[s][e] == latch_key[t][f]) begin
-              exclusive = 1'b0;
-            end
-          end
+      for (int t = 0; t < NumUpdateSlots; t++) begin
+        if (s != t && leaf_held[s] && leaf_held[t] && leaf_key[s] == leaf_key[t]) begin
+          leaf_alone = 1'b0;
+        end
+        if (s != t && tlatch_held[s] && tlatch_held[t] && tlatch_tree[s] == tlatch_tree[t] &&
+            (tlatch_held_exclusive[s] || tlatch_held_exclusive[t])) begin
+          tree_alone = 1'b0;
         end
       end
     end
@@ -134,17 +146,69 @@ module fx_update_checker
       upd_cache_tree_update.begin_change, upd_cache_tree_update.end_change}));
 
   // Latches
-  a_latch_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) exclusive);
+  a_leaf_latch_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_alone);
+  a_tree_latch_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_alone);
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid |-> held[release_slot][release_entry]);
+      release_valid |-> leaf_held[release_slot]);
   a_try_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      try_valid |-> !held[try_slot][try_entry]);
-  a_count_release :
+      try_valid |-> !leaf_held[try_slot] && tlatch_held[try_slot] && !tlatch_held_exclusive[try_slot]);
+  a_tree_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_accept |=> release_valid && release_slot == $past(count_slot_q));
+      (tlatch_release & ~tlatch_held) == '0);
+
+  // A leaf latch only under its slot's shared tree latch, on the slot's own tree
+  logic [NumUpdateSlots-1:0] leaf_outside;
+  logic [NumUpdateSlots-1:0] tree_mismatch;
+
+  always_comb begin
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      leaf_outside[s] = leaf_held[s] && (!tlatch_held[s] || tlatch_held_exclusive[s]);
+      tree_mismatch[s] = tlatch_held[s] && (tlatch_tree[s] != slot_tree[s]);
+    end
+  end
+
+  a_leaf_under_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_outside == '0);
+  a_tree_latch_own_tree :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_mismatch == '0);
+
+  // Count-adds are issued under the tree latch and applied before it goes
+  logic [NumUpdateSlots-1:0] release_owing;
+
+  always_comb begin
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      release_owing[s] = tlatch_release[s] && (count_busy[s] || count_left[s] != '0);
+    end
+  end
+
+  a_count_add_latched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_valid_q |-> tlatch_held[count_slot_q]);
+  a_count_applied_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_owing == '0);
+  a_count_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_upd_count_add_done |-> count_held_q);
+
+  // Node reads and writes of a slot need the right latch mode
+  a_read_latched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_req_valid |-> tlatch_held[upd_cache_req.requester - RequesterWidth'(RequesterUpdateBase)]);
+  a_leaf_write_latched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_write && cache_upd_write_ready |->
+      (leaf_held[leaf_write_slot] && leaf_key[leaf_write_slot] == upd_cache_write.id) ||
+      tlatch_held_exclusive[leaf_write_slot]);
+  a_structure_write_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mod_write_valid |-> tlatch_held_exclusive[token_slot]);
+  a_tree_update_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_tree_update_valid |-> mod_busy && tlatch_held_exclusive[token_slot]);
 
   // Results
   a_no_space_payload :
@@ -229,11 +293,11 @@ module fx_update_checker
       result_taken && root_due |-> root_written);
   a_structure_latches_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mod_busy |-> !(release_valid && release_slot == token_slot));
+      mod_busy |-> !(release_valid && release_slot == token_slot) && !tlatch_release[token_slot]);
 
   // Slots that wait on a latch wait on a live holder
   logic [NumUpdateSlots-1:0]                 parked_q;
-  logic [NumUpdateSlots-1:0][NodeIdWidth:0]  parked_key_q;
+  logic [NumUpdateSlots-1:0][NodeIdWidth-1:0] parked_key_q;
   logic [NumUpdateSlots-1:0]                 holder_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -253,10 +317,8 @@ module fx_update_checker
     for (int w = 0; w < NumUpdateSlots; w++) begin
       holder_live[w] = 1'b0;
       for (int s = 0; s < NumUpdateSlots; s++) begin
-        for (int e = 0; e < 10; e++) begin
-          if (held[s][e] && !free_slot[s] && latch_key[s][e] == parked_key_q[w]) begin
-            holder_live[w] = 1'b1;
-          end
+        if (leaf_held[s] && !free_slot[s] && leaf_key[s] == parked_key_q[w]) begin
+          holder_live[w] = 1'b1;
         end
       end
     end
@@ -272,7 +334,9 @@ module fx_update_checker
   always_comb begin
     latch_left = 1'b0;
     for (int s = 0; s < NumUpdateSlots; s++) begin
-      if ((free_slot[s] || want_limbo[s] || want_result[s]) && held[s] != '0) latch_left = 1'b1;
+      if ((free_slot[s] || want_limbo[s] || want_result[s]) && (leaf_held[s] || tlatch_held[s])) begin
+        latch_left = 1'b1;
+      end
     end
   end
 
@@ -314,16 +378,25 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .upd_mem_unreserve_count    (upd_mem_unreserve_count),
     .upd_fe_tree_fault          (upd_fe_tree_fault),
     .try_granted                (try_granted),
-    .held                       (held),
-    .latch_key                  (u_latch.key_q),
+    .leaf_held                  (held),
+    .leaf_key                   (leaf_key),
     .release_valid              (release_valid),
     .release_slot               (release_slot),
-    .release_entry              (release_entry),
     .try_valid                  (try_valid),
     .try_slot                   (try_slot),
-    .try_entry                  (try_entry),
-    .count_accept               (u_ports.count_accept),
+    .count_valid_q              (u_ports.count_valid_q),
     .count_slot_q               (u_ports.count_slot_q),
+    .count_busy                 (count_busy),
+    .count_left                 (count_left),
+    .cache_upd_count_add_done   (cache_upd_count_add_done),
+    .count_held_q               (u_ports.count_held_q),
+    .tlatch_held                (tlatch_held),
+    .tlatch_held_exclusive      (tlatch_held_exclusive),
+    .tlatch_tree                (tlatch_tree),
+    .tlatch_release             (tlatch_release),
+    .slot_tree                  (tree),
+    .leaf_write                 (u_edit.leaf_port),
+    .leaf_write_slot            (u_edit.leaf_slot_q),
     .free_slot                  (free_slot),
     .want_limbo                 (want_limbo),
     .want_result                (want_result),

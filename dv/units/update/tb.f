@@ -4,6 +4,7 @@ rtl/fx_update_datapath_edit.sv
 rtl/fx_update_datapath_shape.sv
 rtl/fx_update_datapath_count.sv
 rtl/fx_update_datapath.sv
+rtl/fx_update_tree_latch.sv
 rtl/fx_update_latch.sv
 rtl/fx_update_visit.sv
 rtl/fx_update_modify_plan.sv

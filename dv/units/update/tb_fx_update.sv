@@ -33,6 +33,7 @@ module tb_fx_update;
   logic                   upd_cache_count_add_valid;
   fx_count_add_t          upd_cache_count_add;
   logic                   cache_upd_count_add_ready;
+  logic                   cache_upd_count_add_done;
   logic                   upd_cache_write_valid;
   fx_node_write_t         upd_cache_write;
   logic                   cache_upd_write_ready;
@@ -117,6 +118,10 @@ module tb_fx_update;
   int unsigned          park_pct = 10;
   int unsigned          retry_pct = 5;
   int unsigned          ready_pct = 80;
+  fx_count_add_t        count_held;
+  bit                   count_holding;
+  bit                   count_applied;
+  int unsigned          count_wait;
   int unsigned          limbo_delay = 8;
   bit                   inject_error = 1'b0;
   bit                   error_injected = 1'b0;
@@ -136,8 +141,10 @@ module tb_fx_update;
   // Coverage
   int unsigned          cov_step      [8];
   int unsigned          cov_split_level = 0;
-  int unsigned          cov_edit_visit = 0;
-  int unsigned          cov_edit_reread = 0;
+  int unsigned          cov_edit_shared = 0;
+  int unsigned          cov_edit_exclusive = 0;
+  int unsigned          cov_to_structural = 0;
+  int unsigned          cov_path_reuse = 0;
   int unsigned          cov_quiet_wait = 0;
   int unsigned          cov_root_split = 0;
   int unsigned          cov_collapse = 0;
@@ -205,18 +212,29 @@ module tb_fx_update;
     if (rst_n) begin
       cycle <= cycle + 1;
 
-      // Count-adds and writes first, so a read in the same cycle sees them
+      // Count-adds and writes first, so a read in the same cycle sees them. The cache
+      // holds one count-add at a time and applies it after a random delay.
+      count_applied = 1'b0;
       if (upd_cache_count_add_valid && cache_upd_count_add_ready) begin
+        count_held = upd_cache_count_add;
+        count_holding = 1'b1;
+        count_wait = $urandom_range(3);
+      end else if (count_holding && count_wait != 0) begin
+        count_wait--;
+      end else if (count_holding) begin
         int unsigned id;
-        id = upd_cache_count_add.id;
+        id = count_held.id;
         if (!store.exists(id) || node_state[id] != NodeUsed) begin
           $error("count-add to node %0d that is not in use", id);
           errors++;
         end else begin
-          store[id].header.count += upd_cache_count_add.delta;
-          store[id].entries[upd_cache_count_add.entry].value[63:32] += upd_cache_count_add.delta;
+          store[id].header.count += count_held.delta;
+          store[id].entries[count_held.entry].value[63:32] += count_held.delta;
         end
+        count_holding = 1'b0;
+        count_applied = 1'b1;
       end
+      cache_upd_count_add_done <= count_applied;
       if (upd_cache_write_valid && cache_upd_write_ready) begin
         int unsigned id;
         id = upd_cache_write.id;
@@ -389,7 +407,8 @@ module tb_fx_update;
 
       // Ready signals of the next cycle
       cache_upd_req_ready <= $urandom_range(99) < ready_pct;
-      cache_upd_count_add_ready <= $urandom_range(99) < ready_pct;
+      cache_upd_count_add_ready <= ($urandom_range(99) < ready_pct) && !count_holding &&
+          !count_applied;
       cache_upd_write_ready <= $urandom_range(99) < ready_pct;
       mem_upd_alloc_ready <= ($urandom_range(99) < ready_pct) && (reserved > 0) &&
           (free_list.size() > 0);
@@ -418,10 +437,11 @@ module tb_fx_update;
       end
     end
 
-    // Leaf edits straight from the visit and after a second read of the leaf
+    // Leaf edits under either latch mode, leaves found unsafe under the shared
+    // latch, and exclusive attempts that skip the descent
     if (rst_n && dut.edit_accepted) begin
-      if (dut.edit_reread[dut.visit_slot_s1]) cov_edit_reread++;
-      else cov_edit_visit++;
+      if (dut.tlatch_held_exclusive[dut.visit_slot_s1]) cov_edit_exclusive++;
+      else cov_edit_shared++;
     end
   end
 
@@ -535,6 +555,20 @@ module tb_fx_update;
   always @(posedge clk) begin
     if (rst_n && ctx_busy != '0 && cycle - last_progress > Watchdog) begin
       $fatal(1, "no result for %0d cycles with contexts %h in flight", Watchdog, ctx_busy);
+    end
+  end
+
+  for (genvar s = 0; s < NumUpdateSlots; s++) begin : g_cov
+    always @(posedge clk) begin
+      if (rst_n && dut.tlatch_grant[s] && dut.tlatch_exclusive[s] &&
+          dut.g_slot[s].u_slot.path_valid_q) begin
+        cov_to_structural++;
+      end
+      if (rst_n && dut.g_slot[s].u_slot.state_q == fx_update_pkg::SlotTreeWait &&
+          dut.g_slot[s].u_slot.exclusive_q && dut.g_slot[s].u_slot.ports_slot_tree_data &&
+          dut.g_slot[s].u_slot.path_reuse) begin
+        cov_path_reuse++;
+      end
     end
   end
 
@@ -1112,6 +1146,7 @@ module tb_fx_update;
     disp_upd_result_ready = 1'b0;
     cache_upd_req_ready = 1'b0;
     cache_upd_count_add_ready = 1'b0;
+    cache_upd_count_add_done = 1'b0;
     cache_upd_write_ready = 1'b0;
     mem_upd_alloc_ready = 1'b0;
     mem_upd_free_ready = 1'b0;
@@ -1150,10 +1185,13 @@ module tb_fx_update;
     $display("deepest split level %0d, root splits %0d, collapses %0d, emptied %0d, quiet waits %0d, parks %0d, no space %0d",
              cov_split_level, cov_root_split, cov_collapse, cov_empty, cov_quiet_wait, cov_parks,
              no_space_count);
-    $display("leaf edits from the visit %0d, after a second read %0d", cov_edit_visit,
-             cov_edit_reread);
+    $display("leaf edits under a shared latch %0d, under an exclusive latch %0d", cov_edit_shared,
+             cov_edit_exclusive);
+    $display("exclusive requests after an unsafe leaf %0d, descents skipped by path reuse %0d",
+             cov_to_structural, cov_path_reuse);
     $display("max latency %0d cycles, %0d ops", max_latency, ops_done);
-    if (cov_edit_visit == 0 || cov_edit_reread == 0) begin
+    if (cov_edit_shared == 0 || cov_edit_exclusive == 0 || cov_to_structural == 0 ||
+        cov_path_reuse == 0) begin
       $error("a leaf edit path was not reached");
       errors++;
     end
