@@ -14,6 +14,8 @@ typedef struct {
   longint unsigned started;
   longint unsigned looked_up;
   longint unsigned update_started;
+  longint unsigned shared_wait;
+  longint unsigned exclusive_wait;
   longint unsigned pass_on;
   longint unsigned pass_off;
   longint unsigned finished;
@@ -77,21 +79,23 @@ class fx_perf_log;
     string text;
     text = $sformatf("%6d %6d %6d", r.offered - arrival, r.decoded - r.offered, r.started - r.decoded);
     if (r.update_started != 0) begin
-      text = {text, $sformatf(" %6d %6d", r.looked_up - r.started, r.update_started - r.looked_up)};
-      if (r.pass_on != 0 && r.pass_off != 0)
-        text = {text, $sformatf(" %6d %6d %6d", r.pass_on - r.update_started, r.pass_off - r.pass_on,
+      text = {text, $sformatf(" %6d %6d %6d %6d", r.looked_up - r.started, r.update_started - r.looked_up,
+                              r.shared_wait, r.exclusive_wait)};
+      if (r.pass_off != 0)
+        text = {text, $sformatf(" %6d %6d", r.pass_off - r.update_started - r.shared_wait - r.exclusive_wait,
                                 r.finished - r.pass_off)};
       else
-        text = {text, $sformatf(" %6s %6d %6s", "-", r.finished - r.update_started, "-")};
+        text = {text, $sformatf(" %6d %6s", r.finished - r.update_started - r.shared_wait - r.exclusive_wait,
+                                "-")};
     end else begin
-      text = {text, $sformatf(" %6d %6s %6s %6s %6s", r.finished - r.started, "-", "-", "-", "-")};
+      text = {text, $sformatf(" %6d %6s %6s %6s %6s %6s", r.finished - r.started, "-", "-", "-", "-", "-")};
     end
     text = {text, $sformatf(" %6d %6d", r.retired - engine_end, r.cpl_issued - r.retired)};
     return text;
   endfunction
 
   static function string phase_header();
-    return $sformatf("%6s %6s %6s %6s %6s %6s %6s %6s %6s %6s", "pool", "ctx", "hazard", "pass1", "slot",
-                     "anchor", "pass2", "report", "retire", "cpl");
+    return $sformatf("%6s %6s %6s %6s %6s %6s %6s %6s %6s %6s %6s", "pool", "ctx", "hazard", "pass1", "slot",
+                     "shared", "excl", "pass2", "report", "retire", "cpl");
   endfunction
 endclass

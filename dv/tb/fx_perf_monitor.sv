@@ -35,6 +35,11 @@ module fx_perf_monitor
 
   input logic [NumContexts-1:0] upd_mem_pass_active,
 
+  // Tree latch requests of the update slots, from inside the update engine
+  input logic [NumUpdateSlots-1:0]                 upd_tlatch_request,
+  input logic [NumUpdateSlots-1:0]                 upd_tlatch_exclusive,
+  input logic [NumUpdateSlots-1:0][CtxIdWidth-1:0] upd_slot_ctx,
+
   input logic         search_cache_req_valid,
   input fx_node_req_t search_cache_req,
   input logic         cache_search_req_ready,
@@ -204,6 +209,14 @@ module fx_perf_monitor
       end
       pass_prev = upd_mem_pass_active;
 
+      // Tree latch waits of the update slots, per context and mode
+      for (int s = 0; s < NumUpdateSlots; s++) begin
+        if (upd_tlatch_request[s] && used[upd_slot_ctx[s]]) begin
+          if (upd_tlatch_exclusive[s]) live[upd_slot_ctx[s]].exclusive_wait++;
+          else live[upd_slot_ctx[s]].shared_wait++;
+        end
+      end
+
       // Node reads of the search pipeline, per context
       if (search_cache_req_valid && cache_search_req_ready && search_cache_req.requester < NumContexts)
         live[search_cache_req.requester].node_requests++;
@@ -243,4 +256,9 @@ module fx_perf_monitor
   end
 endmodule
 
-bind fx_top fx_perf_monitor u_perf_monitor (.*);
+bind fx_top fx_perf_monitor u_perf_monitor (
+    .*,
+    .upd_tlatch_request  (u_update.tlatch_request),
+    .upd_tlatch_exclusive(u_update.tlatch_exclusive),
+    .upd_slot_ctx        (u_update.ctx)
+);

@@ -246,6 +246,7 @@ class fx_test_latency_mix extends fx_perf_test;
     longint unsigned over = 0, worst_search = 0, worst_insert = 0, trace_at;
     int unsigned root_splits = 0;
     real full_share;
+    longint unsigned cold_worst = 0, cold_sum = 0;
 
     // Every root is full, so the first split below it splits the root
     env.builder.fill = fx_tree_builder::FillRandom;
@@ -272,12 +273,37 @@ class fx_test_latency_mix extends fx_perf_test;
       env.agents[r].release_batch = 16;
     end
     env.enable_rings(8'hff);
+    void'($value$plusargs("INSERT_PCT=%d", insert_pct));
+
+    // Cold start: one command per context on trees that nothing has read yet
+    watch();
+    repeat (NumContexts) begin
+      int unsigned tree = trees[$urandom_range(trees.size() - 1)];
+      fx_cmd c = env.lookup(tree, $urandom_range(99) < insert_pct ? OpInsert : OpSearch);
+      if (c.desc.opcode == OpInsert) c.desc.key = {$urandom, $urandom};
+      env.agents[$urandom_range(NumRings - 1)].push(c);
+    end
+    env.drain();
+    foreach (fx_perf_log::done[i]) begin
+      longint unsigned latency = in_engine(fx_perf_log::done[i]);
+      cold_sum += latency;
+      if (latency > cold_worst) cold_worst = latency;
+    end
+    if (fx_perf_log::done.size() != NumContexts)
+      fx_report::error($sformatf("%0d cold-start timelines for %0d commands", fx_perf_log::done.size(), NumContexts));
+    else
+      $display("COLD_START %0d%% INSERT, %0s, first %0d commands on cold trees, decode to completion issue: worst %0d cycles, mean %0.1f (no target)",
+               insert_pct, one_tree ? "one tree" : $sformatf("%0d trees", trees.size()), NumContexts, cold_worst,
+               real'(cold_sum) / NumContexts);
+    fx_perf_log::active = 0;
+
+    // Every node of every tree is read once before the measured window
+    foreach (trees[i]) warm(trees[i], i % NumRings);
     watch();
     for (int r = 0; r < NumRings; r++) begin
       env.mem.desc_arrival[r].delete();
       env.mem.cpl_aw_first[r].delete();
     end
-    void'($value$plusargs("INSERT_PCT=%d", insert_pct));
     trace_at = env.axi.cycle;
     fx_perf_log::start_trace(trace_at);
     repeat (n_cmds) begin
