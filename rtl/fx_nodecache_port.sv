@@ -1,11 +1,11 @@
 // Node request ports of the cache. A latched read of the update engine, whose
-// slot holds a tree latch, takes a free slot first. Otherwise the slot goes to
-// the update, scan and search ports in round robin, starting after the port
-// served last, and the round robin also decides once another port has waited
-// out its limit. Each port counts the cycles its request has waited, and once
-// one of them reaches the wait limit the slot choice serves node requests
-// ahead of the cache's own held operations. A port tag follows every accepted
-// request for the four cycles to its response.
+// slot holds a tree latch, takes a free slot ahead of the other ports, unless
+// one of them has waited out its limit. Among equals the slot goes to the
+// update, scan and search ports in round robin. Each port counts the cycles
+// its request has waited, and once one of them reaches the wait limit the slot
+// choice also serves node requests ahead of the cache's own held operations.
+// A port tag follows every accepted request for the four cycles to its
+// response.
 module fx_nodecache_port
   import fx_pkg::*;
 #(
@@ -57,10 +57,9 @@ module fx_nodecache_port
   logic [NumPorts-1:0] port_ready;
   logic [NumPorts-1:0] port_accept;
   logic [NumPorts-1:0] port_ahead;
-  logic [NumPorts-1:0] turn_ahead;
-  logic update_first;
+  logic [1:0] port_class[NumPorts];
+  logic [NumPorts-1:0][NumPorts-1:0] before_q;
   logic [NumPorts-1:0] port_win;
-  port_e last_q;
   port_e port_s0;
   logic [WaitWidth-1:0] wait_q[NumPorts];
   logic [NumPorts-1:0] port_waited_out;
@@ -71,41 +70,32 @@ module fx_nodecache_port
   assign port_valid[PortUpdate] = upd_cache_req_valid;
   assign port_valid[PortScan]   = scan_cache_req_valid;
 
-  // Round robin in the order update, scan, search, starting after the port
-  // served last. A port is ready when the slot is free and no valid port
-  // comes before it, so no ready depends on its own valid.
+  // Each port has a class: 2 once it has waited out its limit, 1 for a latched
+  // read of the update engine, 0 otherwise. The highest class among the valid
+  // ports wins, and within a class the port served least recently. A served
+  // port goes behind every other, whatever its class, so a port passed over
+  // for another is served before that one again within their class. A port's
+  // class and order come from registers and its own payload, so no ready
+  // depends on its own valid.
   always_comb begin
-    unique case (last_q)
-      PortUpdate: begin
-        turn_ahead[PortScan]   = 1'b0;
-        turn_ahead[PortSearch] = port_valid[PortScan];
-        turn_ahead[PortUpdate] = port_valid[PortScan] || port_valid[PortSearch];
-      end
-      PortScan: begin
-        turn_ahead[PortSearch] = 1'b0;
-        turn_ahead[PortUpdate] = port_valid[PortSearch];
-        turn_ahead[PortScan]   = port_valid[PortSearch] || port_valid[PortUpdate];
-      end
-      default: begin
-        turn_ahead[PortUpdate] = 1'b0;
-        turn_ahead[PortScan]   = port_valid[PortUpdate];
-        turn_ahead[PortSearch] = port_valid[PortUpdate] || port_valid[PortScan];
-      end
-    endcase
+    for (int port = 0; port < NumPorts; port++) begin
+      port_class[port] = port_waited_out[port] ? 2'd2 : 2'd0;
+    end
+    if (!port_waited_out[PortUpdate] && (upd_cache_req.kind == AccessLatchedRead)) begin
+      port_class[PortUpdate] = 2'd1;
+    end
   end
 
-  // Latched reads first, unless another port has waited out its limit. The
-  // update port's own valid stays out of its ready.
-  assign update_first = (upd_cache_req.kind == AccessLatchedRead) &&
-      !(port_valid[PortSearch] && port_waited_out[PortSearch]) &&
-      !(port_valid[PortScan] && port_waited_out[PortScan]);
-
   always_comb begin
-    port_ahead = turn_ahead;
-    if (update_first) begin
-      port_ahead[PortUpdate] = 1'b0;
-      port_ahead[PortSearch] = turn_ahead[PortSearch] || port_valid[PortUpdate];
-      port_ahead[PortScan]   = turn_ahead[PortScan] || port_valid[PortUpdate];
+    for (int port = 0; port < NumPorts; port++) begin
+      port_ahead[port] = 1'b0;
+      for (int other = 0; other < NumPorts; other++) begin
+        if (other != port && port_valid[other] &&
+            ((port_class[other] > port_class[port]) ||
+             ((port_class[other] == port_class[port]) && before_q[other][port]))) begin
+          port_ahead[port] = 1'b1;
+        end
+      end
     end
   end
 
@@ -137,11 +127,20 @@ module fx_nodecache_port
         (port_win[PortSearch] ? search_cache_req.requester : '0);
   end
 
+  // Service order, update then scan then search after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_q <= PortSearch;
+      before_q <= '0;
+      before_q[PortUpdate][PortScan] <= 1'b1;
+      before_q[PortUpdate][PortSearch] <= 1'b1;
+      before_q[PortScan][PortSearch] <= 1'b1;
     end else if (read_accept_s0) begin
-      last_q <= port_s0;
+      for (int other = 0; other < NumPorts; other++) begin
+        if (other != int'(port_s0)) begin
+          before_q[port_s0][other] <= 1'b0;
+          before_q[other][port_s0] <= 1'b1;
+        end
+      end
     end
   end
 

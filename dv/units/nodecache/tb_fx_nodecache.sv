@@ -176,8 +176,10 @@ module tb_fx_nodecache;
   // cache keeps the slot: an internal operation in the tag compare stage in
   // the next cycle, the empty slot behind a count-add read, or the hold-back
   // while a parked count-add or node write is released. A port passed over
-  // for another is served before that one again, and no port waits longer
-  // than the bound of the specification.
+  // for another is served before that one again, except that a latched update
+  // read may pass a port that has waited fewer cycles than the wait limit, and
+  // no port waits longer than the bound of the specification.
+  localparam int unsigned PortWaitLimit = 32;
   int unsigned update_contended;
   int unsigned requests_passed_over;
   int unsigned port_wait[NumPorts];
@@ -208,7 +210,9 @@ module tb_fx_nodecache;
       end
       for (int port = 0; port < NumPorts; port++) begin
         for (int other = 0; other < NumPorts; other++) begin
-          if ((other != port) && owed[port][other] && valid[port] && accept[other]) begin
+          if ((other != port) && owed[port][other] && valid[port] && accept[other] &&
+              !(other == PortUpdate && tb_if.upd_cache_req.kind == AccessLatchedRead &&
+                port_wait[port] < PortWaitLimit)) begin
             report($sformatf("port %0d served twice while port %0d waited", other, port));
           end
         end
@@ -566,7 +570,9 @@ module tb_fx_nodecache;
 
     // Update and scan requesters read resident nodes back to back, with
     // count-adds and node writes at a high rate, while the search contexts
-    // keep their random traffic
+    // keep their random traffic. Latched update reads pass the search port
+    // until it waits out its limit, so search gets at least one access per
+    // wait bound.
     search_hits_before = env.port_hits[PortSearch];
     env.saturate = 1'b1;
     env.tree_traffic_on = 1'b1;
@@ -649,7 +655,7 @@ module tb_fx_nodecache;
         (victim_checks >= 100) && (env.mem.fill_errors > 0) && (env.mem.wb_stalls >= 20) &&
         (env.invals >= InvalNodes + 8) && (inval_misses >= InvalNodes) && (held_by_miss == 4) &&
         (held_by_writeback == 4) && (update_contended >= 500) && (env.publishes >= 50) &&
-        (env.double_changes >= 5) && (saturated_search_hits >= 200) &&
+        (env.double_changes >= 5) && (saturated_search_hits >= SaturatedCycles / PortWaitBound) &&
         (saturated_update_shown >= SaturatedCycles * 9 / 10) &&
         (saturated_scan_shown >= SaturatedCycles * 9 / 10) && (behind_held > 0);
     for (int port = 0; port < NumPorts; port++) begin
