@@ -81,6 +81,7 @@ module fx_memory
     input  logic                                cache_mem_inval_ready,
     // Search passes
     input  logic             [ NumContexts-1:0] search_mem_pass_active,
+    input  logic             [ NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree,
     // Update engine
     input  logic                                upd_mem_reserve_valid,
     input  logic             [ NodeIdWidth-1:0] upd_mem_reserve_count,
@@ -92,6 +93,7 @@ module fx_memory
     output logic             [ NodeIdWidth-1:0] mem_upd_alloc_id,
     input  logic                                upd_mem_free_valid,
     input  logic             [ NodeIdWidth-1:0] upd_mem_free_id,
+    input  logic             [ TreeIdWidth-1:0] upd_mem_free_tree,
     output logic                                mem_upd_free_ready,
     input  logic                                upd_mem_limbo_reserve_valid,
     input  logic             [             6:0] upd_mem_limbo_reserve_count,
@@ -371,6 +373,8 @@ module fx_memory
       .upd_mem_free_id              (upd_mem_free_id),
       .mem_upd_free_ready           (mem_upd_free_ready),
       .search_mem_pass_active       (search_mem_pass_active),
+      .search_mem_pass_tree         (search_mem_pass_tree),
+      .upd_mem_free_tree            (upd_mem_free_tree),
       .upd_mem_limbo_reserve_valid  (upd_mem_limbo_reserve_valid),
       .upd_mem_limbo_reserve_count  (upd_mem_limbo_reserve_count),
       .mem_upd_limbo_reserve_ok     (mem_upd_limbo_reserve_ok),

@@ -1,5 +1,6 @@
 // Limbo of freed nodes. A freed id waits here with the set of contexts that
-// were in a traversal pass when it was freed, and each context bit clears
+// were in a traversal pass of the same tree when it was freed, since no other
+// context can reach the node, and each context bit clears
 // when that context's pass ends. Once the set is empty we ask the cache to
 // drop the line, and once that is done and no write-back of the id is left in
 // the buffer, the id goes onto the free stack. One id leaves per cycle.
@@ -24,6 +25,8 @@ module fx_memory_limbo
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      mem_upd_free_ready,
     input  logic [   NumContexts-1:0] search_mem_pass_active,
+    input  logic [   NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree,
+    input  logic [   TreeIdWidth-1:0] upd_mem_free_tree,
     input  logic                      upd_mem_limbo_reserve_valid,
     input  logic [OccupancyWidth-1:0] upd_mem_limbo_reserve_count,
     output logic                      mem_upd_limbo_reserve_ok,
@@ -56,6 +59,14 @@ module fx_memory_limbo
   logic [NumContexts-1:0] entry_mask_q[Entries];
   logic [StoredIdWidth-1:0] entry_id_q[Entries];
   logic [Entries-1:0] entry_quiet;
+  logic [NumContexts-1:0] free_readers;
+
+  // Contexts in a pass of the freed node's tree
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      free_readers[c] = search_mem_pass_active[c] && (search_mem_pass_tree[c] == upd_mem_free_tree);
+    end
+  end
 
   // Counters
   logic [OccupancyWidth-1:0] occupancy_q;
@@ -287,7 +298,7 @@ module fx_memory_limbo
       if (!rst_n) begin
         entry_mask_q[entry] <= '0;
       end else if (mask_en) begin
-        entry_mask_q[entry] <= alloc_here ? search_mem_pass_active :
+        entry_mask_q[entry] <= alloc_here ? free_readers :
             entry_mask_q[entry] & search_mem_pass_active;
       end
     end

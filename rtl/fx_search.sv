@@ -36,6 +36,7 @@ module fx_search
     input  fx_wake_t                         cache_wake,
     // Node reclaim
     output logic           [NumContexts-1:0] search_mem_pass_active,
+    output logic           [NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree,
 
     // Front end
     output logic search_fe_tree_fault
@@ -67,6 +68,7 @@ module fx_search
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       search_mem_pass_active[c] = (ctx_state_q[c] != CtxFree) && (ctx_state_q[c] != CtxDone);
+      search_mem_pass_tree[c] = ctx_data_q[c].tree;
     end
   end
 

@@ -235,6 +235,10 @@ module fx_top
   logic                   scan_fe_tree_fault;
   logic [NumContexts-1:0] upd_mem_pass_active;
   logic [NumContexts-1:0] pass_active;
+  logic [NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree;
+  logic [NumContexts-1:0][TreeIdWidth-1:0] upd_mem_pass_tree;
+  logic [NumContexts-1:0][TreeIdWidth-1:0] pass_tree;
+  logic [TreeIdWidth-1:0] upd_mem_free_tree;
 
   // Fatal causes of the memory unit and both engines
   fx_fatal_t mem_fatal;
@@ -249,6 +253,13 @@ module fx_top
   );
 
   assign pass_active = search_mem_pass_active | upd_mem_pass_active;
+
+  // A context is in one pass at a time, either way on its own tree
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      pass_tree[c] = upd_mem_pass_active[c] ? upd_mem_pass_tree[c] : search_mem_pass_tree[c];
+    end
+  end
   assign mem_fe_fatal = mem_fatal | upd_fe_fatal | scan_fe_fatal;
   assign engine_fe_tree_fault = search_fe_tree_fault | upd_fe_tree_fault | scan_fe_tree_fault;
 
@@ -368,6 +379,7 @@ module fx_top
     .cache_wake_valid             (cache_wake_valid),
     .cache_wake                   (cache_wake),
     .search_mem_pass_active       (search_mem_pass_active),
+    .search_mem_pass_tree         (search_mem_pass_tree),
     .search_fe_tree_fault         (search_fe_tree_fault)
   );
 
@@ -479,6 +491,8 @@ module fx_top
     .upd_mem_limbo_unreserve_valid(upd_mem_limbo_unreserve_valid),
     .upd_mem_limbo_unreserve_count(upd_mem_limbo_unreserve_count),
     .upd_mem_pass_active          (upd_mem_pass_active),
+    .upd_mem_pass_tree            (upd_mem_pass_tree),
+    .upd_mem_free_tree            (upd_mem_free_tree),
     .upd_fe_fatal                 (upd_fe_fatal),
     .upd_fe_tree_fault            (upd_fe_tree_fault)
   );
@@ -602,6 +616,8 @@ module fx_top
     .upd_mem_free_id        (upd_mem_free_id),
     .mem_upd_free_ready     (mem_upd_free_ready),
     .search_mem_pass_active (pass_active),
+    .search_mem_pass_tree   (pass_tree),
+    .upd_mem_free_tree      (upd_mem_free_tree),
     .upd_mem_limbo_reserve_valid(upd_mem_limbo_reserve_valid),
     .upd_mem_limbo_reserve_count(upd_mem_limbo_reserve_count),
     .mem_upd_limbo_reserve_ok(mem_upd_limbo_reserve_ok),

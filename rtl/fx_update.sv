@@ -60,6 +60,8 @@ module fx_update
     output logic                   upd_mem_limbo_unreserve_valid,
     output logic [            6:0] upd_mem_limbo_unreserve_count,
     output logic [NumContexts-1:0] upd_mem_pass_active,
+    output logic [NumContexts-1:0][TreeIdWidth-1:0] upd_mem_pass_tree,
+    output logic [TreeIdWidth-1:0] upd_mem_free_tree,
 
     output fx_fatal_t upd_fe_fatal,
     output logic      upd_fe_tree_fault
@@ -540,15 +542,20 @@ module fx_update
       .cache_upd_write_ready(cache_upd_write_ready)
   );
 
-  // Pass mask and fatal pulse
+  // Pass mask with each context's tree, and fatal pulse
   always_comb begin
     pass_mask = '0;
+    upd_mem_pass_tree = '0;
     for (int s = 0; s < Slots; s++) begin
-      if (pass_slot[s]) pass_mask[ctx[s]] = 1'b1;
+      if (pass_slot[s]) begin
+        pass_mask[ctx[s]] = 1'b1;
+        upd_mem_pass_tree[ctx[s]] = tree[s];
+      end
     end
   end
 
   assign upd_mem_pass_active = pass_mask;
+  assign upd_mem_free_tree = tree[token_slot];
 
   logic unused_tree_read;
   assign unused_tree_read = ^{cache_upd_tree_read.path, cache_upd_tree_read.tree.pin,

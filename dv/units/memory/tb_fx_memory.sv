@@ -121,6 +121,8 @@ module tb_fx_memory;
     .mem_cache_inval_id            (bus.mem_cache_inval_id),
     .cache_mem_inval_ready         (bus.cache_mem_inval_ready),
     .search_mem_pass_active        (bus.search_mem_pass_active),
+    .search_mem_pass_tree          ('0),
+    .upd_mem_free_tree             ('0),
     .upd_mem_free_valid            (bus.upd_mem_free_valid),
     .upd_mem_free_id               (bus.upd_mem_free_id),
     .mem_upd_free_ready            (bus.mem_upd_free_ready),

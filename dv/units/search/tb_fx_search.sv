@@ -56,7 +56,8 @@ module tb_fx_search;
       .cache_search_rsp             (cache_search_rsp),
       .cache_wake_valid             (cache_wake_valid),
       .cache_wake                   (cache_wake),
-      .search_mem_pass_active       ()
+      .search_mem_pass_active       (),
+      .search_mem_pass_tree         ()
   );
 
   initial clk = 1'b0;

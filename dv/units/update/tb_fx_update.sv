@@ -55,6 +55,8 @@ module tb_fx_update;
   logic                   upd_mem_limbo_unreserve_valid;
   logic [            6:0] upd_mem_limbo_unreserve_count;
   logic [NumContexts-1:0] upd_mem_pass_active;
+  logic [NumContexts-1:0][TreeIdWidth-1:0] upd_mem_pass_tree;
+  logic [TreeIdWidth-1:0] upd_mem_free_tree;
   fx_fatal_t              upd_fe_fatal;
   logic                   upd_fe_tree_fault;
 
@@ -400,7 +402,13 @@ module tb_fx_update;
         end
         node_state[upd_mem_free_id] = NodeLimbo;
         limbo_id.push_back(upd_mem_free_id);
-        limbo_mask.push_back(upd_mem_pass_active);
+        begin
+          logic [NumContexts-1:0] readers;
+          for (int c = 0; c < NumContexts; c++) begin
+            readers[c] = upd_mem_pass_active[c] && (upd_mem_pass_tree[c] == upd_mem_free_tree);
+          end
+          limbo_mask.push_back(readers);
+        end
         limbo_age.push_back($urandom_range(limbo_delay));
         limbo_reserved--;
       end
