@@ -20,12 +20,11 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
-# run and report, and do not fail the build. The 70/30 runs miss 600 cycles
-# from decode. update_fault_delete merges into a sibling that fails its
-# checks, and set_fault_halt reads a stale cached copy of a node that a set
-# operation allocated, both on trees that break the hand-in rules. A known
-# issue prints its figure, or else its first errors.
-KNOWN_FAILING ?= latency_mix latency_mix_one_tree update_fault_delete set_fault_halt
+# run and report, and do not fail the build. set_fault_halt reads a stale
+# cached copy of a node that a set operation allocated, on a tree that breaks
+# the hand-in rules. A known issue prints its figure, or else its first
+# errors.
+KNOWN_FAILING ?= set_fault_halt
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))

@@ -335,9 +335,9 @@ handed in against the rules are marked as such.
    * - A DELETE merges into a sibling that is dead, at another level or of
        another tree, on a tree handed in against the rules.
      - corruption (rules broken)
-     - None yet. The specification now requires the check, and the failing
-       test is a known issue.
-     - ``update_fault_delete``, listed as failing
+     - The structural engine checks the sibling it reads (tree id, level,
+       dead flag and the fence it shares with the node) before any write.
+     - ``update_fault_delete``
    * - A tree links to a node of no tree at the id that a set operation then
        allocates for its output. The cache keeps the input's copy, and
        lookups of the output complete MEM_ERROR.

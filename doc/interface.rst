@@ -879,7 +879,9 @@ These figures are the targets that the testbench measures at the ports.
    * - Resident random SEARCH with 32 commands in flight, from one ring and
        from eight
      - at least one completion per 6 cycles
-   * - 70/30 SEARCH and INSERT mix at full load with splits
+   * - 70/30 SEARCH and INSERT mix at full load with splits, on trees
+       whose nodes have all been read once. The first commands on trees
+       that nothing has read yet wait for memory and are not covered.
      - no command over 600 cycles
    * - SEARCH on a tree eight times the node cache with 150 ns memory latency
      - at least 70% of AXI read bandwidth

@@ -92,7 +92,11 @@ Unit ports
      - ``fx_count_add_t``
      - Adds ``delta`` to the header count and to the child count of one
        entry, atomically in the cache pipeline, in order with reads and
-       writes of the same node.
+       writes of the same node. One is held at a time.
+   * - ``cache_upd_count_add_done``
+     - pulse
+     - The held count-add has been applied to its line, after its fill if
+       it missed.
    * - ``upd_cache_write_valid``, ``cache_upd_write_ready``
      - ``fx_node_write_t``
      - Whole-node write. The line becomes dirty.
@@ -191,16 +195,18 @@ so every port with a valid request is served within 36 cycles.
      - Exactly one result per start.
    * - ``upd_cache_req_valid``, ``cache_upd_req_ready``
      - ``fx_node_req_t``
-     - Latched node reads of update slots (requesters 32 to 39). Served in
-       round robin with the other two ports, within 36 cycles.
+     - Latched node reads of update slots (requesters 32 to 39), each from a
+       slot that holds a tree latch. Served ahead of the other two ports
+       unless one of them has waited out its limit, within 36 cycles.
    * - ``cache_upd_rsp_valid``
      - ``fx_node_rsp_t``
      - Exactly four cycles after each accepted request, as for the search
        pipeline. Wakes come on ``cache_wake``.
    * - ``scan_cache_req_valid``, ``cache_scan_req_ready``
      - ``fx_node_req_t``
-     - Node reads of the scan engine (requesters 48 to 63). Served in round
-       robin with the other two ports, within 36 cycles.
+     - Node reads of the scan engine (requesters 48 to 63). Served after
+       latched update reads and least recently served first otherwise,
+       within 36 cycles.
    * - ``cache_scan_rsp_valid``
      - ``fx_node_rsp_t``
      - Exactly four cycles after each accepted request.
@@ -232,10 +238,14 @@ so every port with a valid request is served within 36 cycles.
    * - ``mem_upd_pool_quiet``
      - level
      - No node reservation is held by any engine and limbo is empty.
-   * - ``upd_mem_pass_active``
-     - context mask
-     - Contexts in a traversal pass of the update engine. The top level
-       takes the OR with ``search_mem_pass_active`` for the limbo masks.
+   * - ``upd_mem_pass_active``, ``upd_mem_pass_tree``
+     - context mask, tree id per context
+     - Contexts in a traversal pass of the update engine and their trees.
+       The top level merges them with ``search_mem_pass_active`` and
+       ``search_mem_pass_tree`` for the limbo masks.
+   * - ``upd_mem_free_tree``
+     - tree id
+     - Tree of the node that ``upd_mem_free_valid`` frees.
    * - ``upd_fe_fatal``
      - ``fx_fatal_t``
      - A node read error in a second pass or a modification.

@@ -59,13 +59,17 @@ These ports come on top of those in the microarchitecture document.
        write response.
    * - ``upd_mem_free_valid``, ``mem_upd_free_ready``
      - node id
-     - A dead node enters limbo. Its context mask is
-       ``search_mem_pass_active`` in the cycle of the handshake. Each free
-       spends one limbo reservation, and ready is low without one.
+     - A dead node enters limbo. Its context mask is the set of contexts in
+       ``search_mem_pass_active`` whose ``search_mem_pass_tree`` equals
+       ``upd_mem_free_tree`` in the cycle of the handshake. Each free spends
+       one limbo reservation, and ready is low without one.
    * - ``search_mem_pass_active``
      - one bit per context
      - High while that context is in a traversal pass. A limbo mask bit
        clears in every cycle in which its context bit is low.
+   * - ``search_mem_pass_tree``
+     - tree id per context
+     - Tree of that context's pass, read only for a free.
    * - ``upd_mem_limbo_reserve_valid``, ``mem_upd_limbo_reserve_ok``
      - count
      - Answered in the same cycle. Succeeds and reserves if the empty limbo
@@ -309,8 +313,10 @@ Limbo
 
 Limbo has 64 entries in flops, each with a valid bit, a node id, a 32-bit
 context mask and two flags: invalidation sent and line invalidated. A free
-takes the lowest empty entry and copies ``search_mem_pass_active`` into the
-mask. In every later cycle the mask is ANDed with ``search_mem_pass_active``,
+takes the lowest empty entry and copies into the mask the contexts of
+``search_mem_pass_active`` whose pass is on the freed node's tree, because no
+other context can reach the node. A long scan of one tree therefore never
+holds the nodes that merges free in another. In every later cycle the mask is ANDed with ``search_mem_pass_active``,
 so a bit clears once its context leaves the pass it was in. A context that
 starts a new pass without a low cycle in between keeps its bit, which only
 delays the id.

@@ -148,16 +148,26 @@ payload and the same outcomes, and their wakes share ``cache_wake``.
        ``cache_search_req_ready``, ``cache_search_rsp_valid``,
        ``cache_search_rsp``
 
-A free slot goes to the three ports in round robin, in the order update,
-scan, search, starting after the port served last. A port is ready when the
-slot is free and no valid port comes before it in that order, so no ready
-depends on the port's own valid. Note that the ready of each port therefore
-depends on the other two engines' valids in the same cycle, which those
-engines should drive from flops. With all three ports busy, each is served
-at least once in every three free slots. The update engine holds latches
-while it reads, so its reads must not wait long, but they no longer need to
-come first: a latched read waits at most two free slots behind the other two
-ports.
+Each port has a class for the free slot. A port that has waited out its
+limit (see below) is in class 2, a latched read of the update engine
+(``AccessLatchedRead``) in class 1 and every other request in class 0. The
+valid port of the highest class takes the slot, and within a class the port
+served least recently. A served port goes behind the other two, whatever the
+class it was served in, so a port passed over for another in its class is
+served before that one again. A port is ready when the slot is free and no
+valid port comes before it, and its class and order come from registers and
+its own payload, so no ready depends on the port's own valid. Note that the
+ready of each port therefore depends on the other two engines' valids in the
+same cycle, which those engines should drive from flops.
+
+Every read of the update engine comes from a slot that holds a tree latch,
+and the rest of the engine's work on that tree waits for it, so its reads go
+first. A search or scan read that has waited out its limit still goes ahead
+of them, which keeps the bound below for all three ports. For example, the
+update port shows a latched read in every cycle while search context 7 waits
+for node 0x243 and the scan port for node 0x0b1. Both wait until they reach
+32 cycles, and then each takes one of the next free slots in the order of
+their last service, and the update port follows.
 
 Free slots alone do not bound the wait, because the cache's own operations
 come first and the update engine can keep the count-add and node write
@@ -184,7 +194,7 @@ served, which takes at most four cycles.
        or the hold-back cycle of a parked operation released by the last
        fill word granted just before
    * - up to 2 more
-     - The other two ports, in round robin
+     - The other two ports, if they have waited out their limit as well
 
 A port that keeps a valid request is therefore granted within 36 cycles.
 The checker asserts this bound for each of the three ports.
@@ -200,16 +210,16 @@ For example, the update and scan engines keep their ports busy and the
 update engine refills the count-add register as soon as it drains, while
 search context 7 waits for node 0x243. After 32 cycles the search port has
 waited out its limit. The count-add for node 0x155 stays in its register,
-and the slot goes to the scan port, which comes first after the update port
-served last, and in the next cycle to the search port. Had the count-add
-been for node 0x243, context 7 would have been answered ``RspRetry`` and the
-count-add would have gone in before its next try.
+and the slot goes to the search port, unless the scan port has waited out
+its limit as well and was served less recently. Had the count-add been for
+node 0x243, context 7 would have been answered ``RspRetry`` and the count-add
+would have gone in before its next try.
 
 A two-bit port tag follows each accepted request down the pipeline, and the
 response leaves on the port that made the request exactly four cycles after
 its handshake. The responses of the three ports share one payload bus, so at
-most one response valid is high in a cycle. The kind of an access is not used,
-because latched reads are served like reads.
+most one response valid is high in a cycle. The kind of an access is used
+only for the class of the update port.
 
 A woken requester still waits for its turn inside its own engine, which can
 take longer than the young window (see below). The eviction guard keeps
@@ -324,6 +334,12 @@ last fill word of a parked operation's miss slot holds node requests back for
 one cycle, so the released operation enters ahead of them. The younger of a
 count-add and a node write to the same node does not enter the pipeline while
 the older is parked.
+
+The cache holds one count-add at a time and takes the next only after the
+last has been applied. It raises ``cache_upd_count_add_done`` for one cycle
+in the cycle of each count-add's write half, so the update engine knows when
+the add of each of its slots has reached the line, also for one that waited
+for a fill.
 
 Tree table and path cache
 -------------------------
@@ -448,8 +464,8 @@ Three choices keep the clock:
   held bit in the same cycle.
 * Stage 1 loads its node id, set select and requester every cycle, so the
   late grant of a node request is not their enable.
-* The winning request is picked from the port valids and the round robin
-  alone, and fill words wait while a port has waited out its limit, so the
+* The winning request is picked from the port valids, classes and service
+  order alone, and fill words wait while a port has waited out its limit, so the
   id select of stage 0 does not wait for the grant.
 
 Verification

@@ -2,15 +2,15 @@ Update engine
 =============
 
 ``fx_update`` runs the second pass of INSERT and DELETE. Each op that the
-dispatcher hands over takes one of eight slots and makes a latched descent
-from its tree's anchor to the leaf. Wherever a node is safe and the node
-reservation covers the worst case below it, the slot releases its latched
-ancestors, each with a count-add of the op's count delta. An edit that stays
-inside its leaf goes from the leaf read straight into the node datapath in
-``fx_update_edit``, and edits of different slots overlap there one per cycle.
-Every other change reserves its exact need at the leaf and runs in
-``fx_update_modify``, one slot at a time. The rules of the protocol model are
-followed as they stand there.
+dispatcher hands over takes one of eight slots and asks for its tree's latch,
+which has a shared and an exclusive mode. Under the shared latch the slot
+descends without node latches, latches only the leaf and edits it in
+``fx_update_edit``, where edits of different slots overlap one per cycle.
+The count delta then goes to every ancestor as a count-add from the saved
+path. A leaf that the edit would overflow or drain sends the op to the
+exclusive mode, where it reserves its exact need and runs in
+``fx_update_modify``, one slot at a time across all trees. The rules of the
+protocol model are followed as they stand there.
 
 .. list-table::
    :header-rows: 1
@@ -18,115 +18,129 @@ followed as they stand there.
    * - File
      - Contents
    * - ``fx_update.sv``
-     - Slot and unit instances, the pass mask and the fatal pulse
+     - Slot and unit instances, the pass mask with each context's tree and
+       the fatal pulse
    * - ``fx_update_slot.sv``
      - State machine and registers of one slot
    * - ``fx_update_slot_path.sv``
      - Path record of one slot, its exact need and its sibling
    * - ``fx_update_slot_decide.sv``
-     - Port wants, safety, reservation goal and latch try of one slot
+     - Port wants, leaf safety, reservation goal and the next count-add of
+       one slot
    * - ``fx_update_ports.sv``
      - Slot age, arbitration of the shared ports, the tree read pipe, the
-       node request, count-add and result registers, the latch try and
+       node request, count-add and result registers, the leaf latch try and
        release registers, reservations and the structural engine token
+   * - ``fx_update_tree_latch.sv``
+     - Tree latches in shared and exclusive mode, one grant decision per
+       cycle
    * - ``fx_update_latch.sv``
-     - Latch table of ten entries per slot, parking and hand-off
+     - Leaf latch table, one entry per slot, with parking and hand-off
    * - ``fx_update_visit.sv``
-     - Check of each latched node read and choice of the entry on the path
+     - Check of each node read and choice of the entry on the path
    * - ``fx_update_modify.sv``
-     - Structural modification of one slot at a time
+     - Structural modification of one slot at a time, with the sibling check
    * - ``fx_update_edit.sv``
      - Leaf edits, the datapath instance and the node write port
 
-The file order for a build is ``fx_update_latch.sv``, ``fx_update_visit.sv``,
-``fx_update_modify.sv``, ``fx_update_edit.sv``, ``fx_update_ports.sv``,
-``fx_update_slot_path.sv``, ``fx_update_slot_decide.sv``,
-``fx_update_slot.sv`` and ``fx_update.sv``, after ``fx_pkg.sv``,
-``fx_update_pkg.sv`` and the datapath files.
+The file order for a build is ``fx_update_tree_latch.sv``,
+``fx_update_latch.sv``, ``fx_update_visit.sv``, ``fx_update_modify.sv``,
+``fx_update_edit.sv``, ``fx_update_ports.sv``, ``fx_update_slot_path.sv``,
+``fx_update_slot_decide.sv``, ``fx_update_slot.sv`` and ``fx_update.sv``,
+after ``fx_pkg.sv``, ``fx_update_pkg.sv`` and the datapath files.
 
 Slots
 -----
 
 An op keeps its slot from the start handshake to its result. The count delta
 follows from ``found`` at pass one: +1 for a new key, 0 for an overwrite and
--1 for a delete. A slot moves through these states.
+-1 for a delete. Every op first tries the shared mode, because pass one does
+not hand its leaf's fill to the engine. A slot moves through these states.
 
 .. list-table::
    :header-rows: 1
 
    * - State
      - Work
-   * - anchor try
-     - Latch the tree's anchor (entry 0)
+   * - latch ask
+     - Request the tree latch in the slot's mode and wait for the grant. The
+       slot holds nothing here.
    * - tree read
-     - Read root and height. A delete whose limbo reservation is below the
-       height drops the anchor, reserves the height in limbo and starts
-       again. An empty tree goes straight to the leaf step.
-   * - node try, read
-     - Latch the next node (entry 1 + level), then read it
-   * - reserve
-     - At a safe node, set the node reservation to the worst case below
-       (the node's level for a new key, zero otherwise), then release the
-       ancestors
-   * - leaf
-     - Reserve the exact need and continue, or decide NO_SPACE, or release
-       everything and wait for a quiet pool
-   * - sibling try
-     - Latch the sibling (entry 9) of an underflowing node while its parent
-       is held, left first
+     - Read root, height, structure version and the change-in-progress
+       count. Under the shared latch an empty tree sends the op to the
+       exclusive mode. Under the exclusive latch a delete whose limbo
+       reservation is below the height plus one lets go and reserves more,
+       and a slot whose earlier descent is still valid goes straight to its
+       leaf (see Path reuse).
+   * - read
+     - Read the next node of the descent, without a latch
+   * - leaf try
+     - Shared mode: latch the leaf, or park on it
    * - edit read, edit wait, edit run
-     - Read the latched leaf for a leaf edit, offer it to the datapath and
-       wait for its write
+     - Read the leaf, check it, offer the edit to the datapath and wait for
+       its write
+   * - leaf
+     - Exclusive mode: reserve the exact need, then edit the leaf or start
+       the modification. A failed reservation decides NO_SPACE, or lets go
+       of the latch to wait for a quiet pool.
+   * - limbo, quiet
+     - Reserve limbo entries, or wait for a quiet pool, holding nothing
    * - modify wait, modify
-     - Wait for the modification engine, then let it run
+     - Wait for the structural engine, then let it run
    * - release
-     - Release the latches named in two masks, plain or with a count-add
+     - Release the leaf latch, issue the count-adds and wait until each one
+       is applied, then release the tree latch in the last cycle
    * - unreserve, result
      - Return what is left of both reservations, then report
 
-A node is safe for a new key when its fill is below 30, for a delete when it
-is above 15, and always for an overwrite. A root leaf is safe for a delete
-from fill 2 and an internal root from fill 3. The exact need of a new key is
-the number of full nodes from the leaf up, plus one more when every level is
-full, because the root then splits. An empty tree needs one node.
+Every exit from a latched phase goes through the release state, a restart
+and a switch to the exclusive mode included. That is the one place where the
+tree latch is released, and the slot leaves it only when its leaf latch is
+gone, its count-add mask is empty and the node cache has applied its last
+count-add.
 
 Descents of all slots interleave. Each shared port is given to the oldest
-slot that wants it, using an age matrix written when a slot starts. The
-ports that have a ready (node requests, count-adds, results) go through
-registers, so a request never changes while it waits.
+slot that wants it, using an age matrix written when a slot starts, and node
+reads go to exclusive holders first. The ports that have a ready (node
+requests, count-adds, results) go through registers, so a request never
+changes while it waits.
 
-Latches
--------
+Tree latches
+------------
 
-The latch table holds, per slot, a valid bit and a 33-bit key for the
-anchor, eight path levels and the sibling. An anchor key is the tree id with
-bit 32 set, so it never matches a node id. A try compares its key with all 80
-entries. A free key is granted at once. A held key parks the slot on that key.
+``fx_update_tree_latch`` keeps, per slot, whether it holds a tree latch, in
+which mode and on which tree. Each slot in the latch ask state has a standing
+request, and all grants of a cycle are decided together from the registered
+holders and the slots' age. A shared request is granted when its tree has no
+exclusive holder and no older slot waits for it exclusively. An exclusive
+request is granted when its tree has no holder and no older waiter of either
+mode. So every shared waiter older than the oldest exclusive waiter is
+granted together, two grants of one cycle never include an exclusive one on
+the same tree, and a wait is bounded by the slots ahead of it.
+
+A slot asks for the exclusive mode for an insert into an empty tree and
+after it has found its leaf unsafe under the shared latch. It keeps that
+mode through restarts and quiet-pool waits of the same op.
+
+Leaf latches
+------------
+
+A slot takes at most one node latch, on its leaf, and only under the shared
+tree latch. ``fx_update_latch`` holds one valid bit and one 32-bit node id
+per slot. A try compares its id with the eight entries. A free id is granted
+at once, and a held id parks the slot on that id. Two edits of one leaf
+therefore serialize on its latch, and the second reads the leaf after the
+first has written it.
 
 Tries and releases reach the table from registers, which keeps the slot
-arbitration out of the table's compare and handoff logic. A try is picked in
-one cycle and presented in the next, and that cycle is the slot's grant. A
-slot asks for the try of the level below in the cycle in which it steps down,
-so a descent loses no cycle and only anchor and sibling tries take one more.
-
-Releases go through one port, one per cycle. A release gives the latch
-straight to the oldest slot parked on the key, so a parked slot never has to
-retry. A try that arrives in the cycle of the matching release takes part in
-that choice, which closes the window between a park and the release it waits
-for. A count-add is released in the cycle after the cache accepts it, and
-plain releases take the port in other cycles. A slot counts as releasing
-until its count-add has left the register, so it never moves on while the
-table still shows one of its latches.
-
-The released key is read from the table when the release is picked and is
-registered with the slot and entry. The entry stays held until the release
-has left the register, so the key cannot change in between. The table then
-compares that register with the parked keys and the try register only, and
-writes the key into the chosen slot's parked entry. A try on the released key
-needs no table lookup to take part in the choice, because the released entry
-is still held in that cycle. A release and its hand-off run as follows
-(cycle 0 is the cycle in which the cache accepts the count-add, or in which
-the plain release wins the port).
+arbitration out of the table's compare and hand-off logic. A try is picked
+in one cycle and presented in the next, and that cycle is the slot's grant.
+A release gives the latch straight to the oldest slot parked on the id, so a
+parked slot never has to retry. A try that arrives in the cycle of the
+matching release takes part in that choice, which closes the window between
+a park and the release it waits for. The released id is read from the table
+when the release is picked and travels with the release, and the entry
+stays held until the release has left its register.
 
 .. list-table::
    :header-rows: 1
@@ -135,117 +149,114 @@ the plain release wins the port).
      - Release port
      - Latch table
    * - 0
-     - Pick the slot and entry, read the entry's key
+     - Pick the slot, read its leaf id
      - Unchanged
    * - 1
-     - Slot, entry and key in the release register
-     - Compare the key with every parked key and the try, pick the oldest
+     - Slot and id in the release register
+     - Compare the id with every parked id and the try, pick the oldest
        waiter, raise ``latch_slot_handoff_valid`` for a parked one or grant
        the try
    * - 2
      - Next release, if any
-     - Released entry clear, the waiter's entry held with the key. The
-       handed-off slot is in the state after its try.
+     - Released entry clear, the waiter's entry held with the id
 
-A parked slot therefore continues two cycles after the release was picked,
-and a try that meets the release in cycle 1 is granted in that cycle, as a
-try on a free key would be.
-
-The table's ports are listed below. The engine's own ports are described
-in the microarchitecture document.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Direction
-     - Meaning
-   * - ``slot_latch_try_valid``, ``_slot``, ``_entry``, ``_key``
-     - in
-     - A try from the try register: slot, entry (0 anchor, 1 + level, 9
-       sibling) and 33-bit key
-   * - ``latch_slot_try_granted``
-     - out
-     - The try holds the latch at the end of this cycle, otherwise the slot
-       is parked
-   * - ``slot_latch_release_valid``, ``_slot``, ``_entry``, ``_key``
-     - in
-     - A release from the release register, with the key of the released
-       entry
-   * - ``slot_latch_older``
-     - in
-     - Age matrix of the slots, bit ``[t][s]`` set when slot ``t`` is older
-   * - ``latch_slot_handoff_valid``, ``latch_slot_handoff_slot``
-     - out
-     - The release goes to this parked slot
-   * - ``latch_slot_held``
-     - out
-     - Valid bit of every entry, for the release masks and the structural
-       engine
-   * - ``latch_slot_key``
-     - out
-     - Key of every entry, read by the release register
+The tree latch of a slot is released in the same cycle as its leaf latch at
+the earliest, so a leaf latch is never held outside a shared tree latch.
 
 Node reads
 ----------
 
-Every node read of a descent is checked in the cycle after the response:
-tree id, level, dead flag, fences around the key and a fill of 1 to 30. The
-same stage compares the key with the 30 entries, picks the last entry at or
-below the key and registers its child, its sibling's id and the fill. The
-sibling is the left neighbour, or the right one when the entry is the
-first, which is the node that a borrow or merge at the level below takes.
-The slot keeps one sibling id per level, because only that one is ever
-latched.
-The model shows that this check never fails under latches. We keep it
-because a tree handed in against the rules can still fail it. A failure
-releases every latch plainly and starts again from the anchor, and the 64th
-failure of one op ends it, as described under Tree faults below.
+Every node read of a slot is checked in the cycle after the response: tree
+id, level, dead flag, fences around the key and a fill of 1 to 30. The same
+stage compares the key with the 30 entries, picks the last entry at or below
+the key and registers its child, its sibling's id and the fill. The sibling
+is the left neighbour, or the right one when the entry is the first, which
+is the node that a borrow or merge at the level below takes. Under either
+mode of the tree latch no structural change can run on the tree, so the
+check never fails on a well-formed tree. We keep it because a tree handed in
+against the rules can still fail it. A failure releases everything and
+starts again from the latch ask state, and the 64th failure of one op ends
+it, as described under Tree faults below.
 
 A ``RspRetry`` issues the read again, and a ``RspParked`` waits for the
 slot's wake bit. A wake with ``error`` is handled under Read errors below.
+
+Every update read carries the latched kind, and the node cache serves it
+ahead of search and scan reads, as its own document describes. Inside the
+engine, reads of the structural engine go first, then reads of exclusive
+holders, then the oldest slot.
 
 Leaf edits
 ----------
 
 Most changes stay inside one leaf: an overwrite, an insert into a leaf with
-fewer than 30 entries, and a delete from a non-root leaf with more than 15.
-None of them allocates, frees or touches the tree table. The leaf visit of
-the descent already has the image, so ``fx_update_edit`` registers the
-response for one cycle and offers the edit in the next, together with the
-visit's check. An accepted edit makes the slot release its ancestors (with
-count-adds for a new key or a delete) while the edit is in the datapath, and
-only the leaf stays latched until its write. This is the release that a safe
-leaf makes anyway. One response register is enough because every captured
-image is offered exactly once.
+fewer than 30 entries, a delete from a non-root leaf with more than 15, and a
+delete from a root leaf with at least 2. Under the shared latch the slot
+latches the leaf and reads it. ``fx_update_edit`` registers the response for
+one cycle and offers the edit in the next, and the edit goes ahead only if
+the visit passed its checks and the leaf is still safe for it. The edited
+image is written from one image register, and the slot learns that the edit
+is done when the write is accepted.
 
-An edit that finds the datapath stalled is dropped, and the slot continues
-as before: it reserves at the leaf, reads the latched leaf again (edit read)
-and offers the edit once more. A retry or a park of that read is handled as
-in the descent.
+A leaf that another edit has filled or drained since pass one is no longer
+safe. The slot then releases its leaf latch and its shared latch and asks for
+the exclusive latch, after a limbo reservation if the op is a delete. An
+edit that finds the image register taken is dropped, and the slot reads the
+leaf again. Under the exclusive latch the same edit path is used without a
+leaf latch, for a leaf that turned out safe after all.
 
 The datapath carries the slot number through its six stages, and a mask of
 slots with an edit inside tells an edit result from a result of the
-structural engine. The result at the output owns the node write port, so the
-two never write at once. Edits take the datapath ahead of the structural
-engine. While the structural engine offers a command, no edit read is
-issued and no leaf visit goes to the datapath, so it waits for at most the
-edits already between response and offer.
+structural engine. Edits take the datapath ahead of the structural engine.
+While the structural engine offers a command, no edit read is issued, so it
+waits for at most the edits already between response and offer.
+
+Count-adds
+----------
+
+After a leaf edit of a new key or a delete the slot owes one count-add per
+ancestor, levels 1 to height minus 1, each to the entry that its descent
+took. The mask of owed levels is released lowest level first through the
+count-add register. The node cache holds one count-add at a time, parks it
+on the miss slot of its line when it misses, applies it when the line fills
+and reports each one applied on ``cache_upd_count_add_done``. The ports keep
+the slot of the count-add in the cache, and the slot counts as busy until
+that report, so the shared latch is released, and the op reports, only once
+every count-add of the op has been applied. Counts are exact at retirement,
+because count-adds commute and the dispatcher keeps tree readers out of a
+tree while a writer of it is in flight.
+
+After a structural change the slot owes a count-add for every level of its
+path that the change did not rewrite. A delete that cascades owes none until
+its last level.
+
+Path reuse
+----------
+
+The slot records the structure version and the change-in-progress count of
+its tree read. A slot that reached its leaf under the shared latch and then
+asks for the exclusive latch reads the tree table again. If the height and
+the version are unchanged and no change was in progress at either read, no
+structural change ran in between, so the recorded path above the leaf still
+holds and the slot only reads its leaf again. Otherwise it descends from the
+root. Pass one's own path is not carried to the engine, so every op makes
+one descent under the shared latch.
 
 Structural modification
 -----------------------
 
-One slot at a time owns the structural engine. It rereads every image it
-needs under the slot's latches, so the slots keep only ids, entry indexes
-and fills. Each level runs one datapath command, and its images are written
-in the datapath's order before the next level starts.
+A slot owns the structural engine only while it holds its tree's latch
+exclusively, and it has reserved its exact need before it asks for the
+engine. The engine rereads every image it needs, so the slots keep only ids,
+entry indexes and fills. Each level runs one datapath command, and its images
+are written in the datapath's order before the next level starts.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Writes and table changes
-   * - Overwrite or leaf edit
+   * - Leaf edit under the exclusive latch
      - The leaf
    * - Split, parent has room
      - New right node, parent, left node
@@ -269,61 +280,61 @@ in the datapath's order before the next level starts.
 
 For a cascade the datapath writes image 0 of each split level on the way up
 and keeps the separator, both counts and the new id. On the way down each
-level's command is issued again on the unchanged image it holds under its
-latch, which gives the same left image, and only image 2 is written. This
-keeps the write order of the datapath without a store of left images. Every
-change of structure has ``begin_change`` before its first write and
-``end_change`` after its last.
+level's command is issued again on the unchanged image, which gives the same
+left image, and only image 2 is written. Every change of structure has
+``begin_change`` (count up, version up, path-cache entry cleared) just before
+its first write and ``end_change`` after its last, and nothing is marked for
+a step that ends before its first write.
+
+A borrow or merge reads the sibling and the parent before the node. Before
+it reads the node, the engine checks the sibling: tree id, level, dead flag,
+and the fence it shares with the node, which must equal the parent's key
+between the two (the sibling's high fence for a left sibling, its low fence
+for a right one). A sibling that fails at the first level ends the step with
+nothing written, and the slot counts one failed check and starts again. A
+failure above the first level finds the tree half changed and halts like a
+read error there.
 
 A delete that merges and leaves a non-root parent with 14 entries gives the
-engine back after that level's writes. The slot releases the merged node and
-the sibling, latches the parent's sibling and waits for the engine again, so
-the engine never waits on a latch. At the end the slot releases the written
-levels, the sibling and the anchor plainly and the latched ancestors above
-them with a count-add.
+engine back after that level's writes and asks for it again for the level
+above, still under the exclusive latch.
 
 Reservations
 ------------
 
-A delete reserves limbo entries equal to the height, checked under the
-anchor. A free spends one entry, and the rest is returned at the end.
+A delete reserves limbo entries only when it turns structural, the tree
+height plus one, before it asks for the exclusive latch and while it holds
+nothing. Under the latch a taller tree makes it let go and reserve more. A
+free spends one entry, and the rest is returned at the end.
+
+Under the exclusive latch the slot reserves its exact need in one step at
+the leaf: the number of full nodes from the leaf up, plus one more when
+every level is full, and one node for an empty tree. If the reserve fails
+while ``mem_upd_pool_quiet`` is high, the slot releases the latch without a
+write and completes NO_SPACE, so the tree is unchanged. If it fails while the
+pool is not quiet, the slot releases the latch, returns its reservation and
+waits for a quiet pool before it asks again.
 
 The reserve and unreserve requests are driven from registers. A reserve is
 picked in one cycle and answered by the allocator in the next, which is the
-slot's grant. Its count cannot change in between, because a slot in the
-reserve or leaf state changes its goal and held count only on that answer.
-An unreserve is granted when it is picked and reaches the allocator a cycle
-later, so the pool looks busy for one more cycle.
-
-At a safe node the node reservation is set to the worst case below, and a
-reservation that fails leaves the ancestors latched. So a reservation is
-below the exact need at the leaf only when no node on the path was safe, and
-then no count-add has been applied. If the reserve fails while
-``mem_upd_pool_quiet`` is high, the op releases its latches and completes
-NO_SPACE. If it fails while the pool is not quiet, the slot releases its
-latches and its reservation, leaves its pass and waits for a quiet pool
-before it starts again from the anchor.
+slot's grant. An unreserve is granted when it is picked and reaches the
+allocator a cycle later, so the pool looks busy for one more cycle.
 
 Tree faults
 -----------
 
-Each slot counts the failed node checks of its op in ``restarts_q``, which is
-cleared at the start and kept over every restart, including those after a
-quiet-pool or limbo wait. The failure that brings it to ``RestartLimit`` (64)
-ends the op. The slot releases its latches plainly, returns what is left of
-both reservations in the unreserve state, as after a NO_SPACE, and reports
-MEM_ERROR with key 0, value 0 and ``changed`` and ``replaced`` low. The count
-stays at 64 until the slot starts again, and that is how the result register
-tells a give-up apart. The register raises ``upd_fe_tree_fault`` for one
-cycle as it takes such a result, so every give-up gives exactly one pulse.
-The top level ORs it with the search pipeline's pulse into the front end,
-which sets ``STATUS.TREE_FAULT``.
+Each slot counts the failed node checks of its op in ``restarts_q``, sibling
+checks included, which is cleared at the start and kept over every restart.
+The failure that brings it to ``RestartLimit`` (64) ends the op. The slot
+releases its latches, returns what is left of both reservations in the
+unreserve state, as after a NO_SPACE, and reports MEM_ERROR with key 0, value
+0 and ``changed`` and ``replaced`` low. The result register raises
+``upd_fe_tree_fault`` for one cycle as it takes such a result. The top level
+ORs it with the search pipeline's pulse into the front end, which sets
+``STATUS.TREE_FAULT``.
 
-Nothing is undone. An insert of a new key or a delete may have released
-ancestors with a count-add in earlier descents, or in the last one above the
-failed node, and those counts stay. A restart adds them again, so on a
-broken tree an ancestor's counts can be off by up to 64. A healthy tree
-never fails the check and never sees this.
+Count-adds are issued only after a leaf write or a structural change, so an
+op that gives up has added nothing to any count.
 
 Read errors
 -----------
@@ -340,78 +351,49 @@ the fatal status and interrupt and stops dispatch.
 After the halt the op writes no node, changes no tree table entry, applies
 no count-add, allocates and frees nothing and reports no result. Each level
 of a modification reads all its images before it writes any, so a halted
-modification stops between two levels and never inside one level's writes.
-The writes of the levels below, and the open ``begin_change``, stay as they
-are. The
-halted slot keeps its latches, its reservations and its pass bit, and a
-halted structural engine keeps the token, so no later structural change
-starts. Other slots go on as far as they can, which the interface
-specification allows for commands already in flight: a leaf edit that
-needs no latch of the halted op completes, and an op that waits for one of
-its latches waits until reset.
+modification stops between two levels. The halted slot keeps its latches,
+its reservations and its pass bit, and a halted structural engine keeps the
+token. Other slots go on as far as they can: a leaf edit on another tree
+completes, and an op that waits for the halted op's tree latch waits until
+reset.
 
 Pass mask
 ---------
 
 Bit ``c`` of ``upd_mem_pass_active`` is set from the tree table read of the
-slot serving context ``c`` until its last latch is released after the
-modification, so an overwrite keeps it until its leaf write is done. It is
-low while a slot waits for limbo entries or for a quiet pool.
+slot serving context ``c`` until that latched phase ends in the release
+state, and ``upd_mem_pass_tree`` gives the slot's tree for that bit. It is
+low while a slot asks for a latch, waits for limbo entries or for a quiet
+pool. The memory unit puts a context into the limbo mask of a freed node only
+when its pass is on the freed node's tree.
 
 Size and timing
 ---------------
 
-``make synth-update`` synthesizes the engine alone against the 2,500 ps
-clock, with the port delays of the Synthesis document (Constraints). On
-the tree that carries the released key with the release, it gave these
-figures per instance.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance
-     - Registers
-     - Worst slack (ps)
-   * - ``g_slot[0]`` to ``g_slot[7]`` (``fx_update_slot``)
-     - 914 each
-     - 558.2 (the worst of the eight)
-   * - ``u_latch``
-     - 3,024
-     - 471.1
-   * - ``u_ports``
-     - 471
-     - 395.5
-   * - ``u_visit``
-     - 85
-     - 355.8
-   * - ``fx_update`` itself
-     - 1
-     - 549.7
-   * - ``u_modify``
-     - 13,431
-     - 762.0
-   * - ``u_edit`` with the datapath
-     - 79,458
-     - 134.8
-
-The engine holds 103,782 registers, 10,893 of them outside ``u_modify``
-and ``u_edit``. The worst latch path now starts at the release key
-register and ends at a key of the table. Before the key was carried, the
-same run gave the latch table 43.1 ps, through the 80-to-1 read of the
-released key. The whole design was not synthesized again with this change.
+The engine has not been synthesized again since the tree latch replaced the
+anchor, level and sibling latches, so the figures of the previous release
+(28,929 registers outside the datapath macros' wrapper, against a budget of
+30,000, and 34.0 ps of slack in ``make synth``) no longer apply. The change
+removes registers: the latch table shrinks from 80 entries of 33 bits to 8
+entries of 32 bits, and the slots lose their safe-node reservation target and
+latch masks. The tree latch table adds 8 entries of a mode bit, a held bit
+and a 6-bit tree id. Each slot adds a 16-bit structure version, a busy bit, a
+path-valid bit, an 8-bit count-add mask and a limbo target, and the ports add
+one register for the count-add held in the cache. The grant decision of the
+tree latch compares the eight requests with the registered holders and the
+other requests in one cycle, which is a short path next to the former 80-way
+key compare.
 
 What is serialized
 ------------------
 
-Only structural changes are serialized. Descents, latch waits,
-reservations, releases and leaf edits of all slots run together, and a leaf
-edit takes the datapath for one cycle. A split level holds the structural
-engine for about 25 cycles and a cascade through three levels for about 150,
-but under random inserts only about one insert in twenty splits. A cache
-miss during a structural change stalls that engine for the fill, while leaf
-edits go on. Ops on one leaf serialize on its latch, and the inserts of one
-tree serialize on its anchor and root latches, which every descent holds for
-about one node read each.
+Only structural changes are serialized, per tree by the exclusive latch and
+across all trees by the structural engine. Descents, leaf latch waits,
+reservations, count-adds and leaf edits of all slots run together, and every
+leaf edit of a tree runs beside the others under the shared latch. A split
+waits for the shared holders ahead of it to drain and then holds the
+exclusive latch for the leaf read, the reservation and its writes. Edits of one leaf serialize on its latch. Count-adds
+pass through the node cache one at a time.
 
 Verification
 ------------
@@ -421,7 +403,9 @@ written from the port rules: a node store behind a cache model that answers
 every request four cycles later with a hit, a park followed by a wake after
 5 to 25 cycles, or a retry, and applies count-adds and writes in order, a
 tree table with busy counts, an allocator with a limited pool and a limbo of
-64 entries with context masks. A dispatcher model issues INSERT and DELETE
+64 entries with context masks taken from the contexts on the freed node's
+tree. The cache model holds one count-add at a time, applies it 0 to 3
+cycles after it takes it and then reports it done. A dispatcher model issues INSERT and DELETE
 from a queue, never two ops on one key at a time, with ``found`` and the old
 value taken from a reference map when the op is issued. Each result is
 compared with the reference.
@@ -474,17 +458,28 @@ values with the reference.
      - The halt of the structural engine
 
 The test fails unless each structure step, a root split, a collapse, an
-emptied tree, a split at level 2 and leaf edits both from the visit and
-after a second read were reached, and unless every merge race collapsed its
+emptied tree, a split at level 2, leaf edits under both latch modes, an
+exclusive request after a leaf found unsafe and an exclusive attempt that
+reused its path were reached, and unless every merge race collapsed its
 root. Each read error must give exactly one ``modify_read_error`` pulse,
 and in the 2,000 cycles after it the engine, with only the halted ops in
 flight, must show no node write, tree table change, count-add, allocation,
-free or result. The halt after an edit read of the latched leaf is not
-injected on its own. The bound checker asserts stable handshakes, latch exclusivity,
-releases only of held latches and with the key of the released entry, the count-add deltas and the NO_SPACE
-and MEM_ERROR payloads. It also asserts these rules of the structural engine and the
-slots:
+free or result. The halt after an edit read of the leaf is not
+injected on its own. The bound checker asserts stable handshakes, the
+count-add deltas and the NO_SPACE and MEM_ERROR payloads, and these rules of
+the latches, the count-adds and the structural engine:
 
+- A leaf latch has one holder, and an exclusive tree latch holder is alone on
+  its tree. A tree latch is held on the slot's own tree.
+- A leaf latch is held only under its slot's shared tree latch, a try comes
+  only from a shared holder, and a release names a held latch.
+- Every node read of the engine comes from a slot that holds a tree latch. A
+  leaf write comes from the holder of that leaf's latch or from an exclusive
+  holder, and every structural write and tree table change from the
+  exclusive holder that owns the structural engine.
+- A count-add is issued under its slot's tree latch, the cache reports a
+  count-add done only while one is held, and no tree latch is released while
+  its slot still owes or waits for a count-add.
 - When the structural engine takes its result from the datapath, every
   image that the step writes and the datapath marks for writing has been
   written, and so has the ``set_root`` of a root collapse or an emptied
@@ -493,12 +488,6 @@ slots:
   the engine is busy.
 - No slot counts more than 64 failed node checks. A result is MEM_ERROR,
   with a tree fault pulse, exactly when its slot has counted 64.
-- A slot parked on a latch waits on a key that a busy slot holds.
+- A slot parked on a leaf latch waits on an id that a busy slot holds.
 - A free slot, a slot that reports its result and a slot that waits for
   limbo entries hold no latch.
-
-Each of the first and last rules was checked to fail on a copy of the RTL
-with the fault put in (the parent write of a collapse left out, and the
-sibling latch kept after a structural step). The bound on failed node
-checks was checked the same way, with the give-up taken out of the slot,
-and the testbench's watchdog then stops the run as well.

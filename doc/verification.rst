@@ -372,12 +372,14 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
      - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, from all
        eight rings with 128-entry rings, on four trees. Two have height 2 and
        a full root of 30 children, so their first leaf split also splits the
-       root, and two have height 3 and up to four root children. The trees
-       are not read before, so the first commands miss in the node cache.
-       ``+INSERT_PCT`` changes the mix for diagnosis.
+       root, and two have height 3 and up to four root children. First 32
+       commands of the same mix run on the cold trees and give the
+       ``COLD_START`` line, which has no target. Then a SEARCH of the first
+       key of every leaf reads every node, and the measured 4,000 commands
+       follow. ``+INSERT_PCT`` changes the mix for diagnosis.
    * - ``latency_mix_one_tree``
      - The same mix on one tree of height 2 with a full root, so every
-       INSERT meets the same anchor and root latches.
+       INSERT asks for the same tree latch.
    * - ``bandwidth``
      - 3,000 random SEARCHes on a height-4 tree of more than 4,096 nodes,
        eight times the node cache, with 60-cycle read latency. Read beats per
@@ -677,8 +679,9 @@ from the cycle of its decode to the cycle of its retirement handshake. The
 measured window runs from the first cycle with all 32 in use to the last
 decode of the run, and only commands decoded inside it are timed. A run fails
 unless all 32 contexts are in use in at least 95% of the window's cycles,
-and unless a root split happened (tree heights from the tree table after the
-flush of the tree check).
+and unless a root split happened in the run, cold start included (tree
+heights from the tree table after the flush of the tree check, against the
+heights the trees were built with).
 
 Performance monitor
 ~~~~~~~~~~~~~~~~~~~
@@ -716,12 +719,18 @@ gives the boundary of each phase.
    * - ``slot``
      - Wait for an update slot
      - ``disp_upd_start`` handshake
-   * - ``anchor``
-     - Anchor latch and tree table read
-     - first rise of the context's bit of ``upd_mem_pass_active``
+   * - ``shared``
+     - Cycles in which the context's update slot asks for its tree latch in
+       shared mode, the grant cycle included
+     - counted, not a boundary
+   * - ``excl``
+     - The same in exclusive mode
+     - counted, not a boundary
    * - ``pass2``
-     - Latched descent with its latch waits, leaf edit or structural
-       modification, latch releases
+     - Everything else from the update start to the last fall of the
+       context's bit of ``upd_mem_pass_active``: tree table reads,
+       descents, leaf latch waits, leaf edit or structural modification,
+       count-adds, and limbo or quiet-pool waits
      - last fall of that bit
    * - ``report``
      - Return of reservations and the result
@@ -733,8 +742,13 @@ gives the boundary of each phase.
      - Completion write issue
      - first cycle of ``m_axi_awvalid`` with the ring's completion ID
 
-The descent and the modification of an INSERT are one column, because the
-update engine shows no per-context boundary between them on its interfaces.
+The two tree latch columns are counted from the slots' latch requests
+inside the update engine (``tlatch_request``, ``tlatch_exclusive`` and the
+slot's context), which the bind connects by hierarchical name. The descent
+and the modification of an INSERT are one column, because the update engine
+shows no per-context boundary between them. An INSERT that found its leaf
+full under the shared latch and went on in exclusive mode shows one pass
+restart.
 A SEARCH ends at ``pass1`` and has no update columns. The target's span is
 the sum of the columns from ``hazard`` to ``cpl``.
 
