@@ -33,7 +33,9 @@ module fx_search_checker
     input logic                                   search_fe_tree_fault,
     input logic                                   search_cache_path_write_valid,
     input logic                                   publish_read_valid,
-    input fx_search_ctx_state_e                   ctx_state_q                  [NumContexts]
+    input fx_search_ctx_state_e                   ctx_state_q                  [NumContexts],
+    input logic                 [NumContexts-1:0] search_mem_pass_active,
+    input logic                 [NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree
 );
 
   // A testbench that hands in a tree breaking the hand-in rules clears this,
@@ -207,6 +209,15 @@ module fx_search_checker
         ctx_state_q[c] == CtxFree);
   end
 
+  // The limbo masks take a context by the tree of its pass, so that tree holds
+  // for the whole pass
+  for (genvar c = 0; c < NumContexts; c++) begin : g_pass_tree
+    a_pass_tree_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        search_mem_pass_active[c] && $past(search_mem_pass_active[c]) |->
+        $stable(search_mem_pass_tree[c]));
+  end
+
 endmodule
 
 bind fx_search fx_search_checker u_fx_search_checker (
@@ -239,5 +250,7 @@ bind fx_search fx_search_checker u_fx_search_checker (
     .search_fe_tree_fault         (tree_fault_q),
     .search_cache_path_write_valid(search_cache_path_write_valid),
     .publish_read_valid           (publish_read_valid),
-    .ctx_state_q                  (ctx_state_q)
+    .ctx_state_q                  (ctx_state_q),
+    .search_mem_pass_active       (search_mem_pass_active),
+    .search_mem_pass_tree         (search_mem_pass_tree)
 );
