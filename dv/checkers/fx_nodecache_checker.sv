@@ -40,6 +40,9 @@ module fx_nodecache_checker
     input logic                              mem_cache_inval_valid,
     input logic            [NodeIdWidth-1:0] mem_cache_inval_id,
     input logic                              cache_mem_inval_ready,
+    input logic                              upd_cache_count_add_valid,
+    input logic                              cache_upd_count_add_ready,
+    input logic                              cache_upd_count_add_done,
 
     // Slot taken by an internal operation
     input logic slot_free_s0,
@@ -322,5 +325,26 @@ module fx_nodecache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     cache_mem_miss_valid |-> mshr_valid[cache_mem_miss.mshr] &&
                              (mshr_id[cache_mem_miss.mshr] == cache_mem_miss.id));
+
+  // Count-adds are held one at a time, and each one taken is reported applied once
+  logic count_owed_q;
+  logic count_take;
+
+  assign count_take = upd_cache_count_add_valid && cache_upd_count_add_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_owed_q <= 1'b0;
+    end else if (count_take) begin
+      count_owed_q <= 1'b1;
+    end else if (cache_upd_count_add_done) begin
+      count_owed_q <= 1'b0;
+    end
+  end
+
+  a_count_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) count_take |-> !count_owed_q);
+  a_count_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_upd_count_add_done |-> count_owed_q);
 
 endmodule
