@@ -51,7 +51,8 @@ not kept at all.
        flags and total, failed check count, structure version and busy bit
        at the start, visited levels
      - flops
-     - by arbitration, restart, tally and path write-back
+     - by arbitration, restart, tally and path write-back, and the tree by
+       the memory unit's limbo for every context at once
    * - status, result key and value of a finished context
      - flops
      - by the result register, oldest first
@@ -162,6 +163,10 @@ of eight cycles and three for the tree read and the request register.
 ``make unit-search`` measures exactly 35, and 11 for a lookup that starts at a
 cached leaf. The second descent of COUNT reads the tree table again, which
 adds three cycles to a COUNT with a lower bound above 0.
+
+Each context shows ``search_mem_pass_active`` from its start until it is
+done, with its tree on ``search_mem_pass_tree``, so the memory unit keeps a
+freed node in limbo only for contexts in a pass of the node's own tree.
 
 A leaf result of SEARCH, INSERT or DELETE writes its path back to the path
 cache. The levels the pass visited come from the level register files, and

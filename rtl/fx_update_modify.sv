@@ -80,6 +80,7 @@ module fx_update_modify
     ModAlloc,
     ModRead,
     ModResponse,
+    ModCheck,
     ModWake,
     ModCommand,
     ModResult,
@@ -231,7 +232,7 @@ module fx_update_modify
     else read_target = 2'd0;
   end
 
-  assign mod_req_valid = (state_q == ModRead) && !sibling_check;
+  assign mod_req_valid = (state_q == ModRead);
   always_comb begin
     unique case (read_target)
       2'd0: mod_req_id = slot_mod_path_id[level_q];
@@ -244,8 +245,9 @@ module fx_update_modify
       (cache_upd_rsp.requester == RequesterWidth'(RequesterBase) + RequesterWidth'(slot_q));
   assign my_wake = cache_wake_valid && (state_q == ModWake) &&
       cache_wake.mask[RequesterUpdateBase+int'(slot_q)];
-  // Sibling checks, from the registered sibling and parent images before the node read.
-  // The fence that the sibling shares with the node is the parent's key between them.
+  // Sibling check, from the registered sibling and parent images in a cycle of its own
+  // before the node read. The fence that the sibling shares with the node is the parent's
+  // key between them.
   assign sibling_entry = slot_mod_sibling_left ? slot_mod_path_index[parent_level] :
       slot_mod_path_index[parent_level] + EntryIdxWidth'(1);
   assign shared_fence = parent_image_q.entries[sibling_entry].key;
@@ -255,8 +257,7 @@ module fx_update_modify
   assign sibling_ok = (sibling_image_q.header.tree == slot_mod_tree) &&
       (sibling_image_q.header.level == level_q) && !sibling_image_q.header.flags.dead &&
       sibling_fence_ok;
-  assign sibling_check = (state_q == ModRead) && plan_rebalance_q && (read_target == 2'd0) &&
-      !sibling_ok;
+  assign sibling_check = (state_q == ModCheck) && !sibling_ok;
 
   // A failed check above the first level finds the tree half changed, so it halts like a
   // read error there
@@ -399,11 +400,15 @@ module fx_update_modify
         end
 
         ModRead: begin
+          if (mod_req_taken) state_q <= ModResponse;
+        end
+
+        ModCheck: begin
           if (sibling_check) begin
             fault_q <= 1'b1;
             state_q <= (level_q == '0) ? ModDone : ModHalt;
-          end else if (mod_req_taken) begin
-            state_q <= ModResponse;
+          end else begin
+            state_q <= ModRead;
           end
         end
 
@@ -418,6 +423,9 @@ module fx_update_modify
                   // The datapath is idle while the engine reads, so this read again is a guard
                   read_pending_q[read_target] <= 1'b1;
                   state_q <= ModRead;
+                end else if ((read_pending_q & ~(3'b001 << read_target)) == 3'b001 &&
+                             plan_rebalance_q) begin
+                  state_q <= ModCheck;
                 end else begin
                   state_q <= ((read_pending_q & ~(3'b001 << read_target)) != '0) ?
                       ModRead : ModCommand;
