@@ -370,13 +370,15 @@ when its pass is on the freed node's tree.
 Size and timing
 ---------------
 
-The engine has not been synthesized again since the tree latch replaced the
-anchor, level and sibling latches, so the figures of the previous release
-(28,929 registers outside the datapath macros' wrapper, against a budget of
-30,000, and 34.0 ps of slack in ``make synth``) no longer apply. The change
-removes registers: the latch table shrinks from 80 entries of 33 bits to 8
-entries of 32 bits, and the slots lose their safe-node reservation target and
-latch masks. The tree latch table adds 8 entries of a mode bit, a held bit
+``make synth`` of the whole design after the tree latch replaced the anchor,
+level and sibling latches gave ``u_update`` 26,570 registers against its
+budget of 30,000 (28,929 before), and the design met the clock with 40.1 ps
+to spare, its latest path inside the update datapath. That run came before
+the sibling check got its own state in the structural engine, which adds no
+register. The per-instance table of the previous release is not repeated
+here. The change removes registers: the latch table shrinks from 80 entries
+of 33 bits to 8 entries of 32 bits, and the slots lose their safe-node
+reservation target and latch masks. The tree latch table adds 8 entries of a mode bit, a held bit
 and a 6-bit tree id. Each slot adds a 16-bit structure version, a busy bit, a
 path-valid bit, an 8-bit count-add mask and a limbo target, and the ports add
 one register for the count-add held in the cache. The grant decision of the

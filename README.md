@@ -86,8 +86,11 @@ node cache.
 
 Since the release the update engine takes a per-tree latch with a shared and
 an exclusive mode in place of the anchor and node latches, and the 70/30
-target is now met. The testbench figures below were measured on that RTL.
-Synthesis, layout, equivalence, coverage, the planted faults and the formal
+target is now met. The testbench figures below were measured on that RTL,
+and `make synth` was run on it once, before the structural engine's sibling
+check got a state of its own (which adds no register): 138,560 registers,
+26,570 of them in `u_update`, and +40.1 ps of setup slack with no failing
+endpoint. Layout, equivalence, coverage, the planted faults and the formal
 proofs have not been run on it again, so those figures are the release's.
 
 ## Measured results
@@ -165,9 +168,8 @@ Each item is a line and its reason.
   so every INSERT and DELETE descends once more under the shared latch, and
   an op whose leaf turns out unsafe reads that leaf once more under the
   exclusive latch.
-- The synthesis, layout and equivalence figures are those of release 1.0.
-  The update engine's register count after the tree latch change is not
-  measured against its budget of 30,000.
+- The layout and equivalence figures are those of release 1.0, and the
+  synthesis table below is too, apart from the one run named above.
 - The whole design meets 400 MHz in synthesis by only 34.0 ps
   (`make synth`). Runs on intermediate versions of the same changes gave
   -94.5 to -164.7 ps on paths that cross unit borders, and such paths move
