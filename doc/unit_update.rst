@@ -194,7 +194,10 @@ fewer than 30 entries, a delete from a non-root leaf with more than 15, and a
 delete from a root leaf with at least 2. Under the shared latch the slot
 latches the leaf and reads it. ``fx_update_edit`` registers the response for
 one cycle and offers the edit in the next, and the edit goes ahead only if
-the visit passed its checks and the leaf is still safe for it. The edited
+the visit passed its checks, the key's presence in the leaf matches pass one
+(absent for a new key, present otherwise) and the leaf is still safe for it.
+A presence that does not match counts as a failed check, which only a tree
+handed in against the rules can cause. The edited
 image is written from one image register, and the slot learns that the edit
 is done when the write is accepted.
 

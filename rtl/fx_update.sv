@@ -194,6 +194,8 @@ module fx_update
   logic                                                                        mod_write_ready;
   logic                                                                        edit_go;
   logic                                                                        edit_accepted;
+  logic                                                                        presence_bad;
+  logic              [        Slots-1:0]                                       expect_found;
   logic                                                                        edit_done_valid;
   logic              [    SlotWidth-1:0]                                       edit_done_slot;
 
@@ -269,6 +271,7 @@ module fx_update
         .cache_slot_wake              (cache_wake_valid && cache_wake.mask[RequesterUpdateBase+s]),
         .cache_slot_wake_error        (cache_wake.error),
         .edit_slot_accepted           (edit_accepted),
+        .edit_slot_presence_bad       (presence_bad),
         .edit_slot_done               (edit_done_valid && (edit_done_slot == SlotWidth'(s))),
         .mod_slot_cmd_valid           (mod_cmd_valid),
         .mod_slot_done                (mod_done_valid && (token_slot == SlotWidth'(s))),
@@ -511,7 +514,12 @@ module fx_update
 
   // A leaf read under the leaf latch goes to its edit only if the leaf passed its checks
   // and is still safe
-  assign edit_go = edit_reread[visit_slot_s1] && visit_ok_s1 && visit_leaf_only[visit_slot_s1];
+  assign edit_go = edit_reread[visit_slot_s1] && visit_ok_s1 && visit_leaf_only[visit_slot_s1] &&
+      !presence_bad;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) expect_found[s] = (kind[s] != UpdateInsert);
+  end
 
   fx_update_edit u_edit (
       .clk                  (clk),
@@ -521,11 +529,13 @@ module fx_update
       .slot_edit_wait       (edit_wait),
       .slot_edit_go         (edit_go),
       .slot_edit_remove     (edit_remove),
+      .slot_edit_expect_found(expect_found),
       .slot_edit_tree       (tree),
       .slot_edit_key        (key),
       .slot_edit_value      (value),
       .slot_edit_leaf       (next_id),
       .edit_slot_accepted   (edit_accepted),
+      .edit_slot_presence_bad(presence_bad),
       .edit_slot_done_valid (edit_done_valid),
       .edit_slot_done_slot  (edit_done_slot),
       .mod_edit_cmd_valid   (mod_cmd_valid),

@@ -19,11 +19,13 @@ module fx_update_edit
     input  logic         [    Slots-1:0]                  slot_edit_wait,
     input  logic                                          slot_edit_go,
     input  logic         [    Slots-1:0]                  slot_edit_remove,
+    input  logic         [    Slots-1:0]                  slot_edit_expect_found,
     input  logic         [    Slots-1:0][TreeIdWidth-1:0] slot_edit_tree,
     input  logic         [    Slots-1:0][   KeyWidth-1:0] slot_edit_key,
     input  logic         [    Slots-1:0][ ValueWidth-1:0] slot_edit_value,
     input  logic         [    Slots-1:0][NodeIdWidth-1:0] slot_edit_leaf,
     output logic                                          edit_slot_accepted,
+    output logic                                          edit_slot_presence_bad,
     output logic                                          edit_slot_done_valid,
     output logic         [SlotWidth-1:0]                  edit_slot_done_slot,
 
@@ -53,13 +55,14 @@ module fx_update_edit
   /* verilator lint_off UNUSEDSIGNAL */
   fx_node_header_t                   response_header;
   fx_entry_t       [EditEntries-1:0] response_edited;
-  logic                              response_found;
   logic            [ ValueWidth-1:0] response_found_value;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                              response_found;
   logic                              capture;
   logic                              leaf_free;
 
   logic                              candidate_q;
+  logic                              found_q;
   logic                              owned_q;
   logic            [  SlotWidth-1:0] leaf_slot_q;
   logic            [NodeIdWidth-1:0] leaf_id_q;
@@ -124,11 +127,13 @@ module fx_update_edit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_q <= 1'b0;
+      found_q     <= 1'b0;
       owned_q     <= 1'b0;
       leaf_slot_q <= '0;
       leaf_id_q   <= '0;
     end else begin
       candidate_q <= capture;
+      if (capture) found_q <= response_found;
       owned_q <= owned_d;
       if (capture) leaf_slot_q <= response_slot;
       if (edit_fire) leaf_id_q <= slot_edit_leaf[leaf_slot_q];
@@ -142,6 +147,9 @@ module fx_update_edit
   // An edit offered in the cycle after its response is taken or dropped, and a
   // dropped one reads the leaf again
   assign edit_slot_accepted = edit_fire;
+
+  // The key's presence in a captured leaf must match pass one, which the key hazard keeps
+  assign edit_slot_presence_bad = candidate_q && (found_q != slot_edit_expect_found[leaf_slot_q]);
 
   // Node datapath of the structural engine
   fx_update_datapath u_datapath (

@@ -75,6 +75,7 @@ module fx_update_slot
 
     // Leaf edits and the structural engine
     input  logic                 edit_slot_accepted,
+    input  logic                 edit_slot_presence_bad,
     input  logic                 edit_slot_done,
     input  logic                 mod_slot_cmd_valid,
     input  logic                 mod_slot_done,
@@ -473,7 +474,8 @@ module fx_update_slot
               RspHit: begin
                 if (edit_slot_accepted) begin
                   state_q <= SlotEditRun;
-                end else if (!visit_slot_ok_s1 || (exclusive_q && !visit_leaf_only)) begin
+                end else if (!visit_slot_ok_s1 || edit_slot_presence_bad ||
+                             (exclusive_q && !visit_leaf_only)) begin
                   restarts_q <= restarts_q + RestartCountWidth'(1);
                   plain_q <= latch_slot_held;
                   count_q <= '0;
