@@ -13,7 +13,8 @@ simulation checks them at the full size as well.
 The blocks take their sizes as module parameters. ``fx_dispatch`` has
 ``Contexts`` and ``Rings`` (32 and 8 by default), ``fx_update_tree_latch``
 has ``Slots`` and ``TreeWidth`` (8 and 6), and ``fx_update_latch`` has
-``Slots``, ``Entries`` and ``LatchKeyWidth`` (8, 10 and 33). The
+``Slots``, ``Entries`` and ``LatchKeyWidth`` (8, 10 and 33). ``fx_update``
+sets the leaf latch to one entry per slot and 32-bit node ids. The
 round robin of retirement wraps at a power of two, so ``Rings`` must be one.
 The sizes can only shrink, because the records between the units carry
 5-bit context and 3-bit ring fields.
@@ -212,13 +213,15 @@ inputs follow these rules of a well-behaved slot:
 - a release names a held entry,
 - a slot ends only with nothing held and not parked.
 
-The tree latch rules let a slot hold one leaf latch, so the table is proved
-at one entry per slot (four slots, 3-bit keys). It is also proved at two
-entries per slot (three slots, 4-bit keys), which covers the choice of entry.
-The default of ten entries was tried and is not proved. A k-induction at
-three slots, ten entries and 5-bit keys was stopped after ten minutes in the
-solver. A bounded run at 6-bit keys with abc bmc3 checked four cycles in
-33 s and had not finished the fifth after 14 minutes.
+The tree latch rules let a slot hold one leaf latch, and the design has
+exactly one entry per slot, so the table is proved at that size (four slots,
+3-bit keys). It is also proved at two entries per slot (three slots, 4-bit
+keys), which covers the choice of entry in the module. The module's default
+of ten entries, the size it had in the design before the tree latch, was
+tried and is not proved. A k-induction at three slots, ten entries and 5-bit
+keys was stopped after ten minutes in the solver. A bounded run at 6-bit keys
+with abc bmc3 checked four cycles in 33 s and had not finished the fifth
+after 14 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -315,10 +318,13 @@ mapping, and each failed at the same cycle as before.
 
 In simulation, the same compare-bypass and youngest-waiter faults trip
 ``a_order_search`` and ``a_handoff_oldest`` of the bound checkers. The tree
-latch is not yet instantiated in the design, so its checker was run only in a
-small testbench in the build folder that drives four slots at random. It
-passed on the RTL, and the first fault of the table tripped
-``a_grant_together``, ``a_grant_age_order`` and ``a_exclusive_alone``.
+latch was not yet part of ``fx_update`` when these faults were run, so its
+checker was run only in a small testbench in the build folder that drives
+four slots at random. It passed on the RTL, and the first fault of the table
+tripped ``a_grant_together``, ``a_grant_age_order`` and
+``a_exclusive_alone``. The checker is now bound in every update unit and
+top-level simulation, and the tree latch faults have not been run again
+there.
 
 What is not proved
 ------------------
@@ -344,9 +350,8 @@ What is not proved
   are not checked. The unit testbench's scoreboard covers them.
 - The sizes are four contexts and two rings, four slots on two trees for
   the tree latch, and four slots with one entry or three slots with two
-  entries for the leaf latch. Larger sizes, the ten entries that the leaf
-  latch has by default, and the eight slots and 64 trees of the design are
-  covered by simulation only.
+  entries for the leaf latch. The eight slots, 64 trees and 32-bit node ids
+  of the design are covered by simulation only.
 - Progress of the tree latch is not proved as liveness.
   ``grant_not_held_back`` shows that a waiter with nothing older or holding
   in its way is granted at once, and with the age order that makes every
@@ -355,5 +360,4 @@ What is not proved
 - Both latch tables are proved with the rules of a well-behaved slot as
   assumptions. That ``fx_update`` keeps them is checked in simulation by the
   assertions named above and by its own checker (``a_release_held``,
-  ``a_try_free_entry``). The tree latch checker runs only once the tree
-  latch is instantiated in ``fx_update``.
+  ``a_try_free_entry``).
