@@ -13,14 +13,16 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv tools Makefile "$dir"/
-  # The faulted text may have moved since the draw: take its nearest copy in the unit's files
+  # The faulted text may have moved since the draw: take its nearest copy in
+  # the drawn file, and look in the unit's other files only when that has none.
+  # Common lines such as a reset branch would otherwise wander to another file.
   local found
   found=$(for candidate in "$file" $(ls rtl/fx_"$unit"*.sv rtl/hj/fx_"$unit"*.sv 2>/dev/null | grep -vx "$file"); do
-      awk -v old="$old" -v file="$candidate" -v want="$line" '
+      awk -v old="$old" -v file="$candidate" -v want="$line" -v other="$([[ $candidate == "$file" ]] && echo 0 || echo 1)" '
         { text = $0; sub(/^ */, "", text) }
-        text == old { distance = FNR - want; if (distance < 0) distance = -distance; print distance "\t" file "\t" FNR }
+        text == old { distance = FNR - want; if (distance < 0) distance = -distance; print other "\t" distance "\t" file "\t" FNR }
       ' "$dir/$candidate"
-    done | sort -n | head -1)
+    done | sort -k1,1n -k2,2n | head -1 | cut -f2-)
   if [[ -z "$found" ]]; then
     echo "$id line gone"
     return
