@@ -228,6 +228,8 @@ def main():
         missed = [name for name, count in covergroups.items() if not count]
         for group, name in missed:
             print(f"  not hit: {group}.{name}")
+        if missed:
+            problems.append(f"{len(missed)} cover-point bins not hit")
     elif args.cover_points:
         problems.append("no covergroup bins in the merged data")
     else:
