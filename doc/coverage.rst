@@ -9,8 +9,9 @@ coverage file, and the files of the passing runs are merged with
 the checkers and the macro models in ``dv/macros`` stay out of the figures.
 ``make coverage`` runs the whole flow through ``dv/coverage/run.sh`` and fails
 when a build fails, a run fails, a unit has no coverage points, the
-covergroup of the top-level testbench is missing, an exclusion matches
-nothing or has no reason, or either total is under 90%.
+covergroup of the top-level testbench is missing or has a bin that no run
+hit, an exclusion matches nothing or has no reason, or either total is under
+90%.
 
 What is counted
 ---------------
@@ -61,7 +62,9 @@ Running
 
 Each unit testbench runs with seed 1, and the top-level testbench runs every
 test of ``TOP_TESTS`` and ``TARGET_TESTS`` with seed 1. Runs go in parallel,
-one per core, and each is stopped after 900 s. A test in ``KNOWN_FAILING``
+one per core, and each is stopped after 900 s. ``COVERAGE_JOBS`` sets the
+number of parallel runs and the compile jobs of the top-level build, which
+is how we share a machine with others. A test in ``KNOWN_FAILING``
 that fails is reported and does not fail the target, but its data is not
 merged. The C++ of the model is compiled at ``-O1`` because the large
 evaluation functions of the top level take minutes each at Verilator's
@@ -131,23 +134,17 @@ NOT_FOUND for SCAN and the set operations and NO_SPACE for SCAN are
 therefore left out, while NO_SPACE for the set operations has its bins.
 ``make top-status_cover`` hits all 50 pairs in one run and fails if one is
 missing. The whole covergroup has 81 bins (13 opcode, 6 status, 8 ring, 2
-each for composition and result write, and the 50 pairs). All 81 were hit
-when ``dv/coverage/run.sh`` ran every test of ``TOP_TESTS`` and
-``TARGET_TESTS`` with seed 1 at commit ``7f77462``, with the unit
-testbenches left out and two runs at a time, merging the passing runs. The
-five tests listed as known issues failed there and were not merged. The
-line and branch figures of that run leave out the unit tests, so the figures
-under Results below still stand for them.
+each for composition and result write, and the 50 pairs), and every one of
+them must be hit in the merged data of ``make coverage``.
 
 Results
 -------
 
-Measured on 2026-12-20 at 17:45 UTC by ``dv/coverage/run.sh``, the script
-behind ``make coverage``, with the Makefile's test lists, at commit
-``26a6643``, in a ``.ci/run`` on a fresh clone. Every unit testbench runs
-under Verilator and is merged. The tests listed as known issues (the two
-70/30 target runs, ``update_fault_delete`` and ``set_fault_halt``) are not
-merged.
+Measured by ``make coverage`` with ``COVERAGE_JOBS=4`` and the Makefile's
+test lists at commit ``c592052``, the RTL in which the tree latch replaced
+the anchor crabbing and the memory unit invalidates the nodes of set
+operations. Every unit testbench and every top-level test passed under
+Verilator and was merged, and no test is listed as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -156,51 +153,86 @@ merged.
      - Lines
      - Branches
    * - frontend
-     - 585/586 (99.8%)
-     - 224/226 (99.1%)
+     - 592/593 (99.8%)
+     - 226/228 (99.1%)
    * - dispatch
      - 295/295 (100.0%)
      - 104/104 (100.0%)
    * - search
-     - 488/493 (99.0%)
+     - 489/494 (99.0%)
      - 137/139 (98.6%)
    * - nodecache
-     - 801/801 (100.0%)
-     - 282/282 (100.0%)
+     - 805/805 (100.0%)
+     - 287/287 (100.0%)
    * - memory
-     - 625/625 (100.0%)
-     - 256/257 (99.6%)
+     - 676/676 (100.0%)
+     - 280/281 (99.6%)
    * - update_datapath
      - 404/404 (100.0%)
      - 116/116 (100.0%)
    * - update
-     - 899/905 (99.3%)
-     - 405/409 (99.0%)
+     - 909/931 (97.6%)
+     - 407/418 (97.4%)
    * - scanset
      - 869/879 (98.9%)
      - 329/332 (99.1%)
    * - shared (top, package, RAM wrappers, reset synchronizer)
-     - 15/15 (100.0%)
-     - 6/6 (100.0%)
+     - 18/18 (100.0%)
+     - 8/8 (100.0%)
    * - Total
-     - 4981/5003 (99.6%)
-     - 1859/1871 (99.4%)
+     - 5057/5095 (99.3%)
+     - 1894/1913 (99.0%)
 
-Both totals meet the 90% target. Of the 109 covergroup bins of that
-commit, 79 were hit. The 30 that were not were all in the cross of opcode
-and status that the covergroup had then, and most of them cannot occur. The
-cross has since been replaced by the cover point of legal pairs above, and
-this table has not been measured again with it.
+Both totals meet the 90% target, and all 81 cover-point bins were hit. The
+run took 10 min 40 s of wall-clock time on a machine shared with other work
+(a load average of about 9 to 23 on eight cores), of which the builds took
+345 s, most of it the top-level model, and the 79 runs 291 s. The same tree
+without the bin check gave the same figures in 15 min at a load average of
+about 40 to 55.
 
-The largest areas that were not reached in this run, as the script lists
-them: ``fx_scanset_fetch.sv`` lines 324-330, ``fx_search_select.sv`` lines
-207-211 and 216-221, ``fx_update_modify.sv`` lines 365, 390-396 and 410,
-``fx_update_slot.sv`` lines 417, 422 and 468-469, ``fx_scanset.sv`` lines
-426-428, ``fx_frontend_csr.sv`` lines 413 and 441, ``fx_scanset_build.sv``
-lines 213-214 and ``fx_memory_alloc.sv`` line 319. The previous run's
-notes explained each area it listed. The areas of this run have not been
-read line by line, and the new ones in the scan and set engine, the front
-end and the memory unit come from this round's changes.
+The largest areas that were not reached, as the script lists them, are
+``fx_update_slot.sv`` lines 318-325, 360-366, 423, 428-430 and 529,
+``fx_scanset_fetch.sv`` lines 324-330, ``fx_search_select.sv`` lines
+207-211 and 216-221, ``fx_update_modify.sv`` lines 388, 409, 422-425, 431
+and 445, ``fx_update_ports.sv`` lines 397-400, ``fx_scanset.sv`` lines
+426-428, ``fx_frontend_csr.sv`` lines 415 and 443, ``fx_scanset_build.sv``
+lines 213-214 and ``fx_memory_alloc.sv`` line 319. Outside the update
+engine these are the areas of the previous run, and they have not been read
+line by line.
+
+We read the update engine's areas, because the tree latch rewrite made
+them. None is excluded, since we have not shown that a legal sequence
+cannot reach it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - What was not reached
+   * - ``fx_update_slot.sv`` 318-325
+     - An exclusive DELETE that finds the tree taller than its limbo
+       reservation allows, so it lets go and reserves again. This needs an
+       insert to raise the tree between the reservation and the delete's
+       tree read in exclusive mode.
+   * - ``fx_update_slot.sv`` 360-366
+     - A node read of a descent that fails its check (tree, level, dead
+       flag, fences or fill) and restarts the op. Under the tree latch no
+       structural change can run beside a descent of its tree, so we expect
+       only a damaged node to fail the check there, and no test made one.
+   * - ``fx_update_slot.sv`` 423 and 529, ``fx_update_ports.sv`` 397-400
+     - No slot ever returned part or all of a node reservation. Every
+       reservation in these tests was used up by its op. Whether a legal
+       sequence returns one under the tree latch has not been settled.
+   * - ``fx_update_slot.sv`` 428-430
+     - A limbo wait that finds its target already held.
+   * - ``fx_update_modify.sv`` 388, 431 and 445
+     - A structural plan that reads no node, and so the command state that
+       only such a plan reaches.
+   * - ``fx_update_modify.sv`` 409
+     - A failed sibling check at the leaf level.
+   * - ``fx_update_modify.sv`` 422-425
+     - A read that returns while the datapath is busy, which the structural
+       engine guards against by reading again.
 
 Exclusions
 ----------
