@@ -186,9 +186,9 @@ Verilator and was merged, and no test is listed as a known issue.
 Both totals meet the 90% target, and all 81 cover-point bins were hit. The
 run took 10 min 40 s of wall-clock time on a machine shared with other work
 (a load average of about 9 to 23 on eight cores), of which the builds took
-345 s, most of it the top-level model, and the 79 runs 291 s. The same tree
-without the bin check gave the same figures in 15 min at a load average of
-about 40 to 55.
+345 s, most of it the top-level model, and the 79 runs 291 s. An earlier
+run of the same RTL and tests gave the same figures in 15 min at a load
+average of about 40 to 55.
 
 The largest areas that were not reached, as the script lists them, are
 ``fx_update_slot.sv`` lines 318-325, 360-366, 423, 428-430 and 529,
