@@ -994,9 +994,9 @@ When the tree latch replaced the anchor crabbing, the line of every row was
 still in the RTL, so no row left the table and none was drawn. The two rows
 of the update engine's control and data (M32 and M33) now sit more than a
 hundred lines above where they were drawn in ``fx_update_modify.sv``, and
-most other rows have moved since their draws too. The runner finds a row's text first in
-the file it was drawn from, at the copy nearest the drawn line, and looks in
-the unit's other files only when that file has none. That second case holds
+most other rows have moved since their draws too. The runner finds a row's
+text first in the file it was drawn from, at the copy nearest the drawn
+line, and looks in the unit's other files only when that file has none. That second case holds
 for the rows whose modules were split into several files since the draw
 (M17 and M19 in the node cache's decision logic, M25 and M26 in the
 dispatcher's retire stage). Before the runner kept a row in its own file,
@@ -1041,10 +1041,9 @@ in ``fx_nodecache_tree.sv``, and the node cache test catches it.
 These figures come from ``make mutants`` with ``MUTANT_JOBS=4`` on the tree
 latch RTL (commit ``acff087``), which ended with no failure in 3 min 5 s of
 wall-clock time on a shared machine. Each row ran its unit test with seed 1
-only, and every caught row was read in its log to fail on a check of the
-testbench or a bound assertion, not on a build error. The waiver of M15 was
-read again against the tree read register, which this rewrite did not
-change, and its reason still holds. The rows of the update engine are drawn
+only. The log of every caught row shows a failed check of the testbench or
+a bound assertion, not a build error. The reason of M15's waiver still
+holds, because the rewrite did not change the tree read register. The rows of the update engine are drawn
 from ``fx_update_modify.sv`` only, so the tree latch, the leaf latch, the
 slots and the ports of the rewritten engine carry no planted fault. The
 draws add rows only when a line is gone or a unit's share shrinks, and
