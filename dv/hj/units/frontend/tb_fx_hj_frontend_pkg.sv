@@ -662,6 +662,11 @@ package tb_fx_hj_frontend_pkg;
         job = vif.fe_unit_job;
         check(model.plans.exists(job.input_base), $sformatf(
               "start of an unplanned job at %h", job.input_base));
+        // The responders answer each job from its plan, so an unplanned
+        // start ends the test here instead of reading a missing entry.
+        if (!model.plans.exists(job.input_base)) begin
+          $fatal(1, "no plan to answer the job at %h", job.input_base);
+        end
         plan = model.plans[job.input_base];
         check(plan.accepted, $sformatf("start of rejected job %h", plan.desc.user_tag));
         check(
