@@ -312,11 +312,15 @@ hj-synth:
 	@$(call synth_timing_check,$(BUILD)/hj/synth/fx_hj_top)
 
 # Planted faults of the hash-join units whose own tests pass
-HJ_MUTANT_UNITS ?= hj_table hj_partition hj_frontend hj_stream hj_hash hj_output
+HJ_MUTANT_UNITS ?= hj_table hj_partition hj_frontend hj_stream hj_hash hj_output hj_memory
 HJ_MUTANT_TABLE := dv/hj/mutants.tsv
 
-.PHONY: hj-mutants
+.PHONY: hj-mutants hj-mutants-equiv
 
 hj-mutants:
 	@MUTANT_TABLE=$(HJ_MUTANT_TABLE) MUTANT_BUILD=$(BUILD)/hj/mutants SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' \
-	  bash dv/mutants/run.sh $(HJ_MUTANT_UNITS)
+	  bash dv/hj/mutants/run.sh $(HJ_MUTANT_UNITS)
+
+# Equivalence proofs of the surviving faults, one eqy run each
+hj-mutants-equiv:
+	@MUTANT_TABLE=$(HJ_MUTANT_TABLE) EQUIV_BUILD=$(BUILD)/hj/mutants/equiv bash dv/hj/mutants/equiv.sh
