@@ -442,6 +442,103 @@ flipped in the partition output, one input beat too many read, a strobe one
 byte too wide), and target runs against that slow stand-in reported their
 misses.
 
+Planted faults
+--------------
+
+The table ``dv/hj/mutants.tsv`` lists 30 deliberate test bugs, one-line
+faults drawn by ``dv/mutants/draw.sh`` from the units' RTL, half in control
+logic. ``make hj-mutants`` plants each one in its own copy of the tree under
+``build/hj/mutants`` and runs the test named in its row on seed 1. A fault
+counts as caught only when that test fails on a check or on the cycle
+watchdog. A build error or a wall-clock time-out is not a catch. A fault that
+survives must have an equivalence proof under ``dv/hj/mutants/equiv`` or a
+written waiver, and at most two rows may be waived. The shared runner prints
+its own count first, with every survivor as a failure, and the last line
+gives the result after the proofs and waivers.
+
+On the current design all 30 rows were run with ``MUTANT_JOBS=3``, and
+``make hj-mutants`` passed in 8 minutes 25 seconds, most of it the M01
+proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rows
+     - Caught
+   * - ``hj-unit-table``
+     - M01 to M08
+     - 6
+   * - ``hj-unit-partition``
+     - M09 to M14
+     - 5
+   * - ``hj-unit-frontend``
+     - M15 to M20
+     - 6
+   * - ``hj-unit-stream``
+     - M21 to M24 (stream and hash units)
+     - 4
+   * - ``hj-unit-output``
+     - M25 to M28
+     - 4
+   * - ``hj-top-random_mix``
+     - M29 and M30 (memory unit)
+     - 1
+
+M15 was first reported as a build error, because the front-end testbench
+failed its checks and then read a missing plan entry, and the simulator's
+message for that matched the build-error pattern. The testbench now stops
+with a fatal error at the start of a job it never planned, so the fault is
+counted as caught.
+
+Three survivors were proved equivalent with eqy (``make hj-mutants-equiv``
+runs the proofs). Each proof plants the fault from the table in a gate copy
+of ``rtl``, keeps the gold copy as it is, starts both from reset through a
+small harness and proves the sequential equivalence with ABC's PDR engine.
+The RAM macros are empty boxes, so their read data are shared free inputs
+and their write ports are compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Why no test can see it
+     - Proof scope
+   * - M01
+     - ``pair_valid_q`` of the tuple store leaves reset at 1
+     - A lone tuple is written only in the FLUSH mode, reached only through
+       a BUILD start, which clears the register. ``pair_pending`` goes
+       nowhere but the lint sink.
+     - ``fx_hj_table`` and the store, the other parts boxed
+   * - M08
+     - ``buffer_write_q`` of the table leaves reset at 1
+     - A tuple enters the input buffer only in the BUILD or PROBE mode, and
+       the start of either job (or an abort) clears both buffer pointers.
+     - ``fx_hj_table``, all its parts boxed
+   * - M09
+     - The merge registers of the write-combining lines load on
+       ``place_valid || place_closes``
+     - ``merge_valid_q`` still needs both, so a valid line always carries
+       the same tuple, places and address.
+     - ``fx_hj_partition_lines``, with the line shown only while
+       ``line_valid`` is high
+
+M01 and M08 need no assumption beyond the start from reset. M09 assumes
+that the line is a don't-care while ``line_valid`` is low, which holds
+because the partition unit pushes a line into its FIFO only with
+``line_valid`` or as a table line that replaces every field. As a check on
+the flow, the M09 harness was run with M14's fault and the M08 harness
+with M02's, and both proofs failed as they should.
+
+M30 is waived. It sets ``aw_prefer_cpl_q`` to 1 out of reset, which only
+changes whether the output unit or the completions win the first AW
+collision after reset. The memory unit's contract leaves that order open
+and both orders keep the W beats of each burst behind its AW, so a test
+would have to require an order the documents do not give. It is not
+equivalent at the unit's ports, and a proof over the whole block, where the
+two requesters may never meet, was not attempted.
+
 Readings of the specification
 -----------------------------
 
