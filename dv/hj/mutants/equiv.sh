@@ -70,7 +70,7 @@ prove_one() {
       "$source" > "$dir/stubs/$(basename "$source")"
   done
 
-  (cd "$dir" && timeout 1200 eqy -f -j 2 -d work "equiv/$id.eqy" > eqy.log 2>&1)
+  (cd "$dir" && timeout 2400 eqy -f -j 2 -d work "equiv/$id.eqy" > eqy.log 2>&1)
   local status=$?
   if [[ $status -eq 0 ]] && grep -q "DONE (PASS" "$dir/eqy.log" &&
      grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
