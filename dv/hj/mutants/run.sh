@@ -9,7 +9,8 @@ max_waivers=2
 mkdir -p "$build"
 rm -f "$build/results.txt"
 # The shared runner fails on any survivor, so its status is replaced by the count below
-bash dv/mutants/run.sh "$@"
+bash dv/mutants/run.sh "$@" |
+  sed -E 's/^mutants: ([0-9]+) passed, ([0-9]+) failed$/shared runner: \1 caught, \2 left to proofs and waivers/'
 results="$build/results.txt"
 if [[ ! -s "$results" ]]; then
   echo "hj mutants: no results in $results"
