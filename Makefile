@@ -155,8 +155,30 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_netlist_rule,$(unit))))
 
 .SECONDEXPANSION:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $$(BUILD)/synth/fx_$$*/fx_$$*.v
+	@mkdir -p $(BUILD)/pnr/fx_$*
+	@python3 syn/layout/borders.py --synth $(BUILD)/synth --unit $* $(foreach f,$(BORDER_LIBS),--lib $(f)) \
+	  --references $(BUILD)/pnr/fx_$*/border_references.tcl
 	@$(call pnr_run,fx_$*,$<,$(PNR_CONFIG),$(BUILD)/pnr/fx_$*)
 	@python3 syn/layout/report.py $(BUILD)/pnr/fx_$*
+
+# Port budgets of the unit borders, written to syn/layout/fx_borders.tcl from
+# the unit netlists and their port timing at the default budget
+BORDER_LIBS := $(filter-out %fakeram7_256x32.lib %fakeram_256x64.lib %fakeram_256x128.lib,$(SYNTH_LIBS))
+
+.PHONY: borders
+
+borders: $(foreach unit,$(PNR_UNITS),$(BUILD)/synth/fx_$(unit)/fx_$(unit).v)
+	@mkdir -p $(BUILD)/borders
+	@echo "# default budgets" > $(BUILD)/borders/default.tcl
+	@for unit in $(PNR_UNITS); do \
+	  CHECK_LIBS='$(BORDER_LIBS)' CHECK_NETLIST=$(BUILD)/synth/fx_$$unit/fx_$$unit.v CHECK_TOP=fx_$$unit \
+	  CHECK_SDC=syn/layout/fx_layout.sdc BORDER_BUDGETS=$(BUILD)/borders/default.tcl \
+	  BORDER_REFERENCES=$(BUILD)/borders/default.tcl sta -exit syn/layout/port_timing.tcl \
+	    > $(BUILD)/borders/fx_$$unit.log 2>&1 || { echo "port timing of fx_$$unit failed"; exit 1; }; \
+	  grep -E '^(input|output) ' $(BUILD)/borders/fx_$$unit.log > $(BUILD)/borders/fx_$$unit.txt; \
+	done
+	@python3 syn/layout/borders.py --synth $(BUILD)/synth $(foreach f,$(BORDER_LIBS),--lib $(f)) \
+	  --timing $(BUILD)/borders --budgets syn/layout/fx_borders.tcl | tee $(BUILD)/borders/budgets.txt
 
 # Each routed unit proved equal to its RTL, outside CI
 .PHONY: equiv $(addprefix equiv-,$(PNR_UNITS))
@@ -165,6 +187,17 @@ equiv: $(addprefix equiv-,$(PNR_UNITS))
 
 $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	@$(call equiv_run,fx_$*,$(RTL_LIST),$(BUILD)/pnr/fx_$*/results/asap7/fx_$*/base/6_final.v,$(BUILD)/synth/fx_$*/stages,$(BUILD)/equiv/fx_$*)
+
+# The same proof in two steps, for a unit whose flat proof stays open: the
+# synthesized netlist against the RTL, and the routed netlist against the
+# synthesized one
+.PHONY: $(addprefix equiv-synth-,$(PNR_UNITS)) $(addprefix equiv-layout-,$(PNR_UNITS))
+
+$(addprefix equiv-synth-,$(PNR_UNITS)): equiv-synth-%:
+	@$(call equiv_run,fx_$*,$(RTL_LIST),$(BUILD)/synth/fx_$*/fx_$*.v,$(BUILD)/synth/fx_$*/stages,$(BUILD)/equiv/fx_$*_synth)
+
+$(addprefix equiv-layout-,$(PNR_UNITS)): equiv-layout-%:
+	@$(call equiv_netlist_run,fx_$*,$(BUILD)/synth/fx_$*/fx_$*.v,$(BUILD)/pnr/fx_$*/results/asap7/fx_$*/base/6_final.v,$(BUILD)/equiv/fx_$*_layout)
 
 # The whole-design netlist in the top-level testbench, outside CI. The bound
 # checkers and the performance monitor read nets inside the units, which a

@@ -8,6 +8,10 @@ export DESIGN_NICKNAME = $(LAYOUT_UNIT)
 export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
 export SDC_FILE = $(LAYOUT_DIR)fx_layout.sdc
 
+# Port budgets of every unit, and the register behind each output of this one
+export BORDER_BUDGETS ?= $(abspath $(LAYOUT_DIR)fx_borders.tcl)
+export BORDER_REFERENCES ?= $(WORK_HOME)/border_references.tcl
+
 # Macros of the RAM wrapper
 RAM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)

@@ -2,7 +2,7 @@
 
 set clock_period 2500
 
-# Budget of the logic outside the block, on each side of a port
+# Block ports and the reset keep a fifth of the period outside the unit
 set port_delay_max 500
 set port_delay_min 50
 
@@ -14,11 +14,51 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # the ports is zero, every input would miss hold by the tree's insertion delay.
 create_clock -name clk_border -period $clock_period
 
-# Every input but the clock, the reset included, and every output. The paths
-# into asynchronous set and clear pins are timed as well, once the clock tree
-# and the reset's buffer tree are built.
-set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk_border -max $port_delay_max $inputs
-set_input_delay -clock clk_border -min $port_delay_min $inputs
-set_output_delay -clock clk_border -max $port_delay_max [all_outputs]
-set_output_delay -clock clk_border -min $port_delay_min [all_outputs]
+# Budgets of the unit borders, per port, from syn/layout/borders.py
+array set border_output {}
+array set border_input {}
+array set border_reference {}
+foreach name {BORDER_BUDGETS BORDER_REFERENCES} {
+  if {![info exists ::env($name)] || ![file readable $::env($name)]} {
+    error "fx_layout.sdc: $name does not name a readable file"
+  }
+  source $::env($name)
+}
+set unit [current_design]
+
+# Inputs: the receiver gets the period less the driver's budget and the wire
+foreach port [delete_from_list [all_inputs] [get_ports clk]] {
+  set name [get_name $port]
+  regsub {\[\d+\]$} $name {} base
+  set delay $port_delay_max
+  if {[info exists border_input($unit,$base)]} {
+    set delay $border_input($unit,$base)
+  }
+  set_input_delay -clock clk_border -max $delay $port
+  set_input_delay -clock clk_border -min $port_delay_min $port
+}
+
+# Outputs: setup against the border clock
+foreach port [all_outputs] {
+  set name [get_name $port]
+  regsub {\[\d+\]$} $name {} base
+  set delay $port_delay_max
+  if {[info exists border_output($unit,$base)]} {
+    set delay $border_output($unit,$base)
+  }
+  set_output_delay -clock clk_border -max $delay $port
+}
+
+# Port hold is timed against the clock pin of the register behind the output,
+# at the corner of each check. The border clock has one latency for both
+# corners (earliest fast arrival to latest slow arrival), so against it a
+# fast-corner hold check waits for the slow corner's clock and needs buffers.
+foreach port [all_outputs] {
+  set name [get_name $port]
+  if {[info exists border_reference($name)]} {
+    set pin [get_pins $border_reference($name)]
+    set_output_delay -clock clk -min $port_delay_min -reference_pin $pin -add_delay $port
+  } else {
+    set_output_delay -clock clk_border -min $port_delay_min $port
+  }
+}
