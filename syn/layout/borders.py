@@ -13,11 +13,13 @@ from pathlib import Path
 
 UNITS = ("frontend", "dispatch", "search", "nodecache", "update", "scanset", "memory")
 
-# Budgets in ps, see syn/README.rst
+# Budgets in ps, see syn/README.rst. A unit's layout sees its ports against a
+# border clock whose latency spans both corners, so each side of a border path
+# gets ALLOWANCE over its synthesis figure.
 PERIOD = 2500
 WIRE = 200
+ALLOWANCE = 250
 BLOCK_PORT = 500
-FEED_MARGIN = 100
 STEP = 10
 
 BUFFERS = re.compile(r"^(BUF|INV|HB)")
@@ -213,8 +215,8 @@ def interface_budgets(instances, glue, classes, timing):
                for unit in UNITS}
 
     # A path from an input straight to an output belongs to the output's
-    # driver budget. The signal into such an input leaves its driver at most
-    # FEED_MARGIN of spare, so the rest goes to the path through the unit.
+    # driver budget. The signal into such an input leaves its driver no spare,
+    # so the rest goes to the path through the unit.
     def driver_need(unit, port, depth=0):
         if depth > len(UNITS):
             fail(f"fx_{unit}: loop of paths through units at {port}")
@@ -236,11 +238,11 @@ def interface_budgets(instances, glue, classes, timing):
     def budget(unit, port, depth=0):
         driver = driver_need(unit, port, depth)
         receivers = receivers_of(unit, port)
-        spare = min(PERIOD - WIRE - driver - receiver for _, _, receiver in receivers)
+        spare = min(PERIOD - WIRE - 2 * ALLOWANCE - driver - receiver for _, _, receiver in receivers)
         share = spare / 2
-        if any((receiver, receiver_port) in feeding for receiver, receiver_port, _ in receivers):
-            share = min(share, FEED_MARGIN)
-        return STEP * round((driver + share) / STEP)
+        if spare > 0 and any((receiver, receiver_port) in feeding for receiver, receiver_port, _ in receivers):
+            share = 0
+        return STEP * round((driver + ALLOWANCE + share) / STEP)
 
     feeding = {(unit, source) for unit in UNITS for sources in through[unit].values() for source in sources}
 
@@ -299,7 +301,7 @@ def print_table(rows):
             spare = PERIOD - BLOCK_PORT - driver_need
         else:
             needs = f"{driver_need:.0f}+{receiver_need:.0f}"
-            spare = PERIOD - WIRE - driver_need - receiver_need
+            spare = PERIOD - WIRE - 2 * ALLOWANCE - driver_need - receiver_need
         mark = "" if spare >= 0 else "  does not fit"
         print(f"{driver:10} {receiver:10} {port:32} {width:>5} {kind:9} {needs:>11} {spare:>6.0f} {output_delay:>5} {input_delay:>5}{mark}")
 
