@@ -15,10 +15,12 @@ UNITS = ("frontend", "dispatch", "search", "nodecache", "update", "scanset", "me
 
 # Budgets in ps, see syn/README.rst. A unit's layout sees its ports against a
 # border clock whose latency spans both corners, so each side of a border path
-# gets ALLOWANCE over its synthesis figure.
+# gets an allowance over its synthesis figure. The node cache's clock tree
+# spans some 290 ps over the corners, the others' 200 ps or less.
 PERIOD = 2500
 WIRE = 200
-ALLOWANCE = 250
+ALLOWANCE = {"nodecache": 400}
+DEFAULT_ALLOWANCE = 250
 BLOCK_PORT = 500
 STEP = 10
 
@@ -171,6 +173,10 @@ def top_wiring(path):
 
 # Port slacks of a unit with every port at BLOCK_PORT, from port_timing.tcl,
 # as the time each side needs
+def allowance(unit):
+    return ALLOWANCE.get(unit, DEFAULT_ALLOWANCE)
+
+
 def read_timing(path):
     if not path.is_file():
         fail(f"missing port timing {path}")
@@ -236,13 +242,14 @@ def interface_budgets(instances, glue, classes, timing):
     # The driver keeps what it needs and half of what is spare, the receiver
     # the other half, so both sides of a fitting signal have equal margin
     def budget(unit, port, depth=0):
-        driver = driver_need(unit, port, depth)
+        driver = driver_need(unit, port, depth) + allowance(unit)
         receivers = receivers_of(unit, port)
-        spare = min(PERIOD - WIRE - 2 * ALLOWANCE - driver - receiver for _, _, receiver in receivers)
+        spare = min(PERIOD - WIRE - driver - receiver_need - allowance(receiver)
+                    for receiver, _, receiver_need in receivers)
         share = spare / 2
         if spare > 0 and any((receiver, receiver_port) in feeding for receiver, receiver_port, _ in receivers):
             share = 0
-        return STEP * round((driver + ALLOWANCE + share) / STEP)
+        return STEP * round((driver + share) / STEP)
 
     feeding = {(unit, source) for unit in UNITS for sources in through[unit].values() for source in sources}
 
@@ -260,14 +267,16 @@ def interface_budgets(instances, glue, classes, timing):
             driver = driver_need(unit, port)
             receivers = receivers_of(unit, port)
             if not receivers:
-                rows.append((unit, "block", port, width, kind, driver, None, BLOCK_PORT, BLOCK_PORT))
+                rows.append((unit, "block", port, width, kind, driver, None, PERIOD - BLOCK_PORT - driver,
+                             BLOCK_PORT, BLOCK_PORT))
                 continue
             chosen = budget(unit, port)
             outputs[unit, port] = PERIOD - chosen
             for receiver, receiver_port, receiver_need in receivers:
                 delay = max(inputs.get((receiver, receiver_port), 0), chosen + WIRE)
                 inputs[receiver, receiver_port] = delay
-                rows.append((unit, receiver, port, width, kind, driver, receiver_need, PERIOD - chosen, delay))
+                spare = PERIOD - WIRE - driver - allowance(unit) - receiver_need - allowance(receiver)
+                rows.append((unit, receiver, port, width, kind, driver, receiver_need, spare, PERIOD - chosen, delay))
     return outputs, inputs, rows
 
 
@@ -295,13 +304,8 @@ def write_references(path, classes):
 
 def print_table(rows):
     print(f"{'driver':10} {'receiver':10} {'signal':32} {'bits':>5} {'class':9} {'needs':>11} {'spare':>6} {'out':>5} {'in':>5}")
-    for driver, receiver, port, width, kind, driver_need, receiver_need, output_delay, input_delay in sorted(rows):
-        if receiver_need is None:
-            needs = f"{driver_need:.0f}"
-            spare = PERIOD - BLOCK_PORT - driver_need
-        else:
-            needs = f"{driver_need:.0f}+{receiver_need:.0f}"
-            spare = PERIOD - WIRE - 2 * ALLOWANCE - driver_need - receiver_need
+    for driver, receiver, port, width, kind, driver_need, receiver_need, spare, output_delay, input_delay in sorted(rows):
+        needs = f"{driver_need:.0f}" if receiver_need is None else f"{driver_need:.0f}+{receiver_need:.0f}"
         mark = "" if spare >= 0 else "  does not fit"
         print(f"{driver:10} {receiver:10} {port:32} {width:>5} {kind:9} {needs:>11} {spare:>6.0f} {output_delay:>5} {input_delay:>5}{mark}")
 
