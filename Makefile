@@ -16,16 +16,16 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	last_key_race merge_storm reuse_after_merge stack_thresholds flush_restore protocol_cases \
 	reset_update reset_scan reset_set fatal_modify fatal_second_pass fatal_split tree_fault set_error \
 	set_error_build prefetch_error flush_traffic ring_reenable pool_write_busy tree_fault_scan \
-	update_fault_delete update_fault_insert set_fault_halt
+	update_fault_delete update_fault_insert set_fault_halt \
+	leaf_edit_pair leaf_edit_parent_split lookup_during_edit count_add_race leaf_fill_race \
+	no_space_exclusive reset_latch_traffic latch_release_waiters no_space_recover evicted_ancestor \
+	scan_beside_merges ring_reenable_refused set_reuse_freed status_cover
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
-# run and report, and do not fail the build. The 70/30 runs miss 600 cycles
-# from decode. update_fault_delete merges into a sibling that fails its
-# checks, and set_fault_halt reads a stale cached copy of a node that a set
-# operation allocated, both on trees that break the hand-in rules. A known
-# issue prints its figure, or else its first errors.
-KNOWN_FAILING ?= latency_mix latency_mix_one_tree update_fault_delete set_fault_halt
+# run and report, and do not fail the build. A known issue prints its figure,
+# or else its first errors.
+KNOWN_FAILING ?=
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -38,7 +38,7 @@ MUTANT_UNITS ?= $(UNIT_TESTS)
 
 all: lint test elab
 
-ci: lint elab test formal coverage mutants
+ci: lint elab test formal coverage mutants hj-lint hj-elab hj-test hj-mutants
 
 # Lint of the shipped file list
 lint:
@@ -256,15 +256,18 @@ coverage:
 # its own file list, with the common RAM wrappers and reset synchronizer.
 HJ_RTL_LIST := rtl/hj/fx_hj.f
 HJ_TB_LIST := dv/hj/tb/tb.f
-HJ_UNIT_TESTS ?= table partition stream output
-HJ_TOP_TESTS ?=
-HJ_TARGET_TESTS ?=
+HJ_UNIT_TESTS ?= table partition stream output frontend
+HJ_TOP_TESTS ?= smoke partition_boundaries partition_one partition_empty counts hash_modes \
+	count_mismatch bucket_overflow many_matches small_buffer no_table table_full stale_buckets \
+	read_error write_error output_full full_then_error reset invalid enable_refused fetch_error cpl_error \
+	cq_full interrupt registers odd_base random_mix random_errors
+HJ_TARGET_TESTS ?= rate_partition rate_build rate_probe rate_matches latency_probe
 # Tests that fail for a reason listed under the block's known issues
 HJ_KNOWN_FAILING ?=
 HJ_TOP_FILES := -f $(HJ_RTL_LIST) -f $(MACRO_LIST) -f dv/hj/checkers/checkers.f -f $(HJ_TB_LIST)
 HJ_VERILATOR_LINT := verilator --lint-only -Wall --top-module fx_hj_top rtl/lint.vlt
 
-.PHONY: hj-lint hj-elab hj-test hj-units hj-top hj-targets \
+.PHONY: hj-lint hj-elab hj-test hj-units hj-top hj-targets hj-random-state hj-verilator-smoke \
 	$(addprefix hj-unit-,$(HJ_UNIT_TESTS)) $(addprefix hj-top-,$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS))
 
 hj-lint:
@@ -305,7 +308,30 @@ $(addprefix hj-top-,$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS)): hj-top-%:
 	  fi; \
 	done
 
-hj-test: hj-units hj-top hj-targets
+# Jobs from a random start state of every design flop
+hj-random-state:
+	@mkdir -p $(BUILD)/hj/top/random_state
+	@for seed in $(TOP_SEEDS); do \
+	  log=$(BUILD)/hj/top/random_state/seed$$seed.log; \
+	  $(call check_run,$(call sim_run_random_state,$(HJ_TOP_FILES),tb_fx_hj_top,$$seed,+TEST=smoke,$$log,fx_hj_top),$$log,hj random state seed $$seed); \
+	done
+
+hj-test: hj-units hj-top hj-targets hj-random-state
+
+# The top-level testbench built with Verilator, which later measures line
+# and branch coverage. Not part of CI yet.
+HJ_VERILATOR_TESTS ?= smoke random_mix
+HJ_VERILATOR_DIR := $(BUILD)/hj/verilator
+
+hj-verilator-smoke:
+	@mkdir -p $(HJ_VERILATOR_DIR)
+	@if verilator --binary --timing -Wno-fatal -j 2 --top-module tb_fx_hj_top -Mdir $(HJ_VERILATOR_DIR)/obj \
+	  $(HJ_TOP_FILES) > $(HJ_VERILATOR_DIR)/build.log 2>&1; then echo "hj verilator build passed"; \
+	  else echo "hj verilator build FAILED, see $(HJ_VERILATOR_DIR)/build.log"; tail -20 $(HJ_VERILATOR_DIR)/build.log; exit 1; fi
+	@for test in $(HJ_VERILATOR_TESTS); do for seed in $(TOP_SEEDS); do \
+	  log=$(HJ_VERILATOR_DIR)/$$test.seed$$seed.log; \
+	  $(call check_run,$(HJ_VERILATOR_DIR)/obj/Vtb_fx_hj_top +TEST=$$test +verilator+seed+$$seed +verilator+error+limit+100000 > $$log 2>&1,$$log,hj verilator $$test seed $$seed); \
+	done; done
 
 HJ_SYNTH_SDC := syn/fx_hj_top.sdc
 
@@ -317,7 +343,7 @@ hj-synth:
 	@$(call synth_timing_check,$(BUILD)/hj/synth/fx_hj_top)
 
 # Planted faults of the hash-join units whose own tests pass
-HJ_MUTANT_UNITS ?=
+HJ_MUTANT_UNITS ?= hj_table hj_partition hj_frontend hj_stream hj_hash hj_output
 HJ_MUTANT_TABLE := dv/hj/mutants.tsv
 
 .PHONY: hj-mutants

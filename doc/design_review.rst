@@ -335,12 +335,86 @@ handed in against the rules are marked as such.
    * - A DELETE merges into a sibling that is dead, at another level or of
        another tree, on a tree handed in against the rules.
      - corruption (rules broken)
-     - None yet. The specification now requires the check, and the failing
-       test is a known issue.
-     - ``update_fault_delete``, listed as failing
+     - The structural engine checks the sibling it reads (tree id, level,
+       dead flag and the fence it shares with the node) before any write.
+     - ``update_fault_delete``
    * - A tree links to a node of no tree at the id that a set operation then
        allocates for its output. The cache keeps the input's copy, and
        lookups of the output complete MEM_ERROR.
      - wrong result (rules broken)
-     - None yet, listed as a known issue.
-     - ``set_fault_halt``, listed as failing
+     - The memory unit invalidates the cache line of every id that the set
+       engine writes and counts the write as answered only after that, so
+       the publish follows it. A write-back of such an id that is still
+       pending is dropped.
+     - ``set_fault_halt``, and ``set_reuse_freed`` on well-formed trees
+
+Review of the tree latch revision
+---------------------------------
+
+The first release missed the 70/30 target because every insert crabbed down
+from the anchor. The revised plan gives each tree a latch with a shared and
+an exclusive mode, and a reviewer who had no part in the revision read it
+against the requirements. Each finding below was checked and the plan was
+fixed. The last column names the proof, the model run and the top-level
+tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An exclusive holder releases while an older slot waits shared and a
+       younger one exclusive. Both pass their grant rule in the same cycle,
+       and the split rewrites the parent while the leaf edit adds to its old
+       entry, so keys and counts are lost. Two exclusive waiters can also be
+       granted together.
+     - corruption
+     - One grant decision per tree per cycle in age order. An exclusive
+       request needs no holder and no older waiter in either mode.
+     - Tree latch proof (``make formal``, task ``tree_prove``), the protocol
+       model's latch invariant (``make model``) with its planted fault
+       ``shared_and_exclusive_together`` (``make model-faults``), and the
+       top-level tests ``latch_release_waiters``,
+       ``leaf_edit_parent_split`` and ``count_add_race``
+   * - Under the exclusive latch the split takes no node latches, so its
+       accesses queue by op age behind lookups. At full load a split holds
+       the latch about 190 cycles against one split per 240, the latch
+       saturates, and the first release's failure returns.
+     - missed target
+     - Every access of a tree-latch holder is served ahead of unlatched
+       ones, exclusive holders first.
+     - ``make top-latency_mix`` and ``make top-latency_mix_one_tree``, with
+       the tree latch waits in their phase breakdown. The model and the
+       proofs have no timing.
+   * - A structural change marked the tree (count, version, path cache)
+       before it reserved. A failed reservation left the count raised
+       forever, so no path was reused or cached again on that tree.
+     - degraded until reset
+     - Reserve first. Mark the tree just before the first write, and unmark
+       on every exit after marking.
+     - Protocol model check of an unchanged tree at NO_SPACE with its
+       planted fault ``mark_before_reserve``, and the top-level tests
+       ``no_space_recover`` and ``no_space_exclusive``
+   * - A count-add to an evicted ancestor misses after the slot released
+       its shared latch and retired. A later COUNT, or a split that rewrites
+       that node, runs before the add is applied.
+     - corruption
+     - A missed count-add is held by its miss slot and applied first when
+       the line fills. The shared latch is released, and the command
+       retires, only once every count-add is applied.
+     - Protocol model invariant of exact counts once every update has
+       retired with its planted fault ``release_before_count_add``, and the
+       top-level tests ``evicted_ancestor`` and ``count_add_race``
+   * - A long scan of one tree holds a context bit in the limbo mask of
+       every node freed in any tree, so limbo fills and every delete waits
+       for the scan.
+     - starvation
+     - Masks take only contexts traversing the freed node's tree, and scans
+       and set inputs never enter one. A delete reserves limbo only when it
+       turns structural.
+     - ``scan_beside_merges``, which prints the DELETE latency beside the
+       scan and without it, since the interface specification gives no
+       bound. The model has one tree and no limbo reservations.

@@ -1,5 +1,6 @@
 // Limbo of freed nodes. A freed id waits here with the set of contexts that
-// were in a traversal pass when it was freed, and each context bit clears
+// were in a traversal pass of the same tree when it was freed, since no other
+// context can reach the node, and each context bit clears
 // when that context's pass ends. Once the set is empty we ask the cache to
 // drop the line, and once that is done and no write-back of the id is left in
 // the buffer, the id goes onto the free stack. One id leaves per cycle.
@@ -24,15 +25,17 @@ module fx_memory_limbo
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      mem_upd_free_ready,
     input  logic [   NumContexts-1:0] search_mem_pass_active,
+    input  logic [   NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree,
+    input  logic [   TreeIdWidth-1:0] upd_mem_free_tree,
     input  logic                      upd_mem_limbo_reserve_valid,
     input  logic [OccupancyWidth-1:0] upd_mem_limbo_reserve_count,
     output logic                      mem_upd_limbo_reserve_ok,
     input  logic                      upd_mem_limbo_unreserve_valid,
     input  logic [OccupancyWidth-1:0] upd_mem_limbo_unreserve_count,
-    // Line invalidation in the cache
-    output logic                      mem_cache_inval_valid,
-    output logic [   NodeIdWidth-1:0] mem_cache_inval_id,
-    input  logic                      cache_mem_inval_ready,
+    // Line invalidation in the cache, through the shared request port
+    output logic                      limbo_inval_valid,
+    output logic [   NodeIdWidth-1:0] limbo_inval_id,
+    input  logic                      inval_limbo_ready,
     // Pending write-backs of the id being released
     output logic [   NodeIdWidth-1:0] limbo_wbuf_id,
     input  logic                      wbuf_limbo_pending,
@@ -56,6 +59,14 @@ module fx_memory_limbo
   logic [NumContexts-1:0] entry_mask_q[Entries];
   logic [StoredIdWidth-1:0] entry_id_q[Entries];
   logic [Entries-1:0] entry_quiet;
+  logic [NumContexts-1:0] free_readers;
+
+  // Contexts in a pass of the freed node's tree
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      free_readers[c] = search_mem_pass_active[c] && (search_mem_pass_tree[c] == upd_mem_free_tree);
+    end
+  end
 
   // Counters
   logic [OccupancyWidth-1:0] occupancy_q;
@@ -167,7 +178,7 @@ module fx_memory_limbo
     end
   end
 
-  assign inval_take = inval_valid_q && cache_mem_inval_ready;
+  assign inval_take = inval_valid_q && inval_limbo_ready;
   assign inval_load = inval_any && (!inval_valid_q || inval_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,8 +196,8 @@ module fx_memory_limbo
     end
   end
 
-  assign mem_cache_inval_valid = inval_valid_q;
-  assign mem_cache_inval_id = inval_id_q;
+  assign limbo_inval_valid = inval_valid_q;
+  assign limbo_inval_id = inval_id_q;
 
   // Release candidates, checked against the write-back buffer one cycle later
   always_comb begin
@@ -287,7 +298,7 @@ module fx_memory_limbo
       if (!rst_n) begin
         entry_mask_q[entry] <= '0;
       end else if (mask_en) begin
-        entry_mask_q[entry] <= alloc_here ? search_mem_pass_active :
+        entry_mask_q[entry] <= alloc_here ? free_readers :
             entry_mask_q[entry] & search_mem_pass_active;
       end
     end

@@ -99,8 +99,9 @@ transaction. The front end ends a job only when every unit is idle.
 Stream unit
 ~~~~~~~~~~~
 
-A command (``fe_stream_cmd``, base and tuple count) is one pass. The stream
-unit reads the 32-byte beats that hold tuples ``base`` to
+A command (``fe_stream_cmd``, base and tuple count) is one pass. The base is
+16-byte aligned, so the first tuple can sit in the high half of its beat.
+The stream unit reads the 32-byte beats that hold the bytes ``base`` to
 ``base + 16 * count - 1`` in INCR bursts of up to 16 beats that never cross a
 4 KiB boundary, with up to four or more bursts outstanding. It reserves FIFO
 space for a whole burst before it issues it, so returning beats are always
@@ -109,8 +110,10 @@ accepted. It sends the ``count`` tuples in order to the hash unit and raises
 nothing. ``stream_fe_cmd_ready`` is high only while the unit is idle.
 
 A beat with a read error raises ``stream_fe_error`` for one cycle. The unit
-sends no tuple from that beat or any later beat of the pass, and keeps
-dropping beats until every issued read has returned.
+still sends the tuples of earlier beats, sends no tuple from that beat or
+any later beat of the pass, and keeps dropping beats until every issued read
+has returned. The front end raises the abort only once every unit is idle,
+so a PROBE that stops OUTPUT_FULL before the failed beat keeps that status.
 
 Hash unit
 ~~~~~~~~~
@@ -139,7 +142,8 @@ tuple of its partition. A tuple that would pass its partition's count is
 dropped and sets ``mismatch``. After ``count`` tuples the unit pulses
 ``part_fe_pass_done`` again with ``part_fe_result`` (tuples placed and the
 mismatch flag), once its last line write has been accepted. A count of 0
-still writes the table and pulses twice.
+still writes the table and pulses twice, and its second pulse can come
+before the front end has sent the second command.
 
 Table unit
 ~~~~~~~~~~
@@ -171,7 +175,8 @@ beats and bursts of up to 16 beats that never cross a 4 KiB boundary, with
 byte strobes on partial beats, and staged data is written once the record
 stream pauses. Each partition line goes out as one two-beat burst at its
 address with its strobes. ``out_fe_error`` is high from a write response
-with an error to the next start.
+with an error to the next start, so it can still be high in the start
+cycle, and the front end takes unit errors only from the cycle after it.
 
 Memory unit
 ~~~~~~~~~~~
