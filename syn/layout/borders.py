@@ -163,8 +163,8 @@ def top_wiring(path):
         if unit in UNITS:
             instances[unit] = dict(re.findall(r"\.(\w+)\s*\(\s*(\w+)\s*\)", body))
     glue = {}
-    for net, expression in re.findall(r"\bassign\s+(\w+)\s*=\s*([^;]+);", text):
-        glue[net] = re.findall(r"[A-Za-z_]\w*", expression)
+    for net, expression in re.findall(r"\b(\w+)(?:\s*\[[^\]]*\])*\s*=(?!=)\s*([^;]+);", text):
+        glue.setdefault(net, []).extend(re.findall(r"[A-Za-z_]\w*", expression))
     missing = [unit for unit in UNITS if unit not in instances]
     if missing:
         fail(f"{path}: no instance of {', '.join(missing)}")
