@@ -76,23 +76,15 @@ netlist sign-off (see `syn/README.rst`), all outside CI.
 
 ## Release
 
-This is release 1.0, tagged `v1.0`. Every command and unit of the
-requirements is built and runs at the top level. No known issue corrupts a
-tree or stops the engine while software keeps the interface specification's
-rules. The two known faults that can damage data or return a wrong result
-need a tree that was handed in against those rules. The release misses
-these targets, each listed under Known issues: the node cache's layout (hold
-at the fast corner), and the equivalence proofs of the update engine and the
-node cache.
-
-Since the release the update engine takes a per-tree latch with a shared and
-an exclusive mode in place of the anchor and node latches, and the 70/30
-target is now met. The testbench figures below were measured on that RTL,
-and `make synth` was run on it once, before the structural engine's sibling
-check got a state of its own (which adds no register): 138,560 registers,
-26,570 of them in `u_update`, and +40.1 ps of setup slack with no failing
-endpoint. Layout, equivalence, coverage, the planted faults and the formal
-proofs have not been run on it again, so those figures are the release's.
+Release 1.0 is tagged `v1.0`. Since then the update engine takes a per-tree
+latch with a shared and an exclusive mode in place of the anchor and node
+latches, and the 70/30 target is met. A set operation's node writes now keep
+the node cache coherent, a ring enable is refused while the ring's commands
+are in flight, and the layout constraints give each signal between two units
+a budget on each side that adds up to the period. No new release is marked,
+because the update engine and the node cache do not yet meet those budgets in
+layout (see Known issues). The tables below are the figures of the current
+tree, except where a row says otherwise.
 
 ## Measured results
 
@@ -123,38 +115,41 @@ Other checks and their figures:
 | formal proofs of dispatch ordering, contexts freed once, tree latch modes and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models, two runs of the tree latch protocol and three of the dispatcher's pipeline | all pass, longest run 78 s on two threads | `make model` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 and 35 cycles | `make top-cache_port_saturation` |
-| synthesis at the slow corner, 400 MHz | worst setup slack +34.0 ps, no failing endpoint, 730,490 cells, 140,895 registers (budget 150,000), 211,635 um2 | `make synth` |
-| synthesized whole-design netlist, smoke test and reset from unknown state | both pass | `make netlist-smoke`, `make netlist-reset` |
+| synthesis at the slow corner, 400 MHz | worst setup slack +11.6 ps, no failing endpoint, 710,505 cells, 138,718 registers (budget 150,000), 209,112 um2 | `make synth` |
+| synthesized whole-design netlist, smoke test and reset from unknown state | both pass on the release 1.0 netlist, not run again | `make netlist-smoke`, `make netlist-reset` |
 
 Registers and setup slack per unit in that `make synth` run:
 
 | instance | registers | cells | worst slack (ps) | failing endpoints |
 | --- | --- | --- | --- | --- |
-| `u_frontend` | 13,672 | 60,003 | 145.5 | 0 |
-| `u_dispatch` | 10,422 | 46,589 | 64.9 | 0 |
-| `u_search` | 17,978 | 84,916 | 81.3 | 0 |
-| `u_nodecache` | 28,840 | 173,839 | 89.0 | 0 |
-| `u_update` (budget 30,000) | 28,929 | 157,184 | 34.0 | 0 |
-| `u_scanset` | 25,255 | 104,998 | 160.0 | 0 |
-| `u_memory` | 15,797 | 64,005 | 206.2 | 0 |
+| `u_frontend` | 13,680 | 60,379 | 68.6 | 0 |
+| `u_dispatch` | 10,422 | 46,580 | 51.0 | 0 |
+| `u_search` | 17,978 | 85,338 | 67.3 | 0 |
+| `u_nodecache` | 28,870 | 174,052 | 187.6 | 0 |
+| `u_update` (budget 30,000) | 26,571 | 131,842 | 11.6 | 0 |
+| `u_scanset` | 25,255 | 104,718 | 71.9 | 0 |
+| `u_memory` | 15,940 | 69,656 | 167.9 | 0 |
 
 Layout runs unit by unit, each unit as its own top with its neighbours'
 borders as port delays, from one `config.mk` and one SDC in `syn/layout/`,
-because the whole design is far past 40,000 cells. The results per unit are
-in `syn/README.rst`.
+because the whole design is far past 40,000 cells. The port delays are the
+unit border budgets that `make borders` derives from the unit netlists. The
+results per unit, and which RTL and constraints each was measured on, are in
+`syn/README.rst`.
 
 | unit | layout at 400 MHz (setup and hold slack, slow and fast corner) | equivalence of the routed netlist | make targets |
 | --- | --- | --- | --- |
 | `fx_frontend` | pass: setup 507.2 and 1,183.8 ps, hold 47.2 and 31.8 ps | proved | `make pnr-frontend`, `make equiv-frontend` |
 | `fx_dispatch` | pass: setup 639.6 and 1,211.4 ps, hold 39.6 and 28.6 ps | proved | `make pnr-dispatch`, `make equiv-dispatch` |
 | `fx_search` | pass: setup 203.9 and 966.3 ps, hold 39.5 and 20.0 ps | proved | `make pnr-search`, `make equiv-search` |
-| `fx_nodecache` | routed with no DRC violation and setup met, but hold missed at the fast corner by up to 116.1 ps on 119 paths (missed after three attempts) | not run | `make pnr-nodecache` |
-| `fx_update` | pass: setup 56.8 and 650.5 ps, hold 38.5 and 28.2 ps | not decided after two attempts | `make pnr-update`, `make equiv-update` |
+| `fx_nodecache` | current RTL with the border budgets: missed, setup -106.2 and -19.9 ps, hold -6.9 and +19.5 ps. Before the tree latch change, with 500 ps on every port: pass, setup 462.4 and 1,056.3 ps, hold 57.8 and 19.6 ps | proved on the current RTL | `make pnr-nodecache`, `make equiv-nodecache` |
+| `fx_update` | current RTL with the border budgets: missed, setup -110.9 and +77.5 ps, hold 27.8 and 32.0 ps. Before the tree latch change, with a 250 ps allowance: pass, setup 20.3 and 105.0 ps, hold 23.5 and 28.4 ps | proved on the current RTL, in two steps | `make pnr-update`, `make equiv-update` |
 | `fx_scanset` | pass: setup 28.0 and 968.1 ps, hold 37.2 and 22.4 ps | proved | `make pnr-scanset`, `make equiv-scanset` |
 | `fx_memory` | pass: setup 419.3 and 934.3 ps, hold 39.3 and 20.7 ps | proved | `make pnr-memory`, `make equiv-memory` |
 
-Every net is routed and the router reports no DRC violation in each unit
-that passes.
+Every net is routed and the router reports no DRC violation in every run
+of the table. The rows of the other five units are release 1.0's, laid out
+with 500 ps on every port, and were not run with the border budgets.
 
 ## Known issues
 
@@ -168,13 +163,23 @@ Each item is a line and its reason.
 - Pass one does not hand its path or its leaf's fill to the update engine,
   so every INSERT and DELETE descends once more under the shared latch, and
   an op whose leaf turns out unsafe reads that leaf once more under the
-  exclusive latch.
-- The layout and equivalence figures are those of release 1.0, and the
-  synthesis table below is too, apart from the one run named above.
-- The whole design meets 400 MHz in synthesis by only 34.0 ps
-  (`make synth`). Runs on intermediate versions of the same changes gave
-  -94.5 to -164.7 ps on paths that cross unit borders, and such paths move
+  exclusive latch. The architecture's rule reuses pass one's path when the
+  tree's structure version is unchanged.
+- The update engine and the node cache miss their layouts with the unit
+  border budgets, after two attempts (`make pnr-update` -110.9 ps,
+  `make pnr-nodecache` -106.2 ps of setup at the slow corner). Fourteen
+  signals between units need a register or a skid entry before the budgets
+  fit, among them the node cache's request readies and responses and the
+  update engine's tree and node write requests. `syn/README.rst` lists them.
+  The front end, dispatcher, search pipeline, scan engine and memory unit
+  were not laid out again with the budgets.
+- The whole design meets 400 MHz in synthesis by only 11.6 ps
+  (`make synth`), on a path inside the update engine's datapath. The worst
+  path that crosses a unit border has 51.0 ps to spare. Earlier runs moved
   by up to 100 ps with small changes elsewhere, so the margin is thin.
+- The update engine's equivalence proof treats an unknown value of the RTL
+  as free, because its RTL has overlapping `unique case` items and array
+  reads past the end where synthesis may build any value.
 - A sibling that fails its checks above the first level of a merge cascade,
   which only a tree that breaks the hand-in rules can cause, halts the
   engine like a read error there, because the levels below are already
@@ -208,22 +213,13 @@ Each item is a line and its reason.
   begin with `tree_fault`. The `flush_traffic` test checks that no command
   completes during a flush, but it did not bring back the hang that the
   flush rule removes.
-- Layout misses for the node cache after three attempts. The second routes
-  with no DRC violation and meets setup, but misses hold at the fast corner
-  by up to 116.1 ps on 119 paths, most from a register straight to an
-  output port (`make pnr-nodecache`). The third, with the data macros in
-  columns along the side edges, failed in global routing on congestion.
-  The port hold constraint of the layout SDC makes an output at the fast
-  corner wait for the slow corner's clock, and timing port hold against
-  the unit's own register removed most hold buffers in the other units, but
-  it was not run on the node cache. See `syn/README.rst`.
-- The equivalence check of the update engine's routed netlist was not
-  decided after two attempts (`make equiv-update`), and the node cache's was
-  not run, as no layout of it passes. The other five units are proved.
+- The planted faults of the update engine (M32 and M33) are both in its
+  structural engine. The tree latch, the leaf latch, the slots and the ports
+  have none.
 - The design is laid out unit by unit, not in one piece, so paths that cross
   a unit border are timed only by `make synth`, with ideal clocks, and by
   the port budgets of the units.
-- Area is high for the node count: 211,635 um2, of which the node cache's
+- Area is high for the node count: 209,112 um2, of which the node cache's
   macros take about half.
 
 # Hash-join and radix-partitioning engine
