@@ -17,6 +17,7 @@ rtl/fx_search_compare.sv
 rtl/fx_search_select.sv
 rtl/fx_search_start.sv
 rtl/fx_search_publish.sv
+rtl/fx_search_pass.sv
 rtl/fx_search.sv
 rtl/fx_nodecache_fifo.sv
 rtl/fx_nodecache_data.sv
@@ -58,6 +59,7 @@ rtl/fx_update_edit.sv
 rtl/fx_update_ports.sv
 rtl/fx_update_slot_path.sv
 rtl/fx_update_slot_decide.sv
+rtl/fx_update_pass_load.sv
 rtl/fx_update_slot.sv
 rtl/fx_update.sv
 rtl/fx_scanset_pkg.sv

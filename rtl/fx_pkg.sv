@@ -265,6 +265,18 @@ package fx_pkg;
     logic [ValueWidth-1:0] old_value;
   } fx_upd_start_t;
 
+  // One level of a first pass on an INSERT or DELETE, kept by context and level
+  // for the update engine. The structure version, change flag, root start and
+  // top level are those of the pass.
+  typedef struct packed {
+    logic [VersionWidth-1:0] version;
+    logic busy;
+    logic rooted;
+    logic [LevelWidth-1:0] top;
+    logic [NodeIdWidth-1:0] id;
+    logic [EntryIdxWidth-1:0] index;
+  } fx_pass_level_t;
+
   // Finished op, engine to dispatcher
   typedef struct packed {
     logic [CtxIdWidth-1:0] ctx;

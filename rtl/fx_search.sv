@@ -38,6 +38,13 @@ module fx_search
     output logic           [NumContexts-1:0] search_mem_pass_active,
     output logic           [NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree,
 
+    // First pass levels of updates
+    output logic           [NumContexts-1:0] search_upd_pass_valid,
+    input  logic                             upd_search_pass_read_valid,
+    input  logic           [ CtxIdWidth-1:0] upd_search_pass_read_ctx,
+    input  logic           [ LevelWidth-1:0] upd_search_pass_read_level,
+    output fx_pass_level_t                   search_upd_pass_level,
+
     // Front end
     output logic search_fe_tree_fault
 );
@@ -428,6 +435,25 @@ module fx_search
       .path_write           (search_cache_path_write)
   );
 
+  // First pass levels of updates
+  fx_search_pass u_pass (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .start_fire                (start_fire),
+      .start_ctx                 (start_ctx),
+      .update_valid              (update_valid),
+      .update                    (update),
+      .pass_start_version        (ctx_data_q[update.ctx].start_version),
+      .pass_start_busy           (ctx_data_q[update.ctx].start_busy),
+      .pass_rooted               (ctx_data_q[update.ctx].rooted),
+      .pass_top                  (ctx_data_q[update.ctx].top),
+      .search_upd_pass_valid     (search_upd_pass_valid),
+      .upd_search_pass_read_valid(upd_search_pass_read_valid),
+      .upd_search_pass_read_ctx  (upd_search_pass_read_ctx),
+      .upd_search_pass_read_level(upd_search_pass_read_level),
+      .search_upd_pass_level     (search_upd_pass_level)
+  );
+
   // Pulse for each command that gives up its descent
   logic tree_fault_q;
 
@@ -522,7 +548,12 @@ module fx_search
         ctx_data_d[update.ctx].alt_level = update.alt_level;
       end
       unique case (update.action)
-        ActDescend, ActRight: ctx_state_d[update.ctx] = CtxReady;
+        ActDescend: ctx_state_d[update.ctx] = CtxReady;
+        ActRight: begin
+          // A path with a right step names no parent entry for its node
+          ctx_state_d[update.ctx] = CtxReady;
+          ctx_data_d[update.ctx].rooted = 1'b0;
+        end
         ActRestart: begin
           // A restart runs the whole command again
           ctx_state_d[update.ctx] = CtxRestart;

@@ -166,6 +166,10 @@ module fx_search_select
     update.path_level = issue.level[1:0];
     update.seen = select_q.seen;
     update.path_publish = 1'b0;
+    update.pass_write = 1'b0;
+    update.pass_level = issue.level;
+    update.pass_id = issue.id;
+    update.pass_index = index;
     update.checks_next = issue.checks + CheckWidth'(1);
     update.fault = 1'b0;
     update.tally = 1'b0;
@@ -186,6 +190,7 @@ module fx_search_select
       update.value = ValueWidth'(select_q.count);
     end else if (internal_q) begin
       update.action = ActDescend;
+      update.pass_write = (issue.opcode inside {OpInsert, OpDelete}) && (issue.mode == ModeKey);
       update.id = pick.value[NodeIdWidth-1:0];
       update.level = issue.level - LevelWidth'(1);
       update.tally = counting;
@@ -196,6 +201,7 @@ module fx_search_select
       unique case (issue.opcode)
         OpSearch, OpInsert, OpDelete: begin
           update.path_publish = 1'b1;
+          update.pass_write = issue.opcode != OpSearch;
           update.key = issue.op_key;
           if (select_q.found) begin
             update.value = pick.value;

@@ -47,6 +47,7 @@ module fx_search_start
       ctx_d.total = '0;
       ctx_d.start_version = entry.version;
       ctx_d.start_busy = entry.busy != '0;
+      ctx_d.top = LevelWidth'(entry.height - HeightWidth'(1));
       ctx_d.visited = '0;
       ctx_d.status = StatusNotFound;
       ctx_d.result_key = command.op_key;
@@ -63,6 +64,9 @@ module fx_search_start
           end
         end
       end
+
+      // A cached level at the top is the root itself, so that path is whole too
+      ctx_d.rooted = ctx_d.level == ctx_d.top;
 
       unique case (command.opcode)
         OpSearch, OpInsert, OpDelete, OpSucc: begin

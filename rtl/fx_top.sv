@@ -240,6 +240,13 @@ module fx_top
   logic [NumContexts-1:0][TreeIdWidth-1:0] pass_tree;
   logic [TreeIdWidth-1:0] upd_mem_free_tree;
 
+  // First pass paths of updates
+  logic [NumContexts-1:0] search_upd_pass_valid;
+  logic upd_search_pass_read_valid;
+  logic [CtxIdWidth-1:0] upd_search_pass_read_ctx;
+  logic [LevelWidth-1:0] upd_search_pass_read_level;
+  fx_pass_level_t search_upd_pass_level;
+
   // Fatal causes of the memory unit and both engines
   fx_fatal_t mem_fatal;
   fx_fatal_t upd_fe_fatal;
@@ -380,6 +387,11 @@ module fx_top
     .cache_wake                   (cache_wake),
     .search_mem_pass_active       (search_mem_pass_active),
     .search_mem_pass_tree         (search_mem_pass_tree),
+    .search_upd_pass_valid        (search_upd_pass_valid),
+    .upd_search_pass_read_valid   (upd_search_pass_read_valid),
+    .upd_search_pass_read_ctx     (upd_search_pass_read_ctx),
+    .upd_search_pass_read_level   (upd_search_pass_read_level),
+    .search_upd_pass_level        (search_upd_pass_level),
     .search_fe_tree_fault         (search_fe_tree_fault)
   );
 
@@ -493,6 +505,11 @@ module fx_top
     .upd_mem_pass_active          (upd_mem_pass_active),
     .upd_mem_pass_tree            (upd_mem_pass_tree),
     .upd_mem_free_tree            (upd_mem_free_tree),
+    .search_upd_pass_valid        (search_upd_pass_valid),
+    .upd_search_pass_read_valid   (upd_search_pass_read_valid),
+    .upd_search_pass_read_ctx     (upd_search_pass_read_ctx),
+    .upd_search_pass_read_level   (upd_search_pass_read_level),
+    .search_upd_pass_level        (search_upd_pass_level),
     .upd_fe_fatal                 (upd_fe_fatal),
     .upd_fe_tree_fault            (upd_fe_tree_fault)
   );

@@ -63,6 +63,13 @@ module fx_update
     output logic [NumContexts-1:0][TreeIdWidth-1:0] upd_mem_pass_tree,
     output logic [TreeIdWidth-1:0] upd_mem_free_tree,
 
+    // First pass paths in the search pipeline
+    input  logic           [NumContexts-1:0] search_upd_pass_valid,
+    output logic                             upd_search_pass_read_valid,
+    output logic           [ CtxIdWidth-1:0] upd_search_pass_read_ctx,
+    output logic           [ LevelWidth-1:0] upd_search_pass_read_level,
+    input  fx_pass_level_t                   search_upd_pass_level,
+
     output fx_fatal_t upd_fe_fatal,
     output logic      upd_fe_tree_fault
 );
@@ -213,6 +220,44 @@ module fx_update
     end
   end
 
+  // First pass paths
+  logic [Slots-1:0]                   pass_loading;
+  logic [Slots-1:0]                   pass_usable;
+  logic [Slots-1:0][VersionWidth-1:0] pass_version;
+  logic [Slots-1:0][  LevelWidth-1:0] pass_top;
+  logic [Slots-1:0]                   pass_write;
+  logic [  LevelWidth-1:0]            pass_write_level;
+  logic [ NodeIdWidth-1:0]            pass_write_id;
+  logic [EntryIdxWidth-1:0]           pass_write_index;
+  logic [Slots-1:0]                   pass_take;
+  // Slots that take pass one's path, watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Slots-1:0]                   pass_reuse;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fx_update_pass_load u_pass_load (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .slot_pass_start           (start_fire),
+      .slot_pass_start_slot      (start_slot),
+      .slot_pass_start_ctx       (disp_upd_start.op.ctx),
+      .slot_pass_ctx             (ctx),
+      .slot_pass_take            (pass_take),
+      .search_upd_pass_valid     (search_upd_pass_valid),
+      .upd_search_pass_read_valid(upd_search_pass_read_valid),
+      .upd_search_pass_read_ctx  (upd_search_pass_read_ctx),
+      .upd_search_pass_read_level(upd_search_pass_read_level),
+      .search_upd_pass_level     (search_upd_pass_level),
+      .pass_slot_loading         (pass_loading),
+      .pass_slot_usable          (pass_usable),
+      .pass_slot_version         (pass_version),
+      .pass_slot_top             (pass_top),
+      .pass_slot_write           (pass_write),
+      .pass_slot_write_level     (pass_write_level),
+      .pass_slot_write_id        (pass_write_id),
+      .pass_slot_write_index     (pass_write_index)
+  );
+
   // Failed node checks per slot
   logic [Slots-1:0][RestartCountWidth-1:0] restarts;
 
@@ -270,6 +315,16 @@ module fx_update
         .visit_slot_has_left_s1       (visit_has_left_s1),
         .cache_slot_wake              (cache_wake_valid && cache_wake.mask[RequesterUpdateBase+s]),
         .cache_slot_wake_error        (cache_wake.error),
+        .pass_slot_loading            (pass_loading[s]),
+        .pass_slot_usable             (pass_usable[s]),
+        .pass_slot_version            (pass_version[s]),
+        .pass_slot_top                (pass_top[s]),
+        .pass_slot_write              (pass_write[s]),
+        .pass_slot_write_level        (pass_write_level),
+        .pass_slot_write_id           (pass_write_id),
+        .pass_slot_write_index        (pass_write_index),
+        .slot_pass_take               (pass_take[s]),
+        .slot_pass_reuse              (pass_reuse[s]),
         .edit_slot_accepted           (edit_accepted),
         .edit_slot_presence_bad       (presence_bad),
         .edit_slot_done               (edit_done_valid && (edit_done_slot == SlotWidth'(s))),

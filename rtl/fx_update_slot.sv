@@ -73,6 +73,18 @@ module fx_update_slot
     input logic                              cache_slot_wake,
     input logic                              cache_slot_wake_error,
 
+    // First pass path
+    input  logic                     pass_slot_loading,
+    input  logic                     pass_slot_usable,
+    input  logic [ VersionWidth-1:0] pass_slot_version,
+    input  logic [   LevelWidth-1:0] pass_slot_top,
+    input  logic                     pass_slot_write,
+    input  logic [   LevelWidth-1:0] pass_slot_write_level,
+    input  logic [  NodeIdWidth-1:0] pass_slot_write_id,
+    input  logic [EntryIdxWidth-1:0] pass_slot_write_index,
+    output logic                     slot_pass_take,
+    output logic                     slot_pass_reuse,
+
     // Leaf edits and the structural engine
     input  logic                 edit_slot_accepted,
     input  logic                 edit_slot_presence_bad,
@@ -166,6 +178,7 @@ module fx_update_slot
   logic                                        wake_error;
   logic                                        release_done;
   logic                                        path_reuse;
+  logic                                        pass_reuse;
   logic                                        limit_next;
   logic                  [      MaxHeight-1:0] ancestors;
 
@@ -186,6 +199,10 @@ module fx_update_slot
       .visit_path_index_s1   (visit_slot_index_s1),
       .visit_path_sibling_s1 (visit_slot_sibling_s1),
       .visit_path_has_left_s1(visit_slot_has_left_s1),
+      .pass_path_write       (pass_slot_write),
+      .pass_path_write_level (pass_slot_write_level),
+      .pass_path_write_id    (pass_slot_write_id),
+      .pass_path_write_index (pass_slot_write_index),
       .path_slot_id          (slot_path_id),
       .path_slot_index       (slot_path_index),
       .path_slot_fill        (slot_path_fill),
@@ -207,6 +224,7 @@ module fx_update_slot
       .path_decide_need              (need),
       .visit_decide_fill_s1          (visit_slot_fill_s1),
       .mod_decide_cmd_valid          (mod_slot_cmd_valid),
+      .pass_decide_loading           (pass_slot_loading),
       .decide_slot_goal              (goal),
       .decide_slot_visit_leaf_only   (visit_leaf_only),
       .decide_slot_edit_wait         (edit_wait),
@@ -236,6 +254,11 @@ module fx_update_slot
   // Pass one's levels above the leaf serve again only if no structural change ran since
   assign path_reuse = path_valid_q && (cache_slot_tree_version == path_version_q) &&
       !cache_slot_tree_busy && !path_busy_q && (cache_slot_tree_height == height_q);
+
+  // Pass one's own path serves a leaf edit if it began at the root and no
+  // structural change began since pass one read the tree table
+  assign pass_reuse = pass_slot_usable && (cache_slot_tree_version == pass_slot_version) &&
+      !cache_slot_tree_busy && (cache_slot_tree_height == HeightWidth'(pass_slot_top) + HeightWidth'(1));
 
   assign limit_next = (restarts_q == RestartCountWidth'(RestartLimit - 1));
 
@@ -341,6 +364,12 @@ module fx_update_slot
               state_q   <= SlotRead;
             end else if (cache_slot_tree_height == HeightWidth'(1) && !exclusive_q) begin
               path_valid_q <= 1'b1;
+              state_q <= SlotLeafTry;
+            end else if (!exclusive_q && pass_reuse) begin
+              // Pass one records no siblings or fills, so a structural change descends again
+              level_q <= '0;
+              next_id_q <= slot_path_id[0];
+              path_valid_q <= 1'b0;
               state_q <= SlotLeafTry;
             end else begin
               path_valid_q <= 1'b0;
@@ -557,6 +586,11 @@ module fx_update_slot
       end
     end
   end
+
+  // First pass path, offered at the first tree read only
+  assign slot_pass_take = (state_q == SlotTreeWait) && ports_slot_tree_data;
+  assign slot_pass_reuse = slot_pass_take && !exclusive_q && pass_reuse &&
+      (cache_slot_tree_height > HeightWidth'(1));
 
   // Tree latch
   assign slot_tlatch_request_valid = (state_q == SlotLatchAsk);

@@ -19,6 +19,7 @@ module fx_update_slot_decide
     // Visit stage and structural engine
     input logic [FillWidth-1:0] visit_decide_fill_s1,
     input logic                 mod_decide_cmd_valid,
+    input logic                 pass_decide_loading,
 
     // Reservation and edit decisions
     output logic [HeightWidth-1:0] decide_slot_goal,
@@ -73,7 +74,7 @@ module fx_update_slot_decide
   // Wants
   always_comb begin
     decide_ports_want_try = (state == SlotLeafTry);
-    decide_ports_want_tree = (state == SlotTreeRead);
+    decide_ports_want_tree = (state == SlotTreeRead) && !pass_decide_loading;
     // Leaf reads hold back while the structural engine waits for the datapath
     decide_ports_want_read = (state == SlotRead) ||
         ((state == SlotEditRead) && !mod_decide_cmd_valid);

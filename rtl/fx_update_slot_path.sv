@@ -20,6 +20,12 @@ module fx_update_slot_path
     input logic [  NodeIdWidth-1:0] visit_path_sibling_s1,
     input logic                     visit_path_has_left_s1,
 
+    // Levels of the first pass
+    input logic                     pass_path_write,
+    input logic [   LevelWidth-1:0] pass_path_write_level,
+    input logic [  NodeIdWidth-1:0] pass_path_write_id,
+    input logic [EntryIdxWidth-1:0] pass_path_write_index,
+
     // Record
     output logic [MaxHeight-1:0][  NodeIdWidth-1:0] path_slot_id,
     output logic [MaxHeight-1:0][EntryIdxWidth-1:0] path_slot_index,
@@ -60,6 +66,9 @@ module fx_update_slot_path
       fill_q[slot_path_level] <= visit_path_fill_s1;
       sibling_q[slot_path_level] <= visit_path_sibling_s1;
       has_left_q[slot_path_level] <= visit_path_has_left_s1;
+    end else if (pass_path_write) begin
+      id_q[pass_path_write_level] <= pass_path_write_id;
+      index_q[pass_path_write_level] <= pass_path_write_index;
     end
   end
 

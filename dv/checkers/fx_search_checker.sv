@@ -35,7 +35,13 @@ module fx_search_checker
     input logic                                   publish_read_valid,
     input fx_search_ctx_state_e                   ctx_state_q                  [NumContexts],
     input logic                 [NumContexts-1:0] search_mem_pass_active,
-    input logic                 [NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree
+    input logic                 [NumContexts-1:0][TreeIdWidth-1:0] search_mem_pass_tree,
+    input logic                                   tree_valid,
+    input logic                 [ CtxIdWidth-1:0] tree_ctx,
+    input logic                 [NodeIdWidth-1:0] tree_start_id,
+    input fx_tree_read_t                          cache_search_tree_read,
+    input logic                                   pass_leaf_write,
+    input fx_pass_level_t                         pass_leaf_level
 );
 
   // A testbench that hands in a tree breaking the hand-in rules clears this,
@@ -218,6 +224,45 @@ module fx_search_checker
         $stable(search_mem_pass_tree[c]));
   end
 
+  // First pass paths for the update engine. We note how each pass began and
+  // whether it stepped right, apart from the pipeline's own flags, and hold
+  // every leaf row that claims a root start to them.
+  logic [NumContexts-1:0]                   shadow_cached_q;
+  logic [NumContexts-1:0]                   shadow_busy_q;
+  logic [NumContexts-1:0][VersionWidth-1:0] shadow_version_q;
+  logic [NumContexts-1:0][  LevelWidth-1:0] shadow_top_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_cached_q <= '1;
+      shadow_busy_q <= '1;
+      shadow_version_q <= '0;
+      shadow_top_q <= '0;
+    end else begin
+      if (tree_valid) begin
+        shadow_cached_q[tree_ctx] <= tree_start_id != cache_search_tree_read.tree.root;
+        shadow_busy_q[tree_ctx] <= cache_search_tree_read.tree.busy != '0;
+        shadow_version_q[tree_ctx] <= cache_search_tree_read.tree.version;
+        shadow_top_q[tree_ctx] <= LevelWidth'(cache_search_tree_read.tree.height - HeightWidth'(1));
+      end
+      if (update_valid && (update.action == ActRight)) begin
+        shadow_cached_q[update.ctx] <= 1'b1;
+      end
+    end
+  end
+
+  a_pass_rooted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_leaf_write && pass_leaf_level.rooted |->
+      !shadow_cached_q[update.ctx] && (pass_leaf_level.top == shadow_top_q[update.ctx]));
+  a_pass_version :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_leaf_write |-> (pass_leaf_level.version == shadow_version_q[update.ctx]) &&
+      (pass_leaf_level.busy == shadow_busy_q[update.ctx]));
+  c_pass_rooted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pass_leaf_write && pass_leaf_level.rooted && !pass_leaf_level.busy);
+
 endmodule
 
 bind fx_search fx_search_checker u_fx_search_checker (
@@ -252,5 +297,11 @@ bind fx_search fx_search_checker u_fx_search_checker (
     .publish_read_valid           (publish_read_valid),
     .ctx_state_q                  (ctx_state_q),
     .search_mem_pass_active       (search_mem_pass_active),
-    .search_mem_pass_tree         (search_mem_pass_tree)
+    .search_mem_pass_tree         (search_mem_pass_tree),
+    .tree_valid                   (tree_valid),
+    .tree_ctx                     (tree_ctx),
+    .tree_start_id                (tree_data.id),
+    .cache_search_tree_read       (cache_search_tree_read),
+    .pass_leaf_write              (u_pass.leaf_done),
+    .pass_leaf_level              (u_pass.write_level)
 );

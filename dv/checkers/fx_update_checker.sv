@@ -74,7 +74,14 @@ module fx_update_checker
     input fx_update_result_t             mod_result,
     input logic                          mod_result_ready,
     input logic [2:0]                    mod_write_mask,
-    input logic [2:0]                    mod_root_plan
+    input logic [2:0]                    mod_root_plan,
+
+    input logic [NumUpdateSlots-1:0]     pass_reuse,
+    input fx_tree_read_t                 cache_upd_tree_read,
+    input logic                          pass_row_valid,
+    input logic [2:0]                    pass_row_slot,
+    input logic [LevelWidth-1:0]         pass_row_level,
+    input fx_pass_level_t                pass_row
 );
 
   // Root plans of the structural engine that depend on the datapath result
@@ -343,8 +350,78 @@ module fx_update_checker
   a_latches_released :
   assert property (@(posedge clk) disable iff (!rst_n) !latch_left);
 
+  // Pass one's path serves a slot only if that pass began at the root and read
+  // the version that the tree still has, with no change in progress then or
+  // now. The slot then keeps its tree latch shared, so no change may begin on
+  // the tree until the slot lets the latch go.
+  logic [NumUpdateSlots-1:0]                   row_rooted_q;
+  logic [NumUpdateSlots-1:0]                   row_busy_q;
+  logic [NumUpdateSlots-1:0][VersionWidth-1:0] row_version_q;
+  logic [NumUpdateSlots-1:0]                   reused_q;
+  logic [NumUpdateSlots-1:0]                   change_met;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_rooted_q <= '0;
+      row_busy_q <= '1;
+      row_version_q <= '0;
+      reused_q <= '0;
+    end else begin
+      for (int s = 0; s < NumUpdateSlots; s++) begin
+        if (free_slot[s]) begin
+          row_rooted_q[s] <= 1'b0;
+          row_busy_q[s] <= 1'b1;
+        end else if (pass_row_valid && (pass_row_slot == 3'(s)) && (pass_row_level == '0)) begin
+          row_rooted_q[s] <= pass_row.rooted;
+          row_busy_q[s] <= pass_row.busy;
+          row_version_q[s] <= pass_row.version;
+        end
+        if (pass_reuse[s]) reused_q[s] <= 1'b1;
+        else if (tlatch_release[s] || free_slot[s]) reused_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      change_met[s] = reused_q[s] && upd_cache_tree_update_valid &&
+          (upd_cache_tree_update.begin_change || upd_cache_tree_update.end_change ||
+           upd_cache_tree_update.set_root) && (upd_cache_tree_update.tree == slot_tree[s]);
+    end
+  end
+
+  for (genvar s = 0; s < NumUpdateSlots; s++) begin : g_pass_reuse
+    a_reuse_rooted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pass_reuse[s] |-> row_rooted_q[s] && !row_busy_q[s]);
+    a_reuse_version :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pass_reuse[s] |-> (cache_upd_tree_read.tree.version == row_version_q[s]) &&
+        (cache_upd_tree_read.tree.busy == '0));
+    a_reuse_shared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reused_q[s] |-> !(tlatch_held[s] && tlatch_held_exclusive[s]));
+    a_reuse_no_change :
+    assert property (@(posedge clk) disable iff (!rst_n) !change_met[s]);
+    c_reuse :
+    cover property (@(posedge clk) disable iff (!rst_n) pass_reuse[s]);
+  end
+
+  // Slot starts and pass one paths taken, printed at the end of a run
+  int unsigned starts_seen = 0;
+  int unsigned reuses_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && disp_upd_start_valid && upd_disp_start_ready) starts_seen++;
+    if (rst_n) reuses_seen += $countones(pass_reuse);
+  end
+
+  final begin
+    $display("UPDATE first pass paths taken: %0d of %0d slot starts", reuses_seen, starts_seen);
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{disp_upd_start_valid, upd_disp_start_ready, try_granted};
+  assign unused_inputs = ^{try_granted};
 
 endmodule
 
@@ -415,5 +492,11 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .mod_result                 (mod_result),
     .mod_result_ready           (mod_result_ready),
     .mod_write_mask             (u_modify.plan_write_mask_q),
-    .mod_root_plan              (u_modify.plan_root_q)
+    .mod_root_plan              (u_modify.plan_root_q),
+    .pass_reuse                 (pass_reuse),
+    .cache_upd_tree_read        (cache_upd_tree_read),
+    .pass_row_valid             (u_pass_load.read_valid_q),
+    .pass_row_slot              (u_pass_load.read_slot_q),
+    .pass_row_level             (u_pass_load.pass_slot_write_level),
+    .pass_row                   (search_upd_pass_level)
 );

@@ -57,7 +57,12 @@ module tb_fx_search;
       .cache_wake_valid             (cache_wake_valid),
       .cache_wake                   (cache_wake),
       .search_mem_pass_active       (),
-      .search_mem_pass_tree         ()
+      .search_mem_pass_tree         (),
+      .search_upd_pass_valid        (),
+      .upd_search_pass_read_valid   (1'b0),
+      .upd_search_pass_read_ctx     ('0),
+      .upd_search_pass_read_level   ('0),
+      .search_upd_pass_level        ()
   );
 
   initial clk = 1'b0;

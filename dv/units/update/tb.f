@@ -15,6 +15,7 @@ rtl/fx_update_edit.sv
 rtl/fx_update_ports.sv
 rtl/fx_update_slot_path.sv
 rtl/fx_update_slot_decide.sv
+rtl/fx_update_pass_load.sv
 rtl/fx_update_slot.sv
 rtl/fx_update.sv
 dv/checkers/fx_update_datapath_checker.sv

@@ -60,6 +60,16 @@ module tb_fx_update;
   fx_fatal_t              upd_fe_fatal;
   logic                   upd_fe_tree_fault;
 
+  // The bench offers no first-pass paths, so every slot descends under its latch
+  logic [NumContexts-1:0] search_upd_pass_valid;
+  logic                   upd_search_pass_read_valid;
+  logic [ CtxIdWidth-1:0] upd_search_pass_read_ctx;
+  logic [ LevelWidth-1:0] upd_search_pass_read_level;
+  fx_pass_level_t         search_upd_pass_level;
+
+  assign search_upd_pass_valid = '0;
+  assign search_upd_pass_level = '0;
+
   fx_update dut (.*);
 
   // Bookkeeping
