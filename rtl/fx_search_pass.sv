@@ -11,17 +11,17 @@ module fx_search_pass
     input logic rst_n,
 
     // Pass start and select stage
-    input logic                    start_fire,
-    input logic [  CtxIdWidth-1:0] start_ctx,
-    input logic                    update_valid,
+    input logic                                 start_fire,
+    input logic              [  CtxIdWidth-1:0] start_ctx,
+    input logic                                 update_valid,
     // Only the context and level fields of the select result are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input fx_search_update_t       update,
+    input fx_search_update_t                    update,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [VersionWidth-1:0] pass_start_version,
-    input logic                    pass_start_busy,
-    input logic                    pass_rooted,
-    input logic [  LevelWidth-1:0] pass_top,
+    input logic              [VersionWidth-1:0] pass_start_version,
+    input logic                                 pass_start_busy,
+    input logic                                 pass_rooted,
+    input logic              [  LevelWidth-1:0] pass_top,
 
     // Update engine
     output logic           [NumContexts-1:0] search_upd_pass_valid,
@@ -31,10 +31,10 @@ module fx_search_pass
     output fx_pass_level_t                   search_upd_pass_level
 );
 
-  logic                        write;
+  logic                          write;
   logic           [RowWidth-1:0] write_row;
-  fx_pass_level_t              write_level;
-  logic                        leaf_done;
+  fx_pass_level_t                write_level;
+  logic                          leaf_done;
 
   assign write = update_valid && update.pass_write;
   assign write_row = {update.ctx, update.pass_level};

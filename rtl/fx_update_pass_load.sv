@@ -13,10 +13,10 @@ module fx_update_pass_load
 
     // Slot start and context of every slot
     input logic                                  slot_pass_start,
-    input logic [SlotWidth-1:0]                  slot_pass_start_slot,
-    input logic [ CtxIdWidth-1:0]                slot_pass_start_ctx,
-    input logic [    Slots-1:0][CtxIdWidth-1:0] slot_pass_ctx,
-    input logic [    Slots-1:0]                  slot_pass_take,
+    input logic [ SlotWidth-1:0]                 slot_pass_start_slot,
+    input logic [CtxIdWidth-1:0]                 slot_pass_start_ctx,
+    input logic [     Slots-1:0][CtxIdWidth-1:0] slot_pass_ctx,
+    input logic [     Slots-1:0]                 slot_pass_take,
 
     // Side table in the search pipeline
     input  logic           [NumContexts-1:0] search_upd_pass_valid,
@@ -26,36 +26,36 @@ module fx_update_pass_load
     input  fx_pass_level_t                   search_upd_pass_level,
 
     // Loaded path per slot
-    output logic [Slots-1:0]                   pass_slot_loading,
-    output logic [Slots-1:0]                   pass_slot_usable,
-    output logic [Slots-1:0][VersionWidth-1:0] pass_slot_version,
-    output logic [Slots-1:0][  LevelWidth-1:0] pass_slot_top,
-    output logic [Slots-1:0]                   pass_slot_write,
-    output logic [  LevelWidth-1:0]            pass_slot_write_level,
-    output logic [ NodeIdWidth-1:0]            pass_slot_write_id,
-    output logic [EntryIdxWidth-1:0]           pass_slot_write_index
+    output logic [        Slots-1:0]                   pass_slot_loading,
+    output logic [        Slots-1:0]                   pass_slot_usable,
+    output logic [        Slots-1:0][VersionWidth-1:0] pass_slot_version,
+    output logic [        Slots-1:0][  LevelWidth-1:0] pass_slot_top,
+    output logic [        Slots-1:0]                   pass_slot_write,
+    output logic [   LevelWidth-1:0]                   pass_slot_write_level,
+    output logic [  NodeIdWidth-1:0]                   pass_slot_write_id,
+    output logic [EntryIdxWidth-1:0]                   pass_slot_write_index
 );
 
   // Load state per slot
-  logic [Slots-1:0]                   pending_q;
-  logic [Slots-1:0]                   waiting_q;
-  logic [Slots-1:0][  LevelWidth-1:0] level_q;
-  logic [Slots-1:0]                   usable_q;
-  logic [Slots-1:0][VersionWidth-1:0] version_q;
-  logic [Slots-1:0][  LevelWidth-1:0] top_q;
+  logic [     Slots-1:0]                   pending_q;
+  logic [     Slots-1:0]                   waiting_q;
+  logic [     Slots-1:0][  LevelWidth-1:0] level_q;
+  logic [     Slots-1:0]                   usable_q;
+  logic [     Slots-1:0][VersionWidth-1:0] version_q;
+  logic [     Slots-1:0][  LevelWidth-1:0] top_q;
 
   // Read in flight
-  logic                               read_valid_q;
-  logic [ SlotWidth-1:0]              read_slot_q;
-  logic [ SlotWidth-1:0]              pointer_q;
+  logic                                    read_valid_q;
+  logic [ SlotWidth-1:0]                   read_slot_q;
+  logic [ SlotWidth-1:0]                   pointer_q;
 
-  logic [     Slots-1:0]              want;
-  logic                               grant_valid;
-  logic [ SlotWidth-1:0]              grant_slot;
-  logic                               row_leaf;
-  logic [LevelWidth-1:0]              row_top;
-  logic                               row_usable;
-  logic                               row_last;
+  logic [     Slots-1:0]                   want;
+  logic                                    grant_valid;
+  logic [ SlotWidth-1:0]                   grant_slot;
+  logic                                    row_leaf;
+  logic [LevelWidth-1:0]                   row_top;
+  logic                                    row_usable;
+  logic                                    row_last;
 
   // Round-robin pick of one read per cycle
   assign want = pending_q & ~waiting_q;
@@ -64,7 +64,7 @@ module fx_update_pass_load
     grant_valid = 1'b0;
     grant_slot  = '0;
     for (int k = Slots - 1; k >= 0; k--) begin
-      if (want[SlotWidth'(pointer_q + SlotWidth'(k))]) begin
+      if (want[SlotWidth'(pointer_q+SlotWidth'(k))]) begin
         grant_valid = 1'b1;
         grant_slot  = SlotWidth'(pointer_q + SlotWidth'(k));
       end
@@ -91,7 +91,7 @@ module fx_update_pass_load
       read_valid_q <= grant_valid;
       if (grant_valid) begin
         read_slot_q <= grant_slot;
-        pointer_q <= grant_slot + SlotWidth'(1);
+        pointer_q   <= grant_slot + SlotWidth'(1);
       end
     end
   end
@@ -109,8 +109,8 @@ module fx_update_pass_load
         if (slot_pass_start && (slot_pass_start_slot == SlotWidth'(s))) begin
           pending_q[s] <= search_upd_pass_valid[slot_pass_start_ctx];
           waiting_q[s] <= 1'b0;
-          level_q[s] <= '0;
-          usable_q[s] <= 1'b0;
+          level_q[s]   <= '0;
+          usable_q[s]  <= 1'b0;
         end else begin
           if (grant_valid && (grant_slot == SlotWidth'(s))) begin
             waiting_q[s] <= 1'b1;
