@@ -168,6 +168,11 @@ INSERT and DELETE make their first pass as an ordinary lookup in
 ``fx_search``, which treats them like SEARCH and reports whether the key was
 found and its value. The dispatcher completes a DELETE of an absent key there
 and hands every other INSERT and DELETE to ``fx_update`` with that result.
+The lookup's path (node id and chosen entry per level, with the structure
+version and change flag it read) stays in a side table of ``fx_search``
+indexed by context, and ``fx_update`` reads it when a slot starts. A slot
+that finds the tree's version unchanged under its shared latch edits the
+leaf of that path without descending again.
 SCAN and the set operations go from the dispatcher to ``fx_scanset``. Both
 engines read nodes through ports of their own into the cache pipeline. The
 cache serves the update, scan and search ports in round robin, and a port
@@ -187,6 +192,16 @@ so every port with a valid request is served within 36 cycles.
      - ``fx_result_t``
      - Exactly one result per start. ``changed`` is set when the tree
        changed.
+   * - ``search_upd_pass_valid``
+     - one bit per context
+     - The context's lookup has written every row of its path, from its
+       first node down to the leaf. Cleared at the context's next start.
+   * - ``upd_search_pass_read_valid``, ``upd_search_pass_read_ctx``,
+       ``upd_search_pass_read_level``
+     - context, level
+     - No ready. ``search_upd_pass_level`` (``fx_pass_level_t``) holds the
+       row one cycle later. Only rows of a context whose bit is set, at or
+       below the row's ``top``, are read.
    * - ``disp_scan_start_valid``, ``scan_disp_start_ready``
      - ``fx_start_t``
      - SCAN, UNION, INTERSECT or DIFFERENCE.

@@ -115,6 +115,12 @@ retirement, across both passes, so no conflicting op can start between the
 lookup and the update. Starts are oldest first on each port, and an update
 start is offered one cycle after its lookup result.
 
+The lookup's path does not travel with the update start. The search pipeline
+keeps it in a side table of its own, indexed by context, and the update
+engine reads it from there when a slot starts. That costs the dispatcher no
+register and no wire, and it is safe because a context is not started again
+before its op retires, so nothing overwrites the rows in between.
+
 .. list-table::
    :header-rows: 1
 

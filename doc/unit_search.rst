@@ -25,6 +25,8 @@ The unit is split into these files:
      - First node of a pass, from the tree table and path cache
    * - ``fx_search_publish.sv``
      - Path write-back, with a register file per cached level
+   * - ``fx_search_pass.sv``
+     - Pass one paths of INSERT and DELETE for the update engine
    * - ``fx_search_arbiter.sv``
      - Age matrix with oldest-first grants for accesses and for results
    * - ``fx_search_compare.sv``
@@ -63,6 +65,11 @@ not kept at all.
    * - id and fences of the node visited at levels 0, 1 and 2
      - one register file per level, written by the second select stage
      - by the path write-back
+   * - id and chosen entry of every level of an INSERT or DELETE lookup,
+       with the pass's version, change flag, root start and root level
+     - one register file of 256 rows (context and level), written by the
+       second select stage
+     - by the update engine, after the lookup
    * - descent key
      - not kept
      - made from the command in the cycle after the access is accepted
@@ -188,6 +195,62 @@ the tree read of another one.
 Results leave through a single register. Contexts that finished while the
 register was full wait in the done state and are sent oldest first, ahead of
 new leaf results.
+
+Pass one paths
+--------------
+
+The update engine reuses the path of an INSERT or DELETE lookup when no
+structure change can have moved it. ``fx_search_pass`` keeps that path in
+one register file with a row per context and level (256 rows of 58 bits,
+two 128x64 register file macros). The second select stage writes a row for
+each node of the lookup that passes its checks and descends or ends at the
+leaf, so a restart simply writes the rows again from its new root.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row field
+     - Bits
+     - Meaning
+   * - ``version``
+     - 16
+     - structure version at the pass's last tree table read
+   * - ``busy``
+     - 1
+     - a change was in progress at that read
+   * - ``rooted``
+     - 1
+     - the pass began at the root level and has taken no right step
+   * - ``top``
+     - 3
+     - level of the root at that read
+   * - ``id``
+     - 32
+     - node visited at this level
+   * - ``index``
+     - 5
+     - entry chosen in it (not used at the leaf)
+
+A pass that starts at the top level of the cached path counts as rooted,
+because that cached node is the root whenever the path cache entry is usable.
+A start at a lower cached level does not. A right step clears ``rooted``,
+because the parent's chosen entry then names another node. The context's
+bit on ``search_upd_pass_valid`` is set when the leaf row is written and
+cleared at the context's next start. The rows are not reset, so the update
+engine reads none of a context whose bit is clear. It reads one row per
+cycle on ``upd_search_pass_read_valid`` with a context and level, and the
+row arrives on ``search_upd_pass_level`` a cycle later. The rows of a context
+stay in place until its next start, which the dispatcher gives only after
+the op has retired.
+
+The table adds 160 registers to the unit, counted from the RTL (the root
+start bit and root level in each context record, and the valid bit of each
+context), and the two macros to the 18 of the last ``make synth-search``.
+
+The checker notes the start of every pass and its right steps on its own,
+apart from the context flags, and asserts that a leaf row claiming a root
+start came from a pass that began at the tree table's root id and took no
+right step, with the version, change flag and root level that the pass read.
 
 Commands
 --------

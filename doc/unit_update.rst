@@ -6,8 +6,10 @@ dispatcher hands over takes one of eight slots and asks for its tree's latch,
 which has a shared and an exclusive mode. Under the shared latch the slot
 descends without node latches, latches only the leaf and edits it in
 ``fx_update_edit``, where edits of different slots overlap one per cycle.
-The count delta then goes to every ancestor as a count-add from the saved
-path. A leaf that the edit would overflow or drain sends the op to the
+Where pass one's own path is still good, the slot skips the descent and
+latches the leaf that pass one found. The count delta then goes to every
+ancestor as a count-add from the saved path. A leaf that the edit would
+overflow or drain sends the op to the
 exclusive mode, where it reserves its exact need and runs in
 ``fx_update_modify``, one slot at a time across all trees. The rules of the
 protocol model are followed as they stand there.
@@ -24,6 +26,8 @@ protocol model are followed as they stand there.
      - State machine and registers of one slot
    * - ``fx_update_slot_path.sv``
      - Path record of one slot, its exact need and its sibling
+   * - ``fx_update_pass_load.sv``
+     - Load of pass one's path from the search pipeline into the slots
    * - ``fx_update_slot_decide.sv``
      - Port wants, leaf safety, reservation goal and the next count-add of
        one slot
@@ -46,7 +50,8 @@ protocol model are followed as they stand there.
 The file order for a build is ``fx_update_tree_latch.sv``,
 ``fx_update_latch.sv``, ``fx_update_visit.sv``, ``fx_update_modify.sv``,
 ``fx_update_edit.sv``, ``fx_update_ports.sv``, ``fx_update_slot_path.sv``,
-``fx_update_slot_decide.sv``, ``fx_update_slot.sv`` and ``fx_update.sv``,
+``fx_update_slot_decide.sv``, ``fx_update_pass_load.sv``,
+``fx_update_slot.sv`` and ``fx_update.sv``,
 after ``fx_pkg.sv``, ``fx_update_pkg.sv`` and the datapath files.
 
 Slots
@@ -69,9 +74,9 @@ not hand its leaf's fill to the engine. A slot moves through these states.
      - Read root, height, structure version and the change-in-progress
        count. Under the shared latch an empty tree sends the op to the
        exclusive mode. Under the exclusive latch a delete whose limbo
-       reservation is below the height plus one lets go and reserves more,
-       and a slot whose earlier descent is still valid goes straight to its
-       leaf (see Path reuse).
+       reservation is below the height plus one lets go and reserves more.
+       A slot whose pass one path or earlier descent is still valid goes
+       straight to its leaf (see Path reuse).
    * - read
      - Read the next node of the descent, without a latch
    * - leaf try
@@ -236,14 +241,48 @@ its last level.
 Path reuse
 ----------
 
-The slot records the structure version and the change-in-progress count of
-its tree read. A slot that reached its leaf under the shared latch and then
-asks for the exclusive latch reads the tree table again. If the height and
-the version are unchanged and no change was in progress at either read, no
-structural change ran in between, so the recorded path above the leaf still
-holds and the slot only reads its leaf again. Otherwise it descends from the
-root. Pass one's own path is not carried to the engine, so every op makes
-one descent under the shared latch.
+Pass one already walked the tree, so we keep its path. The search pipeline
+writes the node id and chosen entry of every level of an INSERT or DELETE
+lookup into a side table indexed by context and level, together with the
+structure version and change flag of the pass's tree read, whether the pass
+began at the root and the root's level (see the search pipeline's section on
+pass one paths). The dispatcher is not involved, because the context, and
+with it the table's rows, stays with the op until it retires.
+
+When a slot starts, ``fx_update_pass_load`` reads the op's rows into the
+slot's path record, leaf first, one row per cycle for all slots in round
+robin. It stops after the leaf row when the pass did not begin at the root
+or saw a change in progress. The slot holds its tree read back until the
+load is over, which takes two cycles per level and normally ends while the
+slot still waits for its latch. At its first tree read under the shared
+latch the slot takes pass one's path when all of these hold:
+
+- The pass began at the root and took no right step.
+- No change was in progress when the pass read the tree table, and none is
+  in progress now.
+- The tree's structure version is the one the pass read, and the height
+  matches the pass's root level.
+
+The slot then goes straight to its leaf latch with pass one's leaf id. The
+leaf read still checks tree id, level, dead flag, fences and key presence,
+and the count-adds go to the ancestors and entries of pass one's path.
+Every structure change increments the version before its first write and
+after its last, so a path read before or during a change is never taken.
+For example, an insert whose pass one read version 12 of a height-3 tree
+and finds version 12 and no change in progress under its shared latch skips
+two node reads. One that finds version 14 descends again.
+
+A path is offered once, at the slot's first tree read. A slot that restarts,
+or that turns structural, descends again. Pass one records no siblings or
+fills, so the structural change does not use its path.
+
+The slot also records the structure version and the change-in-progress count
+of its own tree read. A slot that reached its leaf by its own descent under
+the shared latch and then asks for the exclusive latch reads the tree table
+again. If the height and the version are unchanged and no change was in
+progress at either read, no structural change ran in between, so the
+recorded path above the leaf still holds and the slot only reads its leaf
+again. Otherwise it descends from the root.
 
 Structural modification
 -----------------------
@@ -389,6 +428,18 @@ tree latch compares the eight requests with the registered holders and the
 other requests in one cycle, which is a short path next to the former 80-way
 key compare.
 
+The reuse of pass one's path adds 207 registers. ``make synth-update`` of
+the unit alone gives 26,782 registers against the 30,000, where the same run
+on the RTL before the change gave 26,575, and a worst setup slack of
++111.6 ps at 400 MHz, in the update datapath as before. ``u_pass_load`` holds
+all 207, and the slots keep 931 registers each. The loader keeps, per slot, a load-pending and a read-waiting bit, the next level
+(3 bits), a usable bit, the pass's version (16 bits) and root level (3 bits),
+200 in all, plus a registered read with its slot and a round-robin pointer.
+The slot's path record takes the loaded rows through its existing registers.
+The new logic in the slot's tree read cycle is a 16-bit version compare
+beside the one the slot already made there. The whole design has not been
+synthesized with the change.
+
 What is serialized
 ------------------
 
@@ -496,3 +547,17 @@ the latches, the count-adds and the structural engine:
 - A slot parked on a leaf latch waits on an id that a busy slot holds.
 - A free slot, a slot that reports its result and a slot that waits for
   limbo entries hold no latch.
+- A slot takes pass one's path only if the leaf row it loaded says the pass
+  began at the root with no change in progress, the row's version equals the
+  tree's version at the slot's tree read, and no change is in progress then.
+- From the moment a slot takes pass one's path until it releases its tree
+  latch, it holds the latch shared and no structure change begins or ends
+  on its tree.
+
+The unit testbench offers no pass one paths (``search_upd_pass_valid`` is
+held low), so every slot descends here. Reuse runs in the top-level tests,
+and at the end of each run the checker prints how many slot starts took pass
+one's path. ``make top-latency_mix_one_tree`` reported 477 of 1,181 on seed 1
+and 482 of 1,209 on seed 2. The others met a structure change since pass one,
+came from a lookup that began below the root, or were on a tree of height
+one or less, where there is no descent to skip.

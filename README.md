@@ -93,6 +93,12 @@ check got a state of its own (which adds no register): 138,560 registers,
 26,570 of them in `u_update`, and +40.1 ps of setup slack with no failing
 endpoint. Layout, equivalence, coverage, the planted faults and the formal
 proofs have not been run on it again, so those figures are the release's.
+The update engine then took over pass one's path for leaf edits, which
+skips the descent under the shared latch whenever the tree's structure
+version has not changed since pass one. The 70/30 rows below were measured
+again after that change. Of synthesis only `make synth-update` was run on
+it, which gives `fx_update` alone 26,782 registers against its budget of
+30,000 and +111.6 ps of setup slack.
 
 ## Measured results
 
@@ -110,9 +116,9 @@ first cycle of its completion write, with all 32 contexts busy in at least
 | the same from eight rings | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_eight_rings` |
 | the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.42 to 3.43 and 3.41 to 3.42 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
 | SEARCH on a tree over eight times the cache, 150 ns memory | at least 70% of read bandwidth | 100% | `make top-bandwidth` |
-| 70/30 SEARCH and INSERT at full load with splits, four trees, every node read once before | no command over 600 cycles | worst 359 and 384 cycles, mean 178 and 185 | `make top-latency_mix` |
-| the same on one tree | no command over 600 cycles | worst 436 and 592 cycles, mean 187 and 193 | `make top-latency_mix_one_tree` |
-| the first 32 commands of the same mix on cold trees, four trees and one tree (no target) | | worst 713 and 668, and 559 and 410 cycles | `make top-latency_mix`, `make top-latency_mix_one_tree` |
+| 70/30 SEARCH and INSERT at full load with splits, four trees, every node read once before | no command over 600 cycles | worst 389 and 408 cycles, mean 169 and 176 | `make top-latency_mix` |
+| the same on one tree | no command over 600 cycles | worst 523 and 570 cycles, mean 180 and 186 | `make top-latency_mix_one_tree` |
+| the first 32 commands of the same mix on cold trees, four trees and one tree (no target) | | worst 727 and 642, and 563 and 397 cycles | `make top-latency_mix`, `make top-latency_mix_one_tree` |
 
 Other checks and their figures:
 
@@ -160,15 +166,17 @@ that passes.
 
 Each item is a line and its reason.
 
-- The 70/30 target holds with 8 cycles to spare on one tree, seed 2 (592
-  cycles, `make top-latency_mix_one_tree`). Its slowest INSERTs wait about
-  220 cycles for an update slot and 130 to 230 for the shared tree latch
-  behind a split. The first commands on cold trees take up to 713 cycles,
+- The 70/30 target holds with 30 cycles to spare on one tree, seed 2 (570
+  cycles, `make top-latency_mix_one_tree`). Before pass one's path was
+  reused, its slowest INSERTs waited about 220 cycles for an update slot and
+  130 to 230 for the shared tree latch behind a split, and that breakdown has
+  not been measured again. The first commands on cold trees take up to 727 cycles,
   which the target does not cover.
-- Pass one does not hand its path or its leaf's fill to the update engine,
-  so every INSERT and DELETE descends once more under the shared latch, and
-  an op whose leaf turns out unsafe reads that leaf once more under the
-  exclusive latch.
+- Pass one hands its path to the update engine, but not its leaf's fill, so
+  an op whose leaf turns out unsafe still reads that leaf under the shared
+  latch and then descends again under the exclusive latch, because pass one
+  records no siblings. An op whose pass one met a structure change, or began
+  below the root, descends again under the shared latch.
 - The layout and equivalence figures are those of release 1.0, and the
   synthesis table below is too, apart from the one run named above.
 - The whole design meets 400 MHz in synthesis by only 34.0 ps
