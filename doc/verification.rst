@@ -489,11 +489,14 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        replay, because the interface specification does not give its
        completion, and the run prints what it did.
    * - ``fatal_second_pass``
-     - An INSERT into a non-full leaf of an unpinned tree that was never read,
-       while the other rings run SEARCHes on a tree whose 24 leaves sit in the
-       cache sets of the INSERT's path. The second read of each node on the
-       path answers ``SLVERR``. Pass one reads each node once, so a second
-       read comes only from pass two after the node was evicted. Up to six
+     - A SEARCH and then an INSERT of one absent key in a non-full leaf of an
+       unpinned tree that was never read, while the other rings run SEARCHes
+       on a tree whose 24 leaves sit in the cache sets of the INSERT's path.
+       The second read of each node on the path answers ``SLVERR``. The
+       SEARCH reads each node once and leaves the leaf in the path cache, so
+       pass one starts at the leaf, the update engine cannot take its path
+       and descends from the root, and a second read of the root comes only
+       from pass two after the root was evicted. Up to six
        tries with longer read latency on fresh trees. Fails unless the error
        was the second read of a path node, then checks the halt as
        ``fatal_modify`` does.

@@ -537,8 +537,9 @@ class fx_test_fatal_modify extends fx_error_test;
   endtask
 endclass
 
-// Fatal node read error in the second pass of an INSERT: a node that pass
-// one read is pushed out of the cache by misses in its set before pass two.
+// Fatal node read error in the second pass of an INSERT: a node that an
+// earlier read brought in is pushed out of the cache by misses in its set
+// before pass two.
 // With split set the leaf and the root are full, so the INSERT splits both,
 // and only the leaf fails, on a read in pass two or in the modification.
 class fx_test_fatal_second_pass extends fx_error_test;
@@ -605,11 +606,24 @@ class fx_test_fatal_second_pass extends fx_error_test;
 
     for (int a = 0; a < attempts && !fatal_seen; a++) begin
       int unsigned pressure[$] = '{32 + a};
-      foreach (paths[a][p]) if (!split || p == paths[a].size() - 1) env.mem.add_nth_error(paths[a][p], 2);
       env.mem.read_latency = 30 + 30 * a;
       env.mem.read_jitter = 10;
+      if (split) begin
+        env.mem.add_nth_error(paths[a][paths[a].size() - 1], 2);
+      end else begin
+        // The update engine takes over pass one's path when pass one began at
+        // the root, and then reads no node above the leaf. A SEARCH of the
+        // same key on a quiet engine first reads the path once and leaves the
+        // leaf in the path cache, so pass one starts at the leaf and only pass
+        // two reads the root again.
+        env.agents[0].push(cmd(OpSearch, a, keys[a]));
+        while (env.agents[0].busy()) env.cycles(1);
+        env.mem.add_nth_error(paths[a][0], 2);
+      end
       traffic(1200, 8'hfe, pressure, 0, OpSearch);
-      env.cycles(300);
+      // A pass one from the cached leaf reaches the halt sooner, so the
+      // lookups of the other rings get longer to complete before it
+      env.cycles(split ? 300 : 500);
       env.agents[0].push(cmd(OpInsert, a, keys[a]));
       while (!fatal_seen && env.agents[0].busy()) env.cycles(1);
       foreach (paths[a][p])
