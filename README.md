@@ -177,10 +177,13 @@ Each item is a line and its reason.
   latch and then descends again under the exclusive latch, because pass one
   records no siblings. An op whose pass one met a structure change, or began
   below the root, descends again under the shared latch.
-- A count-add whose fill read fails is fetched again by the node cache
-  instead of halting dispatch. Since pass one's path is reused, a count-add
-  can be the first access of pass two to an ancestor, so a read error there
-  is retried, and a node that always fails would hold its tree latch.
+- The node cache fetches a count-add's node again when its fill read fails,
+  rather than halting dispatch (`make top-fatal_second_pass` showed a root
+  read three times, the second failing, before the test was changed). Since
+  pass one's path is reused, a count-add can be the first access of pass two
+  to an ancestor. By the cache's rules a node whose reads always fail would
+  then be fetched without end while its tree latch is held, and no test
+  covers that case.
 - The layout and equivalence figures are those of release 1.0, and the
   synthesis table below is too, apart from the one run named above.
 - The whole design meets 400 MHz in synthesis by only 34.0 ps
