@@ -258,7 +258,8 @@ module fx_update_slot
   // Pass one's own path serves a leaf edit if it began at the root and no
   // structural change began since pass one read the tree table
   assign pass_reuse = pass_slot_usable && (cache_slot_tree_version == pass_slot_version) &&
-      !cache_slot_tree_busy && (cache_slot_tree_height == HeightWidth'(pass_slot_top) + HeightWidth'(1));
+      !cache_slot_tree_busy &&
+      (cache_slot_tree_height == HeightWidth'(pass_slot_top) + HeightWidth'(1));
 
   assign limit_next = (restarts_q == RestartCountWidth'(RestartLimit - 1));
 
