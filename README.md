@@ -83,8 +83,15 @@ the node cache coherent, a ring enable is refused while the ring's commands
 are in flight, and the layout constraints give each signal between two units
 a budget on each side that adds up to the period. No new release is marked,
 because the update engine and the node cache do not yet meet those budgets in
-layout (see Known issues). The tables below are the figures of the current
-tree, except where a row says otherwise.
+layout (see Known issues).
+
+The update engine also takes over pass one's path for leaf edits, which
+skips the descent under the shared latch whenever the tree's structure
+version has not changed since pass one. The testbench figures below were
+measured on the tree with that change. Whole-design synthesis, layout and
+equivalence were run just before it. `make synth-update` on it gives
+`fx_update` alone 26,782 registers against its budget of 30,000 and +111.6 ps
+of setup slack.
 
 ## Measured results
 
@@ -102,9 +109,9 @@ first cycle of its completion write, with all 32 contexts busy in at least
 | the same from eight rings | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_eight_rings` |
 | the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.42 to 3.43 and 3.41 to 3.42 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
 | SEARCH on a tree over eight times the cache, 150 ns memory | at least 70% of read bandwidth | 100% | `make top-bandwidth` |
-| 70/30 SEARCH and INSERT at full load with splits, four trees, every node read once before | no command over 600 cycles | worst 359 and 384 cycles, mean 178 and 185 | `make top-latency_mix` |
-| the same on one tree | no command over 600 cycles | worst 436 and 592 cycles, mean 187 and 193 | `make top-latency_mix_one_tree` |
-| the first 32 commands of the same mix on cold trees, four trees and one tree (no target) | | worst 713 and 668, and 559 and 410 cycles | `make top-latency_mix`, `make top-latency_mix_one_tree` |
+| 70/30 SEARCH and INSERT at full load with splits, four trees, every node read once before | no command over 600 cycles | worst 389 and 408 cycles, mean 169 and 176 | `make top-latency_mix` |
+| the same on one tree | no command over 600 cycles | worst 523 and 570 cycles, mean 180 and 186 | `make top-latency_mix_one_tree` |
+| the first 32 commands of the same mix on cold trees, four trees and one tree (no target) | | worst 727 and 642, and 563 and 397 cycles | `make top-latency_mix`, `make top-latency_mix_one_tree` |
 
 Other checks and their figures:
 
@@ -155,16 +162,24 @@ with 500 ps on every port, and were not run with the border budgets.
 
 Each item is a line and its reason.
 
-- The 70/30 target holds with 8 cycles to spare on one tree, seed 2 (592
-  cycles, `make top-latency_mix_one_tree`). Its slowest INSERTs wait about
-  220 cycles for an update slot and 130 to 230 for the shared tree latch
-  behind a split. The first commands on cold trees take up to 713 cycles,
+- The 70/30 target holds with 30 cycles to spare on one tree, seed 2 (570
+  cycles, `make top-latency_mix_one_tree`). Before pass one's path was
+  reused, its slowest INSERTs waited about 220 cycles for an update slot and
+  130 to 230 for the shared tree latch behind a split, and that breakdown has
+  not been measured again. The first commands on cold trees take up to 727 cycles,
   which the target does not cover.
-- Pass one does not hand its path or its leaf's fill to the update engine,
-  so every INSERT and DELETE descends once more under the shared latch, and
-  an op whose leaf turns out unsafe reads that leaf once more under the
-  exclusive latch. The architecture's rule reuses pass one's path when the
-  tree's structure version is unchanged.
+- Pass one hands its path to the update engine, but not its leaf's fill, so
+  an op whose leaf turns out unsafe still reads that leaf under the shared
+  latch and then descends again under the exclusive latch, because pass one
+  records no siblings. An op whose pass one met a structure change, or began
+  below the root, descends again under the shared latch.
+- The node cache fetches a count-add's node again when its fill read fails,
+  rather than halting dispatch (`make top-fatal_second_pass` showed a root
+  read three times, the second failing, before the test was changed). Since
+  pass one's path is reused, a count-add can be the first access of pass two
+  to an ancestor. By the cache's rules a node whose reads always fail would
+  then be fetched without end while its tree latch is held, and no test
+  covers that case.
 - The update engine and the node cache miss their layouts with the unit
   border budgets, after two attempts (`make pnr-update` -110.9 ps,
   `make pnr-nodecache` -106.2 ps of setup at the slow corner). Fourteen
@@ -177,6 +192,8 @@ Each item is a line and its reason.
   (`make synth`), on a path inside the update engine's datapath. The worst
   path that crosses a unit border has 51.0 ps to spare. Earlier runs moved
   by up to 100 ps with small changes elsewhere, so the margin is thin.
+- `fx_update.sv` (642 lines), `fx_update_slot.sv` (629) and `fx_search.sv`
+  (615) are past the size at which the house style splits a file.
 - The update engine's equivalence proof treats an unknown value of the RTL
   as free, because its RTL has overlapping `unique case` items and array
   reads past the end where synthesis may build any value.
