@@ -108,17 +108,19 @@ anywhere but in the datapath's edited node register.
        high (16 to 30) halves of the edited node, the sibling, and the parent
        without the entries the parent edit changes
    * - 5
-     - Totals of the first and last image from the sums and the sibling's
-       first or last child count
+     - Sum of the low and high halves of the edited node
    * - 6
+     - Totals of the first and last image from that sum and the sibling's
+       sum or first or last child count
+   * - 7
      - Counts (the fill for a leaf), the left and right counts and the
        parent's count
-   * - 7
+   * - 8
      - Result valid
 
 The result is a view. The split, borrow, merge, new root and parent edit are
 formed without registers from the edited node and the held command, and the
-counts come from the registers of cycle 6. The result is therefore valid seven
+counts come from the registers of cycle 7. The result is therefore valid eight
 cycles after the handshake and stays valid while the controller writes the
 images one by one.
 
@@ -139,13 +141,15 @@ images one by one.
 The structural engine holds the sibling and parent images and the node
 header in its own registers, and a record of separator, counts and new node
 id for every level of a split cascade. In ``make synth-update`` the leaf path
-with the datapath (``u_edit``) comes to 8,391 registers and the structural
-engine (``u_modify``) to 9,591. The worst setup path of either runs through
-the datapath's totals and meets the 2.5 ns clock with 45 ps to spare.
+with the datapath (``u_edit``) comes to 8,424 registers. Its worst setup path
+now runs from the structural engine's token into the parent's count sum and
+meets the 2.5 ns clock with 144.6 ps to spare. The totals, which missed by
+1.7 ps in a whole-design run when they took three operands, have a step of
+their own for the two halves.
 
 A level of a structural change costs the engine's reads (one cache round trip
 each: one for an edit of the node alone, two for a split that updates the
-parent, three for a borrow or merge), seven cycles in the datapath, one cycle
+parent, three for a borrow or merge), eight cycles in the datapath, one cycle
 for each image written and each tree table step, and the frees. A split
 cascade runs its command once more on the way down for every level it went
 up, to write the shrunken left nodes last.
@@ -382,6 +386,6 @@ Testbench
 through the datapath, with noise in the counts, padding and unused entries of
 the inputs, and compares each result with a reference model that works on
 entry lists. The driver holds each command until its result is taken, takes
-results with a random ready, and checks that every result arrives seven
+results with a random ready, and checks that every result arrives eight
 cycles plus the stall cycles after its command. The leaf edit path is tested
 by ``dv/units/update`` and the top-level tests.

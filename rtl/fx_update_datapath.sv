@@ -21,10 +21,13 @@ module fx_update_datapath
 
   localparam int unsigned SumLanes = 8;
   localparam int unsigned SumSteps = (EditEntries + SumLanes - 1) / SumLanes;
-  localparam int unsigned StepWidth = $clog2(SumSteps + 2);
-  // Steps past the sums: image totals, then counts
-  localparam logic [StepWidth-1:0] StepTotals = StepWidth'(SumSteps);
-  localparam logic [StepWidth-1:0] StepCounts = StepWidth'(SumSteps + 1);
+  localparam int unsigned StepWidth = $clog2(SumSteps + 3);
+  // Steps past the sums: the two halves added, image totals, then counts.
+  // The halves get a step of their own so that a total is one 32-bit add,
+  // which keeps the totals inside the clock at the slow corner.
+  localparam logic [StepWidth-1:0] StepPair = StepWidth'(SumSteps);
+  localparam logic [StepWidth-1:0] StepTotals = StepWidth'(SumSteps + 1);
+  localparam logic [StepWidth-1:0] StepCounts = StepWidth'(SumSteps + 2);
 
   logic                                                 cmd_fire;
   logic                                                 result_fire;
@@ -61,6 +64,7 @@ module fx_update_datapath
   logic             [   CountWidth-1:0]                 sum_parent_d;
   logic             [   CountWidth-1:0]                 first_total_d;
   logic             [   CountWidth-1:0]                 last_total_d;
+  logic             [   CountWidth-1:0]                 sum_pair_q;
   logic             [   CountWidth-1:0]                 first_total_q;
   logic             [   CountWidth-1:0]                 last_total_q;
 
@@ -109,7 +113,7 @@ module fx_update_datapath
   end
 
   // Sequence: sums, totals, counts, then the result waits
-  assign summing = running_q && (step_q < StepTotals);
+  assign summing = running_q && (step_q < StepPair);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,6 +204,13 @@ module fx_update_datapath
       .shape      (shape)
   );
 
+  // Both halves of the edited entries
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepPair) begin
+      sum_pair_q <= sum_low_q + sum_high_q;
+    end
+  end
+
   // Totals of the first and last image
   always_comb begin
     sibling_first_count = ctrl_dp_cmd.sibling.entries[0].value[NodeIdWidth+:CountWidth];
@@ -216,23 +227,23 @@ module fx_update_datapath
         last_total_d  = sum_low_q;
       end
       StepBorrowRight: begin
-        first_total_d = sum_low_q + sum_high_q + sibling_first_count;
+        first_total_d = sum_pair_q + sibling_first_count;
         last_total_d  = sum_sibling_q - sibling_first_count;
       end
       StepBorrowLeft: begin
-        first_total_d = sum_low_q + sum_high_q + sibling_last_count;
+        first_total_d = sum_pair_q + sibling_last_count;
         last_total_d  = sum_sibling_q - sibling_last_count;
       end
       StepMergeRight: begin
-        first_total_d = sum_low_q + sum_high_q + sum_sibling_q;
+        first_total_d = sum_pair_q + sum_sibling_q;
         last_total_d  = sum_sibling_q;
       end
       StepMergeLeft: begin
-        first_total_d = sum_low_q + sum_high_q + sum_sibling_q;
-        last_total_d  = sum_low_q + sum_high_q;
+        first_total_d = sum_pair_q + sum_sibling_q;
+        last_total_d  = sum_pair_q;
       end
       default: begin
-        first_total_d = sum_low_q + sum_high_q;
+        first_total_d = sum_pair_q;
         last_total_d  = '0;
       end
     endcase

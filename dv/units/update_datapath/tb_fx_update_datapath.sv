@@ -4,7 +4,7 @@ module tb_fx_update_datapath;
   import fx_update_pkg::*;
   import fx_update_datapath_tb_pkg::*;
 
-  localparam int unsigned Depth = 7;
+  localparam int unsigned Depth = 8;
   localparam int unsigned DefaultOps = 4000;
   localparam int unsigned MinRecipeOps = 40;
   localparam int unsigned MinRootEvents = 10;
