@@ -87,11 +87,9 @@ layout (see Known issues).
 
 The update engine also takes over pass one's path for leaf edits, which
 skips the descent under the shared latch whenever the tree's structure
-version has not changed since pass one. The testbench figures below were
-measured on the tree with that change. Whole-design synthesis, layout and
-equivalence were run just before it. `make synth-update` on it gives
-`fx_update` alone 26,782 registers against its budget of 30,000 and +111.6 ps
-of setup slack.
+version has not changed since pass one. The testbench and synthesis figures
+below were measured on the final tree. Layout and equivalence were run just
+before the path reuse and a change of the update datapath's totals.
 
 ## Measured results
 
@@ -122,20 +120,20 @@ Other checks and their figures:
 | formal proofs of dispatch ordering, contexts freed once, tree latch modes and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models, two runs of the tree latch protocol and three of the dispatcher's pipeline | all pass, longest run 78 s on two threads | `make model` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 and 35 cycles | `make top-cache_port_saturation` |
-| synthesis at the slow corner, 400 MHz | worst setup slack +11.6 ps, no failing endpoint, 710,505 cells, 138,718 registers (budget 150,000), 209,112 um2 | `make synth` |
+| synthesis at the slow corner, 400 MHz | missed: worst setup slack -2.1 ps on five endpoints of one path across units, 716,938 cells, 139,118 registers (budget 150,000), 210,396 um2 | `make synth` |
 | synthesized whole-design netlist, smoke test and reset from unknown state | both pass on the release 1.0 netlist, not run again | `make netlist-smoke`, `make netlist-reset` |
 
 Registers and setup slack per unit in that `make synth` run:
 
 | instance | registers | cells | worst slack (ps) | failing endpoints |
 | --- | --- | --- | --- | --- |
-| `u_frontend` | 13,680 | 60,379 | 68.6 | 0 |
-| `u_dispatch` | 10,422 | 46,580 | 51.0 | 0 |
-| `u_search` | 17,978 | 85,338 | 67.3 | 0 |
-| `u_nodecache` | 28,870 | 174,052 | 187.6 | 0 |
-| `u_update` (budget 30,000) | 26,571 | 131,842 | 11.6 | 0 |
-| `u_scanset` | 25,255 | 104,718 | 71.9 | 0 |
-| `u_memory` | 15,940 | 69,656 | 167.9 | 0 |
+| `u_frontend` | 13,680 | 60,309 | 46.7 | 0 |
+| `u_dispatch` | 10,422 | 46,432 | -2.1 | 5 |
+| `u_search` | 18,139 | 85,871 | 88.9 | 0 |
+| `u_nodecache` | 28,870 | 175,033 | 195.6 | 0 |
+| `u_update` (budget 30,000) | 26,810 | 135,970 | 127.6 | 0 |
+| `u_scanset` | 25,255 | 105,131 | 129.7 | 0 |
+| `u_memory` | 15,940 | 69,496 | 159.9 | 0 |
 
 Layout runs unit by unit, each unit as its own top with its neighbours'
 borders as port delays, from one `config.mk` and one SDC in `syn/layout/`,
@@ -188,10 +186,15 @@ Each item is a line and its reason.
   update engine's tree and node write requests. `syn/README.rst` lists them.
   The front end, dispatcher, search pipeline, scan engine and memory unit
   were not laid out again with the budgets.
-- The whole design meets 400 MHz in synthesis by only 11.6 ps
-  (`make synth`), on a path inside the update engine's datapath. The worst
-  path that crosses a unit border has 51.0 ps to spare. Earlier runs moved
-  by up to 100 ps with small changes elsewhere, so the margin is thin.
+- The whole design misses 400 MHz in synthesis by 2.1 ps on five endpoints
+  of one path (`make synth`), after two attempts in this round. It starts at
+  the read pointer of the memory unit's write-back issue queue and ends at
+  the read address of the dispatcher's scan start table, through the
+  handshake logic of three units. The same path had 51.0 ps to spare in the
+  run before the path reuse, so it moves by about 50 ps with small changes
+  elsewhere. The first attempt missed by 1.7 ps inside the update
+  datapath's totals, which now have a step of their own. The path is one of
+  the border signals that need a register before the budgets fit.
 - `fx_update.sv` (642 lines), `fx_update_slot.sv` (629) and `fx_search.sv`
   (615) are past the size at which the house style splits a file.
 - The update engine's equivalence proof treats an unknown value of the RTL
