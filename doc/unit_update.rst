@@ -412,13 +412,12 @@ when its pass is on the freed node's tree.
 Size and timing
 ---------------
 
-``make synth`` of the whole design after the tree latch replaced the anchor,
-level and sibling latches gave ``u_update`` 26,570 registers against its
-budget of 30,000 (28,929 before), and the design met the clock with 40.1 ps
-to spare, its latest path inside the update datapath. That run came before
-the sibling check got its own state in the structural engine, which adds no
-register. The per-instance table of the previous release is not repeated
-here. The change removes registers: the latch table shrinks from 80 entries
+``make synth`` of the whole design on the final tree, with the tree latch,
+the reuse of pass one's path and the totals step of the datapath, gives
+``u_update`` 26,810 registers against its budget of 30,000 (28,929 before
+the tree latch) and a worst setup slack of 127.6 ps inside the unit. The
+design as a whole misses by 2.1 ps on a path between the memory unit and
+the dispatcher, which the README's known issues describe. The change removes registers: the latch table shrinks from 80 entries
 of 33 bits to 8 entries of 32 bits, and the slots lose their safe-node
 reservation target and latch masks. The tree latch table adds 8 entries of a mode bit, a held bit
 and a 6-bit tree id. Each slot adds a 16-bit structure version, a busy bit, a

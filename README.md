@@ -107,9 +107,9 @@ first cycle of its completion write, with all 32 contexts busy in at least
 | the same from eight rings | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_eight_rings` |
 | the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.42 to 3.43 and 3.41 to 3.42 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
 | SEARCH on a tree over eight times the cache, 150 ns memory | at least 70% of read bandwidth | 100% | `make top-bandwidth` |
-| 70/30 SEARCH and INSERT at full load with splits, four trees, every node read once before | no command over 600 cycles | worst 389 and 408 cycles, mean 169 and 176 | `make top-latency_mix` |
-| the same on one tree | no command over 600 cycles | worst 523 and 570 cycles, mean 180 and 186 | `make top-latency_mix_one_tree` |
-| the first 32 commands of the same mix on cold trees, four trees and one tree (no target) | | worst 727 and 642, and 563 and 397 cycles | `make top-latency_mix`, `make top-latency_mix_one_tree` |
+| 70/30 SEARCH and INSERT at full load with splits, four trees, every node read once before | no command over 600 cycles | worst 350 and 386 cycles, mean 169 and 176 | `make top-latency_mix` |
+| the same on one tree | no command over 600 cycles | worst 532 and 568 cycles, mean 181 and 186 | `make top-latency_mix_one_tree` |
+| the first 32 commands of the same mix on cold trees, four trees and one tree (no target) | | worst 727 and 635, and 571 and 397 cycles | `make top-latency_mix`, `make top-latency_mix_one_tree` |
 
 Other checks and their figures:
 
@@ -160,7 +160,7 @@ with 500 ps on every port, and were not run with the border budgets.
 
 Each item is a line and its reason.
 
-- The 70/30 target holds with 30 cycles to spare on one tree, seed 2 (570
+- The 70/30 target holds with 32 cycles to spare on one tree, seed 2 (568
   cycles, `make top-latency_mix_one_tree`). Before pass one's path was
   reused, its slowest INSERTs waited about 220 cycles for an update slot and
   130 to 230 for the shared tree latch behind a split, and that breakdown has
