@@ -140,11 +140,12 @@ them must be hit in the merged data of ``make coverage``.
 Results
 -------
 
-Measured by ``make coverage`` with ``COVERAGE_JOBS=4`` and the Makefile's
-test lists at commit ``c592052``, the RTL in which the tree latch replaced
-the anchor crabbing and the memory unit invalidates the nodes of set
-operations. Every unit testbench and every top-level test passed under
-Verilator and was merged, and no test is listed as a known issue.
+Measured by ``make coverage`` within ``make ci`` (through ``.ci/run``, on a
+fresh clone) on the final RTL of this round, with the tree latch, the reuse
+of pass one's path, the totals step of the update datapath and the
+invalidation of the nodes of set operations. Every unit testbench and every
+top-level test passed under Verilator and was merged, and no test is listed
+as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -159,8 +160,8 @@ Verilator and was merged, and no test is listed as a known issue.
      - 295/295 (100.0%)
      - 104/104 (100.0%)
    * - search
-     - 489/494 (99.0%)
-     - 137/139 (98.6%)
+     - 509/514 (99.0%)
+     - 142/144 (98.6%)
    * - nodecache
      - 805/805 (100.0%)
      - 287/287 (100.0%)
@@ -168,11 +169,11 @@ Verilator and was merged, and no test is listed as a known issue.
      - 676/676 (100.0%)
      - 280/281 (99.6%)
    * - update_datapath
-     - 404/404 (100.0%)
-     - 116/116 (100.0%)
+     - 407/407 (100.0%)
+     - 118/118 (100.0%)
    * - update
-     - 909/931 (97.6%)
-     - 407/418 (97.4%)
+     - 964/988 (97.6%)
+     - 430/442 (97.3%)
    * - scanset
      - 869/879 (98.9%)
      - 329/332 (99.1%)
@@ -180,20 +181,17 @@ Verilator and was merged, and no test is listed as a known issue.
      - 18/18 (100.0%)
      - 8/8 (100.0%)
    * - Total
-     - 5057/5095 (99.3%)
-     - 1894/1913 (99.0%)
+     - 5135/5175 (99.2%)
+     - 1924/1944 (99.0%)
 
 Both totals meet the 90% target, and all 81 cover-point bins were hit. The
-run took 10 min 40 s of wall-clock time on a machine shared with other work
-(a load average of about 9 to 23 on eight cores), of which the builds took
-345 s, most of it the top-level model, and the 79 runs 291 s. An earlier
-run of the same RTL and tests gave the same figures in 15 min at a load
-average of about 40 to 55.
+whole ``.ci/run`` took 14 min 53 s on eight cores.
 
 The largest areas that were not reached, as the script lists them, are
-``fx_update_slot.sv`` lines 318-325, 360-366, 423, 428-430 and 529,
+``fx_update_slot.sv`` lines 342-349, 390-396, 453, 458-460, 533-534 and
+559-561,
 ``fx_scanset_fetch.sv`` lines 324-330, ``fx_search_select.sv`` lines
-207-211 and 216-221, ``fx_update_modify.sv`` lines 388, 409, 422-425, 431
+213-217 and 222-227, ``fx_update_modify.sv`` lines 388, 409, 422-425, 431
 and 445, ``fx_update_ports.sv`` lines 397-400, ``fx_scanset.sv`` lines
 426-428, ``fx_frontend_csr.sv`` lines 415 and 443, ``fx_scanset_build.sv``
 lines 213-214 and ``fx_memory_alloc.sv`` line 319. Outside the update
