@@ -208,6 +208,8 @@ Global registers
      - Writing bit 0 copies the staged root, height and pin into the selected
        tree, increments its structure version and clears its cached path.
        Taken only while ``STATUS.IDLE``, otherwise it sets ``REG_REJECT``.
+       Only a write with byte 0 strobed and bit 0 set is a command. Any other
+       write does nothing, even while busy.
    * - 0x070
      - ``TREE_CSN``
      - RO
@@ -280,8 +282,11 @@ Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 * n``.
        their completions is refused: ``ENABLE`` stays 0, no pointer, phase
        or error changes, and ``RING_STATUS.ENABLE_REFUSED`` is set. Those
        commands complete into the completion ring as it was, so software
-       sees each completion once. A write of 0 is always accepted. A write
-       while ``RING_STATUS.ACTIVE`` reads 0 is never refused. Base and size
+       sees each completion once. A write of 0 is always accepted and stops
+       fetching, but a fetch that was already on its way can still be issued
+       up to four cycles after the write. Its descriptors complete like those
+       fetched before the write. A write while ``RING_STATUS.ACTIVE`` reads 0
+       is never refused. Base and size
        registers must be written only while the ring is disabled and
        ``RING_STATUS.ACTIVE`` is 0.
    * - 0x2C
@@ -565,7 +570,10 @@ An INSERT completes NO_SPACE only when the free nodes cannot hold the nodes
 it needs at its leaf while no other command holds a node reservation and no
 freed node waits in limbo. An INSERT that finds the pool short while others
 hold reservations or limbo is not empty waits until they settle and then
-tries again, so a NO_SPACE never depends on the timing of other commands.
+tries again, so every NO_SPACE matches a serial execution of the commands.
+An INSERT posted just before a DELETE of another tree frees a node can
+therefore complete NO_SPACE where the same INSERT posted after that DELETE
+completed would succeed.
 
 Keys compare as unsigned 64-bit numbers. Any other opcode, a tree id of 64 or
 more in a field the command uses, or a bad composition field completes
@@ -694,8 +702,10 @@ Errors
    * - Error response on a descriptor fetch
      - The ring stops fetching, sets ``RING_STATUS.FETCH_ERROR`` and
        ``INT_STATUS`` bit ``8 + n``. Descriptors fetched earlier still
-       complete. ``SQ_HEAD`` stays at the first descriptor of the failed
-       fetch. Re-enabling the ring clears the error.
+       complete. A fetch that was already on its way can still be issued up
+       to four cycles after the error beat, and its beats are discarded.
+       ``SQ_HEAD`` stays at the first descriptor of the failed fetch.
+       Re-enabling the ring clears the error.
    * - Error response on a node read for a lookup, PRED, SUCC, MIN, MAX,
        COUNT or the first pass of an INSERT or DELETE
      - That command completes MEM_ERROR. Other commands waiting for the same
@@ -854,7 +864,10 @@ flight, every ring pointer and register, every tree table entry, every cache
 line and every allocator counter. Nodes that were dirty in the cache are lost,
 so every tree reads as empty after reset. To keep trees across a reset,
 software stops the rings, waits for ``STATUS.IDLE``, flushes, reads the tree
-table, ``BUMP`` and ``STACK_DEPTH``, resets the block and writes them back.
+table, ``BUMP`` and ``STACK_DEPTH``, resets the block and writes back the
+tree table, then ``BUMP``, then ``STACK_DEPTH``. The order matters because the
+``STACK_DEPTH`` write starts a refill read of the free stack, which clears
+``STATUS.IDLE``, and the tree table and ``BUMP`` writes need ``STATUS.IDLE``.
 The free stack then continues from the free-list region.
 
 While the synchronized reset is asserted, ``s_axil_awready``, ``s_axil_wready``

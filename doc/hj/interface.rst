@@ -178,7 +178,9 @@ sets ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to
 write while ``STATUS.BUSY`` is 1 is refused: ``ENABLE`` stays 0, nothing
 else changes, and ``ENABLE_REFUSED`` is set. A write of 0 is always
 accepted. It stops the fetch of further descriptors, and a job already
-fetched still runs and writes its completion.
+fetched still runs and writes its completion. A descriptor whose fetch is in
+flight at the write of 0 also runs, unless a restart comes before its beats
+return, which drops it.
 
 The base and size registers, ``SQ_TAIL`` and ``CQ_HEAD`` can be written at
 any time, but base and size must be changed only while ``ENABLE`` is 0 and
