@@ -68,7 +68,8 @@ Memory transactions
 
 Responses on one ID must keep AXI order. Responses on different IDs may come
 back in any order, and read data of different IDs may interleave.
-``m_axi_rready`` is high whenever the block is out of reset. A response with
+``m_axi_rready`` and ``m_axi_bready`` rise at the first clock edge after the
+synchronized reset is released and stay high until the next reset. A response with
 ``SLVERR`` or ``DECERR`` is an error.
 
 The engine reads only the 32-byte beats that hold input tuples. It writes

@@ -103,10 +103,19 @@ module fx_hj_memory
   assign m_axi_awcache = CacheModifiable;
   assign m_axi_awprot  = 3'd0;
 
-  // Both receivers always take read data and write responses, so the readies
-  // are the synchronized reset itself, high in every cycle out of reset.
-  assign m_axi_rready  = rst_n;
-  assign m_axi_bready  = rst_n;
+  // Response readies
+  logic response_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_ready_q <= 1'b0;
+    end else if (!response_ready_q) begin
+      response_ready_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_rready = response_ready_q;
+  assign m_axi_bready = response_ready_q;
 
   // Read requests
   logic     ar_prefer_fetch_q;

@@ -66,7 +66,9 @@ module fx_hj_memory_checker
   assert property (@(posedge clk) clocked_q === 1'b1 && !rst_n |->
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
   a_ready_out_of_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> m_axi_rready && m_axi_bready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready && m_axi_bready);
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) clocked_q === 1'b1 && !rst_n |-> !m_axi_rready && !m_axi_bready);
   a_fixed_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_axi_arvalid |-> m_axi_arsize == HjBeatSize && m_axi_arburst == HjBurstIncr &&

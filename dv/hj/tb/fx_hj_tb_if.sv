@@ -65,7 +65,7 @@ interface fx_hj_axi_if (input logic clk);
   a_quiet_in_reset: assert property (@(posedge clk) (cycle > 1 && in_reset) |-> !(awvalid || wvalid || arvalid))
     else begin failures++; $error("m_axi valid high while the block is in reset (aw %0b w %0b ar %0b)", awvalid, wvalid, arvalid); end
 
-  a_rready_high: assert property (@(posedge clk) !in_reset |-> rready)
+  a_rready_high: assert property (@(posedge clk) !in_reset && !$past(in_reset) |-> rready && bready)
     else begin failures++; $error("m_axi_rready low out of reset"); end
 
   a_no_x: assert property (@(posedge clk) !in_reset |-> !$isunknown({awvalid, wvalid, arvalid, bready, rready}))
