@@ -127,6 +127,7 @@ module fx_frontend
   logic [     ResultBits-1:0] cpl_result_reg          [NumRings] [NumResultRegs];
   logic [       NumRings-1:0] cpl_done_set;
   logic [       NumRings-1:0] cpl_ring_busy;
+  logic [       NumRings-1:0] cpl_ring_dispatched;
   logic                       cpl_busy;
   logic                       retire_fire;
 
@@ -179,7 +180,7 @@ module fx_frontend
       .fetch_error              (fetch_error),
       .fetch_error_set          (fetch_error_set),
       .ring_active              (ring_active),
-      .ring_commands_busy       (cpl_ring_busy),
+      .ring_commands_busy       (cpl_ring_dispatched),
       .cpl_cq_tail              (cpl_cq_tail),
       .cpl_done_set             (cpl_done_set),
       .disp_fe_idle             (disp_fe_idle),
@@ -294,6 +295,7 @@ module fx_frontend
       .cpl_result_reg       (cpl_result_reg),
       .cpl_done_set         (cpl_done_set),
       .cpl_ring_busy        (cpl_ring_busy),
+      .cpl_ring_dispatched  (cpl_ring_dispatched),
       .cpl_busy             (cpl_busy),
       .retire_fire          (retire_fire)
   );

@@ -39,11 +39,12 @@ module fx_frontend_cpl
     input  fx_cpl_done_t  mem_fe_cpl_done,
 
     // State for registers and decode
-    output logic [RingIdxWidth-1:0] cpl_cq_tail   [NumRings],
+    output logic [RingIdxWidth-1:0] cpl_cq_tail        [NumRings],
     output logic [    NumRings-1:0] cpl_cq_credit,
-    output logic [  ResultBits-1:0] cpl_result_reg[NumRings][NumResultRegs],
+    output logic [  ResultBits-1:0] cpl_result_reg     [NumRings][NumResultRegs],
     output logic [    NumRings-1:0] cpl_done_set,
     output logic [    NumRings-1:0] cpl_ring_busy,
+    output logic [    NumRings-1:0] cpl_ring_dispatched,
     output logic                    cpl_busy,
     output logic                    retire_fire
 );
@@ -197,10 +198,14 @@ module fx_frontend_cpl
       assign cpl_result_reg[ring][index] = result_q[ring][index];
     end
 
-    assign cpl_cq_tail[ring]   = tail_q[ring];
+    assign cpl_cq_tail[ring] = tail_q[ring];
     assign cpl_cq_credit[ring] = csr_cq_size_ok[ring] && (used_q[ring] != capacity);
-    assign cpl_done_set[ring]  = done;
+    assign cpl_done_set[ring] = done;
     assign cpl_ring_busy[ring] = inflight_q[ring] != '0;
+
+    // A command selected in this cycle counts as dispatched, so that an enable
+    // in the same cycle is refused rather than restarting the ring under it.
+    assign cpl_ring_dispatched[ring] = (inflight_q[ring] != '0) || reserve;
   end
 
   assign cpl_busy = out_valid_q || (|cpl_ring_busy);

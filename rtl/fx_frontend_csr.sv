@@ -471,8 +471,9 @@ module fx_frontend_csr
     assign enable_write = ring_write && (write_ring_offset == RingCtrl) && s_axil_wstrb[0];
     assign enable_new   = s_axil_wdata[0];
 
-    // An enable while fetched commands are still in flight is refused, because
-    // their completions would land in the restarted completion ring.
+    // An enable while commands of the ring are dispatched and not completed is
+    // refused, because their completions would land in the restarted
+    // completion ring. A decode select in the cycle of the write counts.
     assign enable_refused = enable_write && enable_new && !ring_enable_q[ring] &&
         ring_commands_busy[ring];
     assign enable_rise = enable_write && enable_new && !ring_enable_q[ring] &&

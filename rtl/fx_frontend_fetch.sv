@@ -2,7 +2,8 @@
 // entries when they are issued and several may be outstanding per ring, so a
 // ring keeps fetching ahead of decode. Each arriving descriptor takes a free
 // entry and joins its ring's order queue, and it becomes visible to decode
-// when the last beat of its fetch has arrived without error.
+// when the last beat of its fetch has arrived without error. A restart pulse
+// gives back every entry the ring holds and empties its order queue.
 module fx_frontend_fetch
   import fx_pkg::*;
 #(
@@ -178,11 +179,27 @@ module fx_frontend_fetch
 
   assign pop_entry = head_entry_q[decode_pop_ring];
 
+  // Ring of each taken entry
+  logic [RingIdWidth-1:0] owner_q[DescPoolEntries];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < DescPoolEntries; entry++) begin
+        owner_q[entry] <= '0;
+      end
+    end else if (beat_first) begin
+      owner_q[free_entry] <= beat_ring;
+    end
+  end
+
+  // An error gives back the entries of the failed burst. A restart gives back
+  // every entry of the ring, committed or not, so that no descriptor fetched
+  // before it reaches decode.
   always_comb begin
     release_mask = beat_error ? uncommitted_q[beat_ring] : '0;
-    for (int ring = 0; ring < NumRings; ring++) begin
-      if (csr_ring_restart[ring]) begin
-        release_mask = release_mask | uncommitted_q[ring];
+    for (int entry = 0; entry < DescPoolEntries; entry++) begin
+      if (!free_q[entry] && csr_ring_restart[owner_q[entry]]) begin
+        release_mask[entry] = 1'b1;
       end
     end
   end
@@ -394,7 +411,10 @@ module fx_frontend_fetch
       if (!rst_n) begin
         count_q[ring] <= '0;
         outstanding_q[ring] <= '0;
-      end else if (abandon_here) begin
+      end else if (restart_here) begin
+        count_q[ring] <= '0;
+        outstanding_q[ring] <= '0;
+      end else if (error_here) begin
         count_q[ring] <= count_q[ring] - outstanding_q[ring] - EntryCountWidth'(pop_here);
         outstanding_q[ring] <= '0;
       end else if (issue_here || pop_here || commit_here) begin
@@ -449,7 +469,9 @@ module fx_frontend_fetch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_write_q[ring] <= '0;
-      end else if (abandon_here) begin
+      end else if (restart_here) begin
+        queue_write_q[ring] <= '0;
+      end else if (error_here) begin
         queue_write_q[ring] <= queue_commit_q[ring];
       end else if (second_here) begin
         queue_write_q[ring] <= queue_write_q[ring] + QueuePtrWidth'(1);
@@ -459,6 +481,8 @@ module fx_frontend_fetch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_commit_q[ring] <= '0;
+      end else if (restart_here) begin
+        queue_commit_q[ring] <= '0;
       end else if (commit_here) begin
         queue_commit_q[ring] <= queue_write_q[ring] + QueuePtrWidth'(1);
       end
@@ -466,6 +490,8 @@ module fx_frontend_fetch
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        queue_read_q[ring] <= '0;
+      end else if (restart_here) begin
         queue_read_q[ring] <= '0;
       end else if (pop_here) begin
         queue_read_q[ring] <= queue_read_q[ring] + QueuePtrWidth'(1);
@@ -504,7 +530,9 @@ module fx_frontend_fetch
       end
     end
 
-    assign fetch_head_valid[ring] = queue_read_q[ring] != queue_commit_q[ring];
+    // The head is hidden in the cycle of a restart pulse, because the queue
+    // behind it is emptied at that edge.
+    assign fetch_head_valid[ring] = (queue_read_q[ring] != queue_commit_q[ring]) && !restart_here;
     assign fetch_head_entry[ring] = head_entry_q[ring];
     assign fetch_head_read_mask[ring] = head_read_mask_q[ring];
     assign fetch_head_result_write[ring] = head_result_write_q[ring];
