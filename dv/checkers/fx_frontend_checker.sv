@@ -58,7 +58,12 @@ module fx_frontend_checker
   input fx_cfg_t                    cfg,
   input logic [       NumRings-1:0] ring_restart,
   input logic [       NumRings-1:0] fetch_drop,
-  input logic [ BeatCountWidth-1:0] beats_pending [NumRings]
+  input logic [ BeatCountWidth-1:0] beats_pending [NumRings],
+  input logic                       pop_valid,
+  input logic [    RingIdWidth-1:0] pop_ring,
+  input logic [       NumRings-1:0] head_valid,
+  input logic [    RingIdWidth-1:0] pool_owner [DescPoolEntries],
+  input logic [      SlotWidth-1:0] cq_inflight [NumRings]
 );
 
   localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
@@ -201,6 +206,25 @@ module fx_frontend_checker
     a_restart_drop :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ring_restart[ring] |=> fetch_drop[ring] || (beats_pending[ring] == '0));
+
+    // A taken restart finds no command of the ring selected and not completed,
+    // selects none in its own cycle, and leaves the ring without descriptors
+    logic [DescPoolEntries-1:0] ring_held;
+
+    for (genvar entry = 0; entry < DescPoolEntries; entry++) begin : g_held
+      assign ring_held[entry] = !pool_free[entry] && (pool_owner[entry] == RingIdWidth'(ring));
+    end
+
+    a_restart_no_command :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ring_restart[ring] |-> cq_inflight[ring] == '0);
+    a_restart_no_select :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ring_restart[ring] |-> !(pop_valid && (pop_ring == RingIdWidth'(ring))));
+    a_restart_discard :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ring_restart[ring] |=> (ring_count[ring] == '0) && !head_valid[ring] &&
+                     (ring_held == '0));
   end
 
 endmodule
@@ -251,5 +275,10 @@ bind fx_frontend fx_frontend_checker u_checker (
   .cfg                 (fe_cfg),
   .ring_restart        (csr_ring_restart),
   .fetch_drop          (u_fetch.drop_q),
-  .beats_pending       (u_fetch.beats_pending_q)
+  .beats_pending       (u_fetch.beats_pending_q),
+  .pop_valid           (decode_pop_valid),
+  .pop_ring            (decode_pop_ring),
+  .head_valid          (fetch_head_valid),
+  .pool_owner          (u_fetch.owner_q),
+  .cq_inflight         (u_cpl.inflight_q)
 );
