@@ -741,6 +741,149 @@ module tb_fx_frontend;
     check_rings();
   endtask
 
+  // Commands of a ring handed to the dispatcher up to a cycle, and completion
+  // responses of the ring before a cycle
+  function automatic int unsigned ops_until(int ring, int unsigned last);
+    int unsigned count = 0;
+    foreach (dispatcher.op_cycles[ring][i]) if (dispatcher.op_cycles[ring][i] <= last) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned done_before(int ring, int unsigned cycle);
+    int unsigned count = 0;
+    foreach (memory.done_cycles[ring][i]) if (memory.done_cycles[ring][i] < cycle) count++;
+    return count;
+  endfunction
+
+  // The enable write of a restart in the given cycle, judged by the rule: a
+  // command handed on and not completed makes the write be refused, and after
+  // a taken write no command of the ring from before it completes. Decode
+  // hands a command selected in cycle t to the dispatcher in cycle t + 2 at
+  // the earliest, so a command selected in the cycle of the write is seen by
+  // then. Returns whether the write was taken.
+  task automatic restart_write(int ring, int unsigned cycle, string what, output bit taken);
+    int unsigned write_cycle;
+    int unsigned done;
+    int unsigned handed;
+    int unsigned handed_now;
+    bit [31:0] status;
+    bit [31:0] ctrl;
+    lite.write_at(ring_reg(ring, RingCtrl), 1, cycle, write_cycle);
+    while (vif.cycle <= write_cycle + 3) @(negedge clk);
+    done   = done_before(ring, write_cycle);
+    handed = ops_until(ring, write_cycle + 2);
+    lite.read(ring_reg(ring, RingStatus), status);
+    lite.read(ring_reg(ring, RingCtrl), ctrl);
+    taken = !status[2];
+    handed_now = ops_until(ring, vif.cycle);
+    if (ctrl[0] !== taken) begin
+      fail($sformatf("%s: RING_CTRL %0d, ENABLE_REFUSED %0d", what, ctrl[0], status[2]));
+    end
+    if (taken && handed_now != done) begin
+      fail($sformatf("%s: enable taken, %0d handed on, %0d completed", what, handed_now, done));
+    end
+    if (!taken && handed == done) begin
+      fail($sformatf("%s: enable refused with every command handed on completed", what));
+    end
+    if (taken) begin
+      for (int slot = 0; slot < (1 << model.cq_log2[ring]); slot++) begin
+        memory.mem[model.cq_base[ring]+48'(32*slot)] = '0;
+      end
+      model.restart(ring);
+      software.consumed[ring] = 0;
+      lite.expect_read(ring_reg(ring, RingSqHead), 0, {what, ": SQ_HEAD after the restart"});
+      lite.expect_read(ring_reg(ring, RingCqTail), 0, {what, ": CQ_TAIL after the restart"});
+    end
+  endtask
+
+  // Restarts swept over every cycle around the beats of a fetch, with the
+  // ring disabled while the fetch is outstanding
+  task automatic restart_window_test();
+    int ring = $urandom_range(NumRings - 1, 0);
+    bit [47:0] sq_base = 48'h0007_7000_0000;
+    bit [47:0] cq_base = 48'h0007_9000_0000;
+    int unsigned taken_count = 0;
+    int unsigned refused_count = 0;
+    memory.latency_min = 30;
+    memory.latency_max = 30;
+    memory.fetch_ready_pct = 100;
+    memory.cpl_ready_pct = 100;
+    dispatcher.op_ready_pct = 100;
+    dispatcher.delay_max = 6;
+    for (int count = 1; count <= 3; count += 2) begin
+      for (int offset = -2 * count - 3; offset <= 10; offset++) begin
+        string what = $sformatf("restart %0d cycles from the last beat of %0d", offset, count);
+        int unsigned requests;
+        int unsigned last_beat;
+        int unsigned start;
+        bit taken;
+        software.configure(ring, 4, 4, sq_base, cq_base);
+        requests = memory.fetch_requests[ring];
+        software.post(ring, count);
+        start = vif.cycle;
+        while (memory.fetch_requests[ring] == requests && vif.cycle - start < 1000) idle_cycles(1);
+        if (memory.beats[ring].size() != 2 * count) begin
+          fail($sformatf("%s: %0d beats owed", what, memory.beats[ring].size()));
+          continue;
+        end
+        last_beat = memory.beats[ring][$].due;
+        lite.write(ring_reg(ring, RingCtrl), 0);
+        restart_write(ring, last_beat + offset, what, taken);
+        if (taken) begin
+          taken_count++;
+          software.post(ring, 2);
+        end else begin
+          refused_count++;
+        end
+        drain();
+        if (model.cpl_written[ring] != (taken ? 2 : count)) begin
+          fail($sformatf("%s: %0d completions", what, model.cpl_written[ring]));
+        end
+        if (taken) begin
+          check_rings();
+        end else begin
+          lite.expect_read(ring_reg(ring, RingStatus), 4, {what, ": RING_STATUS after a refusal"});
+          lite.expect_read(ring_reg(ring, RingSqHead), count, {what, ": SQ_HEAD after a refusal"});
+          lite.expect_read(ring_reg(ring, RingCqTail), count, {what, ": CQ_TAIL after a refusal"});
+        end
+      end
+    end
+    software.configure(ring, 4, 4, sq_base, cq_base);
+    lite.expect_read(ring_reg(ring, RingStatus), 0, "RING_STATUS after the restart sweep");
+    $display("restart sweep: %0d taken, %0d refused", taken_count, refused_count);
+    if (taken_count == 0 || refused_count == 0) fail("restart sweep did not see both outcomes");
+  endtask
+
+  // A restart while fetched descriptors wait for completion slots
+  task automatic restart_waiting_test();
+    int ring = $urandom_range(NumRings - 1, 0);
+    bit taken;
+    memory.latency_min = 10;
+    memory.latency_max = 40;
+    software.configure(ring, 5, 2, 48'h0008_8000_0000, 48'h0008_9000_0000);
+    software.paused[ring] = 1;
+    software.post(ring, 10);
+    idle_cycles(600);
+    if (model.cpl_written[ring] != 4 || model.fetched[ring] != 10) begin
+      fail($sformatf(
+           "restart with descriptors waiting: %0d fetched, %0d completed",
+           model.fetched[ring],
+           model.cpl_written[ring]
+           ));
+    end
+    lite.expect_read(ring_reg(ring, RingStatus), 2, "RING_STATUS with descriptors waiting");
+    lite.write(ring_reg(ring, RingCtrl), 0);
+    restart_write(ring, vif.cycle, "restart with descriptors waiting", taken);
+    if (!taken) fail("restart with descriptors waiting was refused");
+    software.paused[ring] = 0;
+    software.post(ring, 3);
+    drain();
+    if (model.cpl_written[ring] != 3) begin
+      fail($sformatf("%0d completions after the waiting restart", model.cpl_written[ring]));
+    end
+    check_rings();
+  endtask
+
   // A fatal cause halts fetch and decode
   task automatic fatal_test();
     int unsigned fetches;
@@ -781,6 +924,8 @@ module tb_fx_frontend;
     traffic_test(min_ops);
     fetch_error_test();
     restart_test();
+    restart_window_test();
+    restart_waiting_test();
     check_interrupts();
     fatal_test();
 

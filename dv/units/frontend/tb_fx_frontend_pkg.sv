@@ -78,6 +78,32 @@ package tb_fx_frontend_pkg;
       vif.s_axil_bready = 1'b0;
     endtask
 
+    // A write offered in the cycle given, or at once if that has passed, and
+    // the cycle in which it was taken
+    task write_at(bit [11:0] addr, bit [31:0] data, int unsigned cycle, output int unsigned taken);
+      @(negedge vif.clk);
+      while (vif.cycle < cycle) @(negedge vif.clk);
+      vif.s_axil_awvalid = 1'b1;
+      vif.s_axil_awaddr = addr;
+      vif.s_axil_wvalid = 1'b1;
+      vif.s_axil_wdata = data;
+      vif.s_axil_wstrb = 4'hf;
+      vif.s_axil_bready = 1'b1;
+      taken = vif.cycle;
+      @(posedge vif.clk);
+      while (!vif.s_axil_awready) begin
+        @(negedge vif.clk);
+        taken = vif.cycle;
+        @(posedge vif.clk);
+      end
+      @(negedge vif.clk);
+      vif.s_axil_awvalid = 1'b0;
+      vif.s_axil_wvalid  = 1'b0;
+      while (!vif.s_axil_bvalid) @(negedge vif.clk);
+      @(negedge vif.clk);
+      vif.s_axil_bready = 1'b0;
+    endtask
+
     task read(bit [11:0] addr, output bit [31:0] data);
       @(negedge vif.clk);
       vif.s_axil_arvalid = 1'b1;
@@ -339,6 +365,7 @@ package tb_fx_frontend_pkg;
     int unsigned done_due[NumRings][$];
     int unsigned done_last_due[NumRings];
     int unsigned fetch_requests[NumRings];
+    int unsigned done_cycles[NumRings][$];
     int unsigned fetch_ready_pct = 80;
     int unsigned cpl_ready_pct = 80;
     int unsigned latency_min = 10;
@@ -419,7 +446,10 @@ package tb_fx_frontend_pkg;
       if (vif.mem_fe_fetch_beat_valid && vif.mem_fe_fetch_beat.last) begin
         last_beat_cycle[vif.mem_fe_fetch_beat.ring] = vif.cycle;
       end
-      if (vif.mem_fe_cpl_done_valid) model.done_seen[vif.mem_fe_cpl_done.ring] = 1'b1;
+      if (vif.mem_fe_cpl_done_valid) begin
+        model.done_seen[vif.mem_fe_cpl_done.ring] = 1'b1;
+        done_cycles[vif.mem_fe_cpl_done.ring].push_back(vif.cycle);
+      end
       if (vif.mem_fe_fetch_beat_valid && vif.mem_fe_fetch_beat.error) begin
         model.fetch_error_seen[vif.mem_fe_fetch_beat.ring] = 1'b1;
       end
@@ -468,6 +498,7 @@ package tb_fx_frontend_pkg;
     int unsigned op_ready_pct = 80;
     int unsigned delay_max = 40;
     int unsigned last_op_cycle;
+    int unsigned op_cycles[NumRings][$];
     int unsigned last_retire_cycle;
     int unsigned retire_count;
     bit force_busy;
@@ -488,6 +519,7 @@ package tb_fx_frontend_pkg;
         model.check_op(op);
         held[op.ring].push_back(op);
         held_due[op.ring].push_back(vif.cycle + $urandom_range(delay_max, 1));
+        op_cycles[op.ring].push_back(vif.cycle);
         last_op_cycle = vif.cycle;
       end
       if (vif.disp_fe_retire_valid && vif.fe_disp_retire_ready) begin
