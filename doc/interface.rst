@@ -275,7 +275,9 @@ Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 * n``.
        ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1 and clears the ring's
        fetch error. Descriptors of a fetch still outstanding at the
        transition are discarded as they arrive, and the ring fetches again
-       from slot 0 only after all of them have arrived. A 0 to 1 write while
+       from slot 0 only after all of them have arrived. A taken transition
+       also discards the ring's descriptors that have been fetched and not
+       dispatched, and none of them completes. A 0 to 1 write while
        commands of the ring have been dispatched and have not yet written
        their completions is refused: ``ENABLE`` stays 0, no pointer, phase
        or error changes, and ``RING_STATUS.ENABLE_REFUSED`` is set. Those
