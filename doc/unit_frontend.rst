@@ -115,6 +115,9 @@ fields are copied into flops when beat 1 arrives, with the shift already
 folded into one rotation and the field checks done. The compose stage
 therefore waits for the pool read only in its final merge.
 
+Each entry also records the ring whose descriptor took it, so that a
+restart can give back every entry of that ring in one cycle.
+
 Each ring keeps two entries for itself, and the remaining 16 are shared. A
 ring may take a new entry when its count is below two, or when the shared
 part has room. The shared count is the sum over rings of the entries above
@@ -182,16 +185,32 @@ transition of its enable and after the discarded beats have all arrived.
 A 0 to 1 transition of ``RING_CTRL.ENABLE`` clears ``SQ_TAIL`` and
 ``CQ_HEAD`` at the write and, one cycle later, the fetch pointer, ``SQ_HEAD``,
 ``CQ_TAIL``, the phase (to 1), the fetch error and the ring's four result
-registers. That restart pulse also treats every fetch of the ring issued
-before it as an error does, without setting ``FETCH_ERROR``: its taken
-entries are freed, its reservations dropped, and its beats, including one
-in the cycle of the pulse, are discarded until all have arrived. Only then
-does the ring fetch again, from slot 0. Without this, late beats of the old
-ring would be committed as the first slots of the restarted ring, which are
-then fetched again, and two commands would complete twice. ``RING_CTRL.ENABLE`` gates only fetching. Descriptors already
-fetched still decode and complete, so ``RING_STATUS.ACTIVE`` falls once a
-disabled ring has drained. ``CTRL.ENABLE`` gates fetching and decode for all
-rings.
+registers. That restart pulse also discards every descriptor the ring holds.
+Each pool entry that the ring owns is freed, whether its burst has finished
+or not, the order queue is emptied and the ring's entry count goes to zero.
+The reservations of fetches still outstanding are dropped and their beats,
+including one in the cycle of the pulse, are discarded until all have
+arrived, as after an error but without setting ``FETCH_ERROR``. Only then
+does the ring fetch again, from slot 0. In the cycle of the pulse the ring's
+head is hidden from decode, because its entry is being freed at that edge.
+
+The write is refused instead when a command of the ring has been selected by
+decode and its completion write has not been answered. The completion block
+counts these commands from the select to the write response, and a select of
+the ring in the very cycle of the write counts too, because the count shows
+it only one cycle later. Every descriptor fetched before a taken restart has
+therefore either completed before the write or is discarded by the pulse, so
+no old command completes into the restarted ring and no late beat is taken
+as one of its first slots. For example, when the last beat of a
+one-descriptor fetch arrives in the cycle of the write, the descriptor is
+committed at that edge and freed by the pulse without reaching decode. When
+the beat arrived one cycle earlier, decode selects the descriptor in the
+cycle of the write and the write is refused.
+
+A write of 0 to ``RING_CTRL.ENABLE`` gates only fetching. Descriptors
+already fetched still decode and complete until a restart discards them, so
+``RING_STATUS.ACTIVE`` falls once a disabled ring has drained.
+``CTRL.ENABLE`` gates fetching and decode for all rings.
 
 A pulse on ``mem_fe_fatal`` sets ``FATAL_CAUSE``, ``STATUS.FATAL`` and
 ``INT_STATUS`` bit 16 and raises ``fe_disp_halt``. Fetch issue and decode
@@ -258,10 +277,8 @@ outstanding fetch, command in flight or pending completion write, with
 Synthesis
 ---------
 
-``make synth-frontend`` with ``SYNTH_THREADS=2``, on the tree with the flush
-gate in decode, the restart drop in fetch and the idle-only pool registers,
-gave these figures at the slow corner. The budget is 13,000 registers and
-the 2,500 ps clock.
+``make synth-frontend`` with ``SYNTH_THREADS=2`` gave these figures at the
+slow corner. The budget is 13,000 registers and the 2,500 ps clock.
 
 .. list-table::
    :header-rows: 1
@@ -270,25 +287,28 @@ the 2,500 ps clock.
      - Registers
      - Worst slack (ps)
    * - ``fx_frontend``
-     - 13,672
-     - 226.5
+     - 13,776
+     - 286.2
    * - ``u_cpl``
      - 5,157
-     - 226.5
+     - 286.2
    * - ``u_csr``
-     - 1,323
-     - 911.9
+     - 1,331
+     - 809.9
    * - ``u_decode``
      - 4,271
-     - 385.2
+     - 564.8
    * - ``u_fetch``
-     - 2,921
-     - 388.2
+     - 3,017
+     - 375.8
 
-The unit is 672 registers over its budget. The same run on the tree before
-these three changes gave the same 13,672 registers and 226.2 ps, so the
-excess was already there and these changes add no register. The worst path runs from
-``CQ_SIZE`` into the completion block's in-flight count (``u_cpl/inflight_q``).
+The unit is 776 registers over its budget. The ring owner of each pool entry
+accounts for 96 of them, and the same run on the tree just before it gave
+13,680 registers, so the rest of the excess was already there. The worst
+path runs from ``disp_fe_retire`` into the completion block's tail address
+(``u_cpl/tail_addr_q``). The refusal of an enable waits for decode's ring
+choice, so the register block's worst path now runs from ``CQ_SIZE``
+through the select into ``SQ_TAIL``, with 809.9 ps to spare.
 
 Assertions
 ----------
@@ -305,7 +325,9 @@ most 16 shared. Each ring's reserved completion slots stay within
 ``2^CQ_SIZE`` and cover its written entries. No command is offered to the
 dispatcher while a flush runs, the pool configuration does not change in a
 cycle after one where the engine was busy, and a restart of a ring that is
-still owed beats leaves it dropping them.
+still owed beats leaves it dropping them. A restart pulse finds no command of
+the ring selected and not completed, comes with no select of the ring, and
+leaves the ring with no pool entry, a zero count and no head for decode.
 
 Verification
 ------------
@@ -338,6 +360,19 @@ later keys from them. Each seed runs these parts in order:
 - a fetch error on one ring while another keeps running, then re-enable
 - a restart of one ring while a fetch of six descriptors is outstanding,
   then five new descriptors that must each complete once
+- restarts of one ring swept over every cycle from four cycles before the
+  first beat of a one- and a three-descriptor fetch to ten cycles after its
+  last beat, with the ring disabled while the fetch is outstanding. The
+  write must be refused when a command of the ring has reached the
+  dispatcher, or reaches it within two cycles of the write, and its
+  completion response had not arrived before the write. After a taken write
+  no earlier command may reach the dispatcher or complete, and two new
+  descriptors must complete from slot 0 with phase 1. Both outcomes must
+  occur in the sweep.
+- a restart of a ring whose four-entry completion ring is full and not
+  returned, with six more descriptors fetched and waiting for slots. The
+  write must be taken, and only the three descriptors posted after it may
+  complete
 - interrupt status against the responses sent, and the ``irq`` level
 - a fatal cause, after which no fetch or command may appear
 
