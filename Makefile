@@ -19,13 +19,16 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	update_fault_delete update_fault_insert set_fault_halt \
 	leaf_edit_pair leaf_edit_parent_split lookup_during_edit count_add_race leaf_fill_race \
 	no_space_exclusive reset_latch_traffic latch_release_waiters no_space_recover evicted_ancestor \
-	scan_beside_merges ring_reenable_refused set_reuse_freed status_cover
+	scan_beside_merges ring_reenable_refused set_reuse_freed status_cover \
+	fence_inf_values
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build. A known issue prints its figure,
 # or else its first errors.
 KNOWN_FAILING ?=
+# SCAN and set operations compare the stored low fence while its minus-infinity flag is set
+KNOWN_FAILING += fence_inf_values
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))

@@ -74,8 +74,13 @@ class fx_axi_mem;
   err_rule_t err_rules[$];
   nth_rule_t nth_rules[$];
 
-  // Observations
+  // Fetch data of ring n is held until cycle fetch_release[n]
+  longint unsigned fetch_release[8];
+
+  // Observations. cpl_history keeps every completion write, which the ring
+  // agents do not consume.
   cpl_write_t cpl_writes[8][$];
+  cpl_write_t cpl_history[8][$];
   longint unsigned fetch_last_beat[8][$];
   longint unsigned desc_arrival[8][$];
   longint unsigned cpl_aw_first[8][$];
@@ -394,6 +399,7 @@ class fx_axi_mem;
       cw.err = txn.err;
       cw.cycle = vif.cycle;
       cpl_writes[txn.id - 40].push_back(cw);
+      cpl_history[txn.id - 40].push_back(cw);
     end
   endfunction
 
@@ -567,7 +573,9 @@ class fx_axi_mem;
       end else begin
         int ready_ids[$];
         for (int id = 0; id < 64; id++)
-          if (rd_q[id].size() != 0 && rd_q[id][0].ready_cycle <= vif.cycle) ready_ids.push_back(id);
+          if (rd_q[id].size() != 0 && rd_q[id][0].ready_cycle <= vif.cycle &&
+              !(id >= 32 && id < 40 && fetch_release[id - 32] > vif.cycle))
+            ready_ids.push_back(id);
         if (ready_ids.size() != 0) pick = ready_ids[$urandom_range(ready_ids.size() - 1)];
       end
       if (pick >= 0 && $urandom_range(99) < r_valid_pct) begin
