@@ -76,6 +76,7 @@ class fx_tests;
       "set_reuse_freed": begin fx_test_set_reuse_freed t = new(env); test = t; end
       "status_cover": begin fx_test_status_cover t = new(env); test = t; end
       "fence_inf_values": begin fx_test_fence_inf_values t = new(env); test = t; end
+      "pred_right_link": begin fx_test_pred_right_link t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();

@@ -288,3 +288,127 @@ class fx_test_fence_inf_values extends fx_fence_test;
     min_commands = posted;
   endtask
 endclass
+
+// Trees with the parent entry of one leaf removed and its count added to the
+// entry before, so keys of that leaf descend into its left neighbour and
+// reach it by the right link. The Errors section of the interface
+// specification asks every lookup there to complete as on a well-formed tree
+// with the same keys and counts.
+class fx_test_pred_right_link extends fx_fence_test;
+  localparam int unsigned Short = 1;
+  localparam int unsigned Tall = 2;
+  localparam int unsigned Traffic = 3;
+
+  // Leaf pairs of every changed entry: the leaf that lost its entry and its left neighbour
+  fx_node lefts[$];
+  fx_node rights[$];
+  int unsigned trees[$];
+
+  function new(fx_env env);
+    super.new(env);
+    min_commands = 800;
+  endfunction
+
+  // Drops the entry of leaf index (not the first child of its parent), adds
+  // its count to the entry before and moves the shared fence to the middle
+  // of the gap between the two leaves
+  function void skip_entry(int unsigned tree, int unsigned index);
+    fx_tree_image img = env.builder.images[tree];
+    fx_node left = img.levels[0][index - 1];
+    fx_node right = img.levels[0][index];
+    fx_node parent;
+    int unsigned entry;
+    key_t fence = left.keys[left.keys.size() - 1] + (right.keys[0] - left.keys[left.keys.size() - 1]) / 2;
+    fx_node_t raw;
+    fx_child_t child;
+    foreach (img.levels[1][i])
+      foreach (img.levels[1][i].children[c])
+        if (img.levels[1][i].children[c] == right) begin
+          parent = img.levels[1][i];
+          entry = c;
+        end
+    if (parent == null || entry == 0) $fatal(1, "leaf %0d of tree %0d is the first child of its parent", index, tree);
+
+    raw = node_at(parent.id);
+    child = raw.entries[entry - 1].value;
+    child.count += right.count;
+    raw.entries[entry - 1].value = child;
+    for (int e = entry; e + 1 < raw.header.fill; e++) raw.entries[e] = raw.entries[e + 1];
+    raw.entries[raw.header.fill - 1] = '0;
+    raw.header.fill--;
+    node_put(parent.id, raw);
+    raw = node_at(left.id);
+    raw.header.high_fence = fence;
+    node_put(left.id, raw);
+    raw = node_at(right.id);
+    raw.header.low_fence = fence;
+    node_put(right.id, raw);
+    lefts.push_back(left);
+    rights.push_back(right);
+    trees.push_back(tree);
+    $display("tree %0d: entry %0d of node %0d removed, leaf %0d (keys %0d to %0d) reached from leaf %0d (keys %0d to %0d) by its right link, fence %0d",
+             tree, entry, parent.id, right.id, right.keys[0], right.keys[right.keys.size() - 1], left.id,
+             left.keys[0], left.keys[left.keys.size() - 1], fence);
+  endfunction
+
+  // Lookups at every key around one changed entry and counts across it
+  function void probes(int unsigned tree, fx_node left, fx_node right);
+    key_t lo = left.keys[0] - 10;
+    key_t hi = right.keys[right.keys.size() - 1] + 20;
+    key_t fence = right.keys[0] - 5;
+    for (key_t k = lo; k <= hi; k += 5) begin
+      post(cmd(OpPred, tree, k));
+      post(cmd(OpSucc, tree, k));
+      post(cmd(OpSearch, tree, k));
+    end
+    post(cmd(OpCount, tree, left.keys[0], right.keys[right.keys.size() - 1]));
+    post(cmd(OpCount, tree, fence, right.keys[0]));
+    post(cmd(OpCount, tree, fence, fence + 1));
+    post(cmd(OpCount, tree, left.keys[left.keys.size() - 1], right.keys[0]));
+    post(cmd(OpCount, tree, right.keys[0], hi));
+    post(cmd(OpCount, tree, right.keys[1], '1));
+    post(cmd(OpCount, tree, 0, right.keys[2]));
+    post(cmd(OpCount, tree, 0, '1));
+    post(cmd(OpMin, tree, 0));
+    post(cmd(OpMax, tree, 0));
+  endfunction
+
+  task body();
+    key_t keys[$];
+    int unsigned traffic_trees[$] = '{Traffic};
+
+    // Height 2: 300 keys in ten full leaves. Height 3: 1,500 keys in 50 full
+    // leaves under two nodes of 25.
+    key_run(1000, 300, 10, keys);
+    void'(build_exact(Short, keys, NodeEntries));
+    key_run(1000, 1500, 10, keys);
+    void'(build_exact(Tall, keys, NodeEntries));
+    env.build(Traffic, 2);
+    skip_entry(Short, 5);
+    skip_entry(Tall, 5);
+    skip_entry(Tall, 37);
+    forget_tree(Short);
+    forget_tree(Tall);
+    env.hand_in_built();
+    env.enable_rings();
+
+    // PRED of the first key of the leaf reached by the right link, alone and
+    // right after a SEARCH of a key in that leaf on the same ring
+    foreach (rights[i]) one_alone(0, cmd(OpPred, trees[i], rights[i].keys[0]), $sformatf("PRED %0d alone on tree %0d", rights[i].keys[0], trees[i]));
+    foreach (rights[i]) begin
+      env.agents[1].push(cmd(OpSearch, trees[i], rights[i].keys[1]));
+      one_alone(1, cmd(OpPred, trees[i], rights[i].keys[0]), $sformatf("PRED %0d after SEARCH %0d on tree %0d",
+                rights[i].keys[0], rights[i].keys[1], trees[i]));
+      posted++;
+    end
+    env.drain();
+
+    // Every lookup around each changed entry, with traffic on another tree
+    foreach (rights[i]) probes(trees[i], lefts[i], rights[i]);
+    traffic(200, 8'hff, traffic_trees);
+    posted += 200;
+    env.drain();
+    expect_tree_fault(0, "after lookups that reach a leaf by a right link");
+    min_commands = posted;
+  endtask
+endclass
