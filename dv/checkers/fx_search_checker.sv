@@ -45,12 +45,13 @@ module fx_search_checker
 );
 
   // A testbench that hands in a tree breaking the hand-in rules clears this,
-  // because tree readers then restart too. The top-level test of such trees
-  // has no handle on the checker, so its name on the command line clears it.
+  // because tree readers then restart or step right too. The top-level tests
+  // of such trees have no handle on the checker, so their names on the
+  // command line clear it.
   bit   hand_in_rules_kept = 1'b1;
 
   initial begin
-    if ($test$plusargs("TEST=tree_fault")) hand_in_rules_kept = 1'b0;
+    if ($test$plusargs("TEST=tree_fault") || $test$plusargs("TEST=pred_right_link")) hand_in_rules_kept = 1'b0;
   end
 
   logic start_fire;
