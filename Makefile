@@ -20,7 +20,7 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	leaf_edit_pair leaf_edit_parent_split lookup_during_edit count_add_race leaf_fill_race \
 	no_space_exclusive reset_latch_traffic latch_release_waiters no_space_recover evicted_ancestor \
 	scan_beside_merges ring_reenable_refused set_reuse_freed status_cover \
-	fence_inf_values pred_right_link
+	fence_inf_values pred_right_link update_fault_sibling_upper
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree
 # Tests that fail for a reason listed under Known issues in the README; they
@@ -31,6 +31,8 @@ KNOWN_FAILING ?=
 KNOWN_FAILING += fence_inf_values
 # PRED and COUNT that reach their leaf by a right link use the state of the node they stepped from
 KNOWN_FAILING += pred_right_link
+# A sibling that fails its checks above the leaf level of a merge cascade halts the engine
+KNOWN_FAILING += update_fault_sibling_upper
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))

@@ -812,3 +812,131 @@ class fx_test_set_fault_halt extends fx_test_set_error_build;
     end
   endtask
 endclass
+
+// A DELETE whose leaf merges and whose level-1 node must then borrow or
+// merge, where both level-1 neighbours carry a wrong tree id. The sibling
+// check fails above the leaf level, so the DELETE must give up with
+// MEM_ERROR and a tree fault, leave the tree as it was but for the counts on
+// its path, and let the engine go on.
+class fx_test_update_fault_sibling_upper extends fx_test_update_fault;
+  localparam int unsigned Faulty = 1;
+  localparam int unsigned Healthy = 2;
+
+  function new(fx_env env);
+    super.new(env, 1, 0);
+    min_commands = 200;
+  endfunction
+
+  // Polls STATUS until the command completes, and stops at a fatal halt
+  task wait_or_halt(fx_cmd c, int unsigned limit, output bit halted);
+    bit [31:0] status, cause;
+    longint unsigned start = env.axi.cycle;
+    halted = 0;
+    while (!c.done && env.axi.cycle - start < limit) begin
+      env.cycles(100);
+      env.read_reg(fx_regs::Status, status);
+      if (status[1]) begin
+        env.read_reg(fx_regs::FatalCause, cause);
+        fx_report::error($sformatf("STATUS.FATAL set with FATAL_CAUSE 0x%0h and TREE_FAULT %0b, DELETE %s",
+                                   cause, status[4], c.done ? "completed" : "not completed"));
+        halted = 1;
+        return;
+      end
+    end
+    if (!c.done) fx_report::error($sformatf("DELETE not completed after %0d cycles", limit));
+  endtask
+
+  task body();
+    fx_tree_image img;
+    fx_node root, upper, parent, leaf, left, right;
+    int unsigned upper_entry, parent_entry, leaf_entry, parent_index;
+    fx_node_t saved[bit [31:0]];
+    table_entry_t entry_before;
+    bit [31:0] bump_before, depth_before, available_before, limbo_before;
+    key_t key;
+    fx_cmd del;
+    bit halted;
+    int unsigned trees[$] = '{Healthy};
+
+    // Height 4 at minimum fill: 2 x 15 x 15 x 15 leaves of 15 keys
+    env.builder.dense_ids = 1;
+    env.builder.fill = fx_tree_builder::FillMin;
+    env.builder.root_children_min = 2;
+    env.builder.root_children_max = 2;
+    env.build(Faulty, 4);
+    env.builder.fill = fx_tree_builder::FillRandom;
+    env.builder.root_children_max = 4;
+    env.build(Healthy, 3);
+    env.hand_in_built();
+    img = env.builder.images[Faulty];
+    root = img.levels[3][0];
+
+    // A level-1 node inside its parent, so both neighbours are its siblings
+    upper_entry = $urandom_range(root.children.size() - 1);
+    upper = root.children[upper_entry];
+    parent_entry = $urandom_range(upper.children.size() - 2, 1);
+    parent = upper.children[parent_entry];
+    foreach (img.levels[1][i]) if (img.levels[1][i] == parent) parent_index = i;
+    left = img.levels[1][parent_index - 1];
+    right = img.levels[1][parent_index + 1];
+    leaf_entry = $urandom_range(parent.children.size() - 2, 1);
+    leaf = parent.children[leaf_entry];
+    key = leaf.keys[$urandom_range(leaf.keys.size() - 1)];
+    begin
+      fx_node_t raw = node_at(left.id);
+      raw.header.tree = Healthy;
+      node_put(left.id, raw);
+      raw = node_at(right.id);
+      raw.header.tree = Healthy;
+      node_put(right.id, raw);
+    end
+    $display("tree %0d: %0d keys, height %0d. DELETE of key 0x%016h in leaf %0d (%0d keys, entry %0d of node %0d with %0d entries, entry %0d of node %0d, entry %0d of the root); level-1 neighbours %0d and %0d carry tree id %0d",
+             Faulty, env.key_list[Faulty].size(), img.height, key, leaf.id, leaf.keys.size(), leaf_entry, parent.id,
+             parent.children.size(), parent_entry, upper.id, upper_entry, left.id, right.id, Healthy);
+
+    // Saved state. The faulty tree is left out of the tree checks.
+    foreach (img.levels[l, i]) saved[img.levels[l][i].id] = node_at(img.levels[l][i].id);
+    forget_tree(Faulty);
+    tree_entry(Faulty, entry_before.root, entry_before.info, entry_before.csn);
+    env.read_reg(fx_regs::Bump, bump_before);
+    env.read_reg(fx_regs::StackDepth, depth_before);
+    env.read_reg(fx_regs::Available, available_before);
+    env.read_reg(fx_regs::LimboCount, limbo_before);
+    env.enable_rings();
+
+    // The DELETE among traffic on the healthy tree
+    del = cmd(OpDelete, Faulty, key);
+    del.expect_error = 1;
+    env.agents[0].push(del);
+    traffic(150, 8'hfe, trees);
+    wait_or_halt(del, 200000, halted);
+    if (halted) begin
+      min_commands = 0;
+      return;
+    end
+    drain_within(400000);
+    $display("DELETE completed with %s", fx_cmd::cpl_sprint(del.cpl));
+    $display("reads: leaf %0d %0d times, node %0d %0d times, neighbours %0d and %0d %0d and %0d times", leaf.id,
+             env.mem.reads_of(leaf.id), parent.id, env.mem.reads_of(parent.id), left.id, right.id,
+             env.mem.reads_of(left.id), env.mem.reads_of(right.id));
+    expect_tree_fault(1, "after the DELETE");
+    env.expect_reg(fx_regs::FatalCause, 0, '1, "FATAL_CAUSE after the DELETE");
+
+    // Table, allocator and every node after a flush
+    env.check_trees();
+    env.expect_reg(fx_regs::Bump, bump_before, '1, "BUMP after the give-up");
+    env.expect_reg(fx_regs::StackDepth, depth_before, '1, "STACK_DEPTH after the give-up");
+    env.expect_reg(fx_regs::Available, available_before, '1, "AVAILABLE after the give-up");
+    env.expect_reg(fx_regs::LimboCount, limbo_before, '1, "LIMBO_COUNT after the give-up");
+    check_given_up(Faulty, entry_before, saved, '{root.id, upper.id, parent.id}, '{upper_entry, parent_entry, leaf_entry},
+                   -1, "DELETE");
+
+    // The key and its leaf are still there, and the engine goes on
+    clear_tree_fault();
+    env.agents[1].push(cmd(OpSearch, Faulty, key));
+    foreach (leaf.keys[i]) env.agents[2 + i % 6].push(cmd(OpSearch, Faulty, leaf.keys[i]));
+    traffic(50, 8'hfe, trees);
+    drain_within(400000);
+    expect_tree_fault(0, "after lookups of the DELETE's leaf");
+  endtask
+endclass
