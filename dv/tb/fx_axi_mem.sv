@@ -97,6 +97,7 @@ class fx_axi_mem;
   longint unsigned aw_count[kind_e];
   longint unsigned last_ar_cycle[kind_e];
   longint unsigned node_read_count[bit [31:0]];
+  longint unsigned node_first_read[bit [31:0]];
   bit [31:0] node_error_ids[$];
   longint unsigned node_error_cycles[$];
   longint unsigned node_error_nth[$];
@@ -500,6 +501,7 @@ class fx_axi_mem;
       if (kind == KindNodeRead) begin
         bit [31:0] id = node_id(araddr);
         node_read_count[id] = reads_of(id) + 1;
+        if (!node_first_read.exists(id)) node_first_read[id] = vif.cycle;
         foreach (nth_rules[i]) if (nth_rules[i].id == id && nth_rules[i].nth == node_read_count[id]) txn.err = 1;
         if (txn.err) begin
           node_error_ids.push_back(id);

@@ -78,6 +78,8 @@ class fx_tests;
       "fence_inf_values": begin fx_test_fence_inf_values t = new(env); test = t; end
       "pred_right_link": begin fx_test_pred_right_link t = new(env); test = t; end
       "update_fault_sibling_upper": begin fx_test_update_fault_sibling_upper t = new(env); test = t; end
+      "ring_restart_fetch": begin fx_test_ring_restart_fetch t = new(env); test = t; end
+      "ring_restart_waiting": begin fx_test_ring_restart_waiting t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
