@@ -27,9 +27,6 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # run and report, and do not fail the build. A known issue prints its figure,
 # or else its first errors.
 KNOWN_FAILING ?=
-# A ring restart in the cycles after a fetch's last beat, or while fetched descriptors wait for
-# completion slots, lets old commands complete into the restarted completion ring
-KNOWN_FAILING += ring_restart_fetch ring_restart_waiting
 # SCAN and set operations compare the stored low fence while its minus-infinity flag is set
 KNOWN_FAILING += fence_inf_values
 # PRED and COUNT that reach their leaf by a right link use the state of the node they stepped from
