@@ -74,8 +74,13 @@ class fx_axi_mem;
   err_rule_t err_rules[$];
   nth_rule_t nth_rules[$];
 
-  // Observations
+  // Fetch data of ring n is held until cycle fetch_release[n]
+  longint unsigned fetch_release[8];
+
+  // Observations. cpl_history keeps every completion write, which the ring
+  // agents do not consume.
   cpl_write_t cpl_writes[8][$];
+  cpl_write_t cpl_history[8][$];
   longint unsigned fetch_last_beat[8][$];
   longint unsigned desc_arrival[8][$];
   longint unsigned cpl_aw_first[8][$];
@@ -92,6 +97,7 @@ class fx_axi_mem;
   longint unsigned aw_count[kind_e];
   longint unsigned last_ar_cycle[kind_e];
   longint unsigned node_read_count[bit [31:0]];
+  longint unsigned node_first_read[bit [31:0]];
   bit [31:0] node_error_ids[$];
   longint unsigned node_error_cycles[$];
   longint unsigned node_error_nth[$];
@@ -394,6 +400,7 @@ class fx_axi_mem;
       cw.err = txn.err;
       cw.cycle = vif.cycle;
       cpl_writes[txn.id - 40].push_back(cw);
+      cpl_history[txn.id - 40].push_back(cw);
     end
   endfunction
 
@@ -494,6 +501,7 @@ class fx_axi_mem;
       if (kind == KindNodeRead) begin
         bit [31:0] id = node_id(araddr);
         node_read_count[id] = reads_of(id) + 1;
+        if (!node_first_read.exists(id)) node_first_read[id] = vif.cycle;
         foreach (nth_rules[i]) if (nth_rules[i].id == id && nth_rules[i].nth == node_read_count[id]) txn.err = 1;
         if (txn.err) begin
           node_error_ids.push_back(id);
@@ -567,7 +575,9 @@ class fx_axi_mem;
       end else begin
         int ready_ids[$];
         for (int id = 0; id < 64; id++)
-          if (rd_q[id].size() != 0 && rd_q[id][0].ready_cycle <= vif.cycle) ready_ids.push_back(id);
+          if (rd_q[id].size() != 0 && rd_q[id][0].ready_cycle <= vif.cycle &&
+              !(id >= 32 && id < 40 && fetch_release[id - 32] > vif.cycle))
+            ready_ids.push_back(id);
         if (ready_ids.size() != 0) pick = ready_ids[$urandom_range(ready_ids.size() - 1)];
       end
       if (pick >= 0 && $urandom_range(99) < r_valid_pct) begin
