@@ -296,9 +296,11 @@ handed in against the rules are marked as such.
        commands complete twice.
      - lost or doubled completion
      - A restart drops the owed beats of every earlier fetch of that ring,
-       as a fetch error does. A re-enable while commands of the ring are in
-       flight is outside the specification and is listed as a known issue.
-     - ``ring_reenable``, front end unit test
+       as a fetch error does, and discards its descriptors that have arrived
+       and were not dispatched. A re-enable while commands of the ring are
+       dispatched, or selected in the cycle of the write, is refused.
+     - ``ring_reenable``, ``ring_reenable_refused``, ``ring_restart_fetch``,
+       ``ring_restart_waiting``, front end unit test
    * - ``POOL_SIZE`` is written while commands run. The allocator refuses
        reservations for two cycles, and a set operation or an INSERT
        completes NO_SPACE with most of the pool free.
