@@ -57,6 +57,8 @@ class fx_ring_agent;
   int unsigned max_batch = 16;
   int unsigned post_gap_max = 0;
   int unsigned release_batch = 8;
+  int unsigned release_idle = 4;
+  int unsigned max_posted = 0;
 
   fx_cmd to_post[$];
   fx_cmd posted[$];
@@ -175,6 +177,7 @@ class fx_ring_agent;
   local task post();
     int unsigned room = sq_entries() - 1 - posted.size();
     int unsigned n = to_post.size();
+    if (max_posted != 0) room = (posted.size() < max_posted) ? max_posted - posted.size() : 0;
     if (n > room) n = room;
     if (n > max_batch) n = $urandom_range(max_batch, 1);
     if (n == 0) return;
@@ -200,7 +203,7 @@ class fx_ring_agent;
       else idle_polls++;
 
       if (!hold_cq && consumed > released &&
-          (consumed - released >= release_batch || idle_polls > 4))
+          (consumed - released >= release_batch || idle_polls > release_idle))
         release_all();
 
       if (post_wait != 0) post_wait--;

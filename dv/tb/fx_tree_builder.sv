@@ -73,6 +73,7 @@ class fx_tree_builder;
   int unsigned root_children_max = 4;
   int unsigned root_leaf_fill = 0;
   int unsigned leaf_fills[$];
+  int unsigned inner_fills[$];
 
   function new(fx_axi_mem mem, fx_ref_model model, bit [47:0] pool_base);
     this.mem = mem;
@@ -139,6 +140,7 @@ class fx_tree_builder;
     n.id = new_id();
     per_level[level].push_back(n);
     if (level == 0 && !is_root && leaf_fills.size() != 0) fanout = leaf_fills.pop_front();
+    else if (level > 0 && !is_root && inner_fills.size() != 0) fanout = inner_fills.pop_front();
     else if (is_root && level == 0) fanout = root_leaf_fill ? root_leaf_fill : $urandom_range(NodeEntries, 1);
     else if (is_root) fanout = $urandom_range(root_children_max, root_children_min);
     else fanout = pick_fill();
