@@ -29,7 +29,11 @@ class fx_tests;
       "tree_swap": begin fx_test_tree_swap t = new(env); test = t; end
       "update_random": begin fx_test_update_random t = new(env); test = t; end
       "latency_mix": begin fx_test_latency_mix t = new(env); test = t; end
-      "latency_mix_one_tree": begin fx_test_latency_mix t = new(env, 1); test = t; end
+      "latency_mix_one_tree": begin fx_test_latency_mix t = new(env, fx_test_latency_mix::MixOneTree); test = t; end
+      "latency_mix_full_leaves": begin
+        fx_test_latency_mix t = new(env, fx_test_latency_mix::MixFullLeaves);
+        test = t;
+      end
       "cache_port_saturation": begin fx_test_cache_port_saturation t = new(env); test = t; end
       "scan_set_random": begin fx_test_scan_set_random t = new(env); test = t; end
       "reclaim_long": begin fx_test_reclaim_long t = new(env); test = t; end

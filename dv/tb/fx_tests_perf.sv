@@ -223,163 +223,284 @@ class fx_test_bandwidth extends fx_test;
   endtask
 endclass
 
-// 70/30 SEARCH and INSERT with all 32 contexts busy, timed from decode to completion issue
+// 70/30 SEARCH and INSERT with four commands posted on every ring, timed at the ports
 class fx_test_latency_mix extends fx_perf_test;
-  bit one_tree;
-  int unsigned n_cmds = 4000;
-  // Share of the window's cycles with every context in use that the run needs
-  real full_load_min = 0.95;
+  typedef enum int {MixFourTrees, MixOneTree, MixFullLeaves} mix_e;
 
-  function new(fx_env env, bit one_tree = 0);
+  mix_e mix;
+  int unsigned n_cmds;
+  int unsigned per_ring = 4;
+  int unsigned insert_pct = 30;
+  int unsigned limit = 600;
+  int unsigned trees[$];
+  bit key_taken[key_t];
+
+  // Every command posted from the start of the mix, per ring in posting order
+  fx_cmd cmds[NumRings][$];
+  bit in_mix[NumRings][$];
+  int unsigned mix_order[NumRings][$];
+  fx_cmd mix_cmds[$];
+  int unsigned tail_cmds;
+
+  // Load as software sees it, from the first cycle with every slot posted
+  longint unsigned load_from;
+  longint unsigned load_to;
+  longint unsigned load_full;
+  int unsigned load_low;
+
+  function new(fx_env env, mix_e mix = MixFourTrees);
     super.new(env);
-    this.one_tree = one_tree;
+    this.mix = mix;
+    n_cmds = (mix == MixFullLeaves) ? 2000 : 4000;
     min_commands = n_cmds;
   endfunction
 
-  task body();
-    int unsigned trees[$];
-    int unsigned height_before[int unsigned];
-    int unsigned insert_pct = 30;
-    fx_cmd cmds[NumRings][$];
-    fx_perf_rec measured[$];
-    longint unsigned window_lo, window_hi, full = 0, worst = 0, worst_arrival = 0, sum = 0, sum_arrival = 0;
-    longint unsigned over = 0, worst_search = 0, worst_insert = 0, trace_at;
-    int unsigned root_splits = 0;
-    real full_share;
-    longint unsigned cold_worst = 0, cold_sum = 0;
+  function string mix_name();
+    case (mix)
+      MixOneTree: return "one tree";
+      MixFullLeaves: return "one tree of full leaves";
+      default: return "4 trees";
+    endcase
+  endfunction
 
-    // Every root is full, so the first split below it splits the root
-    env.builder.fill = fx_tree_builder::FillRandom;
-    env.builder.root_children_min = 30;
-    env.builder.root_children_max = 30;
-    if (one_tree) begin
-      trees = '{59};
-      env.build(59, 2);
-    end else begin
-      trees = '{59, 60, 61, 62};
-      env.build(59, 2);
-      env.build(60, 2);
-      env.builder.root_children_min = 2;
-      env.builder.root_children_max = 4;
-      env.build(61, 3);
-      env.build(62, 3);
+  // Every leaf full under level-1 nodes of random fill, 167 leaves and 5,010 keys
+  task build_full_leaves(int unsigned tree);
+    int unsigned leaves = (5000 + NodeEntries - 1) / NodeEntries;
+    int unsigned parents = $urandom_range(leaves / MinFill, (leaves + NodeEntries - 1) / NodeEntries);
+    int unsigned fills[$];
+    int unsigned spare = leaves - MinFill * parents;
+    repeat (parents) fills.push_back(MinFill);
+    while (spare != 0) begin
+      int unsigned i = $urandom_range(parents - 1);
+      if (fills[i] < NodeEntries) begin
+        fills[i]++;
+        spare--;
+      end
     end
-    foreach (trees[i]) height_before[trees[i]] = env.builder.images[trees[i]].height;
+    env.builder.fill = fx_tree_builder::FillMax;
+    env.builder.root_children_min = parents;
+    env.builder.root_children_max = parents;
+    env.builder.inner_fills = fills;
+    env.build(tree, 3);
+    env.builder.fill = fx_tree_builder::FillRandom;
+    $display("tree %0d: height 3, %0d level-1 nodes holding %0d full leaves, %0d keys", tree, parents,
+             env.builder.images[tree].levels[0].size(), env.model.trees[tree].size());
+    if (env.builder.images[tree].levels[0].size() != leaves || env.model.trees[tree].size() != leaves * NodeEntries)
+      fx_report::error("the tree of full leaves was not built as asked");
+  endtask
+
+  function fx_cmd next_cmd();
+    int unsigned tree = trees[$urandom_range(trees.size() - 1)];
+    fx_cmd c;
+    if ($urandom_range(99) < insert_pct) begin
+      key_t key;
+      c = env.lookup(tree, OpInsert);
+      do key = {$urandom, $urandom}; while (key_taken.exists(key));
+      key_taken[key] = 1;
+      c.desc.key = key;
+    end else begin
+      c = env.lookup(tree, OpSearch);
+      if (mix == MixFullLeaves) c.desc.key = env.key_list[tree][$urandom_range(env.key_list[tree].size() - 1)];
+    end
+    return c;
+  endfunction
+
+  // Every ring keeps its next command waiting in the agent, which holds
+  // per_ring posted and posts the next in the cycle it sees a completion
+  // entry. Commands posted after the last one of the mix only keep the load
+  // up until the mix has completed, and are not timed.
+  task feed();
+    int unsigned issued = 0, first_open = 0;
+    load_from = 0;
+    load_full = 0;
+    load_low = NumRings * per_ring;
+    while (issued < n_cmds || first_open < mix_cmds.size()) begin
+      int unsigned first = $urandom_range(NumRings - 1);
+      int unsigned posted = 0;
+      for (int i = 0; i < NumRings; i++) begin
+        fx_ring_agent agent = env.agents[(first + i) % NumRings];
+        if (agent.to_post.size() == 0) begin
+          fx_cmd c = next_cmd();
+          agent.push(c);
+          cmds[agent.ring].push_back(c);
+          in_mix[agent.ring].push_back(issued < n_cmds);
+          mix_order[agent.ring].push_back(issued);
+          if (issued < n_cmds) begin
+            mix_cmds.push_back(c);
+            issued++;
+          end else begin
+            tail_cmds++;
+          end
+        end
+      end
+      env.cycles(1);
+
+      foreach (env.agents[r]) begin
+        posted += env.agents[r].posted.size();
+        if (env.agents[r].posted.size() > per_ring)
+          fx_report::error($sformatf("ring %0d holds %0d posted commands", r, env.agents[r].posted.size()));
+      end
+      if (load_from == 0 && posted == NumRings * per_ring) load_from = env.axi.cycle;
+      if (load_from != 0) begin
+        load_to = env.axi.cycle;
+        if (posted == NumRings * per_ring) load_full++;
+        if (posted < load_low) load_low = posted;
+      end
+      while (first_open < mix_cmds.size() && mix_cmds[first_open].done) first_open++;
+    end
+    env.drain();
+  endtask
+
+  task body();
+    int unsigned height_before[int unsigned];
+    longint unsigned latency[NumRings][$];
+    longint unsigned worst = 0, worst_search = 0, worst_insert = 0, sum = 0, over = 0, measured = 0;
+    int unsigned over_first = 0, over_last = 0;
+    longint unsigned trace_at, node_reads, node_writes, busy_sum = 0;
+    int unsigned root_splits = 0;
+    bit [31:0] bump_before, depth_before, bump_after, depth_after;
+    fx_perf_rec slow[$];
+
+    // Every root of the two mixes on random fill is full, so the first split below it splits the root
+    env.builder.fill = fx_tree_builder::FillRandom;
+    case (mix)
+      MixOneTree: begin
+        env.builder.root_children_min = 30;
+        env.builder.root_children_max = 30;
+        trees = '{59};
+        env.build(59, 2);
+      end
+      MixFullLeaves: begin
+        trees = '{59};
+        build_full_leaves(59);
+      end
+      default: begin
+        env.builder.root_children_min = 30;
+        env.builder.root_children_max = 30;
+        trees = '{59, 60, 61, 62};
+        env.build(59, 2);
+        env.build(60, 2);
+        env.builder.root_children_min = 2;
+        env.builder.root_children_max = 4;
+        env.build(61, 3);
+        env.build(62, 3);
+      end
+    endcase
+    foreach (trees[i]) begin
+      key_t present[$] = env.key_list[trees[i]];
+      height_before[trees[i]] = env.builder.images[trees[i]].height;
+      foreach (present[k]) key_taken[present[k]] = 1;
+    end
     env.hand_in_built();
+    if (mix == MixFullLeaves) begin
+      env.mem.read_latency = 60;
+      env.mem.read_jitter = 0;
+      env.mem.set_backpressure(100);
+    end
+    // Completion entries go back in large batches, so the register port is
+    // free for the doorbell that posts each next command
     foreach (env.agents[r]) begin
       env.agents[r].sq_log = 7;
       env.agents[r].cq_log = 7;
-      env.agents[r].max_batch = 32;
-      env.agents[r].release_batch = 16;
+      env.agents[r].max_batch = per_ring;
+      env.agents[r].max_posted = per_ring;
+      env.agents[r].release_batch = 64;
+      env.agents[r].release_idle = 1000;
     end
     env.enable_rings(8'hff);
     void'($value$plusargs("INSERT_PCT=%d", insert_pct));
 
-    // Cold start: one command per context on trees that nothing has read yet
-    watch();
-    repeat (NumContexts) begin
-      int unsigned tree = trees[$urandom_range(trees.size() - 1)];
-      fx_cmd c = env.lookup(tree, $urandom_range(99) < insert_pct ? OpInsert : OpSearch);
-      if (c.desc.opcode == OpInsert) c.desc.key = {$urandom, $urandom};
-      env.agents[$urandom_range(NumRings - 1)].push(c);
-    end
-    env.drain();
-    foreach (fx_perf_log::done[i]) begin
-      longint unsigned latency = in_engine(fx_perf_log::done[i]);
-      cold_sum += latency;
-      if (latency > cold_worst) cold_worst = latency;
-    end
-    if (fx_perf_log::done.size() != NumContexts)
-      fx_report::error($sformatf("%0d cold-start timelines for %0d commands", fx_perf_log::done.size(), NumContexts));
-    else
-      $display("COLD_START %0d%% INSERT, %0s, first %0d commands on cold trees, decode to completion issue: worst %0d cycles, mean %0.1f (no target)",
-               insert_pct, one_tree ? "one tree" : $sformatf("%0d trees", trees.size()), NumContexts, cold_worst,
-               real'(cold_sum) / NumContexts);
-    fx_perf_log::active = 0;
+    // Only the tree of full leaves is read before the mix, and those reads are not timed
+    if (mix == MixFullLeaves) warm(59, 0);
 
-    // Every node of every tree is read once before the measured window
-    foreach (trees[i]) warm(trees[i], i % NumRings);
     watch();
     for (int r = 0; r < NumRings; r++) begin
       env.mem.desc_arrival[r].delete();
       env.mem.cpl_aw_first[r].delete();
     end
+    env.drv.read(fx_regs::Bump, bump_before);
+    env.drv.read(fx_regs::StackDepth, depth_before);
+    node_reads = env.mem.node_reads;
+    node_writes = env.mem.node_write_ids.size();
     trace_at = env.axi.cycle;
     fx_perf_log::start_trace(trace_at);
-    repeat (n_cmds) begin
-      int unsigned tree = trees[$urandom_range(trees.size() - 1)];
-      fx_cmd c = env.lookup(tree, $urandom_range(99) < insert_pct ? OpInsert : OpSearch);
-      int unsigned ring = $urandom_range(NumRings - 1);
-      if (c.desc.opcode == OpInsert) c.desc.key = {$urandom, $urandom};
-      env.agents[ring].push(c);
-      cmds[ring].push_back(c);
-    end
-    env.drain();
+    feed();
     fx_perf_log::tracing = 0;
+    node_reads = env.mem.node_reads - node_reads;
+    node_writes = env.mem.node_write_ids.size() - node_writes;
 
-    // Every timeline belongs to the command the testbench posted in that place
-    if (fx_perf_log::done.size() != n_cmds)
-      fx_report::error($sformatf("%0d timelines for %0d commands", fx_perf_log::done.size(), n_cmds));
+    // Every descriptor arrived once and every completion was written once
+    for (int r = 0; r < NumRings; r++)
+      if (env.mem.desc_arrival[r].size() != cmds[r].size() || env.mem.cpl_aw_first[r].size() != cmds[r].size())
+        fx_report::error($sformatf("ring %0d: %0d commands posted, %0d descriptors arrived, %0d completion writes",
+                                   r, cmds[r].size(), env.mem.desc_arrival[r].size(), env.mem.cpl_aw_first[r].size()));
+    if (fx_report::errors != 0) return;
+
+    // Port latency of every command of the mix
+    for (int r = 0; r < NumRings; r++)
+      for (int n = 0; n < cmds[r].size(); n++) begin
+        longint unsigned arrival = env.mem.desc_arrival[r][n], issue = env.mem.cpl_aw_first[r][n];
+        if (issue <= arrival) begin
+          fx_report::error($sformatf("ring %0d command %0d: completion write at %0d, descriptor at %0d", r, n, issue,
+                                     arrival));
+          latency[r].push_back(0);
+          continue;
+        end
+        latency[r].push_back(issue - arrival);
+        if (!in_mix[r][n]) continue;
+        measured++;
+        sum += issue - arrival;
+        if (issue - arrival > worst) worst = issue - arrival;
+        if (issue - arrival > limit) begin
+          if (over == 0 || mix_order[r][n] < over_first) over_first = mix_order[r][n];
+          if (mix_order[r][n] > over_last) over_last = mix_order[r][n];
+          over++;
+        end
+        if (cmds[r][n].desc.opcode == OpInsert && issue - arrival > worst_insert) worst_insert = issue - arrival;
+        if (cmds[r][n].desc.opcode == OpSearch && issue - arrival > worst_search) worst_search = issue - arrival;
+      end
+
+    // Each timeline of the monitor belongs to the command posted in that place and ends at its completion write
+    if (fx_perf_log::done.size() != mix_cmds.size() + tail_cmds)
+      fx_report::error($sformatf("%0d timelines for %0d commands", fx_perf_log::done.size(),
+                                 mix_cmds.size() + tail_cmds));
     foreach (fx_perf_log::done[i]) begin
       fx_perf_rec r = fx_perf_log::done[i];
       if (r.seq >= cmds[r.ring].size() || cmds[r.ring][r.seq].desc.opcode != r.opcode ||
-          cmds[r.ring][r.seq].desc.key != r.key || r.seq >= env.mem.desc_arrival[r.ring].size())
+          cmds[r.ring][r.seq].desc.key != r.key)
         fx_report::error($sformatf("timeline of ring %0d command %0d (op 0x%02h key 0x%016h) matches no posted command",
                                    r.ring, r.seq, r.opcode, r.key));
       else if (r.started == 0 || r.finished == 0 || r.retired == 0 || r.cpl_handed == 0)
         fx_report::error($sformatf("timeline of ring %0d command %0d has a missing boundary", r.ring, r.seq));
+      else if (r.cpl_issued != env.mem.cpl_aw_first[r.ring][r.seq])
+        fx_report::error($sformatf("timeline of ring %0d command %0d ends at %0d, its completion write at %0d",
+                                   r.ring, r.seq, r.cpl_issued, env.mem.cpl_aw_first[r.ring][r.seq]));
+      else if (in_mix[r.ring][r.seq])
+        slow.push_back(r);
     end
     if (fx_report::errors != 0) return;
 
-    // Window from the first cycle with every context in use to the last decode
-    window_lo = 0;
-    window_hi = 0;
-    foreach (fx_perf_log::busy_trace[i])
-      if (fx_perf_log::busy_trace[i] == NumContexts) begin
-        window_lo = trace_at + i;
-        break;
-      end
-    foreach (fx_perf_log::done[i]) if (fx_perf_log::done[i].decoded > window_hi) window_hi = fx_perf_log::done[i].decoded;
-    if (window_lo == 0 || window_hi <= window_lo) begin
-      fx_report::error("the contexts never all filled");
-      return;
-    end
-    for (longint unsigned t = window_lo; t <= window_hi; t++)
-      if (fx_perf_log::busy_trace[t - trace_at] == NumContexts) full++;
-    full_share = real'(full) / (window_hi - window_lo + 1);
+    for (longint unsigned t = load_from; t <= load_to && t - trace_at < fx_perf_log::busy_trace.size(); t++)
+      busy_sum += fx_perf_log::busy_trace[t - trace_at];
+    $display("load: %0d commands posted in %0d of %0d cycles (%0.1f%%) from cycle %0d to the last completion of the mix at %0d, never fewer than %0d, %0d commands posted after the mix to hold it",
+             NumRings * per_ring, load_full, load_to - load_from + 1,
+             100.0 * load_full / (load_to - load_from + 1), load_from, load_to, load_low, tail_cmds);
+    $display("  contexts in use over the same cycles: mean %0.1f of %0d; %0d node reads and %0d node writes during the run",
+             real'(busy_sum) / (load_to - load_from + 1), NumContexts, node_reads, node_writes);
+    $display("LATENCY_MIX %0d%% INSERT, %0s, %0d posted on each of 8 rings, last descriptor beat to completion write: worst %0d cycles (SEARCH %0d, INSERT %0d), mean %0.1f, %0d of %0d over %0d (target %0d)",
+             insert_pct, mix_name(), per_ring, worst, worst_search, worst_insert, real'(sum) / measured, over,
+             measured, limit, limit);
+    if (over != 0)
+      $display("  the commands over %0d cycles lie between numbers %0d and %0d of the mix in posting order",
+               limit, over_first + 1, over_last + 1);
+    print_worst(slow);
 
-    foreach (fx_perf_log::done[i]) begin
-      fx_perf_rec r = fx_perf_log::done[i];
-      longint unsigned latency = in_engine(r);
-      longint unsigned from_arrival = r.cpl_issued - env.mem.desc_arrival[r.ring][r.seq];
-      if (r.decoded < window_lo) continue;
-      measured.push_back(r);
-      sum += latency;
-      sum_arrival += from_arrival;
-      if (latency > worst) worst = latency;
-      if (from_arrival > worst_arrival) worst_arrival = from_arrival;
-      if (latency > 600) over++;
-      if (r.opcode == OpInsert && latency > worst_insert) worst_insert = latency;
-      if (r.opcode == OpSearch && latency > worst_search) worst_search = latency;
-    end
-
-    $display("full load: %0d of %0d cycles with all %0d contexts in use (%0.1f%%) from cycle %0d to the last decode at %0d, %0d commands decoded in the window",
-             full, window_hi - window_lo + 1, NumContexts, 100.0 * full_share, window_lo, window_hi, measured.size());
-    $display("LATENCY_MIX %0d%% INSERT, %0s, 8 rings, decode to completion issue: worst %0d cycles (SEARCH %0d, INSERT %0d), mean %0.1f, %0d of %0d over 600 (target 600)",
-             insert_pct, one_tree ? "one tree" : $sformatf("%0d trees", trees.size()), worst, worst_search,
-             worst_insert, real'(sum) / measured.size(), over, measured.size());
-    $display("  from descriptor arrival (not the target's span): worst %0d cycles, mean %0.1f",
-             worst_arrival, real'(sum_arrival) / measured.size());
-    print_worst(measured);
-
-    if (full_share < full_load_min)
-      fx_report::error($sformatf("the window was at full load for %0.1f%% of its cycles, the test needs %0.0f%%",
-                                 100.0 * full_share, 100.0 * full_load_min));
-    if (measured.size() < n_cmds * 9 / 10)
-      fx_report::error($sformatf("only %0d of %0d commands were decoded at full load", measured.size(), n_cmds));
-
-    // Root splits, from the tree table after the flush of the tree check
+    // Tree walk after the flush, then the splits
     env.check_trees();
+    env.drv.read(fx_regs::Bump, bump_after);
+    env.drv.read(fx_regs::StackDepth, depth_after);
+    $display("nodes taken by splits: %0d", (bump_after - bump_before) + (depth_before - depth_after));
+    if ((bump_after - bump_before) + (depth_before - depth_after) == 0) fx_report::error("no node was split");
     foreach (trees[i]) begin
       bit [31:0] info;
       env.drv.write(fx_regs::TreeSel, trees[i]);
@@ -387,29 +508,26 @@ class fx_test_latency_mix extends fx_perf_test;
       $display("tree %0d: height %0d before, %0d after", trees[i], height_before[trees[i]], info[3:0]);
       if (info[3:0] > height_before[trees[i]]) root_splits += info[3:0] - height_before[trees[i]];
     end
-    if (root_splits == 0) fx_report::error("no root split happened");
-    if (worst > 600) fx_report::error($sformatf("a command took %0d cycles from decode, target 600", worst));
+    if (mix != MixFullLeaves && root_splits == 0) fx_report::error("no root split happened");
+    if (load_full < 0.9 * (load_to - load_from + 1))
+      fx_report::error($sformatf("all %0d commands were posted in only %0.1f%% of the cycles, the test needs 90%%",
+                                 NumRings * per_ring, 100.0 * load_full / (load_to - load_from + 1)));
+    if (worst > limit)
+      fx_report::error($sformatf("%0d of %0d commands took over %0d cycles, worst %0d", over, measured, limit, worst));
   endtask
 
-  // The ten slowest commands, phase by phase
-  function void print_worst(fx_perf_rec measured[$]);
-    int unsigned order[$];
-    bit picked[int unsigned];
-    for (int n = 0; n < 10 && n < measured.size(); n++) begin
-      int best = -1;
-      foreach (measured[i])
-        if (!picked.exists(i) && (best < 0 || in_engine(measured[i]) > in_engine(measured[best]))) best = i;
-      picked[best] = 1;
-      order.push_back(best);
-    end
+  // The ten slowest commands of the mix, phase by phase
+  function void print_worst(fx_perf_rec timed[$]);
+    timed.sort() with (item.cpl_issued - env.mem.desc_arrival[item.ring][item.seq]);
+    timed.reverse();
     $display("ten slowest commands, cycles per phase (see the verification document for the boundaries):");
-    $display("%4s %5s %6s %4s %4s %6s %6s %9s  %s", "ring", "seq", "op", "ctx", "busy", "total", "arrive", "req/hit",
+    $display("%4s %5s %6s %4s %4s %6s %9s  %s", "ring", "seq", "op", "ctx", "busy", "total", "req/hit",
              fx_perf_log::phase_header());
-    foreach (order[n]) begin
-      fx_perf_rec r = measured[order[n]];
+    for (int n = 0; n < 10 && n < timed.size(); n++) begin
+      fx_perf_rec r = timed[n];
       longint unsigned arrival = env.mem.desc_arrival[r.ring][r.seq];
-      $display("%4d %5d %6s %4d %4d %6d %6d %9s  %s%s", r.ring, r.seq, r.opcode == OpInsert ? "INSERT" : "SEARCH",
-               r.ctx, r.busy, in_engine(r), r.cpl_issued - arrival, $sformatf("%0d/%0d", r.node_requests, r.node_hits),
+      $display("%4d %5d %6s %4d %4d %6d %9s  %s%s", r.ring, r.seq, r.opcode == OpInsert ? "INSERT" : "SEARCH",
+               r.ctx, r.busy, r.cpl_issued - arrival, $sformatf("%0d/%0d", r.node_requests, r.node_hits),
                fx_perf_log::phases(r, arrival),
                r.pass_restarts ? $sformatf(" (%0d pass restarts)", r.pass_restarts) : "");
     end
