@@ -887,9 +887,12 @@ These figures are the targets that the testbench measures at the ports.
    * - Resident random SEARCH with 32 commands in flight, from one ring and
        from eight
      - at least one completion per 6 cycles
-   * - 70/30 SEARCH and INSERT mix at full load with splits, on trees
-       whose nodes have all been read once. The first commands on trees
-       that nothing has read yet wait for memory and are not covered.
+   * - 70/30 SEARCH and INSERT mix at full load with splits, from the
+       handshake of the last read beat of each descriptor to the first
+       cycle of ``m_axi_awvalid`` for its completion. Full load is 32
+       commands posted and not completed, four on each of the eight rings.
+       Every command counts, including those on trees that nothing has
+       read yet.
      - no command over 600 cycles
    * - SEARCH on a tree eight times the node cache with 150 ns memory latency
      - at least 70% of AXI read bandwidth

@@ -556,7 +556,7 @@ the latches, the count-adds and the structural engine:
 The unit testbench offers no pass one paths (``search_upd_pass_valid`` is
 held low), so every slot descends here. Reuse runs in the top-level tests,
 and at the end of each run the checker prints how many slot starts took pass
-one's path. ``make top-latency_mix_one_tree`` reported 477 of 1,181 on seed 1
-and 482 of 1,209 on seed 2. The others met a structure change since pass one,
+one's path. ``make top-latency_mix_one_tree`` reported 451 of 1,178 on seed 1
+and 493 of 1,262 on seed 2. The others met a structure change since pass one,
 came from a lookup that began below the root, or were on a tree of height
 one or less, where there is no descent to skip.

@@ -369,17 +369,24 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
      - The same on the height-4 tree of ``latency``, every node read before.
        Fails if any node is read from memory during the measured commands.
    * - ``latency_mix``
-     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, from all
-       eight rings with 128-entry rings, on four trees. Two have height 2 and
-       a full root of 30 children, so their first leaf split also splits the
-       root, and two have height 3 and up to four root children. First 32
-       commands of the same mix run on the cold trees and give the
-       ``COLD_START`` line, which has no target. Then a SEARCH of the first
-       key of every leaf reads every node, and the measured 4,000 commands
-       follow. ``+INSERT_PCT`` changes the mix for diagnosis.
+     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, on four
+       trees that nothing has read. Two have height 2 and a full root of 30
+       children, so their first leaf split also splits the root, and two
+       have height 3 and up to four root children. The SEARCH keys are drawn
+       as in the other lookup tests, so some miss. Four commands stay posted
+       on each of the eight rings until the last command of the mix has
+       completed, and every one of the 4,000 is timed. Memory answers after
+       4 to 7 cycles. ``+INSERT_PCT`` changes the mix for diagnosis.
    * - ``latency_mix_one_tree``
      - The same mix on one tree of height 2 with a full root, so every
        INSERT asks for the same tree latch.
+   * - ``latency_mix_full_leaves``
+     - One tree of height 3 whose 167 leaves hold 30 keys each (5,010 random
+       keys), under six to eleven level-1 nodes of random fill. A SEARCH of
+       the first key of every leaf reads every node before the mix, and is
+       not timed. Then 2,000 commands, 70% SEARCH of keys in the tree and
+       30% INSERT of new random keys, with the load of ``latency_mix``.
+       Memory answers after 60 cycles (150 ns) with no backpressure.
    * - ``bandwidth``
      - 3,000 random SEARCHes on a height-4 tree of more than 4,096 nodes,
        eight times the node cache, with 60-cycle read latency. Read beats per
@@ -772,7 +779,8 @@ throughput.
    * - ``throughput_eight_rings``, ``throughput_depth4_eight_rings``
      - Cycles per completion, eight rings, height 3 and height 4
      - at most 6
-   * - ``latency_mix``, ``latency_mix_one_tree``
+   * - ``latency_mix``, ``latency_mix_one_tree``,
+       ``latency_mix_full_leaves``
      - Worst command latency, 70/30 SEARCH and INSERT at full load
      - at most 600 cycles
    * - ``bandwidth``
@@ -788,22 +796,32 @@ memory, so the figure is that of a depth-four walk over resident nodes. A
 separate line (``LATENCY_PATH_HIT``) gives the figure of a SEARCH that starts
 at the cached leaf, which has no target.
 
-The 70/30 latency runs from the decode of the command to the first cycle of
-``m_axi_awvalid`` of its completion write. Decode is the handshake of the
-command on ``fe_disp_op``, which is also where it takes a context. At
-saturated rings the time from descriptor arrival also holds the wait in the
-descriptor pool for a free context, which grows with how far the front end
-fetches ahead and is not time in the engine. The log gives the figure from
-descriptor arrival on the next line for comparison.
+The 70/30 runs take the same two points at the ports for every command of
+the mix. The descriptor's last beat is the R beat that completes its 64
+bytes, so a fetch of several descriptors gives each its own start. The
+n-th descriptor of a ring that arrives and the n-th completion write of
+that ring belong to the n-th command posted on it, because completions are
+written in ring order. A run fails if any command of the mix takes over
+600 cycles, and the ``LATENCY_MIX`` line gives the worst, the mean and the
+number over 600.
 
-Full load means that all 32 contexts are in use. A context counts as in use
-from the cycle of its decode to the cycle of its retirement handshake. The
-measured window runs from the first cycle with all 32 in use to the last
-decode of the run, and only commands decoded inside it are timed. A run fails
-unless all 32 contexts are in use in at least 95% of the window's cycles,
-and unless a root split happened in the run, cold start included (tree
-heights from the tree table after the flush of the tree check, against the
-heights the trees were built with).
+The testbench keeps the load of the interface specification by posting
+each ring's next command in the cycle that it sees a completion entry of
+that ring. A command counts as posted from the write of its descriptor and
+as completed once software has read its completion entry. Because the
+doorbells of the eight rings share the register port, a ring is sometimes
+one command short for a few cycles. The log gives the share of cycles with
+all 32 posted, from the first such cycle to the completion of the last
+command of the mix, and a run fails below 90%. Commands of the same mix
+are posted after the last one until every command of the mix has
+completed, so none of them sees the load drain. These extra commands are
+checked like all others but not timed.
+
+A run also fails unless the splits took at least one node, and the two runs
+on trees with a full root fail unless a root split happened (tree heights
+from the tree table after the flush of the tree check, against the heights
+the trees were built with). The scoreboard checks every result against the
+reference model, and the tree checker walks every tree at the end.
 
 Performance monitor
 ~~~~~~~~~~~~~~~~~~~
@@ -817,8 +835,9 @@ paired with retirements in ring order. Each finished timeline goes to
 ``fx_perf_log``, where the tests also match it against the command the
 testbench posted. The monitor runs only in the tests that switch it on.
 
-Both 70/30 runs print the phases of their ten slowest commands. The table
-gives the boundary of each phase.
+The 70/30 runs print the phases of their ten slowest commands, and each
+timeline must end in the same cycle as the command's completion write seen
+at the port. The table gives the boundary of each phase.
 
 .. list-table::
    :header-rows: 1
@@ -871,8 +890,8 @@ and the modification of an INSERT are one column, because the update engine
 shows no per-context boundary between them. An INSERT that found its leaf
 full under the shared latch and went on in exclusive mode shows one pass
 restart.
-A SEARCH ends at ``pass1`` and has no update columns. The target's span is
-the sum of the columns from ``hazard`` to ``cpl``.
+A SEARCH ends at ``pass1`` and has no update columns. The columns add up
+to the command's latency at the ports.
 
 ``cache_port_saturation`` takes the wait of every request on the three node
 request ports from the first cycle of its valid to its handshake.

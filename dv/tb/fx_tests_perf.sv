@@ -34,10 +34,6 @@ class fx_perf_test extends fx_test;
     end
     env.drain();
   endtask
-
-  function longint unsigned in_engine(fx_perf_rec r);
-    return r.cpl_issued - r.decoded;
-  endfunction
 endclass
 
 // Idle SEARCH that walks four resident levels from the root
