@@ -893,6 +893,12 @@ restart.
 A SEARCH ends at ``pass1`` and has no update columns. The columns add up
 to the command's latency at the ports.
 
+Ahead of the phases, ``req/hit`` gives the command's node requests on
+``search_cache_req`` and the hits among their responses, and ``parked``
+the cycles from each parked response on ``cache_search_rsp`` to the
+command's next request, which is the time its lookup waited for node
+fills and for its replay. Both belong to ``pass1``.
+
 ``cache_port_saturation`` takes the wait of every request on the three node
 request ports from the first cycle of its valid to its handshake.
 

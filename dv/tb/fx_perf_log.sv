@@ -24,6 +24,7 @@ typedef struct {
   longint unsigned cpl_issued;
   int unsigned node_requests;
   int unsigned node_hits;
+  longint unsigned parked;
   int unsigned pass_restarts;
 } fx_perf_rec;
 

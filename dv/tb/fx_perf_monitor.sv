@@ -73,6 +73,7 @@ module fx_perf_monitor
   bit [NumContexts-1:0] pass_prev;
   bit port_pending[3];
   longint unsigned port_since[3];
+  longint unsigned parked_at[NumContexts];
 
   initial fx_perf_log::present = 1;
 
@@ -93,6 +94,7 @@ module fx_perf_monitor
     aw_stalled = 0;
     pass_prev = '0;
     foreach (port_pending[p]) port_pending[p] = 0;
+    foreach (parked_at[c]) parked_at[c] = 0;
   endfunction
 
   // A start must name the context that the lowest-free rule gave its command
@@ -217,11 +219,17 @@ module fx_perf_monitor
         end
       end
 
-      // Node reads of the search pipeline, per context
-      if (search_cache_req_valid && cache_search_req_ready && search_cache_req.requester < NumContexts)
-        live[search_cache_req.requester].node_requests++;
-      if (cache_search_rsp_valid && cache_search_rsp.requester < NumContexts && cache_search_rsp.outcome == RspHit)
-        live[cache_search_rsp.requester].node_hits++;
+      // Node reads of the search pipeline, per context, and the time parked on a fill
+      if (search_cache_req_valid && cache_search_req_ready && search_cache_req.requester < NumContexts) begin
+        automatic int unsigned c = search_cache_req.requester;
+        live[c].node_requests++;
+        if (parked_at[c] != 0) live[c].parked += cycle - parked_at[c];
+        parked_at[c] = 0;
+      end
+      if (cache_search_rsp_valid && cache_search_rsp.requester < NumContexts) begin
+        if (cache_search_rsp.outcome == RspHit) live[cache_search_rsp.requester].node_hits++;
+        if (cache_search_rsp.outcome == RspParked) parked_at[cache_search_rsp.requester] = cycle;
+      end
 
       // Completion writes in ring order
       if (fe_mem_cpl_valid && mem_fe_cpl_ready) begin

@@ -517,14 +517,14 @@ class fx_test_latency_mix extends fx_perf_test;
     timed.sort() with (item.cpl_issued - env.mem.desc_arrival[item.ring][item.seq]);
     timed.reverse();
     $display("ten slowest commands, cycles per phase (see the verification document for the boundaries):");
-    $display("%4s %5s %6s %4s %4s %6s %9s  %s", "ring", "seq", "op", "ctx", "busy", "total", "req/hit",
-             fx_perf_log::phase_header());
+    $display("%4s %5s %6s %4s %4s %6s %9s %6s  %s", "ring", "seq", "op", "ctx", "busy", "total", "req/hit",
+             "parked", fx_perf_log::phase_header());
     for (int n = 0; n < 10 && n < timed.size(); n++) begin
       fx_perf_rec r = timed[n];
       longint unsigned arrival = env.mem.desc_arrival[r.ring][r.seq];
-      $display("%4d %5d %6s %4d %4d %6d %9s  %s%s", r.ring, r.seq, r.opcode == OpInsert ? "INSERT" : "SEARCH",
+      $display("%4d %5d %6s %4d %4d %6d %9s %6d  %s%s", r.ring, r.seq, r.opcode == OpInsert ? "INSERT" : "SEARCH",
                r.ctx, r.busy, r.cpl_issued - arrival, $sformatf("%0d/%0d", r.node_requests, r.node_hits),
-               fx_perf_log::phases(r, arrival),
+               r.parked, fx_perf_log::phases(r, arrival),
                r.pass_restarts ? $sformatf(" (%0d pass restarts)", r.pass_restarts) : "");
     end
   endfunction
