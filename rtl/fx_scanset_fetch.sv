@@ -196,7 +196,8 @@ module fx_scanset_fetch
     high_ok = rsp_header.flags.high_inf || (key_q < rsp_header.high_fence);
     start_ok = key_mode_q ? (low_ok && high_ok) : rsp_header.flags.low_inf;
     chain_ok = !rsp_header.flags.low_inf && (rsp_header.low_fence == fence_q[rsp_stream]);
-    fence_ok = rsp_header.flags.high_inf || (rsp_header.low_fence < rsp_header.high_fence);
+    fence_ok = rsp_header.flags.low_inf || rsp_header.flags.high_inf ||
+        (rsp_header.low_fence < rsp_header.high_fence);
     header_ok = (rsp_header.tree == tree_q[rsp_stream]) &&
         (rsp_header.level == level_q[rsp_stream]) && !rsp_header.flags.dead &&
         (rsp_header.fill != '0) && (rsp_header.fill <= FillWidth'(NodeEntries)) &&
