@@ -218,7 +218,7 @@ module tb_fx_scanset;
       end
       if (i == 0) begin
         n.header.flags.low_inf = 1'b1;
-        n.header.low_fence = '0;
+        n.header.low_fence = flagged_fence();
       end else begin
         key_t left = level_nodes[i-1].entries[sizes[i-1]-1].key;
         key_t first = n.entries[0].key;
@@ -231,7 +231,7 @@ module tb_fx_scanset;
       level_ids.push_back(next_node_id++);
     end
     level_nodes[level_nodes.size()-1].header.flags.high_inf = 1'b1;
-    level_nodes[level_nodes.size()-1].header.high_fence = KeyMax;
+    level_nodes[level_nodes.size()-1].header.high_fence = flagged_fence();
 
     for (int unsigned level = 0; level < height; level++) begin
       // Right links, then memory
@@ -278,6 +278,18 @@ module tb_fx_scanset;
     key_t r = {$urandom, $urandom};
     if (span == '0) return r;
     return lo + (r % span);
+  endfunction
+
+  // Bytes of a fence whose infinity flag is set. The hand-in rules give them
+  // no value, so software may leave anything there, INT64_MIN among others.
+  function automatic key_t flagged_fence();
+    case ($urandom_range(4))
+      0: return '0;
+      1: return KeyMax;
+      2: return 64'h8000_0000_0000_0000;
+      3: return 64'h7fff_ffff_ffff_ffff;
+      default: return {$urandom, $urandom};
+    endcase
   endfunction
 
   // Fills a tree with n distinct random keys in [lo, lo + span) and builds it
@@ -679,7 +691,8 @@ module tb_fx_scanset;
     bit ok;
     ok = (n.header.tree == tree) && (n.header.level == level) && !n.header.flags.dead &&
         (n.header.fill >= 1) && (n.header.fill <= NodeEntries) &&
-        (n.header.flags.high_inf || (n.header.low_fence < n.header.high_fence));
+        (n.header.flags.low_inf || n.header.flags.high_inf ||
+         (n.header.low_fence < n.header.high_fence));
     if (first && key_mode) begin
       ok &= (n.header.flags.low_inf || (n.header.low_fence <= lo)) &&
           (n.header.flags.high_inf || (lo < n.header.high_fence));
