@@ -186,6 +186,14 @@ module fx_search_select
     end else if (select_q.beyond) begin
       update.action = ActRight;
       update.id = select_q.right;
+
+      // Every key of the node left behind lies below the descent key, so a
+      // PRED falls back to that node and a COUNT adds its subtree count
+      update.alt_write = issue.opcode == OpPred;
+      update.alt_id = issue.id;
+      update.alt_level = issue.level;
+      update.tally = counting;
+      update.amount = select_q.count;
     end else if (issue.mode == ModeHeader) begin
       update.value = ValueWidth'(select_q.count);
     end else if (internal_q) begin
