@@ -224,8 +224,8 @@ module tb_fx_search;
             total += item_count[base+e];
           end
         end
-        node.header.low_fence = fences[g];
-        node.header.high_fence = (g + 1 < groups) ? fences[g+1] : '0;
+        node.header.low_fence = (g == 0) ? flagged_fence() : fences[g];
+        node.header.high_fence = (g + 1 < groups) ? fences[g+1] : flagged_fence();
         node.header.flags.low_inf = g == 0;
         node.header.flags.high_inf = g + 1 == groups;
         node.header.count = total;
@@ -250,6 +250,17 @@ module tb_fx_search;
 
   function automatic logic [63:0] random_key();
     return {$urandom, $urandom};
+  endfunction
+
+  // Bytes of a fence whose infinity flag is set, which no reader may use
+  function automatic logic [63:0] flagged_fence();
+    case ($urandom_range(4))
+      0: return '0;
+      1: return '1;
+      2: return 64'h8000_0000_0000_0000;
+      3: return 64'h7fff_ffff_ffff_ffff;
+      default: return random_key();
+    endcase
   endfunction
 
   // Fills the reference map of tree t with n distinct keys
@@ -1115,6 +1126,119 @@ module tb_fx_search;
     end
   endtask
 
+  // Keys of the subtree below a node, from its first or its last leaf
+  function automatic fx_node_t edge_leaf(int unsigned id, bit last);
+    fx_node_t n;
+    n = node_mem[id];
+    while (n.header.level != 0) begin
+      n = node_mem[n.entries[last ? n.header.fill - 1 : 0].value[31:0]];
+    end
+    return n;
+  endfunction
+
+  // A parent entry is removed and its child count added to the entry before
+  // it, so that child is reached only by its left neighbour's right link. No
+  // lookup may fail a check, and each must return what the reference map
+  // gives, PRED and COUNT among them.
+  task automatic link_phase(input int unsigned t, input int unsigned level, input int unsigned ops);
+    int unsigned candidates[$];
+    int unsigned parent;
+    int unsigned slot;
+    int unsigned pulses;
+    int unsigned sent;
+    fx_node_t saved;
+    fx_node_t changed;
+    fx_node_t left_last;
+    fx_node_t right_first;
+    logic [63:0] near[$];
+
+    foreach (level_nodes[t][level+1][i]) begin
+      if (node_mem[level_nodes[t][level+1][i]].header.fill >= 3)
+        candidates.push_back(level_nodes[t][level+1][i]);
+    end
+    if (candidates.size() == 0) $fatal(1, "tree %0d has no parent of three at level %0d", t, level + 1);
+    parent = candidates[$urandom_range(candidates.size() - 1)];
+    saved = node_mem[parent];
+    slot = 1 + $urandom_range(saved.header.fill - 3);
+    changed = saved;
+    for (int e = slot; e + 1 < NodeEntries; e++) changed.entries[e] = saved.entries[e+1];
+    changed.entries[NodeEntries-1] = '0;
+    changed.header.fill = saved.header.fill - 1;
+    changed.entries[slot-1].value[63:32] =
+        saved.entries[slot-1].value[63:32] + saved.entries[slot].value[63:32];
+    node_mem[parent] = changed;
+    tree_tab[t].version++;
+    path_tab[t] = '0;
+
+    left_last = edge_leaf(saved.entries[slot-1].value[31:0], 1'b1);
+    right_first = edge_leaf(saved.entries[slot].value[31:0], 1'b0);
+    near = '{left_last.entries[left_last.header.fill-1].key, right_first.entries[0].key,
+             right_first.header.low_fence, right_first.entries[right_first.header.fill-1].key};
+    for (int i = 0; i < 4; i++) begin
+      near.push_back(near[i] + 1);
+      near.push_back(near[i] - 1);
+    end
+
+    set_quiet();
+    u_dut.u_fx_search_checker.hand_in_rules_kept = 1'b0;
+    pulses = fault_pulses;
+
+    // The case of a PRED whose key is the first one past the link, alone and
+    // after a SEARCH of the same leaf
+    send(4, OpPred, t, right_first.entries[0].key, '0);
+    wait_idle(2000);
+    send(4, OpSearch, t, right_first.entries[right_first.header.fill/2].key, '0);
+    wait_idle(2000);
+    send(4, OpPred, t, right_first.entries[0].key, '0);
+    wait_idle(2000);
+    send(4, OpCount, t, ref_keys[t][0], right_first.entries[0].key);
+    wait_idle(2000);
+
+    set_noisy(1'b0);
+    resident.delete();
+    sent = 0;
+    while (sent < ops) begin
+      int c;
+      c = free_context();
+      if (c >= 0 && start_queue.size() < 2) begin
+        if ($urandom_range(1)) begin
+          random_op(c, t);
+        end else begin
+          logic [7:0] opcode;
+          logic [63:0] key;
+          logic [63:0] upper;
+          int unsigned pick;
+          pick = $urandom_range(3);
+          opcode = (pick == 0) ? OpPred : (pick == 1) ? OpSucc : (pick == 2) ? OpCount : OpSearch;
+          key = near[$urandom_range(near.size() - 1)];
+          upper = $urandom_range(1) ? near[$urandom_range(near.size() - 1)] : query_key(t);
+          if (key > upper) begin
+            logic [63:0] swap;
+            swap  = key;
+            key   = upper;
+            upper = swap;
+          end
+          send(c, opcode, t, key, upper);
+        end
+        sent++;
+      end
+      @(posedge clk);
+    end
+    wait_idle(200000);
+    $display("LINK tree %0d: entry %0d of level-%0d node %0d removed, %0d commands, %0d gave up",
+             t, slot, level + 1, parent, ops + 4, fault_pulses - pulses);
+    if (fault_pulses != pulses) begin
+      $error("%0d commands gave up on a tree whose only fault is a missing parent entry",
+             fault_pulses - pulses);
+      errors++;
+    end
+
+    node_mem[parent] = saved;
+    tree_tab[t].version++;
+    path_tab[t] = '0;
+    u_dut.u_fx_search_checker.hand_in_rules_kept = 1'b1;
+  endtask
+
   initial begin
     int unsigned random_ops;
     int unsigned sizes[TestTrees];
@@ -1174,6 +1298,9 @@ module tb_fx_search;
     throughput_phase();
     path_phase();
     race_phase();
+    link_phase(PathTree, 0, random_ops / 8);
+    link_phase(DeepTree, 0, random_ops / 8);
+    link_phase(DeepTree, 1, random_ops / 8);
     random_phase(random_ops, 1'b0);
     random_phase(random_ops / 4, 1'b1);
     fault_phase(random_ops / 4);
