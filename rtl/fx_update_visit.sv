@@ -54,11 +54,15 @@ module fx_update_visit
   assign key = slot_visit_key[slot];
   assign capture = cache_upd_rsp_valid && is_update;
 
-  // Entry compares
+  // Entry compares. Entry 0 of an internal node stands for its low fence and
+  // is taken without a compare, because a leftmost node may hold any key there.
   always_comb begin
     at_or_below = '0;
     for (int i = 0; i < NodeEntries; i++) begin
       at_or_below[i] = (FillWidth'(i) < node.header.fill) && (node.entries[i].key <= key);
+    end
+    if (slot_visit_level[slot] != '0) begin
+      at_or_below[0] = node.header.fill != '0;
     end
   end
 
