@@ -401,6 +401,15 @@ module fx_update_datapath_shape
     images[ImageLast].write = split || borrow || merge;
     images[ImageLast].node = fx_update_trim(last_node);
     images[ImageLast].id = (split || merge_left) ? op.node_id : op.sibling_id;
+
+    // Entry 0 of a leftmost internal node stands for minus infinity and is
+    // never compared. We write 0 there, because a handed-in key in that entry
+    // can end up above entry 1 once a borrow moves the separator down.
+    for (int k = 0; k < UpdateImages; k++) begin
+      if ((images[k].node.header.level != '0) && images[k].node.header.flags.low_inf) begin
+        images[k].node.entries[0].key = '0;
+      end
+    end
   end
 
   // Fields for the count and result stages
