@@ -779,9 +779,37 @@ module tb_fx_update;
     op_queue.push_back(op);
   endtask
 
+  // Bytes of a fence whose infinity flag is set, which no reader may use
+  function automatic logic [63:0] flagged_fence();
+    case ($urandom_range(4))
+      0: return '0;
+      1: return '1;
+      2: return 64'h8000_0000_0000_0000;
+      3: return 64'h7fff_ffff_ffff_ffff;
+      default: return {$urandom(), $urandom()};
+    endcase
+  endfunction
+
+  // Software may hand in anything under an infinity flag, and any key below
+  // entry 1 in entry 0 of a leftmost internal node, so we scribble over them
+  // after every check
+  task automatic scribble_flagged();
+    foreach (store[id]) begin
+      if (store[id].header.flags.low_inf) begin
+        store[id].header.low_fence = flagged_fence();
+        if (store[id].header.level != 0 && store[id].header.fill > 1 &&
+            store[id].entries[1].key != 0) begin
+          store[id].entries[0].key = flagged_fence() % store[id].entries[1].key;
+        end
+      end
+      if (store[id].header.flags.high_inf) store[id].header.high_fence = flagged_fence();
+    end
+  endtask
+
   task automatic batch_check(string name);
     drain();
     check_trees();
+    scribble_flagged();
     $display("[%0d] %s: %0d ops done, %0d errors, max latency %0d", cycle, name, ops_done, errors,
              max_latency);
   endtask
