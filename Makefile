@@ -27,10 +27,6 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # run and report, and do not fail the build. A known issue prints its figure,
 # or else its first errors.
 KNOWN_FAILING ?=
-# SCAN and set operations compare the stored low fence while its minus-infinity flag is set
-KNOWN_FAILING += fence_inf_values
-# PRED and COUNT that reach their leaf by a right link use the state of the node they stepped from
-KNOWN_FAILING += pred_right_link
 # A sibling that fails its checks above the leaf level of a merge cascade halts the engine
 KNOWN_FAILING += update_fault_sibling_upper
 RTL_LIST := rtl/fx.f
