@@ -399,6 +399,9 @@ module tb_fx_search;
       if (mode == WalkKey && !(n.header.flags.low_inf || n.header.low_fence <= key)) return 1'b1;
       if (mode == WalkKey && !(n.header.flags.high_inf || key < n.header.high_fence)) begin
         if (n.header.right == NodeNone) return 1'b1;
+        alt_valid = 1'b1;
+        alt_id = id;
+        alt_level = level;
         id = n.header.right;
         continue;
       end
