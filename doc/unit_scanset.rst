@@ -135,6 +135,12 @@ and with the high fence, and entry 0 with the low fence (60 compares of 64
 bits). The compares and the header result are registered, so no path runs
 from a compare into the leaf registers.
 
+A fence whose infinity flag is set is never compared, because software may
+leave any bytes in it. The check that the low fence lies below the high
+fence therefore holds whenever either flag is set. For example, a leftmost
+leaf with ``low_inf``, all ones in its low fence field and a high fence of
+1500 passes.
+
 A leaf therefore reaches the stream in two steps. Its entries are written
 into the current or prefetch register in the response cycle, and the next
 cycle brings the checked fill, which is the number of entries before the
@@ -421,8 +427,9 @@ fault flag rises only with a failed stream that ended in a check, and that
 fault flag is set.
 
 The unit testbench builds its own trees (heights 0 to 4, fills of 15 to 30
-below the root, exact counts, fences anywhere between neighbouring keys) and
-keeps a reference map per tree. Its cache model parks, retries and stalls at
+below the root, exact counts, fences anywhere between neighbouring keys, and
+0, all ones, ``INT64_MIN``, ``INT64_MAX`` or a random value in a fence whose
+infinity flag is set) and keeps a reference map per tree. Its cache model parks, retries and stalls at
 random, sends wakes of other requesters, and fails chosen nodes. The memory
 models add backpressure, response delay and output write errors, and the
 allocator has a limited pool. Every scan output byte is compared with the

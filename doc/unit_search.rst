@@ -291,6 +291,15 @@ and subtracts, so the total is ``rank_le(hi) - rank_lt(lo)``. The second
 descent is skipped for ``lo`` of 0. The full key range reads the root
 header's count in one access.
 
+A right step leaves a node whose keys all lie below the descent key. PRED
+therefore records that node, at its own level, as its alternative, and
+COUNT adds the node's subtree count to its total. In the example above, with
+the parent's entry of the second leaf missing and the first leaf's high
+fence at 30, PRED 35 descends into the first leaf, steps right, finds no
+entry at or below 34 and returns 20 from the node it stepped from. SUCC
+needs nothing more, because it only looks to the right. MIN and MAX never
+compare a key, so they never step right.
+
 Special cases
 -------------
 
@@ -342,7 +351,18 @@ busy entries are ignored, check that the lookups of INSERT and DELETE start
 from the cached leaf and write their path back, and make a node dead, raise a fence or change a
 level for one access to force a restart, as well as route a key one node to
 the left to force a right move. The random phases print the largest count of
-failed checks in one pass.
+failed checks in one pass. Leftmost and rightmost nodes hold 0, all ones,
+``INT64_MIN``, ``INT64_MAX`` or a random value in the fence whose infinity
+flag is set.
+
+Three link phases each remove one parent entry, at level 1 of a
+height-three tree and at levels 1 and 2 of a height-four tree, and add its
+child count to the entry before it, so that child is reached only by its
+left neighbour's right link. Each sends PRED of the first key past the link
+alone and after a SEARCH of that leaf, a COUNT across it, and then a random
+mix weighted to keys at the link. Every result must match the reference map
+and no command may give up. Tree readers step right here, so these phases
+clear the checker's ``hand_in_rules_kept`` bit too.
 
 The last phase hands in trees that break the rules: a root id of another tree
 of the same height, a leaf whose level does not match, a leaf with a lowered

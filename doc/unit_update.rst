@@ -174,7 +174,10 @@ Node reads
 Every node read of a slot is checked in the cycle after the response: tree
 id, level, dead flag, fences around the key and a fill of 1 to 30. The same
 stage compares the key with the 30 entries, picks the last entry at or below
-the key and registers its child, its sibling's id and the fill. The sibling
+the key and registers its child, its sibling's id and the fill. Entry 0 of an
+internal node is taken without a compare, as in the search pipeline, because
+a leftmost node handed in by software may hold any key there (for example the
+tree's first key, with smaller keys inserted later). The sibling
 is the left neighbour, or the right one when the entry is the first, which
 is the node that a borrow or merge at the level below takes. Under either
 mode of the tree latch no structural change can run on the tree, so the
@@ -470,7 +473,10 @@ node format section of the interface specification (ordered keys within
 fences, level, fill, exact counts, right links, one visit per node), that
 every node in use is reachable, that no tree has a change in progress and
 that every reservation has been returned. It then compares the keys and
-values with the reference.
+values with the reference. Before the next batch it writes arbitrary bytes
+into every fence whose infinity flag is set, and a random key below entry 1
+into entry 0 of every leftmost internal node, so the ops that follow read
+those fields as software may hand them in.
 
 .. list-table::
    :header-rows: 1

@@ -369,8 +369,12 @@ fields and entries. The subtree count is the fill for a leaf and the sum of
 the child counts for an internal node, whatever the input count was. Entries
 at or past the fill are zero, and so are the header's padding bytes and bytes
 28 to 31. Fence values under an infinite flag are copied unchanged, and a new
-root or new leaf stores zero there. These rules also hold for the dead right
-node of a merge.
+root or new leaf stores zero there. No step reads them. Entry 0 of an
+internal node with ``low_inf`` holds key 0 in every image. That entry stands
+for minus infinity, and a key that software handed in there could otherwise
+end up above entry 1, for example after a borrow into the second child from
+the first moves the separator below the tree's original first key. These
+rules also hold for the dead right node of a merge.
 
 The checker asserts the conditions under which the result is defined: leaf
 edits on leaves and child edits on internal nodes, 31 entries before a split,
