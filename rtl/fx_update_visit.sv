@@ -61,7 +61,7 @@ module fx_update_visit
     for (int i = 0; i < NodeEntries; i++) begin
       at_or_below[i] = (FillWidth'(i) < node.header.fill) && (node.entries[i].key <= key);
     end
-    if (slot_visit_level[slot] != '0) begin
+    if (node.header.level != '0) begin
       at_or_below[0] = node.header.fill != '0;
     end
   end
