@@ -484,6 +484,8 @@ enforces:
   and child ``i``'s high fence is entry ``i+1``'s key, or the node's high
   fence for the last entry. The leftmost node of each level has a low fence
   of minus infinity and the rightmost one a high fence of plus infinity.
+  Where child 0's low fence is minus infinity, entry 0 may hold any key below
+  entry 1's.
 - Every leaf is at level 0 and the root is at level ``height - 1``.
 - Every node except the root holds at least 15 entries. A root holds at least
   one entry, and an internal root at least two.
@@ -491,6 +493,10 @@ enforces:
   internal entry. A leaf's count equals its fill.
 - Right links chain each level from left to right, and each node is reached
   exactly once from the root.
+
+A fence whose infinity flag is set may hold any bytes, because no check or
+step reads them, and the engine writes 0 into entry 0 of every internal node
+it writes with a low fence of minus infinity.
 
 A tree with height 0 is empty and its root is none. Trees handed in through
 ``TREE_CMD`` must obey these rules, must lie inside the pool and must use node
