@@ -54,6 +54,7 @@ rtl/fx_update_visit.sv
 rtl/fx_update_modify_plan.sv
 rtl/fx_update_modify_tree.sv
 rtl/fx_update_modify_release.sv
+rtl/fx_update_modify_check.sv
 rtl/fx_update_modify.sv
 rtl/fx_update_edit.sv
 rtl/fx_update_ports.sv

@@ -5,8 +5,9 @@
 // images with the tree table change and the frees in the order that
 // latch-free readers rely on. A split cascade writes the new right nodes on
 // the way up and replays each level's command on the way down to write the
-// shrunken left nodes last. A sibling that fails its checks ends the step
-// before anything is written.
+// shrunken left nodes last. Before the first write of a merge cascade it
+// checks the sibling of every level that the cascade will reach, so that a
+// sibling that fails ends the change with nothing written.
 module fx_update_modify
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -74,13 +75,14 @@ module fx_update_modify
 
   localparam logic [NodeIdWidth-1:0] RequesterBase = NodeIdWidth'(RequesterUpdateBase);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ModIdle,
     ModPlan,
     ModAlloc,
     ModRead,
     ModResponse,
     ModCheck,
+    ModSweepSibling,
     ModWake,
     ModCommand,
     ModResult,
@@ -114,6 +116,12 @@ module fx_update_modify
   logic              [            2:0]                  write_step_q;
   logic              [            1:0]                  free_pending_q;
   logic              [            1:0][NodeIdWidth-1:0] free_id_q;
+
+  // Sibling sweep of a merge cascade before its first write
+  logic                                                 sweep_q;
+  logic                                                 swept_q;
+  logic              [ LevelWidth-1:0]                  check_level_q;
+  logic              [NodeIdWidth-1:0]                  sweep_sibling_id_q;
 
   // Registered plan of the current step
   fx_update_edit_e                                      plan_edit_q;
@@ -152,11 +160,14 @@ module fx_update_modify
   logic                                                 image_wanted;
   logic                                                 write_advance;
   logic                                                 merge_step;
-  logic              [EntryIdxWidth-1:0]                sibling_entry;
-  logic              [   KeyWidth-1:0]                  shared_fence;
-  logic                                                 sibling_fence_ok;
+  logic                                                 cascade_step;
+  logic              [ LevelWidth-1:0]                  check_level;
+  logic              [ LevelWidth-1:0]                  check_parent_level;
+  logic                                                 check_left;
   logic                                                 sibling_ok;
-  logic                                                 sibling_check;
+  logic                                                 cascade_on;
+  logic              [NodeIdWidth-1:0]                  parent_sibling_id;
+  logic              [            2:0]                  reads_left;
 
   // Levels
   assign parent_level = level_q + LevelWidth'(1);
@@ -174,6 +185,7 @@ module fx_update_modify
 
   // Datapath command
   assign merge_step = plan_rebalance_q && (sibling_image_q.header.fill <= FillWidth'(MinFill));
+  assign cascade_step = (plan_after_q == AfterCascade) && merge_step;
 
   always_comb begin
     dp_cmd.op = '0;
@@ -225,19 +237,22 @@ module fx_update_modify
 
   // Reads
   always_comb begin
-    // The node comes last, so its response can go straight into the datapath
+    // The parent comes first, because a sweep takes the sibling's id from it, and the node
+    // comes last, so its response can go straight into the datapath
     read_target = 2'd0;
-    if (read_pending_q[1]) read_target = 2'd1;
-    else if (read_pending_q[2]) read_target = 2'd2;
+    if (read_pending_q[2]) read_target = 2'd2;
+    else if (read_pending_q[1]) read_target = 2'd1;
     else read_target = 2'd0;
   end
+
+  assign reads_left = read_pending_q & ~(3'b001 << read_target);
 
   assign mod_req_valid = (state_q == ModRead);
   always_comb begin
     unique case (read_target)
       2'd0: mod_req_id = slot_mod_path_id[level_q];
-      2'd1: mod_req_id = slot_mod_sibling_id;
-      default: mod_req_id = slot_mod_path_id[parent_level];
+      2'd1: mod_req_id = sweep_q ? sweep_sibling_id_q : slot_mod_sibling_id;
+      default: mod_req_id = slot_mod_path_id[check_parent_level];
     endcase
   end
 
@@ -245,23 +260,29 @@ module fx_update_modify
       (cache_upd_rsp.requester == RequesterWidth'(RequesterBase) + RequesterWidth'(slot_q));
   assign my_wake = cache_wake_valid && (state_q == ModWake) &&
       cache_wake.mask[RequesterUpdateBase+int'(slot_q)];
-  // Sibling check, from the registered sibling and parent images in a cycle of its own
-  // before the node read. The fence that the sibling shares with the node is the parent's
-  // key between them.
-  assign sibling_entry = slot_mod_sibling_left ? slot_mod_path_index[parent_level] :
-      slot_mod_path_index[parent_level] + EntryIdxWidth'(1);
-  assign shared_fence = parent_image_q.entries[sibling_entry].key;
-  assign sibling_fence_ok = slot_mod_sibling_left ?
-      (!sibling_image_q.header.flags.high_inf && sibling_image_q.header.high_fence == shared_fence) :
-      (!sibling_image_q.header.flags.low_inf && sibling_image_q.header.low_fence == shared_fence);
-  assign sibling_ok = (sibling_image_q.header.tree == slot_mod_tree) &&
-      (sibling_image_q.header.level == level_q) && !sibling_image_q.header.flags.dead &&
-      sibling_fence_ok;
-  assign sibling_check = (state_q == ModCheck) && !sibling_ok;
+  // Sibling check, from the registered images in a cycle of its own before the node read.
+  // A sweep checks the levels above the first, one by one, with the sibling's id taken from
+  // the parent image.
+  assign check_level = sweep_q ? check_level_q : level_q;
+  assign check_parent_level = check_level + LevelWidth'(1);
+  assign check_left = sweep_q ? (slot_mod_path_index[check_parent_level] != '0) :
+      slot_mod_sibling_left;
 
-  // A failed check above the first level finds the tree half changed, so it halts like a
-  // read error there
-  assign mod_read_error = (my_wake && cache_wake.error) || (sibling_check && (level_q != '0));
+  fx_update_modify_check u_check (
+      .tree             (slot_mod_tree),
+      .height           (slot_mod_height),
+      .level            (check_level),
+      .path_index       (slot_mod_path_index),
+      .path_fill        (slot_mod_path_fill),
+      .sibling_left     (check_left),
+      .sibling          (sibling_image_q.header),
+      .parent_entries   (parent_image_q.entries),
+      .sibling_ok       (sibling_ok),
+      .cascade_on       (cascade_on),
+      .parent_sibling_id(parent_sibling_id)
+  );
+
+  assign mod_read_error = my_wake && cache_wake.error;
   assign node_hit = my_response && (cache_upd_rsp.outcome == RspHit) && (read_target == 2'd0);
 
   // Write sequence: even steps place a tree table change, odd steps an image
@@ -308,7 +329,7 @@ module fx_update_modify
 
   // Count-adds owed at the end
   fx_update_modify_release u_release (
-      .cascade            (plan_after_q == AfterCascade),
+      .cascade            (cascade_step),
       .written            (written_q),
       .kind               (slot_mod_kind),
       .height             (slot_mod_height),
@@ -316,7 +337,7 @@ module fx_update_modify
   );
 
   assign mod_slot_done_valid = (state_q == ModDone);
-  assign mod_slot_done_cascade = (plan_after_q == AfterCascade) && !fault_q;
+  assign mod_slot_done_cascade = cascade_step && !fault_q;
   assign mod_slot_done_fault = fault_q;
   assign mod_slot_busy = (state_q != ModIdle);
 
@@ -340,6 +361,10 @@ module fx_update_modify
       write_step_q <= '0;
       free_pending_q <= '0;
       free_id_q <= '0;
+      sweep_q <= 1'b0;
+      swept_q <= 1'b0;
+      check_level_q <= '0;
+      sweep_sibling_id_q <= '0;
       plan_edit_q <= EditNone;
       plan_step_q <= StepNone;
       plan_parent_q <= ParentNone;
@@ -363,6 +388,8 @@ module fx_update_modify
             written_q <= '0;
             change_open_q <= 1'b0;
             fault_q <= 1'b0;
+            sweep_q <= 1'b0;
+            swept_q <= 1'b0;
             state_q <= ModPlan;
           end
         end
@@ -403,13 +430,32 @@ module fx_update_modify
           if (mod_req_taken) state_q <= ModResponse;
         end
 
+        // Nothing is written yet, so a failed check ends the change as one failed check of
+        // the slot. A cascade checks the sibling of each level it will reach before it reads
+        // the first level's images again.
         ModCheck: begin
-          if (sibling_check) begin
+          if (!sibling_ok) begin
             fault_q <= 1'b1;
-            state_q <= (level_q == '0) ? ModDone : ModHalt;
+            sweep_q <= 1'b0;
+            state_q <= ModDone;
+          end else if (cascade_on) begin
+            sweep_q <= 1'b1;
+            check_level_q <= check_parent_level;
+            read_pending_q <= 3'b110;
+            state_q <= ModRead;
+          end else if (sweep_q) begin
+            sweep_q <= 1'b0;
+            swept_q <= 1'b1;
+            read_pending_q <= 3'b111;
+            state_q <= ModRead;
           end else begin
             state_q <= ModRead;
           end
+        end
+
+        ModSweepSibling: begin
+          sweep_sibling_id_q <= parent_sibling_id;
+          state_q <= ModRead;
         end
 
         ModResponse: begin
@@ -423,12 +469,13 @@ module fx_update_modify
                   // The datapath is idle while the engine reads, so this read again is a guard
                   read_pending_q[read_target] <= 1'b1;
                   state_q <= ModRead;
-                end else if ((read_pending_q & ~(3'b001 << read_target)) == 3'b001 &&
-                             plan_rebalance_q) begin
+                end else if (sweep_q) begin
+                  state_q <= (read_target == 2'd2) ? ModSweepSibling : ModCheck;
+                end else if (reads_left == 3'b001 && plan_rebalance_q && level_q == '0 &&
+                             !swept_q) begin
                   state_q <= ModCheck;
                 end else begin
-                  state_q <= ((read_pending_q & ~(3'b001 << read_target)) != '0) ?
-                      ModRead : ModCommand;
+                  state_q <= (reads_left != '0) ? ModRead : ModCommand;
                 end
               end
               RspParked: state_q <= ModWake;

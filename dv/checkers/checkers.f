@@ -7,5 +7,6 @@ dv/checkers/fx_nodecache_bind.sv
 dv/checkers/fx_memory_checker.sv
 dv/checkers/fx_update_datapath_checker.sv
 dv/checkers/fx_update_checker.sv
+dv/checkers/fx_update_modify_checker.sv
 dv/checkers/fx_update_latch_checker.sv
 dv/checkers/fx_scanset_checker.sv

@@ -10,6 +10,7 @@ rtl/fx_update_visit.sv
 rtl/fx_update_modify_plan.sv
 rtl/fx_update_modify_tree.sv
 rtl/fx_update_modify_release.sv
+rtl/fx_update_modify_check.sv
 rtl/fx_update_modify.sv
 rtl/fx_update_edit.sv
 rtl/fx_update_ports.sv
@@ -20,5 +21,6 @@ rtl/fx_update_slot.sv
 rtl/fx_update.sv
 dv/checkers/fx_update_datapath_checker.sv
 dv/checkers/fx_update_checker.sv
+dv/checkers/fx_update_modify_checker.sv
 dv/checkers/fx_update_latch_checker.sv
 dv/units/update/tb_fx_update.sv

@@ -1,0 +1,44 @@
+// Assertions of the update engine's structural engine, attached with bind
+module fx_update_modify_checker
+  import fx_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  cascade_node_read,
+    input logic                  sibling_ok,
+    input logic                  done_fault,
+    input logic [LevelWidth-1:0] level,
+    input logic                  change_open,
+    input logic                  sweep,
+    input logic                  node_write,
+    input logic                  tree_update
+);
+
+  // Every sibling of a cascade was checked before the first write, and nothing that the
+  // cascade writes can change it, so it must still pass at its own level
+  a_cascade_sibling_good :
+  assert property (@(posedge clk) disable iff (!rst_n) cascade_node_read |-> sibling_ok);
+
+  // A failed sibling check ends a change before its first write
+  a_fault_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_fault |-> (level == '0) && !change_open);
+
+  a_sweep_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep |-> !node_write && !tree_update);
+
+endmodule
+
+bind fx_update_modify fx_update_modify_checker u_fx_update_modify_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cascade_node_read(mod_req_valid && (read_target == 2'd0) && plan_rebalance_q &&
+                       (level_q != '0)),
+    .sibling_ok(sibling_ok),
+    .done_fault(mod_slot_done_valid && mod_slot_done_fault),
+    .level(level_q),
+    .change_open(change_open_q),
+    .sweep(sweep_q),
+    .node_write(mod_edit_write_valid),
+    .tree_update(upd_cache_tree_update_valid)
+);
