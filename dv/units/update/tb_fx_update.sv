@@ -495,7 +495,8 @@ module tb_fx_update;
             start.found = found;
             start.old_value = found ? ref_map[op.tree][op.key] : '0;
             flight[ctx] = '{op.tree, op.key, op.opcode, op.value, found, start.old_value, cycle,
-                            fault_node.num() != 0 && descent_fails(op.tree, op.key)};
+                            fault_node.num() != 0 && (descent_fails(op.tree, op.key) ||
+                            (op.opcode == OpDelete && cascade_fails(op.tree, op.key)))};
             ctx_busy[ctx] = 1'b1;
             key_busy[key_name(op.tree, op.key)] = 1;
             disp_upd_start <= start;
@@ -609,6 +610,57 @@ module tb_fx_update;
       pick = 0;
       for (int i = 1; i < int'(n.header.fill); i++) if (n.entries[i].key <= key) pick = i;
       id = n.entries[pick].value[NodeIdWidth-1:0];
+    end
+    return 1'b0;
+  endfunction
+
+  // Sibling checks of a delete's merge cascade, from the node format rules and the engine's
+  // choice of sibling (the left neighbour, or the right one for entry 0): 1 when a sibling
+  // that the cascade reaches fails them. A sibling above 15 entries lends one and ends the
+  // cascade, and so does a parent that is the root or keeps 15 after the merge.
+  function automatic bit cascade_fails(int tree, logic [63:0] key);
+    int unsigned path_id[8];
+    int          path_index[8];
+    int unsigned id;
+    int          top;
+    if (table_q[tree].height < 2) return 1'b0;
+    top = int'(table_q[tree].height) - 1;
+    id = table_q[tree].root;
+    for (int level = top; level >= 0; level--) begin
+      fx_node_t n;
+      int pick;
+      n = store[id];
+      pick = 0;
+      for (int i = 1; i < int'(n.header.fill); i++) if (n.entries[i].key <= key) pick = i;
+      path_id[level] = id;
+      path_index[level] = pick;
+      id = n.entries[pick].value[NodeIdWidth-1:0];
+    end
+    if (int'(store[path_id[0]].header.fill) > int'(MinFill)) return 1'b0;
+    for (int level = 0; level < top; level++) begin
+      fx_node_t parent;
+      fx_node_t sibling;
+      int index;
+      bit left;
+      logic [63:0] fence;
+      parent = store[path_id[level+1]];
+      index = path_index[level+1];
+      left = (index != 0);
+      id = parent.entries[left ? index - 1 : index + 1].value[NodeIdWidth-1:0];
+      fence = parent.entries[left ? index : index + 1].key;
+      if (!store.exists(id)) return 1'b1;
+      sibling = store[id];
+      if (sibling.header.tree != TreeIdWidth'(tree) || int'(sibling.header.level) != level ||
+          sibling.header.flags.dead || sibling.header.fill == 0 ||
+          sibling.header.fill > NodeEntries ||
+          (left && (sibling.header.flags.high_inf || sibling.header.high_fence != fence)) ||
+          (!left && (sibling.header.flags.low_inf || sibling.header.low_fence != fence))) begin
+        return 1'b1;
+      end
+      if (sibling.header.fill > MinFill || level + 1 == top ||
+          parent.header.fill != MinFill) begin
+        return 1'b0;
+      end
     end
     return 1'b0;
   endfunction
@@ -1102,6 +1154,220 @@ module tb_fx_update;
              cycle, fault_results, fault_pulses, fault_hits, fault_overlap, errors);
   endtask
 
+  // A tree handed in at the minimum fill, written straight into the store: every node but
+  // the root holds 15 entries, the root holds root_fill, and leaf wide_leaf (counted from
+  // the left) holds 16. Keys are base, base + 10, and so on. The ids of each level are
+  // returned left to right.
+  int unsigned hand_in_id = 20000;
+
+  task automatic hand_in_tree(int tree, int height, int root_fill, logic [63:0] base,
+                              int wide_leaf, ref int unsigned ids[8][$]);
+    logic [63:0] low[8][$];
+    logic [63:0] counts[8][$];
+    logic [63:0] key;
+    int leaves;
+    key = base;
+    leaves = root_fill;
+    for (int l = 1; l < height - 1; l++) leaves *= int'(MinFill);
+    if (height == 1) leaves = 1;
+    for (int l = 0; l < 8; l++) ids[l].delete();
+
+    for (int j = 0; j < leaves; j++) begin
+      fx_node_t n;
+      int fill;
+      fill = (j == wide_leaf) ? int'(MinFill) + 1 : int'(MinFill);
+      n = '0;
+      n.header.tree = TreeIdWidth'(tree);
+      n.header.level = '0;
+      n.header.fill = FillWidth'(fill);
+      n.header.count = CountWidth'(fill);
+      for (int i = 0; i < fill; i++) begin
+        n.entries[i].key = key;
+        n.entries[i].value = key ^ 64'h5a5a;
+        ref_map[tree][key] = key ^ 64'h5a5a;
+        key += 10;
+      end
+      low[0].push_back(n.entries[0].key);
+      counts[0].push_back(fill);
+      ids[0].push_back(hand_in_id);
+      store[hand_in_id] = n;
+      node_state[hand_in_id] = NodeUsed;
+      hand_in_id++;
+    end
+
+    for (int l = 1; l < height; l++) begin
+      int width;
+      width = (l == height - 1) ? ids[l-1].size() : int'(MinFill);
+      for (int first = 0; first < ids[l-1].size(); first += width) begin
+        fx_node_t n;
+        logic [63:0] total;
+        n = '0;
+        n.header.tree = TreeIdWidth'(tree);
+        n.header.level = LevelWidth'(l);
+        n.header.fill = FillWidth'(width);
+        total = 0;
+        for (int i = 0; i < width; i++) begin
+          n.entries[i].key = low[l-1][first+i];
+          n.entries[i].value = {counts[l-1][first+i][31:0], 32'(ids[l-1][first+i])};
+          total += counts[l-1][first+i];
+        end
+        n.header.count = CountWidth'(total);
+        low[l].push_back(low[l-1][first]);
+        counts[l].push_back(total);
+        ids[l].push_back(hand_in_id);
+        store[hand_in_id] = n;
+        node_state[hand_in_id] = NodeUsed;
+        hand_in_id++;
+      end
+    end
+
+    // Fences and right links along each level
+    for (int l = 0; l < height; l++) begin
+      for (int i = 0; i < ids[l].size(); i++) begin
+        automatic int unsigned id = ids[l][i];
+        store[id].header.flags.low_inf = (i == 0);
+        store[id].header.low_fence = (i == 0) ? 64'd0 : low[l][i];
+        store[id].header.flags.high_inf = (i + 1 == ids[l].size());
+        store[id].header.high_fence = (i + 1 == ids[l].size()) ? 64'd0 : low[l][i+1];
+        store[id].header.right = (i + 1 == ids[l].size()) ? NodeNone : ids[l][i+1];
+      end
+    end
+    table_q[tree] = '{root: ids[height-1][0], height: HeightWidth'(height), default: '0};
+  endtask
+
+  // Merge cascades whose sibling fails its checks at a level above the leaves. Each delete
+  // must give up after RestartLimit failed checks with MEM_ERROR and one tree fault pulse,
+  // and leave every node and the tree table entry of its tree as they were, while ops on
+  // healthy trees go on. A sibling that the cascade does not reach must not matter, and a
+  // healthy cascade through every level must collapse the root.
+  task automatic test_sibling_fault();
+    int unsigned ids52[8][$];
+    int unsigned ids53[8][$];
+    int unsigned ids54[8][$];
+    int unsigned ids55[8][$];
+    fx_node_t    image_before [int unsigned];
+    fx_tree_entry_t table_before[NumTrees];
+    logic [63:0] key52;
+    logic [63:0] key53;
+    logic [63:0] key54;
+    logic [63:0] key55;
+    int unsigned expected;
+
+    // Height 3, three level-1 nodes: both neighbours of the middle one have another tree id,
+    // and the delete lands in its third leaf, whose left neighbour holds 15 keys
+    hand_in_tree(52, 3, 3, 64'd520000, -1, ids52);
+    key52 = store[ids52[0][17]].entries[4].key;
+    // Height 4, two level-2 nodes: the left one has another tree id, and the delete lands in
+    // the third leaf of the third level-1 node of the right one
+    hand_in_tree(53, 4, 2, 64'd5300000, -1, ids53);
+    key53 = store[ids53[0][15*15+2*15+2]].entries[7].key;
+    // The same shape, healthy: the delete merges at every level and collapses the root
+    hand_in_tree(54, 4, 2, 64'd5400000, -1, ids54);
+    key54 = store[ids54[0][15*15+2*15+2]].entries[7].key;
+    // Height 3 with broken level-1 neighbours again, but the deleted key's left leaf holds 16,
+    // so the leaf borrows and the cascade never reaches level 1
+    hand_in_tree(55, 3, 3, 64'd550000, 16, ids55);
+    key55 = store[ids55[0][17]].entries[4].key;
+
+    store[ids52[1][0]].header.tree = TreeIdWidth'(7);
+    store[ids52[1][2]].header.tree = TreeIdWidth'(7);
+    store[ids53[2][0]].header.tree = TreeIdWidth'(7);
+    store[ids55[1][0]].header.tree = TreeIdWidth'(7);
+    store[ids55[1][2]].header.tree = TreeIdWidth'(7);
+    fault_node[ids52[1][0]] = 1;
+    fault_node[ids52[1][2]] = 1;
+    fault_node[ids53[2][0]] = 1;
+    foreach (store[id]) if (id >= 20000) image_before[id] = store[id];
+    table_before = table_q;
+
+    if (!cascade_fails(52, key52) || !cascade_fails(53, key53) || cascade_fails(54, key54) ||
+        cascade_fails(55, key55)) begin
+      $error("hand-in trees do not have the intended shape");
+      errors++;
+    end
+    expected = 2;
+
+    fault_hits = 0;
+    fault_pulses = 0;
+    fault_results = 0;
+    fault_overlap = 0;
+    push(52, key52, OpDelete);
+    push(53, key53, OpDelete);
+    for (int j = 0; j < 300; j++) begin
+      automatic int tree = 2 + $urandom_range(3);
+      automatic logic [63:0] key = 64'($urandom_range(1500));
+      if ($urandom_range(99) < 50) push(tree, key, OpInsert, {$urandom(), $urandom()});
+      else push(tree, key, OpDelete);
+    end
+    drain();
+
+    foreach (image_before[id]) begin
+      if ((store[id].header.tree == TreeIdWidth'(52) || store[id].header.tree == TreeIdWidth'(53) ||
+           fault_node.exists(id)) && store[id] !== image_before[id]) begin
+        $error("node %0d of a tree whose cascade met a broken sibling was changed", id);
+        errors++;
+      end
+    end
+    if (table_q[52] != table_before[52] || table_q[53] != table_before[53]) begin
+      $error("tree table entry of a tree whose cascade met a broken sibling was changed");
+      errors++;
+    end
+    if (fault_results != expected || fault_pulses != expected) begin
+      $error("%0d ops gave up with %0d tree fault pulses, expected %0d", fault_results,
+             fault_pulses, expected);
+      errors++;
+    end
+    if (fault_hits != expected * RestartLimit) begin
+      $error("%0d reads of broken siblings, expected %0d", fault_hits, expected * RestartLimit);
+      errors++;
+    end
+    if (fault_overlap == 0) begin
+      $error("no op on a healthy tree finished while a cascade on a broken tree was in flight");
+      errors++;
+    end
+    if (dut.held != '0) begin
+      $error("latches held after the broken cascades: %h", dut.held);
+      errors++;
+    end
+    if (fatal_seen != 0) begin
+      $error("%0d fatal pulses from broken siblings", fatal_seen);
+      errors++;
+    end
+
+    // The healthy cascade and the borrow beside broken level-1 nodes complete
+    fault_hits = 0;
+    push(54, key54, OpDelete);
+    push(55, key55, OpDelete);
+    drain();
+    if (fault_results != expected || fault_hits != 0) begin
+      $error("healthy deletes gave up (%0d in all) or read a broken node (%0d reads)",
+             fault_results, fault_hits);
+      errors++;
+    end
+    if (height_of(54) != 3) begin
+      $error("tree 54 height %0d after a cascade through every level, expected 3",
+             height_of(54));
+      errors++;
+    end
+    foreach (ids55[1][i]) begin
+      if (i != 1 && store[ids55[1][i]] != image_before[ids55[1][i]]) begin
+        $error("level-1 node %0d of tree 55 changed by a borrow between leaves", ids55[1][i]);
+        errors++;
+      end
+    end
+
+    // The trees are mended for the walk
+    store[ids52[1][0]].header.tree = TreeIdWidth'(52);
+    store[ids52[1][2]].header.tree = TreeIdWidth'(52);
+    store[ids53[2][0]].header.tree = TreeIdWidth'(53);
+    store[ids55[1][0]].header.tree = TreeIdWidth'(55);
+    store[ids55[1][2]].header.tree = TreeIdWidth'(55);
+    fault_node.delete();
+    check_trees();
+    $display("[%0d] broken siblings: %0d ops gave up, %0d pulses, %0d fatal, %0d healthy results meanwhile, %0d errors",
+             cycle, fault_results, fault_pulses, fatal_seen, fault_overlap, errors);
+  endtask
+
   // A read error stops the op where it stands. The fatal cause must pulse once, and the halted
   // op, the only one in flight, must not write a node, change the tree table, apply a
   // count-add, allocate, free or report afterwards.
@@ -1193,6 +1459,7 @@ module tb_fx_update;
     test_overwrite_race(16);
     test_race_after_reuse();
     test_tree_fault();
+    test_sibling_fault();
     build_full_root(60);
     test_read_error();
     test_modify_read_error(60);
