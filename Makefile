@@ -31,8 +31,6 @@ KNOWN_FAILING ?=
 KNOWN_FAILING += fence_inf_values
 # PRED and COUNT that reach their leaf by a right link use the state of the node they stepped from
 KNOWN_FAILING += pred_right_link
-# A sibling that fails its checks above the leaf level of a merge cascade halts the engine
-KNOWN_FAILING += update_fault_sibling_upper
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
