@@ -43,7 +43,9 @@ protocol model are followed as they stand there.
    * - ``fx_update_visit.sv``
      - Check of each node read and choice of the entry on the path
    * - ``fx_update_modify.sv``
-     - Structural modification of one slot at a time, with the sibling check
+     - Structural modification of one slot at a time, with the sibling sweep
+   * - ``fx_update_modify_check.sv``
+     - Sibling check of one level and whether a merge cascade goes on
    * - ``fx_update_edit.sv``
      - Leaf edits, the datapath instance and the node write port
 
@@ -328,18 +330,33 @@ left image, and only image 2 is written. Every change of structure has
 its first write and ``end_change`` after its last, and nothing is marked for
 a step that ends before its first write.
 
-A borrow or merge reads the sibling and the parent before the node. Before
-it reads the node, the engine checks the sibling: tree id, level, dead flag,
-and the fence it shares with the node, which must equal the parent's key
-between the two (the sibling's high fence for a left sibling, its low fence
-for a right one). A sibling that fails at the first level ends the step with
-nothing written, and the slot counts one failed check and starts again. A
-failure above the first level finds the tree half changed and halts like a
-read error there.
+A borrow or merge reads the parent and the sibling before the node. Before
+it reads the node, the engine checks the sibling like a descent node: tree
+id, level, dead flag, a fill of 1 to 30, and the fence it shares with the
+node, which must equal the parent's key between the two (the sibling's high
+fence for a left sibling, its low fence for a right one).
 
 A delete that merges and leaves a non-root parent with 14 entries gives the
 engine back after that level's writes and asks for it again for the level
-above, still under the exclusive latch.
+above, still under the exclusive latch. A borrow ends the change, because
+the parent keeps its entries. All siblings of such a cascade are checked
+before its first write, so that a bad one above the leaves cannot leave the
+tree half changed. After the leaf level's sibling has passed, and while the
+sibling of the level just checked has at most 15 entries (so the level
+merges) and its parent is a non-root node of 15 entries, the engine sweeps
+up one level at a time. It reads the parent of the next level, takes the
+sibling's id from the parent entry beside the node's in a cycle of its own,
+reads the sibling and checks it. When the sweep stops, it reads the leaf
+level's parent and sibling again and goes on with the leaf. For example, a
+delete from a leaf of 15 keys whose left neighbour and parent also hold 15,
+in a tree of height 3, checks the siblings of levels 0 and 1 and reads six
+nodes before the leaf.
+
+A sibling that fails at any level ends the change with nothing written, and
+the slot counts one failed check and starts again. The writes of one level
+change only its node, its parent and its sibling, none of which is a sibling
+or parent checked for a level above, so a sibling that passed the sweep
+still passes when its level runs and is not checked again there.
 
 Reservations
 ------------
@@ -508,6 +525,17 @@ values with the reference.
    * - A root leaf of 30 keys on another tree, then a wake with ``error``
        for the first read of an insert's pass two
      - The halt of a slot in its descent
+   * - Four trees handed in at the minimum fill. On two of them a delete's
+       merge cascade reaches a sibling with another tree id at level 1 or
+       level 2, among random ops on healthy trees. On a third the cascade
+       merges at every level, and on a fourth the leaf borrows beside broken
+       level-1 nodes.
+     - MEM_ERROR for the two deletes, one ``upd_fe_tree_fault`` pulse and
+       64 reads of the broken sibling each, no fatal pulse and every node and
+       tree table entry unchanged. A root collapse after the healthy cascade,
+       and success for the borrow without a read of a broken node. Which
+       deletes give up comes from a model of the sibling rule in the
+       testbench.
    * - An insert into that full root, with a wake with ``error`` for the
        first read of the structural engine
      - The halt of the structural engine
@@ -543,6 +571,10 @@ the latches, the count-adds and the structural engine:
   the engine is busy.
 - No slot counts more than 64 failed node checks. A result is MEM_ERROR,
   with a tree fault pulse, exactly when its slot has counted 64.
+- A failed sibling check ends a change at the leaf level with no change
+  open, the sweep writes no node and no tree table entry, and the sibling
+  of every cascade level above the leaves still passes its check when the
+  level reads its node.
 - A slot parked on a leaf latch waits on an id that a busy slot holds.
 - A free slot, a slot that reports its result and a slot that waits for
   limbo entries hold no latch.

@@ -28,6 +28,8 @@ commands and never waits on a latch or reads memory.
      - Tree table changes and their place in the write order
    * - ``fx_update_modify_release.sv``
      - Latch releases at the end of a structural change
+   * - ``fx_update_modify_check.sv``
+     - Sibling check of one level and whether a merge cascade goes on
    * - ``fx_update_datapath.sv``
      - Edited node register, count sums, result view
    * - ``fx_update_datapath_edit.sv``
@@ -152,7 +154,10 @@ each: one for an edit of the node alone, two for a split that updates the
 parent, three for a borrow or merge), eight cycles in the datapath, one cycle
 for each image written and each tree table step, and the frees. A split
 cascade runs its command once more on the way down for every level it went
-up, to write the shrunken left nodes last.
+up, to write the shrunken left nodes last. A merge cascade reads the parent
+and sibling of every level it will reach before its first write, and then
+those of the leaf level again, so it reads two nodes more for every level
+above the leaves and two more for the leaf level.
 
 Command
 -------
