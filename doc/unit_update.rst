@@ -456,6 +456,16 @@ The new logic in the slot's tree read cycle is a 16-bit version compare
 beside the one the slot already made there. The whole design has not been
 synthesized with the change.
 
+The sibling sweep of a merge cascade adds 38 registers to ``u_modify``: a
+sweep flag, a swept flag, the level being checked (3 bits), the sibling id
+(32 bits) and a bit of the state. ``make synth-update`` gives 26,852
+registers and a worst setup slack of +86.4 ps, on the path from the
+structural engine's token into the parent's count sum of the datapath,
+where the same run on the RTL before the sweep gave 26,814 registers and
++144.6 ps. The sweep's own logic, from the sweep flag through the check into
+the engine's state, has 326.6 ps to spare. The whole design has not been
+synthesized with the sweep.
+
 What is serialized
 ------------------
 
