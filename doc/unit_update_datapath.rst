@@ -145,8 +145,9 @@ header in its own registers, and a record of separator, counts and new node
 id for every level of a split cascade. In ``make synth-update`` the leaf path
 with the datapath (``u_edit``) comes to 8,424 registers. Its worst setup path
 runs from the structural engine's token into the parent's count sum and
-meets the 2.5 ns clock with 86.4 ps to spare (144.6 ps before the sibling
-sweep of a merge cascade, which loads the same path index registers). The totals, which missed by
+meets the 2.5 ns clock with 86.4 ps to spare. The same run gave 144.6 ps
+before the sibling sweep of a merge cascade, although the sweep changes no
+logic in that path's cone. The totals, which missed by
 1.7 ps in a whole-design run when they took three operands, have a step of
 their own for the two halves.
 
