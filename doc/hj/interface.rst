@@ -68,7 +68,8 @@ Memory transactions
 
 Responses on one ID must keep AXI order. Responses on different IDs may come
 back in any order, and read data of different IDs may interleave.
-``m_axi_rready`` is high whenever the block is out of reset. A response with
+``m_axi_rready`` and ``m_axi_bready`` rise at the first clock edge after the
+synchronized reset is released and stay high until the next reset. A response with
 ``SLVERR`` or ``DECERR`` is an error.
 
 The engine reads only the 32-byte beats that hold input tuples. It writes
@@ -178,7 +179,9 @@ sets ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to
 write while ``STATUS.BUSY`` is 1 is refused: ``ENABLE`` stays 0, nothing
 else changes, and ``ENABLE_REFUSED`` is set. A write of 0 is always
 accepted. It stops the fetch of further descriptors, and a job already
-fetched still runs and writes its completion.
+fetched still runs and writes its completion. A descriptor whose fetch is in
+flight at the write of 0 also runs, unless a restart comes before its beats
+return, which drops it.
 
 The base and size registers, ``SQ_TAIL`` and ``CQ_HEAD`` can be written at
 any time, but base and size must be changed only while ``ENABLE`` is 0 and

@@ -29,7 +29,11 @@ class fx_tests;
       "tree_swap": begin fx_test_tree_swap t = new(env); test = t; end
       "update_random": begin fx_test_update_random t = new(env); test = t; end
       "latency_mix": begin fx_test_latency_mix t = new(env); test = t; end
-      "latency_mix_one_tree": begin fx_test_latency_mix t = new(env, 1); test = t; end
+      "latency_mix_one_tree": begin fx_test_latency_mix t = new(env, fx_test_latency_mix::MixOneTree); test = t; end
+      "latency_mix_full_leaves": begin
+        fx_test_latency_mix t = new(env, fx_test_latency_mix::MixFullLeaves);
+        test = t;
+      end
       "cache_port_saturation": begin fx_test_cache_port_saturation t = new(env); test = t; end
       "scan_set_random": begin fx_test_scan_set_random t = new(env); test = t; end
       "reclaim_long": begin fx_test_reclaim_long t = new(env); test = t; end
@@ -78,6 +82,8 @@ class fx_tests;
       "fence_inf_values": begin fx_test_fence_inf_values t = new(env); test = t; end
       "pred_right_link": begin fx_test_pred_right_link t = new(env); test = t; end
       "update_fault_sibling_upper": begin fx_test_update_fault_sibling_upper t = new(env); test = t; end
+      "ring_restart_fetch": begin fx_test_ring_restart_fetch t = new(env); test = t; end
+      "ring_restart_waiting": begin fx_test_ring_restart_waiting t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
