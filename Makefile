@@ -27,8 +27,6 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # run and report, and do not fail the build. A known issue prints its figure,
 # or else its first errors.
 KNOWN_FAILING ?=
-# A sibling that fails its checks above the leaf level of a merge cascade halts the engine
-KNOWN_FAILING += update_fault_sibling_upper
 # latency_mix misses 600 cycles with the first commands on trees that nothing has read yet.
 # latency_mix_one_tree misses 600 cycles on some seeds with INSERTs behind splits of its one tree.
 # latency_mix_full_leaves misses 600 cycles with INSERTs into full leaves and the commands queued behind them.

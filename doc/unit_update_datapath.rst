@@ -28,6 +28,8 @@ commands and never waits on a latch or reads memory.
      - Tree table changes and their place in the write order
    * - ``fx_update_modify_release.sv``
      - Latch releases at the end of a structural change
+   * - ``fx_update_modify_check.sv``
+     - Sibling check of one level and whether a merge cascade goes on
    * - ``fx_update_datapath.sv``
      - Edited node register, count sums, result view
    * - ``fx_update_datapath_edit.sv``
@@ -142,8 +144,10 @@ The structural engine holds the sibling and parent images and the node
 header in its own registers, and a record of separator, counts and new node
 id for every level of a split cascade. In ``make synth-update`` the leaf path
 with the datapath (``u_edit``) comes to 8,424 registers. Its worst setup path
-now runs from the structural engine's token into the parent's count sum and
-meets the 2.5 ns clock with 144.6 ps to spare. The totals, which missed by
+runs from the structural engine's token into the parent's count sum and
+meets the 2.5 ns clock with 86.4 ps to spare. The same run gave 144.6 ps
+before the sibling sweep of a merge cascade, although the sweep changes no
+logic in that path's cone. The totals, which missed by
 1.7 ps in a whole-design run when they took three operands, have a step of
 their own for the two halves.
 
@@ -152,7 +156,10 @@ each: one for an edit of the node alone, two for a split that updates the
 parent, three for a borrow or merge), eight cycles in the datapath, one cycle
 for each image written and each tree table step, and the frees. A split
 cascade runs its command once more on the way down for every level it went
-up, to write the shrunken left nodes last.
+up, to write the shrunken left nodes last. A merge cascade reads the parent
+and sibling of every level it will reach before its first write, and then
+those of the leaf level again, so it reads two nodes more for every level
+above the leaves and two more for the leaf level.
 
 Command
 -------
