@@ -20,7 +20,8 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	leaf_edit_pair leaf_edit_parent_split lookup_during_edit count_add_race leaf_fill_race \
 	no_space_exclusive reset_latch_traffic latch_release_waiters no_space_recover evicted_ancestor \
 	scan_beside_merges ring_reenable_refused set_reuse_freed status_cover \
-	ring_restart_fetch ring_restart_waiting fence_inf_values pred_right_link update_fault_sibling_upper
+	ring_restart_fetch ring_restart_waiting fence_inf_values pred_right_link update_fault_sibling_upper \
+	entry0_first_key
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree latency_mix_full_leaves
 # Tests that fail for a reason listed under Known issues in the README; they

@@ -19,6 +19,7 @@ package fx_tb_pkg;
   `include "fx_tests_registers.sv"
   `include "fx_tests_faults.sv"
   `include "fx_tests_fences.sv"
+  `include "fx_tests_entry0.sv"
   `include "fx_tests_restart.sv"
   `include "fx_tests_latch.sv"
   `include "fx_test_list.sv"

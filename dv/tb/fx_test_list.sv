@@ -81,6 +81,7 @@ class fx_tests;
       "status_cover": begin fx_test_status_cover t = new(env); test = t; end
       "fence_inf_values": begin fx_test_fence_inf_values t = new(env); test = t; end
       "pred_right_link": begin fx_test_pred_right_link t = new(env); test = t; end
+      "entry0_first_key": begin fx_test_entry0_first_key t = new(env); test = t; end
       "update_fault_sibling_upper": begin fx_test_update_fault_sibling_upper t = new(env); test = t; end
       "ring_restart_fetch": begin fx_test_ring_restart_fetch t = new(env); test = t; end
       "ring_restart_waiting": begin fx_test_ring_restart_waiting t = new(env); test = t; end
