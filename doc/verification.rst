@@ -755,6 +755,25 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        ``SLVERR``, and NO_SPACE for an INSERT into a tree full to the root
        and for the three set operations, with two free nodes. Fails unless
        all 50 pairs were hit.
+   * - ``entry0_first_key``
+     - Four trees of height 2 and four of height 3 are handed in with the
+       tree's first key in entry 0 of every leftmost internal node and random
+       bytes (or a key of the tree, or all ones) under every infinity flag.
+       The leftmost leaf holds 15 to 30 keys and its right neighbour 15.
+       Each tree then takes 15 to 40 INSERTs of new keys below its first key,
+       DELETEs of the old first key and the keys after it (16 to 30 in
+       all), and DELETEs of all but three of the added keys, with a few
+       random lookups beside them. SEARCH, PRED, SUCC and COUNT around the old first key and
+       at the ends, MIN, MAX and three SCANs from 0 run before the updates
+       and after each group of them. The DELETEs go in batches of four per
+       tree. Every command must complete as the model gives it, none may
+       complete MEM_ERROR, ``STATUS.TREE_FAULT`` and ``STATUS.FATAL`` must
+       stay clear, and the tree checker runs after every batch. Entry 0 of
+       each leftmost internal node must read either 0 or the key handed in.
+       Fails unless, for each height, some tree split its leftmost leaf, had
+       a merge under its leftmost level-1 node and a borrow between that
+       node's children 0 and 1 (entry 1 changed at the same fill), and held
+       a separator there below the old first key.
 
 Targets
 ~~~~~~~
