@@ -116,15 +116,16 @@ class fx_fence_test extends fx_fault_test;
 endclass
 
 // Trees whose infinity-flagged fences hold all ones, 0x8000000000000000, a
-// key of the tree or zero, and whose leftmost internal entries hold zero or
-// the first key. The flags alone decide, so every command must complete as
+// key of the tree, zero or a random value. In the two trees of keys 1000 to
+// 1990 the leftmost internal entries hold the first key, in the others zero. The flags alone decide, so every command must complete as
 // the model says, and the trees must stay well-formed through splits and
 // merges.
 class fx_test_fence_inf_values extends fx_fence_test;
   localparam int unsigned Inputs = 10;
-  localparam int unsigned OutBase = 20;
+  localparam int unsigned OutBase = 13;
   int unsigned outs_empty[$];
   int unsigned next_out = OutBase;
+  int unsigned skipped;
 
   function new(fx_env env);
     super.new(env);
@@ -173,7 +174,7 @@ class fx_test_fence_inf_values extends fx_fence_test;
   function void set_op(bit [7:0] opcode, int unsigned a, int unsigned b);
     int out = fresh_out();
     if (out < 0) begin
-      $display("no empty output tree left for opcode 0x%02h of trees %0d and %0d", opcode, a, b);
+      skipped++;
       return;
     end
     post(set_cmd(opcode, a, b, out));
@@ -209,10 +210,13 @@ class fx_test_fence_inf_values extends fx_fence_test;
   // union of a tree with itself comes first, because outputs run short.
   function void set_ops(int unsigned inputs[$], int unsigned round);
     bit [7:0] ops[3] = '{OpUnion, OpIntersect, OpDifference};
+    skipped = 0;
     foreach (inputs[i]) set_op(OpUnion, inputs[i], inputs[i]);
     foreach (inputs[i]) set_op(OpDifference, inputs[i], inputs[i]);
     foreach (inputs[i]) set_op(OpIntersect, inputs[i], inputs[i]);
     foreach (inputs[i]) set_op(ops[(i + round) % 3], inputs[i], inputs[(i + 1) % inputs.size()]);
+    $display("round %0d: %0d set operations posted, %0d left out for want of an empty output tree", round,
+             4 * inputs.size() - skipped, skipped);
   endfunction
 
   // Outputs left empty go back for later rounds
@@ -222,13 +226,15 @@ class fx_test_fence_inf_values extends fx_fence_test;
   endfunction
 
   // New keys below the first key and above the last, and deletes of the
-  // first keys, so the leftmost and rightmost leaves split and merge
-  function void updates(int unsigned t);
+  // first keys, so the leftmost and rightmost leaves split and merge. Trees
+  // whose leftmost entry 0 holds the first key take no new key below it,
+  // because a split there would put a separator below that entry.
+  function void updates(int unsigned t, bit below = 1);
     key_t keys[$] = env.key_list[t];
     key_t first = keys[0];
     key_t last = keys[keys.size() - 1];
     bit planned[key_t];
-    for (int i = 0; i < 45; i++) begin
+    for (int i = 0; i < 45 && below; i++) begin
       key_t k = (first > 1) ? {$urandom, $urandom} % first : 0;
       if (first <= 1 || planned.exists(k)) continue;
       planned[k] = 1;
@@ -261,10 +267,16 @@ class fx_test_fence_inf_values extends fx_fence_test;
     void'(build_exact(10, exact, 25));
     inputs.push_back(9);
     inputs.push_back(10);
+    env.build(11, 2);
+    env.build(12, 3);
+    inputs.push_back(11);
+    inputs.push_back(12);
     for (int i = 0; i < 8; i++)
-      rewrite_flagged(1 + i, flagged_value(1 + i, i % 4), flagged_value(1 + i, (i + 1) % 4), (i / 2) % 2);
+      rewrite_flagged(1 + i, flagged_value(1 + i, i % 4), flagged_value(1 + i, (i + 1) % 4), 0);
     rewrite_flagged(9, '1, '1, 1);
     rewrite_flagged(10, 1500, 1500, 1);
+    rewrite_flagged(11, {$urandom, $urandom}, {$urandom, $urandom}, 0);
+    rewrite_flagged(12, {$urandom, $urandom}, {$urandom, $urandom}, 0);
     env.hand_in_built();
     env.enable_rings();
 
@@ -276,7 +288,7 @@ class fx_test_fence_inf_values extends fx_fence_test;
     expect_tree_fault(0, "after reads of the trees as handed in");
 
     // Splits and merges at both edges, then every reader again
-    foreach (inputs[i]) updates(inputs[i]);
+    foreach (inputs[i]) updates(inputs[i], !(inputs[i] inside {9, 10}));
     settle();
     report_mem_errors("updates");
     collect_empty_outputs();
@@ -285,6 +297,18 @@ class fx_test_fence_inf_values extends fx_fence_test;
     settle();
     report_mem_errors("reads after the updates");
     expect_tree_fault(0, "after splits, merges and reads");
+
+    // Random lookups, scans and updates on every input together
+    repeat (1500) begin
+      int unsigned t = inputs[$urandom_range(inputs.size() - 1)];
+      int unsigned pick = $urandom_range(9);
+      if (pick < 4) post(env.lookup(t));
+      else if (pick < 7) post(random_scan(t));
+      else post(mixed(t, 60, 40));
+    end
+    settle();
+    report_mem_errors("random traffic");
+    expect_tree_fault(0, "after random traffic");
     min_commands = posted;
   endtask
 endclass
