@@ -748,6 +748,59 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        ``SLVERR``, and NO_SPACE for an INSERT into a tree full to the root
        and for the three set operations, with two free nodes. Fails unless
        all 50 pairs were hit.
+   * - ``ring_restart_fetch``
+     - Ring 0 with 16 entries on each side and 30-cycle reads. One, three or
+       eight SEARCHes go out in one fetch whose data the memory holds,
+       ``RING_CTRL`` is written 0, and then 1 with its handshake placed from
+       three cycles before the first R beat to eight cycles after the last,
+       and at 12 to 320 cycles after it. Each SEARCH reads a leaf that nothing
+       has read, so its node read on the port shows that it was dispatched.
+       A taken enable must read ``SQ_HEAD`` and ``CQ_TAIL`` 0, no command from
+       before it may write a completion afterwards, none whose leaf was
+       already read may be left without a completion, and the next SEARCH
+       posted must complete in slot 0 with phase 1. A refused enable must
+       come after the last beat and before every old completion was written,
+       leave ``SQ_HEAD`` where it was, and the old commands must complete
+       into the ring as it was. Each offset gets up to three tries, and an
+       offset never hit fails the test.
+   * - ``ring_restart_waiting``
+     - Ring 0 with 32 submission and 4 completion entries, and software
+       returns no slot. Of ten SEARCHes four complete and six are fetched and
+       wait for a slot. ``RING_CTRL`` written 0 and then 1 must be taken with
+       ``SQ_HEAD`` and ``CQ_TAIL`` at 0, none of the six may complete, and the
+       next four SEARCHes must complete from slot 0 with phase 1.
+   * - ``fence_inf_values``
+     - Twelve trees of heights 2 and 3 whose bytes under the infinity flags
+       hold all ones, 0x8000000000000000, a key of the tree, zero or random
+       values. Two of them hold the keys 1000 to 1990 in four leaves, with
+       entry 0 of the root at 1000, and take no new key below it. SCANs from
+       the low end and the middle, the three set operations of each tree with
+       itself and with another, and SEARCH, PRED, SUCC, COUNT, MIN and MAX at
+       the ends, the middle and the flagged values. Then INSERTs and DELETEs
+       that split and merge the edge leaves, the same reads again and 1,500
+       random commands. No command may complete MEM_ERROR,
+       ``STATUS.TREE_FAULT`` must stay clear and the tree checker runs after
+       each phase.
+   * - ``pred_right_link``
+     - A height-2 tree of keys 1000 to 3990 in full leaves, and a height-3
+       tree of keys 1000 to 15990, in which the parent entry of one leaf is
+       removed and its count added to the entry before, with the shared fence
+       halfway between the two leaves. PRED of the leaf's first key runs
+       alone and after a SEARCH in that leaf, and then PRED, SUCC and SEARCH
+       at every fifth key across both leaves and COUNTs across the fence.
+       All must complete as the model gives them and ``TREE_FAULT`` must stay
+       clear. The search checker allows tree readers to step right in this
+       test by its name, as it does for ``tree_fault``.
+   * - ``update_fault_sibling_upper``
+     - A height-4 tree of 6,750 keys at minimum fill. Both level-1 neighbours
+       of a level-1 node inside its parent carry another tree's id, and a
+       DELETE in one of its middle leaves merges the leaf, so the level-1
+       node must borrow or merge. The DELETE must complete MEM_ERROR with
+       ``TREE_FAULT`` set and no fatal error, and the tree, its table entry
+       and the allocator are checked as in ``update_fault_delete``, with the
+       three path nodes allowed to differ in their counts. Lookups of
+       another tree run beside it, and the DELETE's key and leaf must still
+       be found.
 
 Targets
 ~~~~~~~
