@@ -44,27 +44,27 @@ Figures of ``make hj-synth`` on the block as it stands:
    * - Figure
      - Value
    * - Worst setup slack
-     - +232.1 ps
+     - +190.6 ps
    * - Total negative slack
      - 0 ps
    * - Failing endpoints
      - none
    * - Cells
-     - 48,938
+     - 49,072
    * - Registers
-     - 11,802
+     - 11,803
    * - Latches
      - 0
    * - Macros
      - 221
    * - Area, macros included
-     - 123,374.6 um2
+     - 123,373.9 um2
 
 Slacks are taken with an ideal clock and wires estimated by fan-out, before
 any repair. The same run also estimates the layout (wire loads, a clock
-tree and buffers at the ports) and then leaves 185 ps of the period to
-spare. In that estimate the worst path runs from the hash unit's skid flag
-to the stream unit's FIFO level.
+tree and buffers at the ports) and then leaves 238 ps of the period to
+spare. In that estimate the worst path runs from the output unit's line
+register into the write data of its staging RAM.
 
 Macros by type:
 
@@ -108,58 +108,58 @@ macros (the top row holds the glue at the top level and the output ports):
      - 1,963
      - 0
      - 0
-     - 101.3
-     - 1,359.8
+     - 101.0
+     - 1,360.6
      - ``s_axil_bready`` to ``s_axil_wready``
    * - ``u_frontend``
-     - 3,803
+     - 3,804
      - 1,143
      - 0
-     - 680.6
-     - 244.6
+     - 680.7
+     - 190.6
      - Ring head into the fetch address
    * - ``u_stream``
      - 1,963
      - 577
      - 4
      - 1,412.0
-     - 461.2
+     - 552.4
      - Front end abort into the FIFO level
    * - ``u_hash``
-     - 2,605
+     - 2,612
      - 551
      - 0
-     - 400.1
-     - 853.6
+     - 400.8
+     - 930.8
      - Skid flag into the first CRC stage
    * - ``u_partition``
-     - 15,233
+     - 15,344
      - 4,929
      - 8
-     - 9,027.7
-     - 232.1
-     - Front end output base into the merge line address
+     - 9,028.8
+     - 255.3
+     - Forwarded stage 3 select into the placed pointer
    * - ``u_table``
-     - 14,612
+     - 14,632
      - 2,456
      - 204
-     - 109,158.3
-     - 304.9
+     - 109,158.1
+     - 321.5
      - Build read hit into the overflow line allocator
    * - ``u_output``
-     - 5,541
+     - 5,517
      - 1,068
      - 5
-     - 1,952.5
-     - 364.6
+     - 1,949.2
+     - 458.1
      - Record address increment
    * - ``u_memory``
-     - 3,215
-     - 1,076
+     - 3,234
+     - 1,077
      - 0
-     - 641.3
-     - 1,006.7
-     - Output queue into the AW slice
+     - 642.7
+     - 984.2
+     - Write data ready into the W slice
    * - ``u_rst_sync``
      - 3
      - 2

@@ -308,13 +308,9 @@ corner.
 | PROBE of 65,536 tuples, full table, half matching, INNER | at least 0.9 tuples per cycle | 0.983 | `make hj-top-rate_probe` |
 | records of one probe tuple with many matches | one INNER record per cycle | 1.000 | `make hj-top-rate_matches` |
 | idle PROBE of one matching tuple, descriptor's last beat to completion write | at most 200 cycles | 154 cycles | `make hj-top-latency_probe` |
-| synthesis at 400 MHz | no failing endpoint | worst slack +232.1 ps, 48,938 cells, 11,802 registers, 221 macros, 123,375 um2 | `make hj-synth` |
+| synthesis at 400 MHz | no failing endpoint | worst slack +190.6 ps, 49,072 cells, 11,803 registers, 221 macros, 123,374 um2 | `make hj-synth` |
 
 ## Known issues
 
 - The block has not been laid out, proved equal to its netlist, measured for
   line and branch coverage or given formal proofs yet.
-- `m_axi_rready` and `m_axi_bready` are driven by the synchronized reset net
-  itself, so they rise in the first cycle out of reset. Synthesis reports
-  that net over its slew limit before any repair. It meets timing there, but
-  the two outputs are not driven from a flop of their own.
