@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from a merged Verilator coverage file."""
+"""Line and branch coverage of the RTL from a merged Verilator coverage file."""
 
 import argparse
 import collections
@@ -37,10 +37,10 @@ def parse_dat(path, problems):
     return points
 
 
-def unit_of(path, units):
+def unit_of(path, units, prefix="fx_"):
     name = os.path.basename(path)
-    if name.startswith("fx_"):
-        name = name[3:]
+    if name.startswith(prefix):
+        name = name[len(prefix):]
     for unit in sorted(units, key=len, reverse=True):
         if name == unit + ".sv" or name.startswith(unit + "_"):
             return unit
@@ -109,6 +109,9 @@ def main():
     parser.add_argument("dat")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--units", required=True)
+    parser.add_argument("--rtl", default="rtl/", help="only points in files under this folder count")
+    parser.add_argument("--file-prefix", default="fx_",
+                        help="file name prefix in front of the unit name")
     parser.add_argument("--cover-points", action="store_true",
                         help="the top-level testbench ran, so its covergroup must be present")
     parser.add_argument("--uncovered", help="file for the full list of uncovered points")
@@ -130,7 +133,7 @@ def main():
             name = (point.get("page", "").split("/", 1)[-1], point.get("h", "").split(".", 1)[-1])
             covergroups[name] = covergroups.get(name, 0) + point["count"]
             continue
-        if kind not in ("line", "branch") or not file.startswith("rtl/"):
+        if kind not in ("line", "branch") or not file.startswith(args.rtl):
             continue
         key = (file, int(point.get("l", 0)), point.get("n", ""), kind, point.get("o", ""))
         if key not in merged:
@@ -165,7 +168,7 @@ def main():
         if key in excluded:
             continue
         file, line, _, kind, what = key
-        unit = unit_of(file, units)
+        unit = unit_of(file, units, args.file_prefix)
         table.setdefault(unit, {"line": [0, 0], "branch": [0, 0]})
         for number in span_lines(value["span"], line):
             line_hits[file][number] = line_hits[file].get(number, 0) + value["count"]
@@ -176,12 +179,12 @@ def main():
             else:
                 uncovered[file].add(line)
     for file, lines in line_hits.items():
-        row = table[unit_of(file, units)]["line"]
+        row = table[unit_of(file, units, args.file_prefix)]["line"]
         row[1] += len(lines)
         row[0] += sum(1 for count in lines.values() if count)
         uncovered[file].update(number for number, count in lines.items() if not count)
 
-    print("Line and branch coverage of rtl/")
+    print(f"Line and branch coverage of {args.rtl}")
     print(f"{'unit':<16} {'lines':>15} {'%':>6}   {'branches':>15} {'%':>6}")
     total = {"line": [0, 0], "branch": [0, 0]}
     order = [unit for unit in UNIT_ORDER if unit in table] + \

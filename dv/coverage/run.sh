@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Line and branch coverage of rtl/ with Verilator, merged over unit and top-level tests
+# Line and branch coverage of the RTL with Verilator, merged over unit and top-level tests
 set -u -o pipefail
 
 cd "$(dirname "$0")/../.."
@@ -11,6 +11,13 @@ unit_seeds=${COVERAGE_SEEDS:-1}
 top_tests=${COVERAGE_TOP_TESTS:-${TOP_TESTS:-smoke}}
 top_seeds=${COVERAGE_TOP_SEEDS:-1}
 top_files=${TOP_FILES:--f rtl/fx.f -f dv/macros/macros.f -f dv/tb/tb.f}
+top_module=${COVERAGE_TOP_MODULE:-tb_fx_top}
+unit_dir=${COVERAGE_UNIT_DIR:-dv/units}
+unit_top_prefix=${COVERAGE_UNIT_TOP_PREFIX:-tb_fx_}
+report_units=${COVERAGE_REPORT_UNITS:-$units}
+rtl_prefix=${COVERAGE_RTL:-rtl/}
+file_prefix=${COVERAGE_FILE_PREFIX:-fx_}
+exclusions=${COVERAGE_EXCLUSIONS:-dv/coverage/exclusions.tsv}
 known_failing=${KNOWN_FAILING:-}
 run_limit=${COVERAGE_RUN_LIMIT:-900}
 
@@ -44,10 +51,10 @@ start=$(date +%s)
 pids=()
 if [ -n "$top_tests" ]; then
   # shellcheck disable=SC2086
-  build top tb_fx_top "$jobs" $top_files & pids+=($!)
+  build top "$top_module" "$jobs" $top_files & pids+=($!)
 fi
 for unit in $units; do
-  build "unit_$unit" "tb_fx_$unit" 2 -f "dv/units/$unit/tb.f" & pids+=($!)
+  build "unit_$unit" "$unit_top_prefix$unit" 2 -f "$unit_dir/$unit/tb.f" & pids+=($!)
 done
 for pid in "${pids[@]}"; do
   wait "$pid" || status=1
@@ -135,8 +142,9 @@ verilator_coverage -annotate "$out/annotated" -annotate-min 1 "$out/merged.dat" 
 cover_points=()
 [ -n "$top_tests" ] && cover_points=(--cover-points)
 echo
-python3 dv/coverage/report.py "$out/merged.dat" --exclusions dv/coverage/exclusions.tsv \
-  --units "$units" --uncovered "$out/uncovered.txt" "${cover_points[@]}" | tee "$out/report.txt"
+python3 dv/coverage/report.py "$out/merged.dat" --exclusions "$exclusions" \
+  --units "$report_units" --rtl "$rtl_prefix" --file-prefix "$file_prefix" \
+  --uncovered "$out/uncovered.txt" "${cover_points[@]}" | tee "$out/report.txt"
 [ "${PIPESTATUS[0]}" -eq 0 ] || status=1
 
 tree=$(git rev-parse --short HEAD 2>/dev/null || echo unknown)
