@@ -183,6 +183,8 @@ class fx_hj_axi_mem;
         fx_hj_report::error($sformatf("%s: fetch with %0d completions written, %0d returned and %0d jobs held in a ring of %0d",
                                       where, cpl_issued, cq_released, fetched.size() + fetch_inflight, 1 << cq_log));
       fetch_inflight++;
+      fx_hj_cover::fetches_now(fetch_inflight);
+      if (fx_hj_cover::running()) fx_hj_cover::hit(CoverFetchDuringJob);
       txn.err = fx_hj_error_rules::overlaps(rules.fetch_reads, addr, addr + 32 * txn.beats);
     end else begin
       fx_hj_job job = fetched.size() != 0 ? fetched[0] : null;
@@ -198,7 +200,11 @@ class fx_hj_axi_mem;
         else if (addr < in.lo || addr + 32 * txn.beats > in.hi)
           fx_hj_report::error($sformatf("%s: outside the input beats [0x%012h, 0x%012h) of job tag 0x%08h",
                                         where, in.lo, in.hi, job.desc.user_tag));
+        if (len == 15) fx_hj_cover::hit(CoverReadBurstMax);
+        if (len != 15 && (addr + 32 * txn.beats) % 4096 == 0 && addr + 32 * txn.beats < in.hi)
+          fx_hj_cover::hit(CoverReadPageEnd);
         if (job.reads == 0) begin
+          fx_hj_cover::job_begins();
           job.first_read = vif.cycle;
           if (writes_unanswered(0) != 0)
             fx_hj_report::error($sformatf("%s: first read of job tag 0x%08h with %0d writes of the last job unanswered",
@@ -256,6 +262,8 @@ class fx_hj_axi_mem;
         completing.push_back(txn.job);
       end
       cpl_issued++;
+      fx_hj_cover::job_ends();
+      if (cpl_issued - cq_released == (1 << cq_log)) fx_hj_cover::hit(CoverCompletionFull);
     end else begin
       txn.job = fetched.size() != 0 ? fetched[0] : null;
       txn.err = fx_hj_error_rules::overlaps(rules.output_writes, addr, addr + 32 * txn.beats);
@@ -263,6 +271,9 @@ class fx_hj_axi_mem;
         fx_hj_report::error($sformatf("%s: job write with no job fetched", where));
       end else begin
         txn.job.writes++;
+        if (len == 15) fx_hj_cover::hit(CoverWriteBurstMax);
+        if (len != 15 && txn.job.desc.opcode == 3 && (addr + 32 * txn.beats) % 4096 == 0)
+          fx_hj_cover::hit(CoverWritePageEnd);
         if (txn.job.in_table_lines(addr)) begin
           txn.table_write = 1;
           if (txn.job.pass2_first_read != 0)
@@ -292,6 +303,7 @@ class fx_hj_axi_mem;
                                         addr, strobe, b, txn.job.desc.user_tag, fx_hj_desc_string(txn.job.desc)));
           break;
         end
+      fx_hj_cover::job_beat(addr, strobe, txn.got == 0);
       if (txn.job.first_write_beat == 0) txn.job.first_write_beat = vif.cycle;
       txn.job.last_write_beat = vif.cycle;
       txn.job.write_beats++;
@@ -352,6 +364,7 @@ class fx_hj_axi_mem;
     if (r_cur.sent == r_cur.beats) begin
       if (r_cur.id == 1) begin
         if (fetch_inflight != 0) fetch_inflight--;
+        fx_hj_cover::fetches_now(fetch_inflight);
         if (r_cur.err) begin
           fetch_errors++;
         end else if (job != null) begin

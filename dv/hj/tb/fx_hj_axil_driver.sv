@@ -45,6 +45,7 @@ class fx_hj_axil_driver;
       end
       if (++waited > timeout) $fatal(1, "register write 0x%02h: no address or data handshake", addr);
     end
+    sample_write(addr, data);
     while (vif.bvalid !== 1'b1) begin
       @(posedge vif.clk);
       if (++waited > timeout) $fatal(1, "register write 0x%02h: no response", addr);
@@ -70,11 +71,21 @@ class fx_hj_axil_driver;
       if (++waited > timeout) $fatal(1, "register read 0x%02h: no data", addr);
     end
     data = vif.rdata;
+    if (addr == fx_hj_regs::Status && (data & fx_hj_regs::EnableRefused) != 0) fx_hj_cover::hit(CoverEnableRefused);
     if (vif.rresp !== 2'b00) fx_hj_report::error($sformatf("register read 0x%02h: rresp %0d", addr, vif.rresp));
     if ($isunknown(vif.rdata)) fx_hj_report::error($sformatf("register read 0x%02h: data has X", addr));
     vif.rready <= 0;
     lock.put();
   endtask
+
+  // Cover points of a register write as the port takes it
+  function void sample_write(bit [7:0] addr, bit [31:0] data);
+    if (addr == fx_hj_regs::SqTail && fx_hj_cover::running()) fx_hj_cover::hit(CoverDoorbellDuringJob);
+    if (addr == fx_hj_regs::Ctrl && !data[0] && fx_hj_cover::shared().fetches != 0)
+      fx_hj_cover::hit(CoverDisableDuringFetch);
+    if ((addr == fx_hj_regs::SqSize || addr == fx_hj_regs::CqSize) && (data[3:0] == 0 || data[3:0] > 12))
+      fx_hj_cover::hit(CoverSizeClamped);
+  endfunction
 
   task expect_reg(bit [7:0] addr, bit [31:0] want, bit [31:0] mask = '1, string what = "");
     bit [31:0] got;

@@ -209,6 +209,7 @@ class fx_hj_env;
     wait_quiet();
     void'(sb.compare_all());
     failures = axi.failures + lite.failures;
+    fx_hj_cover::report();
     $display("jobs checked %0d, with mismatches %0d, read errors %0d, write errors %0d, dropped at reset %0d",
              sb.checked, sb.mismatched_jobs, mem.read_error_responses, mem.write_error_responses, mem.dropped_at_reset);
     if (fx_hj_report::errors == 0 && failures == 0 && sb.checked != 0) begin

@@ -98,7 +98,7 @@ class fx_hj_ring_agent;
       bit [47:0] addr;
       while (posted_count - sq_head_seen >= size - 1) begin
         bit [31:0] head;
-        if (ring_doorbell) drv.write(fx_hj_regs::SqTail, 32'(posted_count % size));
+        if (ring_doorbell) doorbell();
         repeat (8) @(posedge vif.clk);
         drv.read(fx_hj_regs::SqHead, head);
         sq_head_seen += (head - sq_head_seen % size) % size;
@@ -116,6 +116,7 @@ class fx_hj_ring_agent;
   endtask
 
   task doorbell();
+    if (mem.posted.size() == (1 << sq_log) - 1) fx_hj_cover::hit(CoverSubmissionFull);
     drv.write(fx_hj_regs::SqTail, 32'(posted_count % (1 << sq_log)));
   endtask
 
@@ -129,6 +130,7 @@ class fx_hj_ring_agent;
       bit phase = 1'(((consumed >> cq_log) & 1) ^ 1);
       if (entry[48] == phase && !hold_cq && !paused && vif.rst_n === 1'b1) begin
         writing = 1;
+        if (mem.cpl_issued - consumed == size) fx_hj_cover::hit(CoverHeadWriteFullRing);
         consumed++;
         mem.cq_released = consumed;
         drv.write(fx_hj_regs::CqHead, 32'(consumed % size));
@@ -148,6 +150,7 @@ class fx_hj_ring_agent;
       if (entry[48] != phase) break;
       consumed++;
     end
+    if (mem.cpl_issued - mem.cq_released == size) fx_hj_cover::hit(CoverHeadWriteFullRing);
     mem.cq_released = consumed;
     drv.write(fx_hj_regs::CqHead, 32'(consumed % size));
   endtask

@@ -47,6 +47,7 @@ class fx_hj_scoreboard;
     fx_hj_cpl_t got = fx_hj_unpack_cpl(job.cpl_data);
     string what = $sformatf("job %0d (%s)", job.serial, fx_hj_desc_string(job.desc));
     int unsigned bad = 0;
+    int unsigned first_records;
 
     if (job.change_addr.size() != 0 && !job.changed) begin
       fx_hj_report::error($sformatf("%s: ended with no partition table write, so its input was never changed", what));
@@ -54,6 +55,7 @@ class fx_hj_scoreboard;
       job.changed = 1;
     end
 
+    first_records = model.records_of(job.desc, shadow.get_tuple(job.desc.input_base[47:0])[63:0]);
     e = model.run(job.desc, shadow, job.change_addr, job.change_tuple);
     e.cpl.phase = 8'(((job.cpl_number >> job.cq_log) & 1) ^ 1);
     job.outcome = e;
@@ -75,6 +77,8 @@ class fx_hj_scoreboard;
       fx_hj_report::error($sformatf("%s: a BUILD wrote %0d bursts", what, job.writes));
     end
 
+    if (got === e.cpl) sample(job, e.cpl, first_records);
+
     if (!job.cpl_error) shadow.set_beat(job.cpl_addr, fx_hj_pack_cpl(e.cpl));
     foreach (e.undefined[i]) begin
       shadow.copy_range(mem.image, e.undefined[i].lo, e.undefined[i].hi);
@@ -90,6 +94,26 @@ class fx_hj_scoreboard;
     done.push_back(job);
     if (!quiet)
       $display("[%0d] job %0d done: %s", mem.vif.cycle, job.serial, fx_hj_cpl_string(got));
+  endfunction
+
+  // Cover points of a completion that matched the model
+  function void sample(fx_hj_job job, fx_hj_cpl_t c, int unsigned first_records);
+    fx_hj_desc_t d = job.desc;
+    bit ok = c.status == StatusOk;
+    bit full = c.status == StatusOutputFull;
+    fx_hj_cover::pair(d.opcode, c.status);
+    if (d.opcode == 2 && ok && d.count == fx_hj_ref_model::TableTuples) fx_hj_cover::hit(CoverBuildFullTable);
+    if (d.opcode == 3 && ok && d.count != 0 && c.bytes_written == d.capacity) fx_hj_cover::hit(CoverProbeExactFill);
+    if (d.opcode == 3 && full && c.tuples == 0 && d.skip != 0 && c.next_records > d.skip)
+      fx_hj_cover::hit(CoverTupleOverBuffer);
+    if (d.opcode == 3 && (ok || full) && d.count != 0 && d.skip != 0 && d.skip >= first_records)
+      fx_hj_cover::hit(CoverSkipPastRecords);
+    if (d.opcode == 1 && ok && d.bits == 8) fx_hj_cover::hit(CoverPartitionMaxBits);
+    if (d.opcode == 1 && ok && int'(d.shift) + int'(d.bits) == 64) fx_hj_cover::hit(CoverPartitionTopBit);
+    if (ok && d.count == 0) fx_hj_cover::hit(CoverCountZero);
+    if (c.phase == 0) fx_hj_cover::hit(CoverPhaseWrap);
+    if (d.opcode == 3 && full && job.read_error_seen) fx_hj_cover::hit(CoverFullThenError);
+    if (ok && d.count != 0 && d.input_base[4]) fx_hj_cover::hit(CoverInputHighHalf);
   endfunction
 
   // Jobs cut off by a reset leave their outputs undefined

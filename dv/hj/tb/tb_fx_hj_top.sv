@@ -70,6 +70,15 @@ module tb_fx_hj_top;
     .irq            (axi.irq)
   );
 
+  fx_hj_cover_points u_cover_points (.clk(clk));
+
+  // A write-1-to-clear of INT_STATUS.COMPLETION in the cycle the engine sets
+  // it is seen only inside the register block
+  always @(posedge clk)
+    if (axi.rst_n === 1'b1 && dut.u_frontend.u_csr.int_clear[0] === 1'b1 &&
+        dut.u_frontend.u_csr.int_set[0] === 1'b1)
+      fx_hj_cover::hit(CoverClearMeetsSet);
+
   fx_hj_env env;
 
   // Watchdog, in cycles, which fails the run and names the jobs still open
