@@ -100,6 +100,70 @@ module fx_hj_output_checker
       out_mem_w_valid && (fe_unit_job.opcode == HJ_OP_PROBE) && (w_beat_q != 0) &&
       !out_mem_w.last |-> out_mem_w.strobe == '1);
 
+  // Records written once. In a PROBE every strobed byte lies above every
+  // byte the job wrote before it and below the bytes of the records taken,
+  // and whenever the unit is idle the bytes written equal the bytes taken.
+  logic [HjAddrWidth-1:0] addr_queue_q[LenQueueDepth];
+  logic probe_q;
+  logic [HjAddrWidth-1:0] written_end_q;
+  logic [HjCountWidth-1:0] written_bytes_q;
+  logic [HjCountWidth-1:0] taken_bytes_q;
+  logic [HjAddrWidth-1:0] beat_addr;
+  logic [HjAddrWidth-1:0] strobe_low;
+  logic [HjAddrWidth-1:0] strobe_high;
+  logic [HjCountWidth-1:0] strobe_count;
+
+  assign beat_addr = addr_queue_q[len_read_q%LenQueueDepth] + HjAddrWidth'(w_beat_q * 32);
+
+  always_comb begin
+    strobe_low = '0;
+    strobe_high = '0;
+    strobe_count = '0;
+    for (int b = HjStrbWidth - 1; b >= 0; b--) begin
+      if (out_mem_w.strobe[b]) strobe_low = beat_addr + HjAddrWidth'(b);
+    end
+    for (int b = 0; b < HjStrbWidth; b++) begin
+      if (out_mem_w.strobe[b]) begin
+        strobe_high = beat_addr + HjAddrWidth'(b);
+        strobe_count = strobe_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_q <= 1'b0;
+      written_end_q <= '0;
+      written_bytes_q <= '0;
+      taken_bytes_q <= '0;
+    end else if (fe_unit_job_start) begin
+      probe_q <= (fe_unit_job.opcode == HJ_OP_PROBE);
+      written_end_q <= fe_unit_job.output_base;
+      written_bytes_q <= '0;
+      taken_bytes_q <= '0;
+    end else begin
+      if (aw_take) begin
+        addr_queue_q[len_write_q%LenQueueDepth] <= out_mem_aw.addr;
+      end
+      if (table_out_record_valid && out_table_record_ready) begin
+        taken_bytes_q <= taken_bytes_q + (table_out_record.inner ? 32'd32 : 32'd16);
+      end
+      if (w_take && (out_mem_w.strobe != '0)) begin
+        written_end_q <= strobe_high + 1'b1;
+        written_bytes_q <= written_bytes_q + strobe_count;
+      end
+    end
+  end
+
+  assert_record_bytes_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_take && probe_q && !fe_unit_job_start && (out_mem_w.strobe != '0) |->
+      (strobe_low >= written_end_q) &&
+      (strobe_high < fe_unit_job.output_base + HjAddrWidth'(taken_bytes_q)));
+  assert_record_bytes_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_q && out_fe_idle && !fe_unit_job_start |-> written_bytes_q == taken_bytes_q);
+
   // Records and capacity. The table may withdraw a record when the buffer
   // is full or the job is aborted.
   assert_record_stable :
