@@ -260,7 +260,7 @@ HJ_UNIT_TESTS ?= table partition stream output frontend
 HJ_TOP_TESTS ?= smoke partition_boundaries partition_one partition_empty counts hash_modes \
 	count_mismatch bucket_overflow many_matches small_buffer no_table table_full stale_buckets \
 	read_error write_error output_full full_then_error reset invalid enable_refused fetch_error cpl_error \
-	cq_full interrupt registers odd_base random_mix random_errors
+	cq_full interrupt registers odd_base requests_meet table_write_stall random_mix random_errors
 HJ_TARGET_TESTS ?= rate_partition rate_build rate_probe rate_matches latency_probe
 # Tests that fail for a reason listed under the block's known issues
 HJ_KNOWN_FAILING ?=

@@ -30,6 +30,8 @@ class fx_hj_tests;
       "registers": begin fx_hj_test_registers t = new(env); test = t; end
       "odd_base": begin fx_hj_test_odd_base t = new(env); test = t; end
       "full_then_error": begin fx_hj_test_full_then_error t = new(env); test = t; end
+      "requests_meet": begin fx_hj_test_requests_meet t = new(env); test = t; end
+      "table_write_stall": begin fx_hj_test_table_write_stall t = new(env); test = t; end
       "random_mix": begin fx_hj_test_random_mix t = new(env); test = t; end
       "random_errors": begin fx_hj_test_random_errors t = new(env); test = t; end
       "rate_partition": begin fx_hj_test_rate_partition t = new(env); test = t; end
