@@ -318,8 +318,7 @@ hj-random-state:
 
 hj-test: hj-units hj-top hj-targets hj-random-state
 
-# The top-level testbench built with Verilator, which later measures line
-# and branch coverage. Not part of CI yet.
+# The top-level testbench built with Verilator without coverage, outside CI
 HJ_VERILATOR_TESTS ?= smoke random_mix
 HJ_VERILATOR_DIR := $(BUILD)/hj/verilator
 
@@ -332,6 +331,19 @@ hj-verilator-smoke:
 	  log=$(HJ_VERILATOR_DIR)/$$test.seed$$seed.log; \
 	  $(call check_run,$(HJ_VERILATOR_DIR)/obj/Vtb_fx_hj_top +TEST=$$test +verilator+seed+$$seed +verilator+error+limit+100000 > $$log 2>&1,$$log,hj verilator $$test seed $$seed); \
 	done; done
+
+# Line and branch coverage of rtl/hj with Verilator
+HJ_COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(HJ_KNOWN_FAILING))
+
+.PHONY: hj-coverage
+
+hj-coverage:
+	@UNIT_TESTS='$(HJ_UNIT_TESTS)' TOP_TESTS='$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS)' TOP_FILES='$(HJ_TOP_FILES)' \
+	  KNOWN_FAILING='$(HJ_COVERAGE_KNOWN_FAILING)' COVERAGE_BUILD=$(BUILD)/hj/coverage \
+	  COVERAGE_TOP_MODULE=tb_fx_hj_top COVERAGE_UNIT_DIR=dv/hj/units COVERAGE_UNIT_TOP_PREFIX=tb_fx_hj_ \
+	  COVERAGE_REPORT_UNITS='frontend stream hash partition table output memory' \
+	  COVERAGE_RTL=rtl/hj/ COVERAGE_FILE_PREFIX=fx_hj_ COVERAGE_EXCLUSIONS=dv/hj/coverage_exclusions.tsv \
+	  bash dv/coverage/run.sh
 
 HJ_SYNTH_SDC := syn/fx_hj_top.sdc
 
