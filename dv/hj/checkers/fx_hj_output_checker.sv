@@ -160,6 +160,11 @@ module fx_hj_output_checker
       w_take && probe_q && !fe_unit_job_start && (out_mem_w.strobe != '0) |->
       (strobe_low >= written_end_q) &&
       (strobe_high < fe_unit_job.output_base + HjAddrWidth'(taken_bytes_q)));
+  assert_full_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_q && !fe_unit_job_start |->
+      out_table_full == (fe_unit_job.capacity - taken_bytes_q <
+      ((fe_unit_job.join_kind == HJ_JOIN_INNER) ? 32'd32 : 32'd16)));
   assert_record_bytes_all :
   assert property (@(posedge clk) disable iff (!rst_n)
       probe_q && out_fe_idle && !fe_unit_job_start |-> written_bytes_q == taken_bytes_q);
