@@ -38,7 +38,7 @@ MUTANT_UNITS ?= $(UNIT_TESTS)
 
 all: lint test elab
 
-ci: lint elab test formal coverage mutants hj-lint hj-elab hj-test hj-mutants
+ci: lint elab test formal coverage mutants hj-lint hj-elab hj-test hj-formal hj-coverage hj-mutants
 
 # Lint of the shipped file list
 lint:
@@ -226,21 +226,26 @@ FORMAL_SPECS := $(wildcard formal/*.sby)
 
 .PHONY: formal
 
-# Every task of every proof must end in PASS, so an undecided one fails
+# Every task of every proof must end in PASS, so an undecided one fails.
+# formal_run: proof files, build folder, name in the messages
+define formal_run
+mkdir -p $(2); \
+for spec in $(1); do \
+  name=$$(basename $$spec .sby); \
+  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p;}' $$spec); do \
+    log=$(2)/$${name}_$$task.log; \
+    if sby -f --prefix $(2)/$$name $$spec $$task > $$log 2>&1 && \
+      grep -q 'DONE (PASS' $$log; then \
+      echo "$(3) $$name $$task passed"; \
+    else \
+      echo "$(3) $$name $$task FAILED, see $$log"; tail -20 $$log; exit 1; \
+    fi; \
+  done; \
+done
+endef
+
 formal:
-	@mkdir -p $(BUILD)/formal
-	@for spec in $(FORMAL_SPECS); do \
-	  name=$$(basename $$spec .sby); \
-	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p;}' $$spec); do \
-	    log=$(BUILD)/formal/$${name}_$$task.log; \
-	    if sby -f --prefix $(BUILD)/formal/$$name $$spec $$task > $$log 2>&1 && \
-	      grep -q 'DONE (PASS' $$log; then \
-	      echo "formal $$name $$task passed"; \
-	    else \
-	      echo "formal $$name $$task FAILED, see $$log"; tail -20 $$log; exit 1; \
-	    fi; \
-	  done; \
-	done
+	@$(call formal_run,$(FORMAL_SPECS),$(BUILD)/formal,formal)
 
 # Runs that fail for a reason listed under Known issues
 COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING))
@@ -331,6 +336,17 @@ hj-verilator-smoke:
 	  log=$(HJ_VERILATOR_DIR)/$$test.seed$$seed.log; \
 	  $(call check_run,$(HJ_VERILATOR_DIR)/obj/Vtb_fx_hj_top +TEST=$$test +verilator+seed+$$seed +verilator+error+limit+100000 > $$log 2>&1,$$log,hj verilator $$test seed $$seed); \
 	done; done
+
+# Formal proofs of the hash-join units, one target each so that they can
+# run side by side
+HJ_FORMAL_NAMES := $(basename $(notdir $(wildcard formal/hj/*.sby)))
+
+.PHONY: hj-formal $(addprefix hj-formal-,$(HJ_FORMAL_NAMES))
+
+hj-formal: $(addprefix hj-formal-,$(HJ_FORMAL_NAMES))
+
+$(addprefix hj-formal-,$(HJ_FORMAL_NAMES)): hj-formal-%:
+	@$(call formal_run,formal/hj/$*.sby,$(BUILD)/hj/formal,hj formal)
 
 # Line and branch coverage of rtl/hj with Verilator
 HJ_COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(HJ_KNOWN_FAILING))
