@@ -287,6 +287,16 @@ Tests
        full (head 1, then 3, then 3 again, equal to ``CQ_TAIL``), each
        followed by exactly the completions it makes room for
      - registers, credits
+   * - ``requests_meet``
+     - ENABLE to 0 while a descriptor's fetch is in flight, which must still
+       run, then write-1-to-clear of ``INT_STATUS.COMPLETION`` back to back
+       while forty small PROBEs complete, and ``COMPLETION`` set after one
+       more job
+     - requests that meet
+   * - ``table_write_stall``
+     - PARTITIONs into 256 partitions with ``wready`` high on 8% of cycles,
+       then one with the port free
+     - partition table lines waiting for room
    * - ``random_mix``
      - 30 rounds of one to eight random jobs each (sizes up to 2,500 tuples,
        every mode, some BUILDs above 8,192, some small buffers and skips, two
@@ -301,6 +311,101 @@ Tests
        their output, and one round in five resets the block alone at a
        random point, sets the rings up again and goes on
      - errors and reset under traffic
+
+Cover points
+------------
+
+The testbench records the cases below, where requests meet or a limit of
+the specification is reached, and the covergroup module
+``fx_hj_cover_points`` counts them. Each is seen at the ports or in the
+testbench classes, except the clear that meets a set, which is only visible
+inside the register block. ``make hj-coverage`` fails if any bin is not hit
+in the merged data of its runs. The last column names two of the tests that
+hit each bin on seed 1 under Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Bin
+     - Case
+     - Hit by
+   * - ``shared_block``
+     - Two write bursts of one job write disjoint bytes of one 64-byte block
+     - ``partition_boundaries``, ``counts``
+   * - ``fetch_during_job``
+     - A descriptor fetch issued while a job has reads out
+     - ``random_errors``, ``reset``
+   * - ``doorbell_during_job``
+     - A ``SQ_TAIL`` write while a job runs
+     - ``requests_meet``, ``random_mix``
+   * - ``head_write_full_ring``
+     - A ``CQ_HEAD`` write while every completion entry is in use
+     - ``cq_full``, ``registers``
+   * - ``clear_meets_set``
+     - A write-1-to-clear of ``INT_STATUS.COMPLETION`` in the cycle the
+       engine sets it
+     - ``requests_meet``
+   * - ``disable_during_fetch``
+     - A write of ``ENABLE`` 0 while a descriptor fetch is in flight
+     - ``requests_meet``
+   * - ``enable_refused``
+     - ``ENABLE_REFUSED`` read as 1 after an enable while busy
+     - ``enable_refused``
+   * - ``build_full_table``
+     - A BUILD of exactly 8,192 tuples that ends OK
+     - ``table_full``, ``stale_buckets``
+   * - ``probe_exact_fill``
+     - A PROBE whose records fill its buffer exactly and end OK
+     - ``small_buffer``, ``many_matches``
+   * - ``tuple_over_buffer``
+     - A resumed PROBE that stops OUTPUT_FULL again inside its first tuple
+     - ``many_matches``
+   * - ``skip_past_records``
+     - A PROBE whose ``skip`` is at or above its first tuple's records
+     - ``small_buffer``, ``random_mix``
+   * - ``partition_max_bits``
+     - A PARTITION with ``bits`` 8 that ends OK
+     - ``partition_empty``, ``hash_modes``
+   * - ``partition_top_bit``
+     - A PARTITION with ``shift + bits`` equal to 64 that ends OK
+     - ``partition_one``, ``hash_modes``
+   * - ``count_zero``
+     - A job with a count of 0 that ends OK
+     - ``counts``, ``partition_empty``
+   * - ``submission_full``
+     - A doorbell with ``2^SQ_SIZE - 1`` descriptors posted and not fetched
+     - ``registers``, ``random_mix``
+   * - ``completion_full``
+     - A completion that takes the last free entry of its ring
+     - ``cq_full``, ``registers``
+   * - ``phase_wrap``
+     - A completion written with phase 0
+     - ``counts``, ``cq_full``
+   * - ``read_burst_max``, ``write_burst_max``
+     - A 16-beat input read, and a 16-beat job write
+     - ``counts``, ``many_matches``
+   * - ``read_page_end``, ``write_page_end``
+     - An input read, and a PROBE's record burst, cut short at a 4 KiB
+       boundary
+     - ``counts``, ``many_matches``
+   * - ``size_clamped``
+     - A ring size written as 0 or above 12
+     - ``registers``
+   * - ``full_then_error``
+     - A PROBE that ends OUTPUT_FULL after a read error response on its input
+     - ``full_then_error``
+   * - ``input_high_half``
+     - A job with bit 4 of its input base set that ends OK
+     - ``odd_base``, ``output_full``
+
+A second coverpoint, ``cp_op_status``, has one bin for each opcode and
+status pair the specification allows, 14 in all: PARTITION with OK,
+INVALID, COUNT_MISMATCH and MEM_ERROR, BUILD with OK, INVALID, TABLE_FULL
+and MEM_ERROR, PROBE with OK, INVALID, NO_TABLE, OUTPUT_FULL and MEM_ERROR,
+and an unknown opcode with INVALID. Only completions that match the model
+are sampled. ``JOBS_DONE`` wrapping at 2^32 has no bin, because no
+simulation runs four billion jobs.
 
 Random start state
 ------------------
@@ -326,8 +431,9 @@ The test is chosen with ``+TEST=<name>`` and the seed with
 ``+verilator+seed+<n>``. Verilator stops a run at its first ``$error``
 unless ``+verilator+error+limit`` is raised, so the make target raises it and
 a failing run still ends with the usual summary. ``make hj-verilator-smoke``
-builds the binary in ``build/hj/verilator`` and runs ``smoke`` and
-``random_mix`` on seeds 1 and 2. It is not part of CI yet.
+builds the binary in ``build/hj/verilator`` without coverage and runs
+``smoke`` and ``random_mix`` on seeds 1 and 2, outside CI. ``make
+hj-coverage`` builds its own binary with coverage.
 
 Two things changed in the testbench for Verilator. It rejects an empty
 queue literal (``{}``) as a task argument, so a relation at an offset is
@@ -337,7 +443,9 @@ index with a function call may be evaluated twice, so the model's partition
 count takes the index into a variable first. The remaining warnings are
 width warnings in the testbench and the bound checkers, which
 ``-Wno-fatal`` lets through. The same seed draws different jobs in the two
-simulators, because their random generators differ.
+simulators, because their random generators differ. A task that a test
+forks keeps only a copy of the test's local variables under Verilator, so a
+flag that stops a forked loop is a member of the test class.
 
 Target runs
 -----------
@@ -383,10 +491,17 @@ is missed. Windows are measured at the memory port.
 Results
 -------
 
-Every test of ``make hj-top`` and every run of ``make hj-targets`` passed on
-seeds 1 and 2 on the design as it stands, and so did ``make hj-random-state``
-(``smoke`` from a random start state of every design flop). The list of
-known-failing tests (``HJ_KNOWN_FAILING``) is empty. Before the 16-byte
+Every test of ``make hj-top`` passed on seeds 1 and 2 on the design as it
+stands, and so did ``make hj-random-state`` (``smoke`` from a random start
+state of every design flop). Every run of ``make hj-targets`` passed on both
+seeds except ``rate_matches`` on seed 1, which is the one test in
+``HJ_KNOWN_FAILING``. The testbench pads each buffer by a random multiple of
+64 bytes, and on seed 1 the result buffer starts 14 beats below a 4 KiB
+boundary. The W beats then pause for two cycles after that first burst, and
+every later burst follows with no gap, so 8,192 beats take 8,194 cycles.
+This fits the output unit's rule of queueing a burst's AW only once all of
+its beats are staged. Seeds 1 and 2 drew other buffers before the cover
+points were added to the testbench, and both met the target. Before the 16-byte
 input base was specified, ``random_mix`` and ``random_errors`` also passed
 on seeds 3 to 26 with ``+ROUNDS=60`` (``random_errors`` met 490 read errors,
 364 write errors and 311 resets in 4,729 jobs). Those longer runs were not
@@ -398,11 +513,11 @@ stopped OUTPUT_FULL. The specification now places a read error where its
 beat stands in the input, and the front end acts on it only once the tuples
 before it have been taken.
 
-Under Verilator, ``make hj-verilator-smoke`` builds the same testbench and
-runs ``smoke`` on seeds 1 and 2 and ``random_mix`` on seed 1. It is not part
-of CI.
+Under Verilator, every unit test and top-level test passes on seed 1 in
+``make hj-coverage``.
 
-The target runs measured these figures, the same on both seeds:
+The target runs measured these figures, the same on both seeds unless two
+are given:
 
 .. list-table::
    :header-rows: 1
@@ -428,7 +543,8 @@ The target runs measured these figures, the same on both seeds:
      - at least 0.9
      - ``make hj-top-rate_probe``
    * - INNER records of one probe tuple
-     - 1.000 records per cycle (8,192 beats in 8,192 cycles)
+     - missed on seed 1, 0.9998 records per cycle (8,192 beats in 8,194
+       cycles), and 1.000 on seed 2 (8,192 beats in 8,192 cycles)
      - at least 1
      - ``make hj-top-rate_matches``
    * - Idle PROBE latency
@@ -539,6 +655,313 @@ would have to require an order the documents do not give. It is not
 equivalent at the unit's ports, and a proof over the whole block, where the
 two requesters may never meet, was not attempted.
 
+Line and branch coverage
+------------------------
+
+``make hj-coverage`` measures line and branch coverage of ``rtl/hj`` with
+Verilator, through the same script as the index engine's ``make coverage``
+(see the code coverage document for how points are counted and merged). It
+builds the five unit testbenches and the top-level testbench with coverage,
+runs each unit testbench on seed 1 and every test of ``HJ_TOP_TESTS`` and
+``HJ_TARGET_TESTS`` on seed 1, and merges the passing runs. Only points in
+``rtl/hj`` count. The RAM wrappers and the reset synchronizer that the block
+shares with the index engine are counted by ``make coverage``. The target
+fails when a build or run fails, when either total is under 90%, when an
+exclusion matches nothing, or when a cover-point bin is not hit. Its output
+is in ``build/hj/coverage``.
+
+Files are counted under the unit their name gives (``fx_hj_frontend_csr.sv``
+under ``frontend``, for example), and ``fx_hj_top.sv`` and the package under
+``common``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - frontend
+     - 360/360 (100.0%)
+     - 158/158 (100.0%)
+   * - stream
+     - 103/103 (100.0%)
+     - 46/46 (100.0%)
+   * - hash
+     - 35/35 (100.0%)
+     - 16/16 (100.0%)
+   * - partition
+     - 247/247 (100.0%)
+     - 86/86 (100.0%)
+   * - table
+     - 320/320 (100.0%)
+     - 137/137 (100.0%)
+   * - output
+     - 131/131 (100.0%)
+     - 54/54 (100.0%)
+   * - memory
+     - 87/87 (100.0%)
+     - 50/50 (100.0%)
+   * - common
+     - 2/2 (100.0%)
+     - 2/2 (100.0%)
+   * - Total
+     - 1285/1285 (100.0%)
+     - 549/549 (100.0%)
+
+All 38 cover-point bins were hit. The run took 110 s to build and 23 s to
+run with ``COVERAGE_JOBS=3`` on a shared machine. Before ``requests_meet``
+and ``table_write_stall`` were added, the figures were 100.0% of lines and
+99.8% of branches: the only branch not taken was the wait of the partition
+table's sum stage for a line credit, which ``table_write_stall`` now
+reaches.
+
+Exclusions live in ``dv/hj/coverage_exclusions.tsv``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reason
+   * - The function ``crc_matrix`` in ``fx_hj_hash.sv``, its three loops
+       and its ``if``
+     - The function runs only at elaboration, where it builds the constant
+       CRC matrix, so no simulation run can count it.
+   * - ``default`` arm of the job state case in ``fx_hj_frontend_job.sv``
+     - The job state is reset and only ever loaded with its seven named
+       states, so the eighth encoding of the three-bit register never
+       occurs. The arm keeps the case complete.
+
+Formal proofs
+-------------
+
+Three units carry bounded proofs with SymbiYosys: the stream unit, the
+output unit in PROBE jobs and the front end's job sequencing. Each harness
+in ``dv/hj/formal`` resets its unit in the first cycle, drives every input
+freely within the rules below and checks the properties with immediate
+assertions. Each property is also a concurrent assertion in a bound
+checker, except where the tables below say otherwise, so every unit and
+top-level simulation checks it at full size. ``make hj-formal`` runs the
+proofs in ``formal/hj``, one make target each (``make hj-formal-stream``
+and so on), and a task passes only when SymbiYosys ends with ``DONE
+(PASS``. ``make -j3 hj-formal`` took 295 s of wall-clock time on a machine
+shared at a load of 15 to 36 on eight cores. The longest task, the output
+unit's ``bmc``, took 287 s of that, of which SymbiYosys reports 114 s of
+processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Harness and size
+     - Engine
+     - Kind
+     - Result
+   * - ``formal/hj/stream.sby``, task ``bmc``
+     - ``fx_hj_stream_formal``, FIFO of 32 beats, passes of 0 to 5 tuples
+       at any 16-byte base below 8 KiB
+     - abc bmc3
+     - bounded, 16 cycles after reset
+     - pass
+   * - ``formal/hj/stream.sby``, task ``cover``
+     - the same
+     - smtbmc yices
+     - reachability, up to 16 cycles
+     - every cover reached
+   * - ``formal/hj/output.sby``, task ``bmc``
+     - ``fx_hj_output_formal``, FIFO of 4 beats, 2 queued bursts, flush
+       after 2 cycles without a record, buffers of up to 255 bytes at a
+       64-byte base below 8 KiB
+     - abc bmc3
+     - bounded, 14 cycles after reset
+     - pass
+   * - ``formal/hj/output.sby``, task ``cover``
+     - the same
+     - smtbmc yices
+     - reachability, up to 14 cycles
+     - every cover reached
+   * - ``formal/hj/frontend_job.sby``, task ``bmc``
+     - ``fx_hj_frontend_job_formal``, the module as built
+     - abc bmc3
+     - bounded, 24 cycles after reset
+     - pass
+   * - ``formal/hj/frontend_job.sby``, task ``cover``
+     - the same
+     - smtbmc yices
+     - reachability, up to 24 cycles
+     - every cover reached
+
+The covers show that the bounds hold whole jobs. A clean pass of five
+tuples goes idle at cycle 13, four INNER records are written and answered
+by cycle 11, and a PARTITION, whose reports the harness may give early,
+completes at cycle 4. The stream and output proofs run the RAMs as flops
+(``memory_map``) so that only the data bits the assertions read stay in the
+problem.
+
+Stream unit
+~~~~~~~~~~~
+
+The harness models host memory so that the tuple at byte address ``a`` has
+the low 8 bits of ``a / 16`` as its key and their inverse as its payload.
+A tuple from the wrong beat, the wrong half or a second time shows up as a
+wrong key. The inputs follow these rules:
+
+- a command holds until it is taken, with a count of at most 5,
+- a beat returns only while a requested beat is still owed, in order,
+- abort, the error bit of each beat, ``arready`` and the hash unit's ready
+  are free in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker assertion
+   * - Every read lies in the pass, starts at the next beat not yet asked
+       for and is at most 16 beats, so the reads cover the pass's beats in
+       order and each once.
+     - ``assert_read_in_order``
+   * - Every tuple handed on is the pass's next tuple, with ``last`` on
+       exactly the pass's last, never one more than the count, none after an
+       abort, and none from a beat at or after the first error beat.
+     - ``assert_tuple_of_pass``, except the tuple's contents, which the
+       testbenches compare with their models
+   * - A pass with no abort and no error ends idle only after all its beats
+       were asked for and all its tuples handed on.
+     - ``assert_pass_complete``
+   * - An error pulse comes once for a pass whose error beat met no abort in
+       its cycle or the next, and never otherwise.
+     - ``assert_error_source`` (pulse follows an error beat)
+   * - Once every beat of a clean pass is back, no more than four cycles
+       with the hash unit ready pass without a tuple or the end of the pass.
+     - ``assert_tuple_bound``
+
+Output unit
+~~~~~~~~~~~
+
+Record ``k`` of a job carries ``k + 1`` in the low byte of each of its
+16-byte halves. The harness keeps the AWs it has taken, works out the
+address of every W beat from them and marks each 16-byte half of the buffer
+as it is written. The inputs follow these rules:
+
+- a PROBE starts only while the unit is idle and no record is offered,
+- records are offered only between the start and an abort, and an offered
+  record stays until it is taken,
+- a write response comes only for a burst whose last W beat has gone,
+- ``awready``, ``wready``, the response's error bit and abort are free.
+
+Partition lines are not driven, so the proof covers the record path only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker assertion
+   * - Every strobed half is whole, lies in the records taken so far,
+       carries the number of the record at its place and is written once.
+     - ``assert_record_bytes_once``, except the contents and whole halves,
+       which the testbenches compare with their models
+   * - Whenever the unit is idle, every half of every record taken has been
+       written, and ``out_fe_bytes`` equals the bytes taken.
+     - ``assert_record_bytes_all``
+   * - ``out_table_full`` is high exactly when the room left is below one
+       record.
+     - ``assert_full_exact``
+   * - W beats follow their AW, and ``last`` marks each burst's last beat.
+     - ``assert_w_after_aw``, ``assert_w_last``
+   * - With no record offered, both channels ready and every owed response
+       given, the unit goes idle within 8 cycles.
+     - none, the simulations stall the port at random
+
+Job sequencing
+~~~~~~~~~~~~~~
+
+The harness decodes each descriptor by the specification's rules on its own
+and keeps a record of the job in progress. The inputs follow these rules:
+
+- a buffered descriptor holds until it is taken,
+- a completion response comes only for a completion that was issued,
+- a pass report comes only after its stream command (or, for a PARTITION of
+  count 0, the second report may come before the second command), and a
+  table report comes once per BUILD or PROBE after its command,
+- the stream unit takes a command only while idle and not aborting,
+- every idle flag, error flag, result, ``out_fe_bytes`` and
+  ``table_fe_valid`` is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker assertion
+   * - A descriptor is taken only with every unit idle, after the last
+       job's completion was issued and its response came.
+     - ``assert_take_after_completion``
+   * - Each taken descriptor gets exactly one completion, with its own tag
+       and opcode, before the next is taken.
+     - ``assert_completion_of_taken``
+   * - A descriptor that the rules accept starts the units once, and a
+       rejected one never, and completes INVALID, TABLE_FULL or NO_TABLE.
+     - ``assert_start_once``, ``assert_started_before_completion``,
+       ``assert_rejected_status``
+   * - Each stream command carries the job's base and count, there is one
+       per pass, and a PARTITION's second follows its first pass report.
+       A job that was not aborted sends all of them and gets all its
+       reports before its completion.
+     - ``assert_command_of_job``, ``assert_every_pass``
+   * - Once the reports are in and every unit is idle, the completion is
+       issued within four cycles.
+     - ``assert_completion_bound``
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each fault below was put into a copy of the unit in the build folder and run
+with its proof as a bounded run of 14 cycles, and in the top-level
+testbench on seed 1 with the checkers bound. These are deliberate test bugs
+and are not part of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Simulation
+   * - Stream: a base in the high half adds no beat for an even count
+     - completion assertion at cycle 9
+     - ``odd_base``: ``assert_pass_complete``, then the watchdog
+   * - Output: a flush does not write a waiting half record
+     - fails at cycle 4, the flushed burst going out with a stale address
+     - ``output_full``: ``assert_record_bytes_once``,
+       ``assert_w_strobe_partial_only_at_ends``, then the watchdog
+   * - Output: a SEMI or ANTI record in the high half is written with every
+       strobe
+     - written-once assertion at cycle 9
+     - ``output_full``: ``assert_record_bytes_once``,
+       ``assert_record_bytes_all``
+   * - Front end: a job leaves its wait for the completion response at once
+     - ``assert_take_after_completion``'s counterpart at cycle 4
+     - ``smoke``: ``assert_take_after_completion``
+
+The register block's checker asserts that an interrupt status bit set by
+the engine in the cycle of its write-1-to-clear stays set
+(``assert_set_wins``) and that a clear with no set clears it
+(``assert_clear_takes``). ``requests_meet`` makes the clear meet the set.
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+- Every proof is bounded: 16 cycles for the stream unit, 14 for the output
+  unit and 24 for the front end. A fault that needs more cycles, such as
+  one in a second pass after a long first one, is left to simulation. A
+  k-induction of the front end's harness at depth 8 (smtbmc with yices)
+  failed its induction step. The invariants it would need were not
+  written.
+- The sizes are small: passes of at most five tuples, a 32-beat FIFO, a
+  4-beat staging FIFO with two queued bursts and buffers below 256 bytes.
+- The partition lines of the output unit, the partition unit's scatter and
+  the table's build and probe have no proof. Their records and lines are
+  checked in simulation against the reference model.
+- Only the low 8 bits of each key and record number are compared, which is
+  enough to tell apart every tuple and record of a proof.
+
 Readings of the specification
 -----------------------------
 
@@ -551,6 +974,8 @@ below. Each one is a question to settle in the specification.
   the model flags a test that does not.
 - Only the error on a read of tuples after the stop is ignored, whether its
   response arrives before or after the stop.
+- A descriptor whose fetch is in flight when ``ENABLE`` is written 0 counts
+  as fetched, so it runs and writes its completion.
 - ``BUSY`` stays set until the last completion's write response, so
   software reads ``STATUS`` until ``BUSY`` is 0 before it changes a base or
   size and sets ENABLE again.
@@ -572,9 +997,4 @@ Not checked
   long as they lie inside its input.
 - Partial-strobe beats are checked byte by byte, but the number of bursts
   and beats of a job is not.
-- Line and branch coverage is not measured yet. The testbench builds and
-  runs under Verilator, but only ``smoke`` and ``random_mix`` have been run
-  there.
 - Only ``smoke`` starts from a random state of the design.
-- The block's bound checkers are not part of this testbench. Their file list
-  is built with it.
