@@ -5,27 +5,27 @@ module fx_hj_frontend_job_checker
 #(
     parameter int unsigned DoneBound = 4
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  fetch_desc_valid,
-    input hj_desc_t              fetch_desc,
-    input logic                  job_desc_take,
-    input logic                  fe_unit_job_start,
-    input logic                  fe_unit_abort,
-    input logic                  fe_stream_cmd_valid,
-    input hj_stream_cmd_t        fe_stream_cmd,
-    input logic                  stream_fe_cmd_ready,
-    input logic                  stream_fe_idle,
-    input logic                  hash_fe_idle,
-    input logic                  part_fe_pass_done,
-    input logic                  part_fe_idle,
-    input logic                  table_fe_done,
-    input logic                  table_fe_valid,
-    input logic                  table_fe_idle,
-    input logic                  out_fe_idle,
-    input logic                  job_cpl_issue,
-    input hj_cpl_t               job_cpl,
-    input logic                  cpl_job_done
+    input logic           clk,
+    input logic           rst_n,
+    input logic           fetch_desc_valid,
+    input hj_desc_t       fetch_desc,
+    input logic           job_desc_take,
+    input logic           fe_unit_job_start,
+    input logic           fe_unit_abort,
+    input logic           fe_stream_cmd_valid,
+    input hj_stream_cmd_t fe_stream_cmd,
+    input logic           stream_fe_cmd_ready,
+    input logic           stream_fe_idle,
+    input logic           hash_fe_idle,
+    input logic           part_fe_pass_done,
+    input logic           part_fe_idle,
+    input logic           table_fe_done,
+    input logic           table_fe_valid,
+    input logic           table_fe_idle,
+    input logic           out_fe_idle,
+    input logic           job_cpl_issue,
+    input hj_cpl_t        job_cpl,
+    input logic           cpl_job_done
 );
 
   logic taken_q;
@@ -66,8 +66,8 @@ module fx_hj_frontend_job_checker
       8'd2: accept = address_ok(fetch_desc.input_base, 16) && (fetch_desc.count <= 32'd8192);
       8'd3:
       accept = address_ok(fetch_desc.input_base, 16) && address_ok(fetch_desc.output_base, 64) &&
-          (join_kind != 2'd3) &&
-          (fetch_desc.capacity >= ((join_kind == 2'd0) ? 32'd32 : 32'd16)) && table_fe_valid;
+          (join_kind != 2'd3) && (fetch_desc.capacity >= ((join_kind == 2'd0) ? 32'd32 : 32'd16)) &&
+          table_fe_valid;
       default: accept = 1'b0;
     endcase
   end

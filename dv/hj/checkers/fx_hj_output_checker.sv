@@ -116,15 +116,15 @@ module fx_hj_output_checker
   assign beat_addr = addr_queue_q[len_read_q%LenQueueDepth] + HjAddrWidth'(w_beat_q * 32);
 
   always_comb begin
-    strobe_low = '0;
-    strobe_high = '0;
+    strobe_low   = '0;
+    strobe_high  = '0;
     strobe_count = '0;
     for (int b = HjStrbWidth - 1; b >= 0; b--) begin
       if (out_mem_w.strobe[b]) strobe_low = beat_addr + HjAddrWidth'(b);
     end
     for (int b = 0; b < HjStrbWidth; b++) begin
       if (out_mem_w.strobe[b]) begin
-        strobe_high = beat_addr + HjAddrWidth'(b);
+        strobe_high  = beat_addr + HjAddrWidth'(b);
         strobe_count = strobe_count + 1'b1;
       end
     end
@@ -149,7 +149,7 @@ module fx_hj_output_checker
         taken_bytes_q <= taken_bytes_q + (table_out_record.inner ? 32'd32 : 32'd16);
       end
       if (w_take && (out_mem_w.strobe != '0)) begin
-        written_end_q <= strobe_high + 1'b1;
+        written_end_q   <= strobe_high + 1'b1;
         written_bytes_q <= written_bytes_q + strobe_count;
       end
     end

@@ -5,24 +5,24 @@ module fx_hj_frontend_job_formal
 #(
     parameter int unsigned DoneBound = 4
 ) (
-    input logic                    clk,
-    input logic                    desc_valid,
-    input hj_desc_t                desc,
-    input logic                    stream_cmd_ready,
-    input logic                    stream_idle,
-    input logic                    stream_error,
-    input logic                    hash_idle,
-    input logic                    part_pass_done,
-    input hj_part_result_t         part_result,
-    input logic                    part_idle,
-    input logic                    table_done,
-    input hj_table_result_t        table_result,
-    input logic                    table_valid,
-    input logic                    table_idle,
-    input logic                    out_idle,
-    input logic                    out_error,
-    input logic [HjCountWidth-1:0] out_bytes,
-    input logic                    cpl_done
+    input logic                                clk,
+    input logic                                desc_valid,
+    input hj_desc_t                            desc,
+    input logic                                stream_cmd_ready,
+    input logic                                stream_idle,
+    input logic                                stream_error,
+    input logic                                hash_idle,
+    input logic                                part_pass_done,
+    input hj_part_result_t                     part_result,
+    input logic                                part_idle,
+    input logic                                table_done,
+    input hj_table_result_t                    table_result,
+    input logic                                table_valid,
+    input logic                                table_idle,
+    input logic                                out_idle,
+    input logic                                out_error,
+    input logic             [HjCountWidth-1:0] out_bytes,
+    input logic                                cpl_done
 );
 
   // Reset in the first cycle only

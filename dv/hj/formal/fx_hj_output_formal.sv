@@ -99,9 +99,9 @@ module fx_hj_output_formal
   logic [8:0] record_bytes;
   logic [8:0] taken_bytes;
 
-  assign record_take = record_valid && record_ready;
+  assign record_take  = record_valid && record_ready;
   assign record_bytes = inner_q ? 9'd32 : 9'd16;
-  assign taken_bytes = inner_q ? 9'(taken_q) << 5 : 9'(taken_q) << 4;
+  assign taken_bytes  = inner_q ? 9'(taken_q) << 5 : 9'(taken_q) << 4;
 
   // Record k of the job carries k + 1 in the low byte of each half
   always_comb begin
@@ -139,7 +139,7 @@ module fx_hj_output_formal
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       half_offset[h] = beat_addr + AddrBits'(16 * h) - AddrBits'(job_q.output_base);
-      half_index[h] = half_offset[h][7:4];
+      half_index[h]  = half_offset[h][7:4];
       half_record[h] = inner_q ? 8'(half_offset[h][7:5]) : 8'(half_offset[h][7:4]);
     end
   end

@@ -3,10 +3,10 @@
 module fx_hj_stream_formal
   import fx_hj_pkg::*;
 #(
-    parameter int unsigned FifoDepth     = 32,
-    parameter int unsigned MaxCount      = 5,
-    parameter int unsigned ReadyBound    = 4,
-    parameter int unsigned KeyBits       = 8
+    parameter int unsigned FifoDepth  = 32,
+    parameter int unsigned MaxCount   = 5,
+    parameter int unsigned ReadyBound = 4,
+    parameter int unsigned KeyBits    = 8
 ) (
     input logic                   clk,
     input logic                   abort,
@@ -44,7 +44,7 @@ module fx_hj_stream_formal
   hj_tuple_t tuple;
   logic tuple_last;
 
-  assign cmd.base = {cmd_base[HjAddrWidth-1:TupleLsb], TupleLsb'(0)};
+  assign cmd.base  = {cmd_base[HjAddrWidth-1:TupleLsb], TupleLsb'(0)};
   assign cmd.count = HjCountWidth'(cmd_count);
 
   fx_hj_stream #(
@@ -118,8 +118,10 @@ module fx_hj_stream_formal
   assign beat_addr = first_beat_q + BeatAddrWidth'(returned_q);
   assign beat_tuple = {beat_addr, 1'b0};
   assign beat.data = {
-    HjPayloadWidth'(KeyBits'(~(beat_tuple + 1'b1))), HjKeyWidth'(KeyBits'(beat_tuple + 1'b1)),
-    HjPayloadWidth'(KeyBits'(~beat_tuple)), HjKeyWidth'(KeyBits'(beat_tuple))
+    HjPayloadWidth'(KeyBits'(~(beat_tuple + 1'b1))),
+    HjKeyWidth'(KeyBits'(beat_tuple + 1'b1)),
+    HjPayloadWidth'(KeyBits'(~beat_tuple)),
+    HjKeyWidth'(KeyBits'(beat_tuple))
   };
   assign beat.error = beat_error;
   assign beat.last = 1'b0;
@@ -179,9 +181,9 @@ module fx_hj_stream_formal
         end
         // An abort in the cycle after the error beat drops it unreported
         if (beat_valid && beat_error && !error_seen_q) begin
-          error_seen_q <= 1'b1;
-          error_beat_q <= returned_q;
-          error_owed_q <= !aborted_q && !abort;
+          error_seen_q  <= 1'b1;
+          error_beat_q  <= returned_q;
+          error_owed_q  <= !aborted_q && !abort;
           error_fresh_q <= 1'b1;
         end
         if (error_fresh_q && abort) begin
