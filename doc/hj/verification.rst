@@ -156,6 +156,10 @@ held with a stable payload until ready, no manager valid and no register
 ready while the block is in reset, ``rready`` high out of reset, and no X on
 valids and readies.
 
+The units' bound checkers in ``dv/hj/checkers`` run in every unit and
+top-level simulation. A failing assertion makes the simulator exit with an
+error, which fails the run even when the log ends with ``PASSED``.
+
 Tests
 -----
 
