@@ -578,7 +578,9 @@ gives the result after the proofs and waivers.
 
 On the current design all 30 rows were run with ``MUTANT_JOBS=3``, and
 ``make hj-mutants`` passed in 8 minutes 25 seconds, most of it the M01
-proof:
+proof. With the cover points, the new checkers and the new tests in place
+it was run again with ``MUTANT_JOBS=2`` on a loaded machine and passed with
+the same count in 1,546 s:
 
 .. list-table::
    :header-rows: 1
@@ -712,8 +714,9 @@ under ``frontend``, for example), and ``fx_hj_top.sv`` and the package under
      - 1285/1285 (100.0%)
      - 549/549 (100.0%)
 
-All 38 cover-point bins were hit. The run took 110 s to build and 23 s to
-run with ``COVERAGE_JOBS=3`` on a shared machine. Before ``requests_meet``
+All 38 cover-point bins were hit. The run took 259 s to build and 33 s to
+run with ``COVERAGE_JOBS=3`` on a machine shared at a load of about 20 on
+eight cores. Before ``requests_meet``
 and ``table_write_stall`` were added, the figures were 100.0% of lines and
 99.8% of branches: the only branch not taken was the wait of the partition
 table's sum stage for a line credit, which ``table_write_stall`` now
@@ -747,10 +750,11 @@ checker, except where the tables below say otherwise, so every unit and
 top-level simulation checks it at full size. ``make hj-formal`` runs the
 proofs in ``formal/hj``, one make target each (``make hj-formal-stream``
 and so on), and a task passes only when SymbiYosys ends with ``DONE
-(PASS``. ``make -j3 hj-formal`` took 295 s of wall-clock time on a machine
-shared at a load of 15 to 36 on eight cores. The longest task, the output
-unit's ``bmc``, took 287 s of that, of which SymbiYosys reports 114 s of
-processor time.
+(PASS``. On the final tree ``make -j3 hj-formal`` took 117 s of
+wall-clock time on a machine shared at a load of about 15 on eight cores.
+The longest task, the output unit's ``bmc``, took 112 s of that, of which
+SymbiYosys reports 90 s of processor time. An earlier run of the same
+proofs at a load of 15 to 36 took 295 s.
 
 .. list-table::
    :header-rows: 1
