@@ -1,10 +1,10 @@
 // Output unit. Records are packed into 32-byte beats at the job's next
-// output address and staged in a FIFO. A burst closes at 16 beats, at the
-// last beat of a 4 KiB page, or when the record stream pauses, and only
-// then is its AW queued, so every burst's beats are staged before its AW
-// goes out and W beats run back to back. Partition lines take the same
-// path as two-beat bursts. Write responses are counted, and the unit is
-// idle once every issued write has its response.
+// output address and staged in a FIFO, and partition lines take the same
+// path as two-beat bursts. A burst closes at 16 beats, at the last beat of a
+// 4 KiB page, or when the record stream pauses, and only then is its AW
+// queued. While records arrive every cycle, a burst's first beat leaves the
+// FIFO only once a whole burst and a flush delay more are staged behind it,
+// so W beats run back to back whatever the buffer's alignment.
 module fx_hj_output
   import fx_hj_pkg::*;
 #(
@@ -54,6 +54,9 @@ module fx_hj_output
   localparam logic [LevelWidth-1:0] RecordLevelLimit = LevelWidth'(FifoDepth);
   localparam logic [LevelWidth-1:0] LineLevelLimit = LevelWidth'(FifoDepth - LineBeats);
   localparam logic [PauseWidth-1:0] PauseLimit = PauseWidth'(PauseCycles);
+  localparam int unsigned LeadWanted = HjBurstBeats + PauseCycles;
+  localparam int unsigned LeadBeats = (LeadWanted < FifoDepth) ? LeadWanted : FifoDepth;
+  localparam logic [LevelWidth-1:0] LeadLevel = LevelWidth'(LeadBeats);
   localparam logic [ResponseWidth-1:0] ResponseMax = '1;
 
   typedef struct packed {
@@ -130,6 +133,8 @@ module fx_hj_output
   logic [HjLenWidth-1:0] w_len;
   logic w_take;
   logic w_last;
+  logic burst_first;
+  logic lead_ready;
   logic head_en;
   logic w_beat_en;
   logic [ResponseWidth-1:0] responses_q;
@@ -375,7 +380,14 @@ module fx_hj_output
   assign out_mem_w.strobe = fifo_rdata.strobe;
   assign out_mem_w.last = w_last;
   assign w_take = out_mem_w_valid && mem_out_w_ready;
-  assign fifo_read = (level_q != '0) && (!head_valid_q || w_take);
+
+  // While records come every cycle, the first beat of a burst is read only
+  // with LeadBeats beats staged behind it. Otherwise a burst cut short at a
+  // page end drains before the 16-beat burst behind it is staged, and the
+  // last burst of a stream waits PauseCycles for its flush, leaving W idle.
+  assign burst_first = !head_valid_q || w_last;
+  assign lead_ready = (pause_q != '0) || (level_q >= LeadLevel);
+  assign fifo_read = (level_q != '0) && (!head_valid_q || w_take) && (!burst_first || lead_ready);
   assign head_en = fifo_read || w_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
