@@ -6,6 +6,7 @@ module tb_fx_hj_output;
   localparam longint unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned RandomJobs = 60;
   localparam int unsigned RateRecords = 4096;
+  localparam int unsigned AlignRecords = 192;
   localparam real RateTarget = 0.99;
   localparam int unsigned JobTimeout = 100_000;
   localparam int unsigned ResponseLatency = 60;
@@ -148,6 +149,9 @@ module tb_fx_hj_output;
   hj_write_addr_t aw_q[$];
   longint unsigned response_q[$];
   int unsigned w_beat;
+  longint unsigned job_first_beat;
+  longint unsigned job_last_beat;
+  int unsigned job_beats;
   int unsigned bursts_written;
   int unsigned beats_written;
   bit inject_error;
@@ -175,6 +179,9 @@ module tb_fx_hj_output;
           end
           check(out_mem_w.last == (w_beat == int'(aw_q[0].len)), "W last on the wrong beat");
           beats_written++;
+          if (job_beats == 0) job_first_beat = cycle;
+          job_last_beat = cycle;
+          job_beats++;
           if (w_beat == int'(aw_q[0].len)) begin
             void'(aw_q.pop_front());
             response_q.push_back(cycle + ResponseLatency + $urandom_range(20));
@@ -294,6 +301,7 @@ module tb_fx_hj_output;
     expected.delete();
     inject_error = (job.error_roll < 10);
     errors_seen  = 0;
+    job_beats    = 0;
     fe_unit_job <= '0;
     fe_unit_job.opcode <= (job.kind == JOB_LINES) ? HJ_OP_PARTITION : HJ_OP_PROBE;
     fe_unit_job.join_kind <= job.join_kind;
@@ -343,6 +351,15 @@ module tb_fx_hj_output;
     current = null;
   endtask
 
+  // With records every cycle and the port always ready, W carries a beat in
+  // every cycle from the job's first beat to its last
+  function automatic void check_w_stream();
+    $display("W STREAM output: %0d beats in %0d cycles", job_beats,
+             job_last_beat - job_first_beat + 1);
+    check(job_beats != 0 && job_last_beat - job_first_beat + 1 == job_beats, $sformatf(
+          "%0d W beats over %0d cycles", job_beats, job_last_beat - job_first_beat + 1));
+  endfunction
+
   initial begin
     output_job job;
     real rate;
@@ -382,6 +399,31 @@ module tb_fx_hj_output;
     $display("THROUGHPUT output: %0.3f INNER records per cycle over %0d records", rate,
              RateRecords);
     check(rate >= RateTarget, $sformatf("record rate %0.3f below %0.2f", rate, RateTarget));
+    check_w_stream();
+
+    // INNER records every cycle from each 64-byte place in a page. The
+    // first burst is cut short at a page end in the last eight places, and
+    // the last burst takes every length.
+    for (int unsigned block = 0; block < 64; block++) begin
+      job = new();
+      if (!job.randomize() with {
+            kind == JOB_RECORDS;
+            join_kind == HJ_JOIN_INNER;
+            capacity_roll >= 30;
+            capacity == 1000000;
+            base_block == block;
+            record_gap_pct == 0;
+            aw_ready_pct == 100;
+            w_ready_pct == 100;
+            abort == 0;
+            error_roll >= 10;
+          }) begin
+        $fatal(1, "alignment job did not randomize");
+      end
+      job.records = AlignRecords + block;
+      run_job(job, rate);
+      check_w_stream();
+    end
 
     // A buffer of exactly one record, and one that a SEMI job fills half way into a beat
     job = new();
