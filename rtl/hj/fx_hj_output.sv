@@ -3,7 +3,7 @@
 // path as two-beat bursts. A burst closes at 16 beats, at the last beat of a
 // 4 KiB page, or when the record stream pauses, and only then is its AW
 // queued. While records arrive every cycle, a burst's first beat leaves the
-// FIFO only once a whole burst and a flush delay more are staged behind it,
+// FIFO only once the FIFO holds a whole burst and a flush delay of beats,
 // so W beats run back to back whatever the buffer's alignment.
 module fx_hj_output
   import fx_hj_pkg::*;
@@ -382,7 +382,7 @@ module fx_hj_output
   assign w_take = out_mem_w_valid && mem_out_w_ready;
 
   // While records come every cycle, the first beat of a burst is read only
-  // with LeadBeats beats staged behind it. Otherwise a burst cut short at a
+  // once the FIFO holds LeadBeats beats. Otherwise a burst cut short at a
   // page end drains before the 16-beat burst behind it is staged, and the
   // last burst of a stream waits PauseCycles for its flush, leaving W idle.
   assign burst_first = !head_valid_q || w_last;
