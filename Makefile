@@ -274,7 +274,7 @@ HJ_TOP_TESTS ?= smoke partition_boundaries partition_one partition_empty counts 
 	cq_full interrupt registers odd_base requests_meet table_write_stall random_mix random_errors
 HJ_TARGET_TESTS ?= rate_partition rate_build rate_probe rate_matches latency_probe
 # Tests that fail for a reason listed under the block's known issues
-HJ_KNOWN_FAILING ?= rate_matches
+HJ_KNOWN_FAILING ?=
 HJ_TOP_FILES := -f $(HJ_RTL_LIST) -f $(MACRO_LIST) -f dv/hj/checkers/checkers.f -f $(HJ_TB_LIST)
 HJ_VERILATOR_LINT := verilator --lint-only -Wall --top-module fx_hj_top rtl/lint.vlt
 
