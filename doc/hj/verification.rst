@@ -498,18 +498,15 @@ Results
 Every test of ``make hj-top`` passed on seeds 1 and 2 on the design as it
 stands, and so did ``make hj-random-state`` (``smoke`` from a random start
 state of every design flop). Every run of ``make hj-targets`` passed on both
-seeds except ``rate_matches`` on seed 1, which is the one test in
-``HJ_KNOWN_FAILING``. The testbench pads each buffer by a random multiple of
-64 bytes, and on seed 1 the result buffer starts 14 beats below a 4 KiB
-boundary. The W beats then pause for two cycles after that first burst, and
-every later burst follows with no gap, so 8,192 beats take 8,194 cycles.
-This fits the output unit's rule of queueing a burst's AW only once all of
-its beats are staged. Seeds 1 and 2 drew other buffers before the cover
-points were added to the testbench, and both met the target. Before the 16-byte
-input base was specified, ``random_mix`` and ``random_errors`` also passed
-on seeds 3 to 26 with ``+ROUNDS=60`` (``random_errors`` met 490 read errors,
-364 write errors and 311 resets in 4,729 jobs). Those longer runs were not
-repeated on the current design.
+seeds, and ``HJ_KNOWN_FAILING`` is empty. The testbench pads each buffer by
+a random multiple of 64 bytes, so ``rate_matches`` meets a different
+alignment on each seed, and it was also run on seeds 3 to 8. Seed 1 puts
+the result buffer 14 beats below a 4 KiB boundary and seed 8 puts it 4
+beats below one. On all eight seeds the 8,192 record beats took 8,192
+cycles. Before the 16-byte input base was specified, ``random_mix`` and
+``random_errors`` also passed on seeds 3 to 26 with ``+ROUNDS=60``
+(``random_errors`` met 490 read errors, 364 write errors and 311 resets in
+4,729 jobs). Those longer runs were not repeated on the current design.
 
 ``full_then_error`` first failed on the read-error rule, because the stream
 reads ahead of the table and a failed read came back before the PROBE
@@ -543,12 +540,11 @@ are given:
      - at least 0.9
      - ``make hj-top-rate_build``
    * - PROBE, INNER, half matching
-     - 0.983 probe tuples per cycle
+     - 0.984 probe tuples per cycle
      - at least 0.9
      - ``make hj-top-rate_probe``
    * - INNER records of one probe tuple
-     - missed on seed 1, 0.9998 records per cycle (8,192 beats in 8,194
-       cycles), and 1.000 on seed 2 (8,192 beats in 8,192 cycles)
+     - 1.000 records per cycle (8,192 beats in 8,192 cycles)
      - at least 1
      - ``make hj-top-rate_matches``
    * - Idle PROBE latency
@@ -750,11 +746,10 @@ checker, except where the tables below say otherwise, so every unit and
 top-level simulation checks it at full size. ``make hj-formal`` runs the
 proofs in ``formal/hj``, one make target each (``make hj-formal-stream``
 and so on), and a task passes only when SymbiYosys ends with ``DONE
-(PASS``. On the final tree ``make -j3 hj-formal`` took 117 s of
-wall-clock time on a machine shared at a load of about 15 on eight cores.
-The longest task, the output unit's ``bmc``, took 112 s of that, of which
-SymbiYosys reports 90 s of processor time. An earlier run of the same
-proofs at a load of 15 to 36 took 295 s.
+(PASS``. On the current design ``make -j3 hj-formal`` took 112 s of
+wall-clock time on a machine shared at a load of 10 to 20 on eight cores.
+The longest task, the output unit's ``bmc``, took 104 s of that, of which
+SymbiYosys reports 89 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -964,6 +959,9 @@ What is not proved
   written.
 - The sizes are small: passes of at most five tuples, a 32-beat FIFO, a
   4-beat staging FIFO with two queued bursts and buffers below 256 bytes.
+  The output unit's burst lead is capped at the FIFO depth, so the proof
+  holds a burst's first beat until the FIFO is full, not until it holds 20
+  beats. The unit testbench checks the lead at full size.
 - The partition lines of the output unit, the partition unit's scatter and
   the table's build and probe have no proof. Their records and lines are
   checked in simulation against the reference model.
