@@ -44,13 +44,13 @@ Figures of ``make hj-synth`` on the block as it stands:
    * - Figure
      - Value
    * - Worst setup slack
-     - +190.6 ps
+     - +224.3 ps
    * - Total negative slack
      - 0 ps
    * - Failing endpoints
      - none
    * - Cells
-     - 49,072
+     - 48,662
    * - Registers
      - 11,803
    * - Latches
@@ -58,13 +58,13 @@ Figures of ``make hj-synth`` on the block as it stands:
    * - Macros
      - 221
    * - Area, macros included
-     - 123,373.9 um2
+     - 123,367.4 um2
 
 Slacks are taken with an ideal clock and wires estimated by fan-out, before
 any repair. The same run also estimates the layout (wire loads, a clock
-tree and buffers at the ports) and then leaves 238 ps of the period to
-spare. In that estimate the worst path runs from the output unit's line
-register into the write data of its staging RAM.
+tree and buffers at the ports) and then leaves 204 ps of the period to
+spare. In that estimate the worst path runs from the hash unit's skid flag
+into the stream unit's FIFO level.
 
 Macros by type:
 
@@ -105,60 +105,60 @@ macros (the top row holds the glue at the top level and the output ports):
      - Worst slack (ps)
      - Worst path
    * - top
-     - 1,963
+     - 1,909
      - 0
      - 0
-     - 101.0
-     - 1,360.6
+     - 99.3
+     - 1,350.9
      - ``s_axil_bready`` to ``s_axil_wready``
    * - ``u_frontend``
-     - 3,804
+     - 3,803
      - 1,143
      - 0
      - 680.7
-     - 190.6
+     - 224.3
      - Ring head into the fetch address
    * - ``u_stream``
-     - 1,963
+     - 1,968
      - 577
      - 4
-     - 1,412.0
-     - 552.4
+     - 1,412.4
+     - 444.8
      - Front end abort into the FIFO level
    * - ``u_hash``
-     - 2,612
+     - 2,613
      - 551
      - 0
-     - 400.8
-     - 930.8
+     - 400.9
+     - 897.4
      - Skid flag into the first CRC stage
    * - ``u_partition``
-     - 15,344
+     - 15,351
      - 4,929
      - 8
-     - 9,028.8
-     - 255.3
-     - Forwarded stage 3 select into the placed pointer
+     - 9,028.0
+     - 268.5
+     - Front end's output base into the line merge address
    * - ``u_table``
-     - 14,632
+     - 14,375
      - 2,456
      - 204
-     - 109,158.1
-     - 321.5
-     - Build read hit into the overflow line allocator
+     - 109,155.6
+     - 288.5
+     - Front end's job state into the probe's skip count
    * - ``u_output``
-     - 5,517
+     - 5,424
      - 1,068
      - 5
-     - 1,949.2
-     - 458.1
+     - 1,947.9
+     - 338.6
      - Record address increment
    * - ``u_memory``
-     - 3,234
+     - 3,216
      - 1,077
      - 0
-     - 642.7
-     - 984.2
+     - 641.8
+     - 988.5
      - Write data ready into the W slice
    * - ``u_rst_sync``
      - 3
@@ -235,8 +235,8 @@ What was not run
 
 The block has not been placed or routed yet, so there is no timing with
 real wires or a built clock tree, no hold analysis and no fast corner.
-Synthesis reports design-rule figures before any repair (1,308 nets over
-the slew limit and 12 over the capacitance limit, the unbuffered reset net
+Synthesis reports design-rule figures before any repair (1,341 nets over
+the slew limit and 5 over the capacitance limit, the unbuffered reset net
 among them). Note that ``m_axi_rready`` and ``m_axi_bready`` are driven by
 that reset net, so their output paths are only timed properly once it is
 buffered. The synthesis run checks its own netlist against the RTL, and

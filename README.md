@@ -308,7 +308,7 @@ corner.
 | PROBE of 65,536 tuples, full table, half matching, INNER | at least 0.9 tuples per cycle | 0.984 | `make hj-top-rate_probe` |
 | records of one probe tuple with many matches | one INNER record per cycle | 1.000 | `make hj-top-rate_matches` |
 | idle PROBE of one matching tuple, descriptor's last beat to completion write | at most 200 cycles | 154 cycles | `make hj-top-latency_probe` |
-| synthesis at 400 MHz | no failing endpoint | worst slack +190.6 ps, 49,072 cells, 11,803 registers, 221 macros, 123,374 um2 | `make hj-synth` |
+| synthesis at 400 MHz | no failing endpoint | worst slack +224.3 ps, 48,662 cells, 11,803 registers, 221 macros, 123,367 um2 | `make hj-synth` |
 
 ## Known issues
 
