@@ -701,19 +701,18 @@ under ``frontend``, for example), and ``fx_hj_top.sv`` and the package under
      - 131/131 (100.0%)
      - 54/54 (100.0%)
    * - memory
-     - 87/87 (100.0%)
-     - 50/50 (100.0%)
+     - 92/92 (100.0%)
+     - 52/52 (100.0%)
    * - common
      - 2/2 (100.0%)
      - 2/2 (100.0%)
    * - Total
-     - 1285/1285 (100.0%)
-     - 549/549 (100.0%)
+     - 1290/1290 (100.0%)
+     - 551/551 (100.0%)
 
-All 38 cover-point bins were hit. The run took 259 s to build and 33 s to
-run with ``COVERAGE_JOBS=3`` on a machine shared at a load of about 20 on
-eight cores. Before ``requests_meet``
-and ``table_write_stall`` were added, the figures were 100.0% of lines and
+All 38 cover-point bins were hit. The run took 149 s to build and 19 s to
+run with ``COVERAGE_JOBS=3`` on a machine shared at a load of 10 to 20 on
+eight cores. Before ``requests_meet`` and ``table_write_stall`` were added, the figures were 100.0% of lines and
 99.8% of branches: the only branch not taken was the wait of the partition
 table's sum stage for a line credit, which ``table_write_stall`` now
 reaches.
