@@ -312,5 +312,6 @@ corner.
 
 ## Known issues
 
-- The block has not been laid out, proved equal to its netlist, measured for
-  line and branch coverage or given formal proofs yet.
+- The block has not been laid out or proved equal to its netlist yet. Its
+  line and branch coverage and formal proofs are described in
+  `doc/hj/verification.rst`.
