@@ -258,6 +258,22 @@ module fx_update
       .pass_slot_write_index     (pass_write_index)
   );
 
+  // Node writes of the engine, one cycle late, for the slots' path watch
+  logic                   write_seen_q;
+  logic [NodeIdWidth-1:0] write_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_seen_q <= 1'b0;
+      write_id_q   <= '0;
+    end else begin
+      write_seen_q <= upd_cache_write_valid && cache_upd_write_ready;
+      if (upd_cache_write_valid && cache_upd_write_ready) begin
+        write_id_q <= upd_cache_write.id;
+      end
+    end
+  end
+
   // Failed node checks per slot
   logic [Slots-1:0][RestartCountWidth-1:0] restarts;
 
@@ -336,6 +352,8 @@ module fx_update
         .mod_slot_alloc               (mod_alloc_fire && (token_slot == SlotWidth'(s))),
         .mod_slot_free                (mod_free_fire && (token_slot == SlotWidth'(s))),
         .mod_slot_read_error          (mod_read_error && (token_slot == SlotWidth'(s))),
+        .edit_slot_write_seen         (write_seen_q),
+        .edit_slot_write_id           (write_id_q),
         .slot_edit_wait               (edit_wait[s]),
         .slot_edit_reread             (edit_reread[s]),
         .slot_edit_remove             (edit_remove[s]),

@@ -97,6 +97,8 @@ module fx_update_slot
     input  logic                 mod_slot_alloc,
     input  logic                 mod_slot_free,
     input  logic                 mod_slot_read_error,
+    input  logic                   edit_slot_write_seen,
+    input  logic [NodeIdWidth-1:0] edit_slot_write_id,
     output logic                 slot_edit_wait,
     output logic                 slot_edit_reread,
     output logic                 slot_edit_remove,
@@ -163,10 +165,11 @@ module fx_update_slot
   logic                                        edit_finished_q;
   logic                  [RestartCountWidth-1:0] restarts_q;
 
-  // Structure version and change flag as the slot's last descent read them
+  // The slot's own path, the change flag of its tree read and the levels
+  // that the engine has written since
   logic                                        path_valid_q;
-  logic                  [   VersionWidth-1:0] path_version_q;
   logic                                        path_busy_q;
+  logic                  [      MaxHeight-1:0] path_moved_q;
 
   // Decisions
   logic                  [    HeightWidth-1:0] need;
@@ -181,10 +184,20 @@ module fx_update_slot
   logic                                        pass_reuse;
   logic                                        limit_next;
   logic                  [      MaxHeight-1:0] ancestors;
+  logic                  [      MaxHeight-1:0] path_hit;
+  logic                  [    NodeIdWidth-1:0] path_root;
+  logic                  [     LevelWidth-1:0] resume_level;
+  logic                                        limbo_short;
+  logic                                        own_reuse;
+  logic                                        own_skip;
+  logic                  [    NodeIdWidth-1:0] resume_id;
 
-  // Path record and decisions
-  assign path_record = (state_q == SlotReadWait) && visit_slot_valid_s1 &&
-      (visit_slot_outcome_s1 == RspHit) && visit_slot_ok_s1;
+  // Path record and decisions. A shared attempt that finds its leaf unsafe
+  // records the leaf too, for the exclusive attempt that follows.
+  assign path_record = visit_slot_valid_s1 && (visit_slot_outcome_s1 == RspHit) &&
+      visit_slot_ok_s1 && ((state_q == SlotReadWait) ||
+      ((state_q == SlotEditWait) && !exclusive_q && !edit_slot_accepted &&
+      !edit_slot_presence_bad && !visit_leaf_only));
 
   fx_update_slot_path u_path (
       .clk                   (clk),
@@ -251,9 +264,55 @@ module fx_update_slot
   assign release_done = (state_q == SlotRelease) && !plain_q && (count_q == '0) &&
       !ports_slot_count_busy;
 
-  // Pass one's levels above the leaf serve again only if no structural change ran since
-  assign path_reuse = path_valid_q && (cache_slot_tree_version == path_version_q) &&
-      !cache_slot_tree_busy && !path_busy_q && (cache_slot_tree_height == height_q);
+  // Path watch: an engine write of a node on the slot's own path marks that
+  // level. Leaf edits write only leaves, so the levels above see only
+  // structural writes. The leaf's id is the one in next_id_q.
+  always_comb begin
+    path_hit = '0;
+    path_hit[0] = (next_id_q == edit_slot_write_id);
+    for (int l = 1; l < MaxHeight; l++) begin
+      path_hit[l] = (HeightWidth'(l) < height_q) && (slot_path_id[l] == edit_slot_write_id);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_moved_q <= '0;
+    end else begin
+      if ((state_q == SlotTreeWait) && ports_slot_tree_data && !exclusive_q) begin
+        path_moved_q <= '0;
+      end else if (edit_slot_write_seen) begin
+        path_moved_q <= path_moved_q | path_hit;
+      end
+    end
+  end
+
+  // Every level above the highest written one still leads to the same node,
+  // so the descent resumes there. With nothing written the recorded leaf
+  // visit still holds.
+  always_comb begin
+    resume_level = '0;
+    for (int l = 0; l < MaxHeight; l++) begin
+      if (path_moved_q[l]) resume_level = LevelWidth'(l);
+    end
+    resume_id = (resume_level == '0) ? next_id_q : slot_path_id[resume_level];
+  end
+
+  assign path_root = (height_q > HeightWidth'(1)) ?
+      slot_path_id[LevelWidth'(height_q - HeightWidth'(1))] : next_id_q;
+
+  // The slot's own path serves an exclusive attempt if the root and height
+  // are those of its descent and no change is in progress
+  assign path_reuse = path_valid_q && !cache_slot_tree_busy && !path_busy_q &&
+      (cache_slot_tree_height == height_q) && (cache_slot_tree_root == path_root);
+
+  // An exclusive delete on a tree that grew since its limbo reservation
+  assign limbo_short = exclusive_q && (kind_q == UpdateDelete) &&
+      (cache_slot_tree_height + HeightWidth'(LimboSpare) > limbo_held_q);
+
+  assign own_reuse = (state_q == SlotTreeWait) && ports_slot_tree_data && exclusive_q &&
+      !limbo_short && (cache_slot_tree_height != '0) && path_reuse;
+  assign own_skip = own_reuse && (path_moved_q == '0);
 
   // Pass one's own path serves a leaf edit if it began at the root and no
   // structural change began since pass one read the tree table
@@ -295,7 +354,6 @@ module fx_update_slot
       count_q <= '0;
       pass_q <= '0;
       path_valid_q <= '0;
-      path_version_q <= '0;
       path_busy_q <= '0;
     end else begin
       unique case (state_q)
@@ -337,10 +395,8 @@ module fx_update_slot
             height_q <= cache_slot_tree_height;
             level_q <= LevelWidth'(cache_slot_tree_height - HeightWidth'(1));
             next_id_q <= cache_slot_tree_root;
-            path_version_q <= cache_slot_tree_version;
             path_busy_q <= cache_slot_tree_busy;
-            if (exclusive_q && kind_q == UpdateDelete &&
-                cache_slot_tree_height + HeightWidth'(LimboSpare) > limbo_held_q) begin
+            if (limbo_short) begin
               // The tree grew since the limbo reservation, so we let go and reserve more
               limbo_target_q <= cache_slot_tree_height + HeightWidth'(LimboSpare);
               plain_q <= 1'b0;
@@ -358,11 +414,10 @@ module fx_update_slot
                 after_q <= SlotLatchAsk;
                 state_q <= SlotRelease;
               end
-            end else if (exclusive_q && path_reuse) begin
-              // The leaf id is still in place from the shared attempt
-              level_q   <= '0;
-              next_id_q <= next_id_q;
-              state_q   <= SlotRead;
+            end else if (own_reuse) begin
+              level_q   <= resume_level;
+              next_id_q <= resume_id;
+              state_q   <= own_skip ? SlotLeaf : SlotRead;
             end else if (cache_slot_tree_height == HeightWidth'(1) && !exclusive_q) begin
               path_valid_q <= 1'b1;
               state_q <= SlotLeafTry;

@@ -81,7 +81,9 @@ module fx_update_checker
     input logic                          pass_row_valid,
     input logic [2:0]                    pass_row_slot,
     input logic [LevelWidth-1:0]         pass_row_level,
-    input fx_pass_level_t                pass_row
+    input fx_pass_level_t                pass_row,
+    input logic [NumUpdateSlots-1:0]     own_reuse,
+    input logic [NumUpdateSlots-1:0]     own_skip
 );
 
   // Root plans of the structural engine that depend on the datapath result
@@ -407,6 +409,91 @@ module fx_update_checker
     cover property (@(posedge clk) disable iff (!rst_n) pass_reuse[s]);
   end
 
+  // A slot's own path serves its exclusive attempt only where the engine has
+  // written none of the nodes above the one it reads first. The model keeps,
+  // per slot, the nodes it requested under its last shared grant in request
+  // order, and marks each one the engine writes afterwards.
+  localparam int unsigned SeenNodes = 16;
+
+  logic [NumUpdateSlots-1:0]                              shared_before_q;
+  logic [NumUpdateSlots-1:0][SeenNodes-1:0][NodeIdWidth-1:0] seen_id_q;
+  logic [NumUpdateSlots-1:0][SeenNodes-1:0]               seen_written_q;
+  logic [NumUpdateSlots-1:0][$clog2(SeenNodes+1)-1:0]     seen_count_q;
+  logic [NumUpdateSlots-1:0]                              resume_pending_q;
+  logic                                                   write_fire;
+  logic                                                   req_fire;
+  logic [NumUpdateSlots-1:0]                              own_request;
+  logic [NumUpdateSlots-1:0]                              seen_clean;
+  logic [NumUpdateSlots-1:0]                              resume_clean;
+
+  assign write_fire = upd_cache_write_valid && cache_upd_write_ready;
+  assign req_fire = upd_cache_req_valid && cache_upd_req_ready;
+
+  always_comb begin
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      bit found;
+      own_request[s] = req_fire &&
+          (upd_cache_req.requester == RequesterWidth'(RequesterUpdateBase + s));
+      seen_clean[s] = 1'b1;
+      resume_clean[s] = 1'b1;
+      found = 1'b0;
+      for (int i = 0; i < SeenNodes; i++) begin
+        if (i < int'(seen_count_q[s])) begin
+          if (seen_written_q[s][i]) seen_clean[s] = 1'b0;
+          if (!found && seen_id_q[s][i] == upd_cache_req.id) found = 1'b1;
+          if (!found && seen_written_q[s][i]) resume_clean[s] = 1'b0;
+        end
+      end
+      if (!found) resume_clean[s] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_before_q <= '0;
+      seen_id_q <= '0;
+      seen_written_q <= '0;
+      seen_count_q <= '0;
+      resume_pending_q <= '0;
+    end else begin
+      for (int s = 0; s < NumUpdateSlots; s++) begin
+        shared_before_q[s] <= tlatch_held[s] && !tlatch_held_exclusive[s];
+        if (tlatch_held[s] && !tlatch_held_exclusive[s] && !shared_before_q[s]) begin
+          seen_count_q[s] <= '0;
+          seen_written_q[s] <= '0;
+        end else begin
+          for (int i = 0; i < SeenNodes; i++) begin
+            if (write_fire && (i < int'(seen_count_q[s])) &&
+                (seen_id_q[s][i] == upd_cache_write.id)) begin
+              seen_written_q[s][i] <= 1'b1;
+            end
+          end
+          // A write in the cycle of the request counts as after it
+          if (own_request[s] && tlatch_held[s] && !tlatch_held_exclusive[s] &&
+              (int'(seen_count_q[s]) < SeenNodes)) begin
+            seen_id_q[s][seen_count_q[s]] <= upd_cache_req.id;
+            seen_written_q[s][seen_count_q[s]] <= write_fire &&
+                (upd_cache_write.id == upd_cache_req.id);
+            seen_count_q[s] <= seen_count_q[s] + 1'b1;
+          end
+        end
+        if (own_reuse[s] && !own_skip[s]) resume_pending_q[s] <= 1'b1;
+        else if (own_request[s]) resume_pending_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumUpdateSlots; s++) begin : g_own_path
+    a_own_skip_unwritten :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        own_skip[s] |-> seen_clean[s] && (seen_count_q[s] != '0));
+    a_own_resume_unwritten :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resume_pending_q[s] && own_request[s] |-> resume_clean[s]);
+    c_own_skip :
+    cover property (@(posedge clk) disable iff (!rst_n) own_skip[s]);
+  end
+
   // Slot starts and pass one paths taken, printed at the end of a run
   int unsigned starts_seen = 0;
   int unsigned reuses_seen = 0;
@@ -498,5 +585,25 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .pass_row_valid             (u_pass_load.read_valid_q),
     .pass_row_slot              (u_pass_load.read_slot_q),
     .pass_row_level             (u_pass_load.pass_slot_write_level),
-    .pass_row                   (search_upd_pass_level)
+    .pass_row                   (search_upd_pass_level),
+    .own_reuse                  ({
+        g_slot[7].u_slot.own_reuse,
+        g_slot[6].u_slot.own_reuse,
+        g_slot[5].u_slot.own_reuse,
+        g_slot[4].u_slot.own_reuse,
+        g_slot[3].u_slot.own_reuse,
+        g_slot[2].u_slot.own_reuse,
+        g_slot[1].u_slot.own_reuse,
+        g_slot[0].u_slot.own_reuse
+    }),
+    .own_skip                   ({
+        g_slot[7].u_slot.own_skip,
+        g_slot[6].u_slot.own_skip,
+        g_slot[5].u_slot.own_skip,
+        g_slot[4].u_slot.own_skip,
+        g_slot[3].u_slot.own_skip,
+        g_slot[2].u_slot.own_skip,
+        g_slot[1].u_slot.own_skip,
+        g_slot[0].u_slot.own_skip
+    })
 );

@@ -157,6 +157,8 @@ module tb_fx_update;
   int unsigned          cov_edit_exclusive = 0;
   int unsigned          cov_to_structural = 0;
   int unsigned          cov_path_reuse = 0;
+  int unsigned          cov_resume_leaf = 0;
+  int unsigned          cov_resume_above = 0;
   int unsigned          cov_quiet_wait = 0;
   int unsigned          cov_root_split = 0;
   int unsigned          cov_collapse = 0;
@@ -585,7 +587,9 @@ module tb_fx_update;
       if (rst_n && dut.g_slot[s].u_slot.state_q == fx_update_pkg::SlotTreeWait &&
           dut.g_slot[s].u_slot.exclusive_q && dut.g_slot[s].u_slot.ports_slot_tree_data &&
           dut.g_slot[s].u_slot.path_reuse) begin
-        cov_path_reuse++;
+        if (dut.g_slot[s].u_slot.path_moved_q == '0) cov_path_reuse++;
+        else if (dut.g_slot[s].u_slot.resume_level == '0) cov_resume_leaf++;
+        else cov_resume_above++;
       end
     end
   end
@@ -1205,11 +1209,13 @@ module tb_fx_update;
              no_space_count);
     $display("leaf edits under a shared latch %0d, under an exclusive latch %0d", cov_edit_shared,
              cov_edit_exclusive);
-    $display("exclusive requests after an unsafe leaf %0d, descents skipped by path reuse %0d",
+    $display("exclusive requests after an unsafe leaf %0d, reads skipped by path reuse %0d",
              cov_to_structural, cov_path_reuse);
+    $display("exclusive descents resumed at the leaf %0d, above it %0d", cov_resume_leaf,
+             cov_resume_above);
     $display("max latency %0d cycles, %0d ops", max_latency, ops_done);
     if (cov_edit_shared == 0 || cov_edit_exclusive == 0 || cov_to_structural == 0 ||
-        cov_path_reuse == 0) begin
+        cov_path_reuse == 0 || cov_resume_leaf == 0 || cov_resume_above == 0) begin
       $error("a leaf edit path was not reached");
       errors++;
     end
