@@ -4,7 +4,8 @@
 // shared request passes when its tree has no exclusive holder and no older
 // exclusive waiter. An exclusive request passes when its tree has no holder
 // and no older waiter of either mode, so two grants of one cycle never include
-// an exclusive one on the same tree.
+// an exclusive one on the same tree. A holder that releases in this cycle no
+// longer counts, so its waiter is granted on the same edge.
 module fx_update_tree_latch
   import fx_pkg::*;
 #(
@@ -43,7 +44,7 @@ module fx_update_tree_latch
       blocked[s] = 1'b0;
       for (int t = 0; t < Slots; t++) begin
         if (t != s) begin
-          if (held_q[t] && (tree_q[t] == slot_tlatch_request_tree[s]) &&
+          if (held_q[t] && !slot_tlatch_release[t] && (tree_q[t] == slot_tlatch_request_tree[s]) &&
               (exclusive_q[t] || slot_tlatch_request_exclusive[s])) begin
             blocked[s] = 1'b1;
           end

@@ -224,7 +224,8 @@ module fx_update_tree_latch_checker
               (tlatch_slot_exclusive[t] || tlatch_slot_exclusive[s])) begin
             alone = 1'b0;
           end
-          if (tlatch_slot_held[t] && (tlatch_slot_tree[t] == slot_tlatch_request_tree[s]) &&
+          if (tlatch_slot_held[t] && !slot_tlatch_release[t] &&
+              (tlatch_slot_tree[t] == slot_tlatch_request_tree[s]) &&
               (tlatch_slot_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
             conflict_held = 1'b1;
           end
@@ -246,7 +247,8 @@ module fx_update_tree_latch_checker
     a_exclusive_alone :
     assert property (alone);
 
-    // Grants in age order, only to a waiting slot, never two conflicting ones together
+    // Grants in age order, only to a waiting slot, never two conflicting ones
+    // together. A holder that releases in the cycle no longer conflicts.
     a_grant_waiting :
     assert property (tlatch_slot_grant[s] |-> slot_tlatch_request_valid[s] && !tlatch_slot_held[s]);
     a_grant_age_order :

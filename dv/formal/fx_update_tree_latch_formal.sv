@@ -128,9 +128,11 @@ module fx_update_tree_latch_formal
     end
   end
 
-  // Conflicts between two slots of one tree
+  // Conflicts between two slots of one tree. A holder that releases in the
+  // cycle no longer conflicts.
   function automatic logic holder_conflict(input int s, input int t);
-    return (t != s) && model_held_q[t] && (model_tree_q[t] == request_tree[s]) &&
+    return (t != s) && model_held_q[t] && !release_valid[t] &&
+        (model_tree_q[t] == request_tree[s]) &&
         (model_exclusive_q[t] || request_exclusive[s]);
   endfunction
 
@@ -240,6 +242,8 @@ module fx_update_tree_latch_formal
       shared_beside_holder : cover (($countones(held & ~exclusive) > 0) && (shared_grant != '0));
       exclusive_after_wait : cover ((exclusive_grant & waited_q) != '0);
       all_trees_exclusive : cover ($countones(held & exclusive) > 1);
+      exclusive_in_release_cycle :
+      cover ((exclusive_grant != '0) && ((release_valid & held) != '0));
       younger_shared_held_back : cover ((request_valid & ~held & ~grant & ~request_exclusive) != '0
                                         && (held & exclusive) == '0);
     end
