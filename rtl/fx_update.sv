@@ -162,6 +162,7 @@ module fx_update
   logic              [        Slots-1:0]                                       tlatch_request;
   logic              [        Slots-1:0]                                       tlatch_exclusive;
   logic              [        Slots-1:0]                                       tlatch_release;
+  logic              [        Slots-1:0]                                       tlatch_reask;
   logic              [        Slots-1:0]                                       tlatch_grant;
   logic              [        Slots-1:0]                                       tlatch_held;
   logic              [        Slots-1:0]                                       tlatch_held_exclusive;
@@ -314,6 +315,7 @@ module fx_update
         .slot_tlatch_request_valid    (tlatch_request[s]),
         .slot_tlatch_request_exclusive(tlatch_exclusive[s]),
         .slot_tlatch_release          (tlatch_release[s]),
+        .slot_tlatch_reask            (tlatch_reask[s]),
         .latch_slot_try_granted       (try_granted),
         .latch_slot_handoff           (handoff_valid && (handoff_slot == SlotWidth'(s))),
         .latch_slot_held              (held[s][0]),
@@ -486,6 +488,7 @@ module fx_update
       .slot_tlatch_request_exclusive(tlatch_exclusive),
       .slot_tlatch_request_tree     (tree),
       .slot_tlatch_release          (tlatch_release),
+      .slot_tlatch_reask            (tlatch_reask),
       .slot_tlatch_older            (older),
       .tlatch_slot_grant            (tlatch_grant),
       .tlatch_slot_held             (tlatch_held),

@@ -51,6 +51,7 @@ module fx_update_slot
     output logic slot_tlatch_request_valid,
     output logic slot_tlatch_request_exclusive,
     output logic slot_tlatch_release,
+    output logic slot_tlatch_reask,
 
     // Leaf latch
     input logic latch_slot_try_granted,
@@ -652,6 +653,7 @@ module fx_update_slot
   assign slot_tlatch_request_valid = (state_q == SlotLatchAsk);
   assign slot_tlatch_request_exclusive = exclusive_q;
   assign slot_tlatch_release = release_done && tlatch_slot_held;
+  assign slot_tlatch_reask = (after_q == SlotLatchAsk);
 
   // Slot fields
   assign slot_top_free = (state_q == SlotFree);

@@ -5,7 +5,8 @@
 // exclusive waiter. An exclusive request passes when its tree has no holder
 // and no older waiter of either mode, so two grants of one cycle never include
 // an exclusive one on the same tree. A holder that releases in this cycle no
-// longer counts, so its waiter is granted on the same edge.
+// longer counts, so its waiter is granted on the same edge, unless the holder
+// asks again at once and is older.
 module fx_update_tree_latch
   import fx_pkg::*;
 #(
@@ -19,6 +20,7 @@ module fx_update_tree_latch
     input logic [Slots-1:0]                slot_tlatch_request_exclusive,
     input logic [Slots-1:0][TreeWidth-1:0] slot_tlatch_request_tree,
     input logic [Slots-1:0]                slot_tlatch_release,
+    input logic [Slots-1:0]                slot_tlatch_reask,
 
     // Bit [t][s] is set when slot t is older than slot s
     input logic [Slots-1:0][Slots-1:0] slot_tlatch_older,
@@ -34,9 +36,12 @@ module fx_update_tree_latch
   logic [Slots-1:0][TreeWidth-1:0] tree_q;
 
   logic [Slots-1:0]                waiting;
+  logic [Slots-1:0]                queued;
   logic [Slots-1:0]                blocked;
 
+  // A holder that releases to ask again keeps its place among the waiters
   assign waiting = slot_tlatch_request_valid & ~held_q;
+  assign queued  = waiting | (slot_tlatch_release & slot_tlatch_reask);
 
   // Grant decision
   always_comb begin
@@ -48,7 +53,7 @@ module fx_update_tree_latch
               (exclusive_q[t] || slot_tlatch_request_exclusive[s])) begin
             blocked[s] = 1'b1;
           end
-          if (waiting[t] && slot_tlatch_older[t][s] &&
+          if (queued[t] && slot_tlatch_older[t][s] &&
               (slot_tlatch_request_tree[t] == slot_tlatch_request_tree[s]) &&
               (slot_tlatch_request_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
             blocked[s] = 1'b1;

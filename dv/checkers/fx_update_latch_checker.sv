@@ -175,6 +175,7 @@ module fx_update_tree_latch_checker
     input logic [Slots-1:0]                    slot_tlatch_request_exclusive,
     input logic [Slots-1:0][    TreeWidth-1:0] slot_tlatch_request_tree,
     input logic [Slots-1:0]                    slot_tlatch_release,
+    input logic [Slots-1:0]                    slot_tlatch_reask,
     input logic [Slots-1:0][        Slots-1:0] slot_tlatch_older,
     input logic [Slots-1:0]                    tlatch_slot_grant,
     input logic [Slots-1:0]                    tlatch_slot_held,
@@ -229,7 +230,8 @@ module fx_update_tree_latch_checker
               (tlatch_slot_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
             conflict_held = 1'b1;
           end
-          if (slot_tlatch_request_valid[t] && !tlatch_slot_held[t] && slot_tlatch_older[t][s] &&
+          if ((slot_tlatch_request_valid[t] && !tlatch_slot_held[t] ||
+               slot_tlatch_release[t] && slot_tlatch_reask[t]) && slot_tlatch_older[t][s] &&
               (slot_tlatch_request_tree[t] == slot_tlatch_request_tree[s]) &&
               (slot_tlatch_request_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
             conflict_older = 1'b1;
@@ -248,7 +250,8 @@ module fx_update_tree_latch_checker
     assert property (alone);
 
     // Grants in age order, only to a waiting slot, never two conflicting ones
-    // together. A holder that releases in the cycle no longer conflicts.
+    // together. A holder that releases in the cycle no longer conflicts, and
+    // one that releases to ask again counts as a waiter.
     a_grant_waiting :
     assert property (tlatch_slot_grant[s] |-> slot_tlatch_request_valid[s] && !tlatch_slot_held[s]);
     a_grant_age_order :

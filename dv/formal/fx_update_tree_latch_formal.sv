@@ -11,6 +11,7 @@ module fx_update_tree_latch_formal
     input logic [    Slots-1:0]                request_exclusive,
     input logic [    Slots-1:0][TreeWidth-1:0] request_tree,
     input logic [    Slots-1:0]                release_valid,
+    input logic [    Slots-1:0]                reask_valid,
     input logic                                start_valid,
     input logic [SlotWidth-1:0]                start_slot,
     input logic                                end_valid,
@@ -40,6 +41,7 @@ module fx_update_tree_latch_formal
       .slot_tlatch_request_exclusive(request_exclusive),
       .slot_tlatch_request_tree     (request_tree),
       .slot_tlatch_release          (release_valid),
+      .slot_tlatch_reask            (reask_valid),
       .slot_tlatch_older            (older_q),
       .tlatch_slot_grant            (grant),
       .tlatch_slot_held             (held),
@@ -95,7 +97,7 @@ module fx_update_tree_latch_formal
           model_held_q[s] <= 1'b0;
         end
       end
-      waited_q <= request_valid & ~grant;
+      waited_q <= (request_valid & ~grant) | (release_valid & reask_valid);
       waited_exclusive_q <= request_exclusive;
       waited_tree_q <= request_tree;
     end
@@ -104,6 +106,8 @@ module fx_update_tree_latch_formal
   // A well-behaved slot: it requests only while busy and holding nothing, it
   // keeps its request unchanged until the grant, it releases only what it
   // holds and never while requesting, and it ends holding and asking nothing.
+  // A slot that releases to ask again asks in the next cycle, in the mode and
+  // on the tree it showed while releasing.
   always_comb begin
     if (rst_n) begin
       for (int s = 0; s < Slots; s++) begin
@@ -116,6 +120,9 @@ module fx_update_tree_latch_formal
         end
         if (release_valid[s]) begin
           assume (model_held_q[s]);
+        end
+        if (reask_valid[s]) begin
+          assume (release_valid[s]);
         end
       end
       if (start_valid) begin
@@ -137,7 +144,13 @@ module fx_update_tree_latch_formal
   endfunction
 
   function automatic logic waiter_conflict(input int s, input int t);
-    return (t != s) && request_valid[t] && !model_held_q[t] && older_q[t][s] &&
+    return (t != s) && (request_valid[t] && !model_held_q[t] || release_valid[t] && reask_valid[t]) &&
+        older_q[t][s] &&
+        (request_tree[t] == request_tree[s]) && (request_exclusive[t] || request_exclusive[s]);
+  endfunction
+
+  function automatic logic reask_conflict(input int s, input int t);
+    return (t != s) && release_valid[t] && reask_valid[t] && older_q[t][s] &&
         (request_tree[t] == request_tree[s]) && (request_exclusive[t] || request_exclusive[s]);
   endfunction
 
@@ -145,17 +158,20 @@ module fx_update_tree_latch_formal
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     logic conflict_held;
     logic conflict_older;
+    logic conflict_reask;
     logic alone;
     logic together;
 
     always_comb begin
       conflict_held = 1'b0;
       conflict_older = 1'b0;
+      conflict_reask = 1'b0;
       alone = 1'b1;
       together = 1'b1;
       for (int t = 0; t < Slots; t++) begin
         if (holder_conflict(s, t)) conflict_held = 1'b1;
         if (waiter_conflict(s, t)) conflict_older = 1'b1;
+        if (reask_conflict(s, t)) conflict_reask = 1'b1;
         if ((t != s) && held[t] && (tree[t] == tree[s]) && (exclusive[t] || exclusive[s])) begin
           alone = 1'b0;
         end
@@ -195,6 +211,11 @@ module fx_update_tree_latch_formal
         end
 
         slot_state : assert (busy_q[s] || (!model_held_q[s] && !waited_q[s]));
+
+        // An older holder that releases to ask again keeps a younger waiter back
+        if (request_valid[s] && !held[s] && conflict_reask) begin
+          reask_holds_back : cover (request_exclusive[s]);
+        end
         order_irreflexive : assert (!older_q[s][s]);
       end
     end
