@@ -177,7 +177,25 @@ FAULTS = [
             "  if !ctx[c].stale & !isundefined(ctx[c].leaf) then",
             "  if !isundefined(ctx[c].leaf) then",
         )],
-        "pass one's path names a freed node",
+        "a reused path names a freed node",
+    ),
+    (
+        "own_leaf_write_unseen",
+        "fx_protocol",
+        [(
+            "        if ctx[d].leaf = n then ctx[d].leaf_moved := true; endif;\n",
+            "",
+        )],
+        'invariant "tree equals the serial map once every update has retired" failed',
+    ),
+    (
+        "own_parent_write_unseen",
+        "fx_protocol",
+        [(
+            "        if ctx[d].parent = n then ctx[d].stale := true; endif;\n",
+            "",
+        )],
+        "a reused path names a freed node",
     ),
 ]
 

@@ -25,6 +25,7 @@ const
   COVER_SPACE_WAIT: true;
   COVER_RIGHT_LINK: true;
   COVER_REDESCENT: true;
+  COVER_OWN_PATH: true;
 
 type
   ctx_t: scalarset(CTXS);
@@ -50,7 +51,7 @@ type
   change_t: enum { CEdit, CEmptyInsert, CRootSplit, CEmptyTree, CBorrow, CMerge };
   action_t: enum { AWrite, AFree, ATable };
   point_t: enum { SwitchPath, RootSplit, Borrow, Merge, EmptyTree, EmptyInsert, NoSpace,
-                  SpaceWaitPoint, RightLink, Redescent };
+                  SpaceWaitPoint, RightLink, Redescent, OwnPath };
 
   node_r: record
     dead: boolean;
@@ -94,13 +95,17 @@ type
     result: 0..KEYS;
     status: status_t;
 
-    -- pass one's path and whether a structure change has been marked since
+    -- pass one's path and whether a structure change has been marked since.
+    -- A path of the slot's own descent goes stale when its parent is
+    -- written or the root moves, and its leaf fill when the leaf is written.
     delta: delta_t;
     parent: node_t;
     idx: entry_t;
     leaf: node_t;
     fill: fill_t;
     stale: boolean;
+    own: boolean;
+    leaf_moved: boolean;
 
     slot: boolean;
     want: mode_t;
@@ -335,6 +340,7 @@ begin
   case SpaceWaitPoint: return COVER_SPACE_WAIT;
   case RightLink: return COVER_RIGHT_LINK;
   case Redescent: return COVER_REDESCENT;
+  case OwnPath: return COVER_OWN_PATH;
   endswitch;
 end;
 
@@ -351,6 +357,7 @@ begin
   case SpaceWaitPoint: cover "wait for a quiet pool" true;
   case RightLink: cover "lookup follows a right link" true;
   case Redescent: cover "leaf edit descends again" true;
+  case OwnPath: cover "exclusive attempt reads no node of its own path" true;
   endswitch;
 end;
 
@@ -495,16 +502,38 @@ begin
   if alloc[n] != NUsed then error "write into a node that is not in use"; endif;
   if node[n].dead then error "write into a dead node"; endif;
   node[n] := nd;
+  for d: ctx_t do
+    if ctx[d].busy & !isundefined(ctx[d].own) then
+      if ctx[d].own & !isundefined(ctx[d].parent) then
+        if ctx[d].parent = n then ctx[d].stale := true; endif;
+      endif;
+      if ctx[d].own & !isundefined(ctx[d].leaf) then
+        if ctx[d].leaf = n then ctx[d].leaf_moved := true; endif;
+      endif;
+    endif;
+  endfor;
+end;
+
+-- a root or height change ends every own path
+procedure RootMoved();
+begin
+  for d: ctx_t do
+    if ctx[d].busy & !isundefined(ctx[d].own) then
+      if ctx[d].own then ctx[d].stale := true; endif;
+    endif;
+  endfor;
 end;
 
 
 -- Structure version and the change in progress
 
--- every path read before this point stops being reusable
+-- every path of pass one read before this point stops being reusable
 procedure BumpVersion();
 begin
   for d: ctx_t do
-    if ctx[d].busy & !isundefined(ctx[d].stale) then ctx[d].stale := true; endif;
+    if ctx[d].busy & !isundefined(ctx[d].stale) & !isundefined(ctx[d].own) then
+      if !ctx[d].own then ctx[d].stale := true; endif;
+    endif;
   endfor;
 end;
 
@@ -629,6 +658,8 @@ begin
   undefine ctx[c].leaf;
   undefine ctx[c].fill;
   undefine ctx[c].stale;
+  undefine ctx[c].own;
+  undefine ctx[c].leaf_moved;
   undefine ctx[c].delta;
 end;
 
@@ -677,6 +708,15 @@ begin
   endswitch;
 end;
 
+-- the fill that the shared attempt read, while no write has met the leaf
+function LeafFill(c: ctx_t): fill_t;
+begin
+  if !isundefined(ctx[c].own) & !isundefined(ctx[c].fill) then
+    if ctx[c].own & !ctx[c].leaf_moved then return ctx[c].fill; endif;
+  endif;
+  return node[ctx[c].leaf].fill;
+end;
+
 -- classify at the leaf of the current path
 procedure Classify(c: ctx_t);
 var sib: node_t;
@@ -684,7 +724,7 @@ begin
   if height = 0 then
     if ctx[c].delta != 1 then error "update of a key in an empty tree"; endif;
     ctx[c].change := CEmptyInsert;
-  elsif Safe(c, node[ctx[c].leaf].fill) then
+  elsif Safe(c, LeafFill(c)) then
     ctx[c].change := CEdit;
   elsif ctx[c].delta = 1 then
     if height = 2 then error "leaf split below the root"; endif;
@@ -1033,6 +1073,8 @@ ruleset c: ctx_t do
     ctx[c].inpass := true;
     if ctx[c].passone then
       ctx[c].stale := in_progress;
+      ctx[c].own := false;
+      ctx[c].leaf_moved := false;
       undefine ctx[c].parent;
       undefine ctx[c].idx;
     endif;
@@ -1166,14 +1208,15 @@ begin
 end;
 
 -- the path is pass one's when no change was marked since pass one read the
--- tree table, otherwise a descent under the latch, where nothing moves
+-- tree table, or the slot's own while no write has met its parent or moved
+-- the root, otherwise a descent under the latch, where nothing moves
 procedure TakePath(c: ctx_t);
 var nd: node_r;
     k: key_t;
 begin
   if !ctx[c].stale & !isundefined(ctx[c].leaf) then
     if alloc[ctx[c].leaf] != NUsed | node[ctx[c].leaf].dead then
-      error "pass one's path names a freed node";
+      error "a reused path names a freed node";
     endif;
     return;
   endif;
@@ -1191,6 +1234,9 @@ begin
     ctx[c].leaf := root;
   endif;
   ctx[c].stale := false;
+  ctx[c].own := true;
+  ctx[c].leaf_moved := false;
+  undefine ctx[c].fill;
 end;
 
 
@@ -1228,7 +1274,8 @@ ruleset c: ctx_t do
       Reached(SwitchPath);
       ReleaseLeaf(c);
       ReleaseTree(c, Shared);
-      undefine ctx[c].fill;
+      ctx[c].fill := node[n].fill;
+      ctx[c].leaf_moved := false;
       RequestTree(c, Exclusive);
     endif;
   end;
@@ -1297,6 +1344,9 @@ ruleset c: ctx_t do
       need: 0..2;
   begin
     TakePath(c);
+    if !isundefined(ctx[c].own) & !isundefined(ctx[c].fill) & height != 0 then
+      if ctx[c].own & !ctx[c].leaf_moved then Reached(OwnPath); endif;
+    endif;
     Classify(c);
     need := Need(c);
     undefine a;
