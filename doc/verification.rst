@@ -369,17 +369,24 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
      - The same on the height-4 tree of ``latency``, every node read before.
        Fails if any node is read from memory during the measured commands.
    * - ``latency_mix``
-     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, from all
-       eight rings with 128-entry rings, on four trees. Two have height 2 and
-       a full root of 30 children, so their first leaf split also splits the
-       root, and two have height 3 and up to four root children. First 32
-       commands of the same mix run on the cold trees and give the
-       ``COLD_START`` line, which has no target. Then a SEARCH of the first
-       key of every leaf reads every node, and the measured 4,000 commands
-       follow. ``+INSERT_PCT`` changes the mix for diagnosis.
+     - 4,000 commands, 70% SEARCH and 30% INSERT of new random keys, on four
+       trees that nothing has read. Two have height 2 and a full root of 30
+       children, so their first leaf split also splits the root, and two
+       have height 3 and up to four root children. The SEARCH keys are drawn
+       as in the other lookup tests, so some miss. Four commands stay posted
+       on each of the eight rings until the last command of the mix has
+       completed, and every one of the 4,000 is timed. Memory answers after
+       4 to 7 cycles. ``+INSERT_PCT`` changes the mix for diagnosis.
    * - ``latency_mix_one_tree``
      - The same mix on one tree of height 2 with a full root, so every
        INSERT asks for the same tree latch.
+   * - ``latency_mix_full_leaves``
+     - One tree of height 3 whose 167 leaves hold 30 keys each (5,010 random
+       keys), under six to eleven level-1 nodes of random fill. A SEARCH of
+       the first key of every leaf reads every node before the mix, and is
+       not timed. Then 2,000 commands, 70% SEARCH of keys in the tree and
+       30% INSERT of new random keys, with the load of ``latency_mix``.
+       Memory answers after 60 cycles (150 ns) with no backpressure.
    * - ``bandwidth``
      - 3,000 random SEARCHes on a height-4 tree of more than 4,096 nodes,
        eight times the node cache, with 60-cycle read latency. Read beats per
@@ -748,6 +755,78 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        ``SLVERR``, and NO_SPACE for an INSERT into a tree full to the root
        and for the three set operations, with two free nodes. Fails unless
        all 50 pairs were hit.
+   * - ``entry0_first_key``
+     - Four trees of height 2 and four of height 3 are handed in with the
+       tree's first key in entry 0 of every leftmost internal node and random
+       bytes (or a key of the tree, or all ones) under every infinity flag.
+       The leftmost leaf holds 15 to 30 keys and its right neighbour 15.
+       Each tree then takes 15 to 40 INSERTs of new keys below its first key,
+       DELETEs of the old first key and the keys after it (16 to 30 in
+       all), and DELETEs of all but three of the added keys, with a few
+       random lookups beside them. SEARCH, PRED, SUCC and COUNT around the old first key and
+       at the ends, MIN, MAX and three SCANs from 0 run before the updates
+       and after each group of them. The DELETEs go in batches of four per
+       tree. Every command must complete as the model gives it, none may
+       complete MEM_ERROR, ``STATUS.TREE_FAULT`` and ``STATUS.FATAL`` must
+       stay clear, and the tree checker runs after every batch. Entry 0 of
+       each leftmost internal node must read either 0 or the key handed in.
+       Fails unless, for each height, some tree split its leftmost leaf, had
+       a merge under its leftmost level-1 node and a borrow between that
+       node's children 0 and 1 (entry 1 changed at the same fill), and held
+       a separator there below the old first key.
+   * - ``ring_restart_fetch``
+     - Ring 0 with 16 entries on each side and 30-cycle reads. One, three or
+       eight SEARCHes go out in one fetch whose data the memory holds,
+       ``RING_CTRL`` is written 0, and then 1 with its handshake placed from
+       three cycles before the first R beat to eight cycles after the last,
+       and at 12 to 320 cycles after it. Each SEARCH reads a leaf that nothing
+       has read, so its node read on the port shows that it was dispatched.
+       A taken enable must read ``SQ_HEAD`` and ``CQ_TAIL`` 0, no command from
+       before it may write a completion afterwards, none whose leaf was
+       already read may be left without a completion, and the next SEARCH
+       posted must complete in slot 0 with phase 1. A refused enable must
+       come after the last beat and before every old completion was written,
+       leave ``SQ_HEAD`` where it was, and the old commands must complete
+       into the ring as it was. Each offset gets up to three tries, and an
+       offset never hit fails the test.
+   * - ``ring_restart_waiting``
+     - Ring 0 with 32 submission and 4 completion entries, and software
+       returns no slot. Of ten SEARCHes four complete and six are fetched and
+       wait for a slot. ``RING_CTRL`` written 0 and then 1 must be taken with
+       ``SQ_HEAD`` and ``CQ_TAIL`` at 0, none of the six may complete, and the
+       next four SEARCHes must complete from slot 0 with phase 1.
+   * - ``fence_inf_values``
+     - Twelve trees of heights 2 and 3 whose bytes under the infinity flags
+       hold all ones, 0x8000000000000000, a key of the tree, zero or random
+       values. Two of them hold the keys 1000 to 1990 in four leaves, with
+       entry 0 of the root at 1000, and take no new key below it. SCANs from
+       the low end and the middle, the three set operations of each tree with
+       itself and with another, and SEARCH, PRED, SUCC, COUNT, MIN and MAX at
+       the ends, the middle and the flagged values. Then INSERTs and DELETEs
+       that split and merge the edge leaves, the same reads again and 1,500
+       random commands. No command may complete MEM_ERROR,
+       ``STATUS.TREE_FAULT`` must stay clear and the tree checker runs after
+       each phase.
+   * - ``pred_right_link``
+     - A height-2 tree of keys 1000 to 3990 in full leaves, and a height-3
+       tree of keys 1000 to 15990, in which the parent entry of one leaf is
+       removed and its count added to the entry before, with the shared fence
+       halfway between the two leaves. PRED of the leaf's first key runs
+       alone and after a SEARCH in that leaf, and then PRED, SUCC and SEARCH
+       at every fifth key across both leaves and COUNTs across the fence.
+       All must complete as the model gives them and ``TREE_FAULT`` must stay
+       clear. The search checker allows tree readers to step right in this
+       test by its name, as it does for ``tree_fault``.
+   * - ``update_fault_sibling_upper``
+     - A height-4 tree of 6,750 keys at minimum fill. Both level-1 neighbours
+       of a level-1 node inside its parent carry another tree's id, and a
+       DELETE in one of its middle leaves merges the leaf, so the level-1
+       node must borrow or merge. The DELETE must complete MEM_ERROR with
+       ``TREE_FAULT`` set and no fatal error, and the tree, its table entry
+       and the allocator are checked as in ``update_fault_delete``, with the
+       three path nodes allowed to differ in their counts. Lookups of
+       another tree run beside it, and the DELETE's key and leaf must still
+       be found.
 
 Targets
 ~~~~~~~
@@ -772,7 +851,8 @@ throughput.
    * - ``throughput_eight_rings``, ``throughput_depth4_eight_rings``
      - Cycles per completion, eight rings, height 3 and height 4
      - at most 6
-   * - ``latency_mix``, ``latency_mix_one_tree``
+   * - ``latency_mix``, ``latency_mix_one_tree``,
+       ``latency_mix_full_leaves``
      - Worst command latency, 70/30 SEARCH and INSERT at full load
      - at most 600 cycles
    * - ``bandwidth``
@@ -788,22 +868,32 @@ memory, so the figure is that of a depth-four walk over resident nodes. A
 separate line (``LATENCY_PATH_HIT``) gives the figure of a SEARCH that starts
 at the cached leaf, which has no target.
 
-The 70/30 latency runs from the decode of the command to the first cycle of
-``m_axi_awvalid`` of its completion write. Decode is the handshake of the
-command on ``fe_disp_op``, which is also where it takes a context. At
-saturated rings the time from descriptor arrival also holds the wait in the
-descriptor pool for a free context, which grows with how far the front end
-fetches ahead and is not time in the engine. The log gives the figure from
-descriptor arrival on the next line for comparison.
+The 70/30 runs take the same two points at the ports for every command of
+the mix. The descriptor's last beat is the R beat that completes its 64
+bytes, so a fetch of several descriptors gives each its own start. The
+n-th descriptor of a ring that arrives and the n-th completion write of
+that ring belong to the n-th command posted on it, because completions are
+written in ring order. A run fails if any command of the mix takes over
+600 cycles, and the ``LATENCY_MIX`` line gives the worst, the mean and the
+number over 600.
 
-Full load means that all 32 contexts are in use. A context counts as in use
-from the cycle of its decode to the cycle of its retirement handshake. The
-measured window runs from the first cycle with all 32 in use to the last
-decode of the run, and only commands decoded inside it are timed. A run fails
-unless all 32 contexts are in use in at least 95% of the window's cycles,
-and unless a root split happened in the run, cold start included (tree
-heights from the tree table after the flush of the tree check, against the
-heights the trees were built with).
+The testbench keeps the load of the interface specification by posting
+each ring's next command in the cycle that it sees a completion entry of
+that ring. A command counts as posted from the write of its descriptor and
+as completed once software has read its completion entry. Because the
+doorbells of the eight rings share the register port, a ring is sometimes
+one command short for a few cycles. The log gives the share of cycles with
+all 32 posted, from the first such cycle to the completion of the last
+command of the mix, and a run fails below 90%. Commands of the same mix
+are posted after the last one until every command of the mix has
+completed, so none of them sees the load drain. These extra commands are
+checked like all others but not timed.
+
+A run also fails unless the splits took at least one node, and the two runs
+on trees with a full root fail unless a root split happened (tree heights
+from the tree table after the flush of the tree check, against the heights
+the trees were built with). The scoreboard checks every result against the
+reference model, and the tree checker walks every tree at the end.
 
 Performance monitor
 ~~~~~~~~~~~~~~~~~~~
@@ -817,8 +907,9 @@ paired with retirements in ring order. Each finished timeline goes to
 ``fx_perf_log``, where the tests also match it against the command the
 testbench posted. The monitor runs only in the tests that switch it on.
 
-Both 70/30 runs print the phases of their ten slowest commands. The table
-gives the boundary of each phase.
+The 70/30 runs print the phases of their ten slowest commands, and each
+timeline must end in the same cycle as the command's completion write seen
+at the port. The table gives the boundary of each phase.
 
 .. list-table::
    :header-rows: 1
@@ -871,8 +962,14 @@ and the modification of an INSERT are one column, because the update engine
 shows no per-context boundary between them. An INSERT that found its leaf
 full under the shared latch and went on in exclusive mode shows one pass
 restart.
-A SEARCH ends at ``pass1`` and has no update columns. The target's span is
-the sum of the columns from ``hazard`` to ``cpl``.
+A SEARCH ends at ``pass1`` and has no update columns. The columns add up
+to the command's latency at the ports.
+
+Ahead of the phases, ``req/hit`` gives the command's node requests on
+``search_cache_req`` and the hits among their responses, and ``parked``
+the cycles from each parked response on ``cache_search_rsp`` to the
+command's next request, which is the time its lookup waited for node
+fills and for its replay. Both belong to ``pass1``.
 
 ``cache_port_saturation`` takes the wait of every request on the three node
 request ports from the first cycle of its valid to its handshake.
