@@ -37,6 +37,8 @@ module fx_update_modify
     output logic                                      mod_slot_done_cascade,
     output logic                                      mod_slot_done_fault,
     output logic [  MaxHeight-1:0]                    mod_slot_done_count,
+    output logic                                      mod_slot_count_early_valid,
+    output logic [  MaxHeight-1:0]                    mod_slot_count_early,
     output logic                                      mod_slot_alloc_fire,
     output logic                                      mod_slot_free_fire,
 
@@ -335,6 +337,19 @@ module fx_update_modify
       .height             (slot_mod_height),
       .mod_slot_done_count(mod_slot_done_count)
   );
+
+  // An insert's last level has read everything by its first write, so the
+  // count-adds above the change can go out while the images are written
+  fx_update_modify_release u_early (
+      .cascade            (1'b0),
+      .written            (down_q ? written_q : plan_written_q),
+      .kind               (slot_mod_kind),
+      .height             (slot_mod_height),
+      .mod_slot_done_count(mod_slot_count_early)
+  );
+
+  assign mod_slot_count_early_valid = (state_q == ModWrite) && (write_step_q == 3'd0) &&
+      (plan_after_q == AfterFinish) && (slot_mod_kind == KindWidth'(UpdateInsert));
 
   assign mod_slot_done_valid = (state_q == ModDone);
   assign mod_slot_done_cascade = cascade_step && !fault_q;

@@ -95,6 +95,8 @@ module fx_update_slot
     input  logic                 mod_slot_done_cascade,
     input  logic                 mod_slot_done_fault,
     input  logic [MaxHeight-1:0] mod_slot_done_count,
+    input  logic                 mod_slot_count_early,
+    input  logic [MaxHeight-1:0] mod_slot_count_early_mask,
     input  logic                 mod_slot_alloc,
     input  logic                 mod_slot_free,
     input  logic                 mod_slot_read_error,
@@ -524,6 +526,8 @@ module fx_update_slot
         end
 
         SlotModify: begin
+          if (mod_slot_count_early) count_q <= mod_slot_count_early_mask;
+          if (ports_slot_grant_count) count_q[slot_ports_count_pick] <= 1'b0;
           if (mod_slot_done) begin
             if (mod_slot_done_fault) begin
               restarts_q <= restarts_q + RestartCountWidth'(1);
@@ -535,8 +539,9 @@ module fx_update_slot
               work_level_q <= work_level_q + LevelWidth'(1);
               state_q <= SlotModifyWait;
             end else begin
+              // An insert took its count-adds at its last level's first write
               plain_q <= 1'b0;
-              count_q <= mod_slot_done_count;
+              if (kind_q != UpdateInsert) count_q <= mod_slot_done_count;
               after_q <= SlotUnreserve;
               state_q <= SlotRelease;
             end

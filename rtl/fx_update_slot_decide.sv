@@ -84,7 +84,8 @@ module fx_update_slot_decide
     decide_ports_want_limbo = (state == SlotLimbo) &&
         (slot_decide_limbo_target > slot_decide_limbo_held);
     decide_ports_want_limbo_return = (state == SlotUnreserve) && (slot_decide_limbo_held != '0);
-    decide_ports_want_count = (state == SlotRelease) && (slot_decide_count != '0);
+    decide_ports_want_count = ((state == SlotRelease) || (state == SlotModify)) &&
+        (slot_decide_count != '0);
     decide_ports_want_plain = (state == SlotRelease) && slot_decide_plain;
     decide_ports_want_token = (state == SlotModifyWait);
     decide_ports_want_result = (state == SlotResult);
