@@ -172,7 +172,11 @@ The lookup's path (node id and chosen entry per level, with the structure
 version and change flag it read) stays in a side table of ``fx_search``
 indexed by context, and ``fx_update`` reads it when a slot starts. A slot
 that finds the tree's version unchanged under its shared latch edits the
-leaf of that path without descending again.
+leaf of that path without descending again. A slot that finds its leaf full
+or drained under the shared latch keeps the path of its own descent for the
+exclusive attempt that follows, and ``fx_update`` watches its own node
+writes to tell which levels of that path another structural change has
+rewritten in between.
 SCAN and the set operations go from the dispatcher to ``fx_scanset``. Both
 engines read nodes through ports of their own into the cache pipeline. The
 cache serves the update, scan and search ports in round robin, and a port

@@ -97,7 +97,8 @@ allocator's free and limbo state with a mask per limbo node. It models:
   the parent, and the release of the shared latch once the count-add has
   reached its line,
 - the switch of a leaf edit whose leaf another edit has filled or drained,
-  or whose tree has been emptied, to the structural path,
+  or whose tree has been emptied, to the structural path, keeping the path of
+  its own descent and the leaf fill it read for the exclusive attempt,
 - structural changes under the exclusive latch: the insert into an empty
   tree, the root split, a root leaf emptied, the borrow in both directions,
   and the merge with the root collapse, each reserving its nodes before it
@@ -169,7 +170,8 @@ Properties
 Cover points report that each mechanism is reached: a lookup restart (at a
 dead node and below the low fence), a right-link move, two shared grants in
 one decision, a slot parked on a leaf latch, a leaf edit that descends again,
-the switch to the structural path, the root split, the borrow, the merge with
+the switch to the structural path, an exclusive attempt that reads no node
+of its own path, the root split, the borrow, the merge with
 the root collapse, the tree emptied, the insert into an empty tree, NO_SPACE
 and the wait for a quiet pool. rumur reports a cover point that a run never
 reaches as an error. Each point has a switch at the top of the model
@@ -182,10 +184,14 @@ Rules the model fixes
 The model needed these decisions. They are rules of the design.
 
 - The structure version is compared as "changed or not". The model marks
-  every saved path stale when a change marks or unmarks the tree, which is a
-  version counter that never wraps. The real counter must be wide enough
-  that it cannot wrap while one command waits between its pass one and its
-  latch grant.
+  every path of pass one stale when a change marks or unmarks the tree, which
+  is a version counter that never wraps. The real counter must be wide
+  enough that it cannot wrap while one command waits between its pass one
+  and its latch grant.
+- A path that the slot read itself under the latch goes stale only when a
+  write meets its parent or the root moves, and the leaf fill that its shared
+  attempt read serves the exclusive attempt until a write meets the leaf.
+  An exclusive attempt with nothing written reads no node of its path.
 - Pass one can follow a right link, and then its saved parent entry does not
   point at its leaf. Its path is never reused, because a right link is only
   followed after a split that marked the tree after pass one read the tree
@@ -275,15 +281,18 @@ Path reused after a change
   From a root leaf holding k2, a DELETE of k2 and a younger INSERT of k1 run
   their pass ones together. The DELETE empties the tree first. If the INSERT
   reuses pass one's path without comparing the structure version, it latches
-  the dead leaf. The expected result is a descent under the shared latch
+  the dead leaf, which the model reports as a reused path that names a freed
+  node. The expected result is a descent under the shared latch
   that finds the tree empty and continues as an insert into an empty tree.
 
 Results
 -------
 
-Both runs start from all seven trees. The figures are from one run of ``time
-make model`` on two threads while the machine ran at a load average of about
-17 to 33 on eight cores. The whole target, with the three runs of the
+Both runs start from all seven trees. The figures of the two runs below are
+from ``make model-fx_protocol`` and ``make model-fx_protocol_three_slots``
+with the rule of the slot's own path, on two threads of a machine at a load
+average of about 15 to 50 on eight cores. An earlier run of ``time make
+model`` on the model before that rule, with the three runs of the
 dispatcher model and the generation and compilation of every verifier, took
 8 min 9 s.
 
@@ -298,15 +307,15 @@ dispatcher model and the generation and compilation of every verifier, took
      - Result
    * - ``fx_protocol``
      - 2 slots, 3 commands with at most one SEARCH or COUNT
-     - 937,667
-     - 61 s
-     - 176 MB
+     - 947,061
+     - 34 s
+     - 178 MB
      - no error
    * - ``fx_protocol_three_slots``
      - 3 slots, 3 updates
-     - 589,343
-     - 43 s
-     - 109 MB
+     - 597,019
+     - 20 s
+     - 111 MB
      - no error
 
 The planted faults are run by ``make model-faults``, each in a copy of
@@ -318,7 +327,10 @@ count is that explored when the error was found. ``python3 model/faults.py
 Every fault was reported by the check it was planted for in one run of
 ``time make model-faults``, which with the nine faults of the dispatcher's
 pipeline model took 11 min 45 s, most of it in compiling the nine copies of
-the protocol model. The states are those explored when the error was found.
+the protocol model. The two faults of the slot's own path and
+``path_reused_after_change`` were run again on the model with that rule,
+each with ``python3 model/faults.py --only NAME``, and their rows give those
+runs. The states are those explored when the error was found.
 
 .. list-table::
    :header-rows: 1
@@ -370,9 +382,20 @@ the protocol model. The states are those explored when the error was found.
      - 21 s
    * - ``path_reused_after_change``
      - Pass one's path is reused without comparing the structure version.
-     - "pass one's path names a freed node"
-     - 461,755
-     - 23 s
+     - "a reused path names a freed node"
+     - 461,701
+     - 27 s
+   * - ``own_parent_write_unseen``
+     - A write of the parent leaves the slot's own path in use.
+     - "a reused path names a freed node"
+     - 946,970
+     - 74 s
+   * - ``own_leaf_write_unseen``
+     - A write of the leaf leaves the fill that the shared attempt read in
+       use.
+     - "tree equals the serial map once every update has retired" failed
+     - 946,461
+     - 125 s
 
 Dispatcher pipeline model
 -------------------------

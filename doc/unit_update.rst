@@ -77,8 +77,10 @@ not hand its leaf's fill to the engine. A slot moves through these states.
        count. Under the shared latch an empty tree sends the op to the
        exclusive mode. Under the exclusive latch a delete whose limbo
        reservation is below the height plus one lets go and reserves more.
-       A slot whose pass one path or earlier descent is still valid goes
-       straight to its leaf (see Path reuse).
+       A slot whose pass one path is still valid goes straight to its leaf.
+       An exclusive attempt whose own path is still valid goes straight to
+       the reservation, or resumes its descent below the root (see Path
+       reuse).
    * - read
      - Read the next node of the descent, without a latch
    * - leaf try
@@ -93,7 +95,8 @@ not hand its leaf's fill to the engine. A slot moves through these states.
    * - limbo, quiet
      - Reserve limbo entries, or wait for a quiet pool, holding nothing
    * - modify wait, modify
-     - Wait for the structural engine, then let it run
+     - Wait for the structural engine, then let it run. An insert issues
+       its count-adds while its last level is written.
    * - release
      - Release the leaf latch, issue the count-adds and wait until each one
        is applied, then release the tree latch in the last cycle
@@ -121,9 +124,14 @@ request, and all grants of a cycle are decided together from the registered
 holders and the slots' age. A shared request is granted when its tree has no
 exclusive holder and no older slot waits for it exclusively. An exclusive
 request is granted when its tree has no holder and no older waiter of either
-mode. So every shared waiter older than the oldest exclusive waiter is
-granted together, two grants of one cycle never include an exclusive one on
-the same tree, and a wait is bounded by the slots ahead of it.
+mode. A holder that releases in the cycle no longer counts as a holder, so
+its waiter is granted on the same edge. A slot whose release leads straight
+back to the latch ask state (a switch to the exclusive mode or a restart)
+counts as a waiter in its next mode in that cycle, so a younger waiter
+cannot overtake it there. So every shared waiter older than the oldest
+exclusive waiter is granted together, two grants of one cycle never include
+an exclusive one on the same tree, and a wait is bounded by the slots ahead
+of it.
 
 A slot asks for the exclusive mode for an insert into an empty tree and
 after it has found its leaf unsafe under the shared latch. It keeps that
@@ -241,7 +249,11 @@ tree while a writer of it is in flight.
 
 After a structural change the slot owes a count-add for every level of its
 path that the change did not rewrite. A delete that cascades owes none until
-its last level.
+its last level. An insert takes that mask from the structural engine in the
+first write cycle of its last level, when every read of the change has been
+made and checked, and its count-adds are applied while the images are
+written. That saves about eight cycles of exclusive hold per split. A
+delete takes its mask when the change ends.
 
 Path reuse
 ----------
@@ -281,13 +293,40 @@ A path is offered once, at the slot's first tree read. A slot that restarts,
 or that turns structural, descends again. Pass one records no siblings or
 fills, so the structural change does not use its path.
 
-The slot also records the structure version and the change-in-progress count
-of its own tree read. A slot that reached its leaf by its own descent under
-the shared latch and then asks for the exclusive latch reads the tree table
-again. If the height and the version are unchanged and no change was in
-progress at either read, no structural change ran in between, so the
-recorded path above the leaf still holds and the slot only reads its leaf
-again. Otherwise it descends from the root.
+A slot that reached its leaf by its own descent under the shared latch and
+found it unsafe keeps that path, with the leaf's fill from its edit read, for
+the exclusive attempt. Under split load the tree's version almost always
+moves before the exclusive grant, so the engine tells which levels moved
+instead. Every node write of the engine (leaf edits and structural writes)
+is registered for one cycle and compared with the path of every slot, the
+leaf by its id and the levels above by the ids below the height. A match
+marks that level as written, and the marks are cleared at the slot's next
+shared tree read.
+
+A node's entries, fill and fences change only when that node is written,
+and a structural change of a child always writes its parent: a split adds an
+entry, a borrow changes a separator and a merge removes an entry. A root
+split, a collapse and an emptied root write the old root, and a node is
+written dead before it is freed. So a level whose parent was not written
+still leads to the same node. At the exclusive tree read the slot checks
+that the root and height are those of its descent and that no change is in
+progress, and then:
+
+- with no level written, it goes straight to the reservation with the
+  recorded fills and reads no node;
+- otherwise it resumes the descent at the highest written level and reads
+  from there down.
+
+For example, in a height-3 tree a slot whose leaf was filled by another
+edit rereads only the leaf, and one whose parent was split by another slot
+rereads the parent and the leaf. A write of the root sends it back to the
+root. Pass one's path keeps the version rule, because it was read without a
+latch. A writer releases its latch only after its last write has been
+accepted, and a new holder's tree read answers at least three cycles after
+its grant, so the one-cycle delay of the compare is covered. The marks are
+read only at that tree read, so the path record of the slot that runs a
+structural change, which its count-adds use, is never cleared by its own
+writes.
 
 Structural modification
 -----------------------
@@ -440,7 +479,8 @@ design as a whole misses by 2.1 ps on a path between the memory unit and
 the dispatcher, which the README's known issues describe. The change removes registers: the latch table shrinks from 80 entries
 of 33 bits to 8 entries of 32 bits, and the slots lose their safe-node
 reservation target and latch masks. The tree latch table adds 8 entries of a mode bit, a held bit
-and a 6-bit tree id. Each slot adds a 16-bit structure version, a busy bit, a
+and a 6-bit tree id. Each slot adds an 8-bit mask of the path levels written
+since its descent, a busy bit, a
 path-valid bit, an 8-bit count-add mask and a limbo target, and the ports add
 one register for the count-add held in the cache. The grant decision of the
 tree latch compares the eight requests with the registered holders and the
@@ -458,6 +498,14 @@ The slot's path record takes the loaded rows through its existing registers.
 The new logic in the slot's tree read cycle is a 16-bit version compare
 beside the one the slot already made there. The whole design has not been
 synthesized with the change.
+
+The path watch adds one 33-bit register for the engine's last node write and
+compares its id with the eight path ids of every slot, which is one 32-bit
+equality per level on a registered input. The release-cycle grant puts the
+slot's release condition in front of the tree latch's grant decision. That
+condition comes from the slot's and the ports' registers through a few gates.
+Neither change, nor the early count-adds of an insert, has been
+synthesized.
 
 The sibling sweep of a merge cascade adds 38 registers to ``u_modify``: a
 sweep flag, a swept flag, the level being checked (3 bits), the sibling id
@@ -477,8 +525,18 @@ across all trees by the structural engine. Descents, leaf latch waits,
 reservations, count-adds and leaf edits of all slots run together, and every
 leaf edit of a tree runs beside the others under the shared latch. A split
 waits for the shared holders ahead of it to drain and then holds the
-exclusive latch for the leaf read, the reservation and its writes. Edits of one leaf serialize on its latch. Count-adds
-pass through the node cache one at a time.
+exclusive latch for the tree read, any part of the descent that another
+change has invalidated, the reservation and the structural engine's reads
+and writes. Edits of one leaf serialize on its latch. Count-adds pass
+through the node cache one at a time.
+
+The splits of one tree therefore run one at a time, and a tree whose
+inserts mostly split limits the rate of all its updates. On
+``make top-latency_mix_full_leaves`` (seed 1) a split holds the exclusive
+latch for 52 cycles on average: 3 for the tree read, about 6 for node reads
+of the slot, 3 for the reservation and the engine token and about 40 in the
+structural engine. Each split also waits about 17 cycles for shared holders
+to drain, most of them waiting for their own count-adds.
 
 Verification
 ------------
@@ -558,8 +616,9 @@ those fields as software may hand them in.
 
 The test fails unless each structure step, a root split, a collapse, an
 emptied tree, a split at level 2, leaf edits under both latch modes, an
-exclusive request after a leaf found unsafe and an exclusive attempt that
-reused its path were reached, and unless every merge race collapsed its
+exclusive request after a leaf found unsafe, and an exclusive attempt that
+read no node of its path, one that resumed at its leaf and one that resumed
+above it were reached, and unless every merge race collapsed its
 root. Each read error must give exactly one ``modify_read_error`` pulse,
 and in the 2,000 cycles after it the engine, with only the halted ops in
 flight, must show no node write, tree table change, count-add, allocation,
@@ -569,7 +628,8 @@ count-add deltas and the NO_SPACE and MEM_ERROR payloads, and these rules of
 the latches, the count-adds and the structural engine:
 
 - A leaf latch has one holder, and an exclusive tree latch holder is alone on
-  its tree. A tree latch is held on the slot's own tree.
+  its tree. A tree latch is held on the slot's own tree. Grants follow the
+  age order, with a slot that releases to ask again counted as a waiter.
 - A leaf latch is held only under its slot's shared tree latch, a try comes
   only from a shared holder, and a release names a held latch.
 - Every node read of the engine comes from a slot that holds a tree latch. A
@@ -600,11 +660,19 @@ the latches, the count-adds and the structural engine:
 - From the moment a slot takes pass one's path until it releases its tree
   latch, it holds the latch shared and no structure change begins or ends
   on its tree.
+- An exclusive attempt that reads no node of its own path follows no write
+  by the engine of any node the slot requested under its last shared
+  grant. One that resumes its descent first requests a node it requested
+  then, and no node requested before that one has been written since. The
+  checker keeps its own list of those requests and writes.
+- The structural engine hands an insert its count-add mask once, at the
+  first write of its last level, makes no read after that, and the mask
+  equals the one owed when the change ends.
 
 The unit testbench offers no pass one paths (``search_upd_pass_valid`` is
 held low), so every slot descends here. Reuse runs in the top-level tests,
 and at the end of each run the checker prints how many slot starts took pass
-one's path. ``make top-latency_mix_one_tree`` reported 451 of 1,178 on seed 1
-and 493 of 1,262 on seed 2. The others met a structure change since pass one,
+one's path. ``make top-latency_mix_one_tree`` reported 478 of 1,168 on seed 1
+and 483 of 1,231 on seed 2. The others met a structure change since pass one,
 came from a lookup that began below the root, or were on a tree of height
 one or less, where there is no descent to skip.
