@@ -185,7 +185,7 @@ module fx_update
   logic                                                                        mod_done_cascade;
   logic                                                                        mod_done_fault;
   logic              [    MaxHeight-1:0]                                       mod_done_count;
-  logic                                                                        mod_count_early_valid;
+  logic                                                                        mod_early_valid;
   logic              [    MaxHeight-1:0]                                       mod_count_early;
   logic                                                                        mod_alloc_fire;
   logic                                                                        mod_free_fire;
@@ -353,7 +353,7 @@ module fx_update
         .mod_slot_done_cascade        (mod_done_cascade),
         .mod_slot_done_fault          (mod_done_fault),
         .mod_slot_done_count          (mod_done_count),
-        .mod_slot_count_early         (mod_count_early_valid && (token_slot == SlotWidth'(s))),
+        .mod_slot_count_early         (mod_early_valid && (token_slot == SlotWidth'(s))),
         .mod_slot_count_early_mask    (mod_count_early),
         .mod_slot_alloc               (mod_alloc_fire && (token_slot == SlotWidth'(s))),
         .mod_slot_free                (mod_free_fire && (token_slot == SlotWidth'(s))),
@@ -563,7 +563,7 @@ module fx_update
       .mod_slot_done_cascade      (mod_done_cascade),
       .mod_slot_done_fault        (mod_done_fault),
       .mod_slot_done_count        (mod_done_count),
-      .mod_slot_count_early_valid (mod_count_early_valid),
+      .mod_slot_count_early_valid (mod_early_valid),
       .mod_slot_count_early       (mod_count_early),
       .mod_slot_alloc_fire        (mod_alloc_fire),
       .mod_slot_free_fire         (mod_free_fire),
