@@ -29,9 +29,8 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # or else its first errors.
 KNOWN_FAILING ?=
 # latency_mix misses 600 cycles with the first commands on trees that nothing has read yet.
-# latency_mix_one_tree misses 600 cycles on some seeds with INSERTs behind splits of its one tree.
 # latency_mix_full_leaves misses 600 cycles with INSERTs into full leaves and the commands queued behind them.
-KNOWN_FAILING += latency_mix latency_mix_one_tree latency_mix_full_leaves
+KNOWN_FAILING += latency_mix latency_mix_full_leaves
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
