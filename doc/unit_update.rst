@@ -252,7 +252,7 @@ path that the change did not rewrite. A delete that cascades owes none until
 its last level. An insert takes that mask from the structural engine in the
 first write cycle of its last level, when every read of the change has been
 made and checked, and its count-adds are applied while the images are
-written. That saves about eight cycles of exclusive hold per split. A
+written rather than after the change, under the same exclusive latch. A
 delete takes its mask when the change ends.
 
 Path reuse
@@ -531,12 +531,11 @@ and writes. Edits of one leaf serialize on its latch. Count-adds pass
 through the node cache one at a time.
 
 The splits of one tree therefore run one at a time, and a tree whose
-inserts mostly split limits the rate of all its updates. On
-``make top-latency_mix_full_leaves`` (seed 1) a split holds the exclusive
-latch for 52 cycles on average: 3 for the tree read, about 6 for node reads
-of the slot, 3 for the reservation and the engine token and about 40 in the
-structural engine. Each split also waits about 17 cycles for shared holders
-to drain, most of them waiting for their own count-adds.
+inserts mostly split limits the rate of all its updates. Most of a split's
+exclusive hold is the structural engine's own reads, datapath pass and
+writes. Before each split the shared holders ahead of it drain, and most of
+that time goes to their own count-adds, which the node cache takes one at a
+time.
 
 Verification
 ------------
