@@ -504,8 +504,15 @@ compares its id with the eight path ids of every slot, which is one 32-bit
 equality per level on a registered input. The release-cycle grant puts the
 slot's release condition in front of the tree latch's grant decision. That
 condition comes from the slot's and the ports' registers through a few gates.
-Neither change, nor the early count-adds of an insert, has been
-synthesized.
+With these changes and the early count-adds of an insert, ``make
+synth-update`` of the unit alone gives 26,821 registers and a worst setup
+slack of +46.7 ps at 400 MHz, on a path from the ports' token slot into the
+update datapath. The same run on the RTL just before them gave 26,852
+registers and +137.2 ps on a path of the same kind. Both paths start with
+the decode of the token slot, a net of 37 to 39 loads that selects the slot
+fields the structural engine reads. Which of the new loads costs the 90 ps
+has not been traced. The whole design has not been synthesized with these
+changes.
 
 The sibling sweep of a merge cascade adds 38 registers to ``u_modify``: a
 sweep flag, a swept flag, the level being checked (3 bits), the sibling id
