@@ -162,6 +162,7 @@ module fx_update
   logic              [        Slots-1:0]                                       tlatch_request;
   logic              [        Slots-1:0]                                       tlatch_exclusive;
   logic              [        Slots-1:0]                                       tlatch_release;
+  logic              [        Slots-1:0]                                       tlatch_reask;
   logic              [        Slots-1:0]                                       tlatch_grant;
   logic              [        Slots-1:0]                                       tlatch_held;
   logic              [        Slots-1:0]                                       tlatch_held_exclusive;
@@ -184,6 +185,8 @@ module fx_update
   logic                                                                        mod_done_cascade;
   logic                                                                        mod_done_fault;
   logic              [    MaxHeight-1:0]                                       mod_done_count;
+  logic                                                                        mod_early_valid;
+  logic              [    MaxHeight-1:0]                                       mod_count_early;
   logic                                                                        mod_alloc_fire;
   logic                                                                        mod_free_fire;
   logic                                                                        mod_req_valid;
@@ -258,6 +261,22 @@ module fx_update
       .pass_slot_write_index     (pass_write_index)
   );
 
+  // Node writes of the engine, one cycle late, for the slots' path watch
+  logic                   write_seen_q;
+  logic [NodeIdWidth-1:0] write_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_seen_q <= 1'b0;
+      write_id_q   <= '0;
+    end else begin
+      write_seen_q <= upd_cache_write_valid && cache_upd_write_ready;
+      if (upd_cache_write_valid && cache_upd_write_ready) begin
+        write_id_q <= upd_cache_write.id;
+      end
+    end
+  end
+
   // Failed node checks per slot
   logic [Slots-1:0][RestartCountWidth-1:0] restarts;
 
@@ -298,6 +317,7 @@ module fx_update
         .slot_tlatch_request_valid    (tlatch_request[s]),
         .slot_tlatch_request_exclusive(tlatch_exclusive[s]),
         .slot_tlatch_release          (tlatch_release[s]),
+        .slot_tlatch_reask            (tlatch_reask[s]),
         .latch_slot_try_granted       (try_granted),
         .latch_slot_handoff           (handoff_valid && (handoff_slot == SlotWidth'(s))),
         .latch_slot_held              (held[s][0]),
@@ -333,9 +353,13 @@ module fx_update
         .mod_slot_done_cascade        (mod_done_cascade),
         .mod_slot_done_fault          (mod_done_fault),
         .mod_slot_done_count          (mod_done_count),
+        .mod_slot_count_early         (mod_early_valid && (token_slot == SlotWidth'(s))),
+        .mod_slot_count_early_mask    (mod_count_early),
         .mod_slot_alloc               (mod_alloc_fire && (token_slot == SlotWidth'(s))),
         .mod_slot_free                (mod_free_fire && (token_slot == SlotWidth'(s))),
         .mod_slot_read_error          (mod_read_error && (token_slot == SlotWidth'(s))),
+        .edit_slot_write_seen         (write_seen_q),
+        .edit_slot_write_id           (write_id_q),
         .slot_edit_wait               (edit_wait[s]),
         .slot_edit_reread             (edit_reread[s]),
         .slot_edit_remove             (edit_remove[s]),
@@ -468,6 +492,7 @@ module fx_update
       .slot_tlatch_request_exclusive(tlatch_exclusive),
       .slot_tlatch_request_tree     (tree),
       .slot_tlatch_release          (tlatch_release),
+      .slot_tlatch_reask            (tlatch_reask),
       .slot_tlatch_older            (older),
       .tlatch_slot_grant            (tlatch_grant),
       .tlatch_slot_held             (tlatch_held),
@@ -538,6 +563,8 @@ module fx_update
       .mod_slot_done_cascade      (mod_done_cascade),
       .mod_slot_done_fault        (mod_done_fault),
       .mod_slot_done_count        (mod_done_count),
+      .mod_slot_count_early_valid (mod_early_valid),
+      .mod_slot_count_early       (mod_count_early),
       .mod_slot_alloc_fire        (mod_alloc_fire),
       .mod_slot_free_fire         (mod_free_fire),
       .mod_req_valid              (mod_req_valid),
