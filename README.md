@@ -78,26 +78,28 @@ netlist sign-off (see `syn/README.rst`), all outside CI.
 
 Release 1.0 is tagged `v1.0`. Since then the update engine takes a per-tree
 latch with a shared and an exclusive mode in place of the anchor and node
-latches, and the 70/30 target is met. A set operation's node writes now keep
-the node cache coherent, a ring enable is refused while the ring's commands
-are in flight, and the layout constraints give each signal between two units
-a budget on each side that adds up to the period. No new release is marked,
-because the update engine and the node cache do not yet meet those budgets in
-layout (see Known issues).
+latches. A set operation's node writes keep the node cache coherent, a ring
+enable is refused while the ring's commands are dispatched, and a taken ring
+restart discards the ring's fetched descriptors that were not dispatched.
+The layout constraints give each signal between two units a setup and a hold
+budget on each side. No new release is marked, because the 70/30 target is
+missed (see Known issues).
 
-The update engine also takes over pass one's path for leaf edits, which
-skips the descent under the shared latch whenever the tree's structure
-version has not changed since pass one. The testbench and synthesis figures
-below were measured on the final tree. Layout and equivalence were run just
-before the path reuse and a change of the update datapath's totals.
+The update engine takes over pass one's path for leaf edits whenever the
+tree's structure version has not changed since pass one. A slot also keeps
+the path of its own descent across structural changes that write none of
+its nodes, a waiter is granted the tree latch in the cycle its holder
+releases, and an insert's count-adds above its change go out during its
+writes. The testbench figures below were measured on the final tree.
 
 ## Measured results
 
 Figures from the top-level testbench against the customer's targets, on
 seeds 1 and 2. Each names the make target that measured it. The 70/30 figures
-are measured from decode (the command's handshake into the dispatcher) to the
-first cycle of its completion write, with all 32 contexts busy in at least
-95% of the measured window, as `doc/verification.rst` describes.
+are measured at the ports like the idle SEARCH, from the last read beat of a
+command's descriptor to the first cycle of its completion write, with four
+commands posted on each ring and every command of the mix counted (see
+`doc/verification.rst`).
 
 | measure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -107,9 +109,9 @@ first cycle of its completion write, with all 32 contexts busy in at least
 | the same from eight rings | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_eight_rings` |
 | the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.42 to 3.43 and 3.41 to 3.42 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
 | SEARCH on a tree over eight times the cache, 150 ns memory | at least 70% of read bandwidth | 100% | `make top-bandwidth` |
-| 70/30 SEARCH and INSERT at full load with splits, four trees, every node read once before | no command over 600 cycles | worst 350 and 386 cycles, mean 169 and 176 | `make top-latency_mix` |
-| the same on one tree | no command over 600 cycles | worst 532 and 568 cycles, mean 181 and 186 | `make top-latency_mix_one_tree` |
-| the first 32 commands of the same mix on cold trees, four trees and one tree (no target) | | worst 727 and 635, and 571 and 397 cycles | `make top-latency_mix`, `make top-latency_mix_one_tree` |
+| 70/30 SEARCH and INSERT at full load with splits, four trees that nothing has read | no command over 600 cycles | missed: worst 798 and 841 cycles, mean 166.7 and 172.0, 24 and 26 of 4,000 over 600 | `make top-latency_mix` |
+| the same on one tree | no command over 600 cycles | worst 469 and 410 cycles, mean 165.1 and 160.0 | `make top-latency_mix_one_tree` |
+| the same on one tree of 167 full leaves, every node read once before, 2,000 commands | no command over 600 cycles | missed: worst 747 and 709 cycles, mean 191.1 and 185.8, 64 and 25 of 2,000 over 600 | `make top-latency_mix_full_leaves` |
 
 Other checks and their figures:
 
@@ -160,17 +162,24 @@ with 500 ps on every port, and were not run with the border budgets.
 
 Each item is a line and its reason.
 
-- The 70/30 target holds with 32 cycles to spare on one tree, seed 2 (568
-  cycles, `make top-latency_mix_one_tree`). Before pass one's path was
-  reused, its slowest INSERTs waited about 220 cycles for an update slot and
-  130 to 230 for the shared tree latch behind a split, and that breakdown has
-  not been measured again. The first commands on cold trees take up to 727 cycles,
-  which the target does not cover.
-- Pass one hands its path to the update engine, but not its leaf's fill, so
-  an op whose leaf turns out unsafe still reads that leaf under the shared
-  latch and then descends again under the exclusive latch, because pass one
-  records no siblings. An op whose pass one met a structure change, or began
-  below the root, descends again under the shared latch.
+- The 70/30 target is missed in two runs. On four trees that nothing has
+  read, the commands over 600 cycles (worst 841, `make top-latency_mix`)
+  are among the first 32 of the mix. They wait for node fills while the
+  read channel carries a beat in nearly every cycle, since each cold
+  descent reads every node of its path in 16 beats. On one tree whose
+  leaves are all full (worst 747 on seeds 1 and 2, and up to 1,094 on
+  seeds 1 to 8, `make top-latency_mix_full_leaves`), the splits of one tree
+  run one at a time under its exclusive latch and through the one
+  structural engine, and up to about 15 INSERTs queue behind them. Meeting
+  the target there needs splits under different parents to overlap, which
+  is a new latch protocol.
+- Pass one hands its path to the update engine, but not its leaf's fill or
+  the siblings on its path, so an op whose leaf turns out unsafe still reads
+  that leaf under the shared latch and then descends again under the
+  exclusive latch. The watch that keeps a slot's path across other
+  structural changes covers only a path the slot read itself. An op whose
+  pass one met a structure change, or began below the root, descends again
+  under the shared latch.
 - The node cache fetches a count-add's node again when its fill read fails,
   rather than halting dispatch (`make top-fatal_second_pass` showed a root
   read three times, the second failing, before the test was changed). Since
@@ -195,15 +204,11 @@ Each item is a line and its reason.
   elsewhere. The first attempt missed by 1.7 ps inside the update
   datapath's totals, which now have a step of their own. The path is one of
   the border signals that need a register before the budgets fit.
-- `fx_update.sv` (642 lines), `fx_update_slot.sv` (629) and `fx_search.sv`
+- `fx_update_slot.sv` (691 lines), `fx_update.sv` (669) and `fx_search.sv`
   (615) are past the size at which the house style splits a file.
 - The update engine's equivalence proof treats an unknown value of the RTL
   as free, because its RTL has overlapping `unique case` items and array
   reads past the end where synthesis may build any value.
-- A sibling that fails its checks above the first level of a merge cascade,
-  which only a tree that breaks the hand-in rules can cause, halts the
-  engine like a read error there, because the levels below are already
-  written. The interface specification asks for MEM_ERROR and a tree fault.
 - The interface specification lets an update that gives up its second pass
   leave the subtree counts on its path off by up to 64. The engine now adds
   no count before its leaf is written, and `make top-update_fault_insert`
@@ -215,10 +220,11 @@ Each item is a line and its reason.
 - After a fatal halt the node cache can still write dirty nodes back, so
   memory is not a valid image of the tree that the failed command was
   changing. The specification says so.
-- The front end holds 13,672 registers against its own budget of 13,000,
-  and the scan and set engine 25,255, because its read-ahead leaf registers
-  were not moved behind the RAM wrapper. The whole design is within its
-  budget.
+- The front end holds 13,776 registers against its own budget of 13,000
+  (`make synth-frontend`), 96 of them the ring of each descriptor pool
+  entry, and the scan and set engine 25,383, because its read-ahead leaf
+  registers were not moved behind the RAM wrapper. The whole design is
+  within its budget.
 - The formal proof of the dispatcher is bounded at 20 cycles after reset. Two
   attempts at an induction proof did not close (the next invariant needed is
   written in `doc/formal.rst`). The tree latch has a full proof at four
@@ -229,8 +235,8 @@ Each item is a line and its reason.
   keep the free contexts in order, so they do not check which free context
   the allocator takes. No run combines four contexts, two keys and tree
   operations.
-- The search checker lets tree readers restart only in tests whose names
-  begin with `tree_fault`. The `flush_traffic` test checks that no command
+- The search checker lets tree readers restart or step right only in tests
+  whose names begin with `tree_fault` and in `pred_right_link`. The `flush_traffic` test checks that no command
   completes during a flush, but it did not bring back the hang that the
   flush rule removes.
 - The planted faults of the update engine (M32 and M33) are both in its
@@ -289,9 +295,12 @@ documents, design review, verification plan and synthesis results are in
 
 ## Running
 
-`make hj-lint`, `make hj-elab` and `make hj-test` (unit tests, top-level
-tests, target runs and a run from a random start state) are part of
-`make ci`, and so are the block's planted faults (`make hj-mutants`).
+`make hj-lint`, `make hj-elab`, `make hj-test` (unit tests, top-level
+tests, target runs and a run from a random start state), `make hj-formal`
+(bounded proofs of the stream unit, the output unit and the front end's job
+order) and `make hj-coverage` (line and branch coverage of `rtl/hj` and the
+verification plan's cover points) are part of `make ci`, and so are the
+block's planted faults (`make hj-mutants`).
 `make hj-synth` synthesizes the block outside CI, and `make
 hj-verilator-smoke` builds the top-level testbench under Verilator.
 
@@ -310,8 +319,17 @@ corner.
 | idle PROBE of one matching tuple, descriptor's last beat to completion write | at most 200 cycles | 154 cycles | `make hj-top-latency_probe` |
 | synthesis at 400 MHz | no failing endpoint | worst slack +224.3 ps, 48,662 cells, 11,803 registers, 221 macros, 123,367 um2 | `make hj-synth` |
 
+Other checks:
+
+| check | result | make target |
+| --- | --- | --- |
+| line and branch coverage of `rtl/hj`, target 90% | 100.0% of lines (1,290) and of branches (551), 38 of 38 cover-point bins, 8 points excluded with their reasons | `make hj-coverage` |
+| formal proofs: every tuple of a pass read and handed on once, every record written once, jobs and completions in order, progress bounds | pass, bounded at 16, 14 and 24 cycles | `make hj-formal` |
+| planted faults (30 one-line faults across the units) | 26 caught, 3 proved equivalent, 1 waived with its reason | `make hj-mutants` |
+
 ## Known issues
 
-- The block has not been laid out or proved equal to its netlist yet. Its
-  line and branch coverage and formal proofs are described in
-  `doc/hj/verification.rst`.
+- The block has not been laid out or proved equal to its netlist yet.
+- Its formal proofs are bounded (16, 14 and 24 cycles) at small sizes, and
+  the partition unit, the table and the output unit's partition lines have
+  none. `doc/hj/verification.rst` lists what they leave out.
