@@ -420,3 +420,46 @@ tests that cover it.
      - ``scan_beside_merges``, which prints the DELETE latency beside the
        scan and without it, since the interface specification gives no
        bound. The model has one tree and no limbo reservations.
+
+Review of the split hold changes
+--------------------------------
+
+Three changes shorten the time a split holds its tree's exclusive latch: a
+slot keeps the path of its own descent until a structural change writes one
+of its nodes, a waiter is granted the tree latch in the cycle its holder
+releases, and an insert's count-adds above its change go out during its
+writes. A reviewer who had no part in them worked the first two through
+the update engine's documents. The third was added after the review and was
+not reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An older slot is the last shared holder of a tree and finds its leaf
+       full, while a younger slot already waits for the tree exclusive. With
+       the grant in the release cycle the younger slot is granted before the
+       older one asks again, and the older one waits out a whole split.
+     - grant order
+     - A holder that releases only to ask again counts as a waiter with its
+       own age in the cycle of its release.
+     - ``make formal`` (tree latch proof of age order, cover of the
+       re-asking holder)
+   * - The owner of the structural engine writes nodes of its own path, so
+       the watch would clear the path it still needs for its count-adds and
+       for the next level of a cascade.
+     - none as built
+     - The watch marks are read only at the tree read of an exclusive
+       attempt, and the path itself is never cleared.
+     - Update engine unit test with the checker's own model of the watch
+   * - The two changes were expected to save about 20 cycles a split, but a
+       reused path still needs the tree read and the leaf read, and a path
+       taken from pass one has no fills and is not watched.
+     - performance
+     - Measured instead of estimated. The 70/30 run on full leaves still
+       misses its target (see the known issues in the README).
+     - ``latency_mix_full_leaves``
