@@ -428,9 +428,8 @@ Three changes shorten the time a split holds its tree's exclusive latch: a
 slot keeps the path of its own descent until a structural change writes one
 of its nodes, a waiter is granted the tree latch in the cycle its holder
 releases, and an insert's count-adds above its change go out during its
-writes. A reviewer who had no part in them worked the first two through
-the update engine's documents. The third was added after the review and was
-not reviewed.
+writes. Reviewers who had no part in them worked the first two, and then
+the third, through the update engine's documents.
 
 .. list-table::
    :header-rows: 1
@@ -463,3 +462,15 @@ not reviewed.
      - Measured instead of estimated. The 70/30 run on full leaves still
        misses its target (see the known issues in the README).
      - ``latency_mix_full_leaves``
+   * - An INSERT's split stops at level 1 of a tall tree whose level-2 node
+       was evicted. The early count-add to that node misses, and its fill
+       returns a read error in the middle of the split. The add is fetched
+       again, so a node whose reads always fail holds the tree latch and
+       the cache's count-add path without end.
+     - hang on a failing memory
+     - None in this round. The refetch on a failed fill predates the early
+       count-adds, which only move it inside a split. It is listed in the
+       README's known issues.
+     - No test, because the update engine's unit testbench never misses a
+       count-add and no top-level test makes a count-add's fill fail
+       twice.

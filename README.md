@@ -184,7 +184,8 @@ Each item is a line and its reason.
   rather than halting dispatch (`make top-fatal_second_pass` showed a root
   read three times, the second failing, before the test was changed). Since
   pass one's path is reused, a count-add can be the first access of pass two
-  to an ancestor. By the cache's rules a node whose reads always fail would
+  to an ancestor, and an insert's early count-adds can miss in the middle
+  of its split. By the cache's rules a node whose reads always fail would
   then be fetched without end while its tree latch is held, and no test
   covers that case.
 - The update engine and the node cache miss their layouts with the unit
