@@ -140,12 +140,13 @@ them must be hit in the merged data of ``make coverage``.
 Results
 -------
 
-Measured by ``make coverage`` within ``make ci`` (through ``.ci/run``, on a
-fresh clone) on the final RTL of this round, with the tree latch, the reuse
-of pass one's path, the totals step of the update datapath and the
-invalidation of the nodes of set operations. Every unit testbench and every
-top-level test passed under Verilator and was merged, and no test is listed
-as a known issue.
+Measured by ``make coverage`` on the final RTL of this round, with the ring
+restart discard, the infinity flag and right step mends, the sibling sweep
+of merge cascades, and the path watch, release-cycle grant and early
+count-adds of the update engine. Every unit testbench and every top-level
+test passed under Verilator and was merged, except ``latency_mix`` and
+``latency_mix_full_leaves``, which miss their latency target (a known issue)
+and are left out of the merge as the script does for every known failure.
 
 .. list-table::
    :header-rows: 1
@@ -154,13 +155,13 @@ as a known issue.
      - Lines
      - Branches
    * - frontend
-     - 592/593 (99.8%)
-     - 226/228 (99.1%)
+     - 607/608 (99.8%)
+     - 228/230 (99.1%)
    * - dispatch
      - 295/295 (100.0%)
      - 104/104 (100.0%)
    * - search
-     - 509/514 (99.0%)
+     - 514/519 (99.0%)
      - 142/144 (98.6%)
    * - nodecache
      - 805/805 (100.0%)
@@ -169,32 +170,32 @@ as a known issue.
      - 676/676 (100.0%)
      - 280/281 (99.6%)
    * - update_datapath
-     - 407/407 (100.0%)
-     - 118/118 (100.0%)
+     - 410/410 (100.0%)
+     - 120/120 (100.0%)
    * - update
-     - 964/988 (97.6%)
-     - 430/442 (97.3%)
+     - 1018/1041 (97.8%)
+     - 462/473 (97.7%)
    * - scanset
-     - 869/879 (98.9%)
-     - 329/332 (99.1%)
+     - 873/879 (99.3%)
+     - 330/332 (99.4%)
    * - shared (top, package, RAM wrappers, reset synchronizer)
      - 18/18 (100.0%)
      - 8/8 (100.0%)
    * - Total
-     - 5135/5175 (99.2%)
-     - 1924/1944 (99.0%)
+     - 5216/5251 (99.3%)
+     - 1961/1979 (99.1%)
 
 Both totals meet the 90% target, and all 81 cover-point bins were hit. The
-whole ``.ci/run`` took 14 min 53 s on eight cores.
+run took 14 min 51 s on eight cores beside other work.
 
 The largest areas that were not reached, as the script lists them, are
-``fx_update_slot.sv`` lines 342-349, 390-396, 453, 458-460, 533-534 and
-559-561,
-``fx_scanset_fetch.sv`` lines 324-330, ``fx_search_select.sv`` lines
-213-217 and 222-227, ``fx_update_modify.sv`` lines 388, 409, 422-425, 431
-and 445, ``fx_update_ports.sv`` lines 397-400, ``fx_scanset.sv`` lines
-426-428, ``fx_frontend_csr.sv`` lines 415 and 443, ``fx_scanset_build.sv``
-lines 213-214 and ``fx_memory_alloc.sv`` line 319. Outside the update
+``fx_update_slot.sv`` lines 402-408, 448-454, 511, 516-518, 594-595 and
+620-622, ``fx_search_select.sv`` lines 221-225 and 230-235,
+``fx_update_modify.sv`` lines 430, 483-486, 493 and 507,
+``fx_update_ports.sv`` lines 397-400, ``fx_scanset_fetch.sv`` lines 325-327,
+``fx_scanset.sv`` lines 426-428, ``fx_frontend_csr.sv`` lines 415 and 443,
+``fx_scanset_build.sv`` lines 213-214 and ``fx_memory_alloc.sv`` line 319.
+They have not been read line by line in this round.
 engine these are the areas of the previous run, and they have not been read
 line by line.
 

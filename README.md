@@ -117,7 +117,7 @@ Other checks and their figures:
 
 | check | result | make target |
 | --- | --- | --- |
-| line and branch coverage of `rtl/`, target 90% | 99.2% of lines, 99.0% of branches, 81 of 81 cover-point bins | `make coverage` |
+| line and branch coverage of `rtl/`, target 90% | 99.3% of lines, 99.1% of branches, 81 of 81 cover-point bins | `make coverage` |
 | planted faults (32 one-line faults across the eight units) | 31 caught, 1 waived with its reason | `make mutants` |
 | formal proofs of dispatch ordering, contexts freed once, tree latch modes and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models, two runs of the tree latch protocol and three of the dispatcher's pipeline | all pass, longest run 78 s on two threads | `make model` |
