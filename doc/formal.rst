@@ -169,7 +169,14 @@ assumptions:
 - a request that is not granted stays in the next cycle with the same mode
   and tree,
 - a slot releases only the latch it holds,
+- a slot that releases only to ask again (``reask``) asks in the next cycle
+  with the mode and tree it showed while releasing,
 - a slot ends only when it holds and asks for nothing.
+
+A holder that releases in a cycle no longer conflicts in that cycle, so its
+waiter can be granted at the same edge. A releasing slot that asks again
+counts in that cycle as a waiter of its own age, so a younger slot cannot
+overtake it at the release.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +188,8 @@ assumptions:
        never meets an exclusive one.
    * - ``grant_age_order``
      - No slot is granted while an older waiter of its tree waits in a
-       conflicting mode (either of them exclusive).
+       conflicting mode (either of them exclusive), a re-asking slot in the
+       cycle of its release included.
    * - ``grant_no_holder``, ``grant_together``
      - No slot is granted beside a conflicting holder, and no two
        conflicting slots are granted in one cycle.
