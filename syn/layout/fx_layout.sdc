@@ -2,9 +2,22 @@
 
 set clock_period 2500
 
-# Block ports and the reset keep a fifth of the period outside the unit
+# Block ports keep a fifth of the period outside the unit
 set port_delay_max 500
 set port_delay_min 50
+
+# Hold budget of a unit border
+# Every register of the design hangs on one clock tree. At the fast corner we
+# allow the earliest register of one unit to receive the clock up to 60 ps
+# later than the earliest register of another, which the top-level tree must
+# meet (see syn/README.rst). A driver keeps its output steady for 20 ps after
+# the clock of the register behind it, which a register's clock to output
+# delay gives without buffers, and a receiver takes its input as changing
+# from 40 ps before its own earliest register, so the two sides add up to the
+# skew bound with no credit for the wire.
+set border_skew 60
+set border_hold_output 20
+set border_hold_input [expr {$border_hold_output - $border_skew}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -18,6 +31,7 @@ create_clock -name clk_border -period $clock_period
 array set border_output {}
 array set border_input {}
 array set border_reference {}
+set border_reference_default {}
 foreach name {BORDER_BUDGETS BORDER_REFERENCES} {
   if {![info exists ::env($name)] || ![file readable $::env($name)]} {
     error "fx_layout.sdc: $name does not name a readable file"
@@ -27,15 +41,22 @@ foreach name {BORDER_BUDGETS BORDER_REFERENCES} {
 set unit [current_design]
 
 # Inputs: the receiver gets the period less the driver's budget and the wire
+# The reset comes from the top level's synchronizer, a register on the same
+# tree, so it takes the border's hold budget as well.
 foreach port [delete_from_list [all_inputs] [get_ports clk]] {
   set name [get_name $port]
   regsub {\[\d+\]$} $name {} base
   set delay $port_delay_max
+  set hold $port_delay_min
   if {[info exists border_input($unit,$base)]} {
     set delay $border_input($unit,$base)
+    set hold $border_hold_input
+  }
+  if {$base eq "rst_n"} {
+    set hold $border_hold_input
   }
   set_input_delay -clock clk_border -max $delay $port
-  set_input_delay -clock clk_border -min $port_delay_min $port
+  set_input_delay -clock clk_border -min $hold $port
 }
 
 # Outputs: setup against the border clock
@@ -53,12 +74,22 @@ foreach port [all_outputs] {
 # at the corner of each check. The border clock has one latency for both
 # corners (earliest fast arrival to latest slow arrival), so against it a
 # fast-corner hold check waits for the slow corner's clock and needs buffers.
+# An output fed from inputs alone takes a register of the unit, which the
+# skew bound covers as well as any other.
 foreach port [all_outputs] {
   set name [get_name $port]
+  regsub {\[\d+\]$} $name {} base
+  set hold $port_delay_min
+  if {[info exists border_output($unit,$base)]} {
+    set hold [expr {-$border_hold_output}]
+  }
   if {[info exists border_reference($name)]} {
     set pin [get_pins $border_reference($name)]
-    set_output_delay -clock clk -min $port_delay_min -reference_pin $pin -add_delay $port
+    set_output_delay -clock clk -min $hold -reference_pin $pin -add_delay $port
+  } elseif {$border_reference_default ne ""} {
+    set pin [get_pins $border_reference_default]
+    set_output_delay -clock clk -min $hold -reference_pin $pin -add_delay $port
   } else {
-    set_output_delay -clock clk_border -min $port_delay_min $port
+    set_output_delay -clock clk_border -min $hold $port
   }
 }

@@ -29,3 +29,8 @@ foreach corner $::env(CORNERS) {
       -sort_by_slack -format summary > [file join $::env(REPORTS_DIR) 6_paths_${corner}_${delay}.rpt]
   }
 }
+
+# Clock arrival at the registers at each corner, for the skew between units
+foreach corner $::env(CORNERS) {
+  report_clock_latency -clock clk -scenes $corner -digits 1 > [file join $::env(REPORTS_DIR) 6_clock_${corner}.rpt]
+}
