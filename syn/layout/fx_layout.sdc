@@ -43,6 +43,7 @@ set unit [current_design]
 # Inputs: the receiver gets the period less the driver's budget and the wire
 # The reset comes from the top level's synchronizer, a register on the same
 # tree, so it takes the border's hold budget as well.
+set border_inputs {}
 foreach port [delete_from_list [all_inputs] [get_ports clk]] {
   set name [get_name $port]
   regsub {\[\d+\]$} $name {} base
@@ -50,10 +51,10 @@ foreach port [delete_from_list [all_inputs] [get_ports clk]] {
   set hold $port_delay_min
   if {[info exists border_input($unit,$base)]} {
     set delay $border_input($unit,$base)
-    set hold $border_hold_input
   }
-  if {$base eq "rst_n"} {
+  if {[info exists border_input($unit,$base)] || $base eq "rst_n"} {
     set hold $border_hold_input
+    lappend border_inputs $port
   }
   set_input_delay -clock clk_border -max $delay $port
   set_input_delay -clock clk_border -min $hold $port
@@ -76,12 +77,14 @@ foreach port [all_outputs] {
 # fast-corner hold check waits for the slow corner's clock and needs buffers.
 # An output fed from inputs alone takes a register of the unit, which the
 # skew bound covers as well as any other.
+set border_outputs {}
 foreach port [all_outputs] {
   set name [get_name $port]
   regsub {\[\d+\]$} $name {} base
   set hold $port_delay_min
   if {[info exists border_output($unit,$base)]} {
     set hold [expr {-$border_hold_output}]
+    lappend border_outputs $port
   }
   if {[info exists border_reference($name)]} {
     set pin [get_pins $border_reference($name)]
@@ -92,4 +95,13 @@ foreach port [all_outputs] {
   } else {
     set_output_delay -clock clk_border -min $hold $port
   }
+}
+
+# A path from a border input straight to a border output is cut for hold.
+# Its driver keeps 20 ps after its own clock and its receiver takes 40 ps
+# before its own, which already covers the skew between those two units, so
+# the path needs no delay. Timed here, it would be charged the skew bound a
+# second time, and the border clock's span over both corners as well.
+if {[llength $border_inputs] > 0 && [llength $border_outputs] > 0} {
+  set_false_path -hold -from $border_inputs -to $border_outputs
 }
