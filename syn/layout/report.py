@@ -56,6 +56,35 @@ def read_paths(path):
     return sorted(paths)
 
 
+# Clock arrival at the registers: the earliest and latest of every edge
+CLOCK_LINES = (
+    re.compile(r"^Clock \S+$"),
+    re.compile(r"^(rise|fall) -> (rise|fall)$"),
+    re.compile(r"^min\s+max$"),
+    re.compile(r"^-+$"),
+    re.compile(r"^-?\d+\.\d+\s+-?\d+\.\d+ source latency$"),
+    re.compile(r"^-?\d+\.\d+\s+network latency \S+$"),
+    re.compile(r"^-?\d+\.\d+ skew$"),
+)
+LATENCY_LINE = re.compile(r"^(-?\d+\.\d+)\s+(-?\d+\.\d+) latency$")
+
+
+def read_latency(path):
+    earliest = []
+    latest = []
+    for line in read_lines(path):
+        line = line.strip()
+        match = LATENCY_LINE.match(line)
+        if match:
+            earliest.append(float(match.group(1)))
+            latest.append(float(match.group(2)))
+        elif not any(pattern.match(line) for pattern in CLOCK_LINES):
+            fail(f"{path}: line not understood: {line}")
+    if not earliest:
+        fail(f"{path}: no clock latency")
+    return min(earliest), max(latest)
+
+
 def router_drc(log_dir):
     path = log_dir / "5_2_route.json"
     if not path.is_file():
@@ -74,6 +103,7 @@ def unit_figures(work):
     counts = read_counts(reports / "6_signoff.rpt")
     drc = router_drc(logs)
     slacks = {}
+    latency = {corner: read_latency(reports / f"6_clock_{corner}.rpt") for corner in CORNERS}
     failing = []
     for corner in CORNERS:
         for delay, check in (("max", "setup"), ("min", "hold")):
@@ -81,7 +111,7 @@ def unit_figures(work):
             slacks[corner, check] = paths[0][0]
             failing += [(corner, check, *path) for path in paths if path[0] < 0]
     passed = counts["unrouted_nets"] == 0 and drc == 0 and not failing
-    return unit, counts, drc, slacks, failing, passed
+    return unit, counts, drc, slacks, latency, failing, passed
 
 
 def main(folders):
@@ -92,12 +122,16 @@ def main(folders):
     print(f"{'unit':14} {'nets':>8} {'unrouted':>8} {'drc':>5} "
           + " ".join(f"{c + ' ' + k:>10}" for c in CORNERS for k in ("setup", "hold"))
           + "  result")
-    for unit, counts, drc, slacks, failing, passed in results:
+    for unit, counts, drc, slacks, latency, failing, passed in results:
         print(f"{unit:14} {counts['signal_nets']:>8} {counts['unrouted_nets']:>8} {drc:>5} "
               + " ".join(f"{slacks[c, k]:>10.1f}" for c in CORNERS for k in ("setup", "hold"))
               + ("  pass" if passed else "  FAIL"))
 
-    for unit, counts, drc, slacks, failing, passed in results:
+    for unit, counts, drc, slacks, latency, failing, passed in results:
+        print(f"clock {unit} " + ", ".join(f"{corner} {latency[corner][0]:.1f} to {latency[corner][1]:.1f} ps"
+                                           for corner in CORNERS))
+
+    for unit, counts, drc, slacks, latency, failing, passed in results:
         for corner, check, slack, start, end in failing:
             print(f"failing {unit} {corner} {check} {slack:.1f} ps from {start} to {end}")
 
