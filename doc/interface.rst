@@ -277,7 +277,9 @@ Ring ``n`` (0 to 7) has its registers at ``0x100 + 0x40 * n``.
        ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1 and clears the ring's
        fetch error. Descriptors of a fetch still outstanding at the
        transition are discarded as they arrive, and the ring fetches again
-       from slot 0 only after all of them have arrived. A 0 to 1 write while
+       from slot 0 only after all of them have arrived. A taken transition
+       also discards the ring's descriptors that have been fetched and not
+       dispatched, and none of them completes. A 0 to 1 write while
        commands of the ring have been dispatched and have not yet written
        their completions is refused: ``ENABLE`` stays 0, no pointer, phase
        or error changes, and ``RING_STATUS.ENABLE_REFUSED`` is set. Those
@@ -900,9 +902,12 @@ These figures are the targets that the testbench measures at the ports.
    * - Resident random SEARCH with 32 commands in flight, from one ring and
        from eight
      - at least one completion per 6 cycles
-   * - 70/30 SEARCH and INSERT mix at full load with splits, on trees
-       whose nodes have all been read once. The first commands on trees
-       that nothing has read yet wait for memory and are not covered.
+   * - 70/30 SEARCH and INSERT mix at full load with splits, from the
+       handshake of the last read beat of each descriptor to the first
+       cycle of ``m_axi_awvalid`` for its completion. Full load is 32
+       commands posted and not completed, four on each of the eight rings.
+       Every command counts, including those on trees that nothing has
+       read yet.
      - no command over 600 cycles
    * - SEARCH on a tree eight times the node cache with 150 ns memory latency
      - at least 70% of AXI read bandwidth
