@@ -28,6 +28,8 @@ commands and never waits on a latch or reads memory.
      - Tree table changes and their place in the write order
    * - ``fx_update_modify_release.sv``
      - Latch releases at the end of a structural change
+   * - ``fx_update_modify_check.sv``
+     - Sibling check of one level and whether a merge cascade goes on
    * - ``fx_update_datapath.sv``
      - Edited node register, count sums, result view
    * - ``fx_update_datapath_edit.sv``
@@ -142,8 +144,10 @@ The structural engine holds the sibling and parent images and the node
 header in its own registers, and a record of separator, counts and new node
 id for every level of a split cascade. In ``make synth-update`` the leaf path
 with the datapath (``u_edit``) comes to 8,424 registers. Its worst setup path
-now runs from the structural engine's token into the parent's count sum and
-meets the 2.5 ns clock with 144.6 ps to spare. The totals, which missed by
+runs from the structural engine's token into the parent's count sum and
+meets the 2.5 ns clock with 86.4 ps to spare. The same run gave 144.6 ps
+before the sibling sweep of a merge cascade, although the sweep changes no
+logic in that path's cone. The totals, which missed by
 1.7 ps in a whole-design run when they took three operands, have a step of
 their own for the two halves.
 
@@ -152,7 +156,10 @@ each: one for an edit of the node alone, two for a split that updates the
 parent, three for a borrow or merge), eight cycles in the datapath, one cycle
 for each image written and each tree table step, and the frees. A split
 cascade runs its command once more on the way down for every level it went
-up, to write the shrunken left nodes last.
+up, to write the shrunken left nodes last. A merge cascade reads the parent
+and sibling of every level it will reach before its first write, and then
+those of the leaf level again, so it reads two nodes more for every level
+above the leaves and two more for the leaf level.
 
 Command
 -------
@@ -369,8 +376,12 @@ fields and entries. The subtree count is the fill for a leaf and the sum of
 the child counts for an internal node, whatever the input count was. Entries
 at or past the fill are zero, and so are the header's padding bytes and bytes
 28 to 31. Fence values under an infinite flag are copied unchanged, and a new
-root or new leaf stores zero there. These rules also hold for the dead right
-node of a merge.
+root or new leaf stores zero there. No step reads them. Entry 0 of an
+internal node with ``low_inf`` holds key 0 in every image. That entry stands
+for minus infinity, and a key that software handed in there could otherwise
+end up above entry 1, for example after a borrow into the second child from
+the first moves the separator below the tree's original first key. These
+rules also hold for the dead right node of a merge.
 
 The checker asserts the conditions under which the result is defined: leaf
 edits on leaves and child edits on internal nodes, 31 entries before a split,
