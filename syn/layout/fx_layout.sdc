@@ -9,12 +9,12 @@ set port_delay_min 50
 # Hold budget of a unit border
 # Every register of the design hangs on one clock tree. At the fast corner we
 # allow the earliest register of one unit to receive the clock up to 60 ps
-# later than the earliest register of another, which the top-level tree must
-# meet (see syn/README.rst). A driver keeps its output steady for 20 ps after
-# the clock of the register behind it, which a register's clock to output
-# delay gives without buffers, and a receiver takes its input as changing
-# from 40 ps before its own earliest register, so the two sides add up to the
-# skew bound with no credit for the wire.
+# later than the earliest register of another, a bound that the top-level
+# tree must meet. A driver keeps its output steady for 20 ps after the clock
+# of the register behind it, which a register's clock to output delay gives
+# without buffers, and a receiver takes its input as changing from 40 ps
+# before its own earliest register, so the two sides add up to the skew bound
+# with no credit for the wire.
 set border_skew 60
 set border_hold_output 20
 set border_hold_input [expr {$border_hold_output - $border_skew}]
