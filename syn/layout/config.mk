@@ -17,11 +17,8 @@ RAM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x6
 export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-# The search pipeline's two level RAMs were placed 4.9 um apart with their
-# pins facing each other, and the router left 307 spacing faults in that
-# channel, so its macros keep 5 um clear
-export MACRO_PLACE_HALO = $(or $(HALO_$(LAYOUT_UNIT)),2 2)
-HALO_fx_search = 5 5
+export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_orient.tcl
 
 # Slow corner for the steps, fast corner for hold
 export CORNER = WC
