@@ -29,10 +29,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # The memory and scan units have about 10,000 port bits, more than the edge of
 # a 45% die holds on two layers, so pins go on four layers and those units get
-# a larger die.
+# a larger die. The node cache's pins overflowed the tracks at the edge of a
+# 45% die as well.
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(LAYOUT_UNIT)),45)
 UTILIZATION_fx_memory = 35
 UTILIZATION_fx_scanset = 35
+UTILIZATION_fx_nodecache = 35
 export PLACE_DENSITY ?= 0.60
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
