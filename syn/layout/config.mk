@@ -18,7 +18,6 @@ export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
-export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_orient.tcl
 
 # Slow corner for the steps, fast corner for hold
 export CORNER = WC
