@@ -29,9 +29,8 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # or else its first errors.
 KNOWN_FAILING ?=
 # latency_mix misses 600 cycles with the first commands on trees that nothing has read yet.
-# latency_mix_one_tree misses 600 cycles on some seeds with INSERTs behind splits of its one tree.
 # latency_mix_full_leaves misses 600 cycles with INSERTs into full leaves and the commands queued behind them.
-KNOWN_FAILING += latency_mix latency_mix_one_tree latency_mix_full_leaves
+KNOWN_FAILING += latency_mix latency_mix_full_leaves
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -44,7 +43,7 @@ MUTANT_UNITS ?= $(UNIT_TESTS)
 
 all: lint test elab
 
-ci: lint elab test formal coverage mutants hj-lint hj-elab hj-test hj-mutants
+ci: lint elab test formal coverage mutants hj-lint hj-elab hj-test hj-formal hj-coverage hj-mutants
 
 # Lint of the shipped file list
 lint:
@@ -232,21 +231,26 @@ FORMAL_SPECS := $(wildcard formal/*.sby)
 
 .PHONY: formal
 
-# Every task of every proof must end in PASS, so an undecided one fails
+# Every task of every proof must end in PASS, so an undecided one fails.
+# formal_run: proof files, build folder, name in the messages
+define formal_run
+mkdir -p $(2); \
+for spec in $(1); do \
+  name=$$(basename $$spec .sby); \
+  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p;}' $$spec); do \
+    log=$(2)/$${name}_$$task.log; \
+    if sby -f --prefix $(2)/$$name $$spec $$task > $$log 2>&1 && \
+      grep -q 'DONE (PASS' $$log; then \
+      echo "$(3) $$name $$task passed"; \
+    else \
+      echo "$(3) $$name $$task FAILED, see $$log"; tail -20 $$log; exit 1; \
+    fi; \
+  done; \
+done
+endef
+
 formal:
-	@mkdir -p $(BUILD)/formal
-	@for spec in $(FORMAL_SPECS); do \
-	  name=$$(basename $$spec .sby); \
-	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p;}' $$spec); do \
-	    log=$(BUILD)/formal/$${name}_$$task.log; \
-	    if sby -f --prefix $(BUILD)/formal/$$name $$spec $$task > $$log 2>&1 && \
-	      grep -q 'DONE (PASS' $$log; then \
-	      echo "formal $$name $$task passed"; \
-	    else \
-	      echo "formal $$name $$task FAILED, see $$log"; tail -20 $$log; exit 1; \
-	    fi; \
-	  done; \
-	done
+	@$(call formal_run,$(FORMAL_SPECS),$(BUILD)/formal,formal)
 
 # Runs that fail for a reason listed under Known issues
 COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(KNOWN_FAILING))
@@ -266,7 +270,7 @@ HJ_UNIT_TESTS ?= table partition stream output frontend
 HJ_TOP_TESTS ?= smoke partition_boundaries partition_one partition_empty counts hash_modes \
 	count_mismatch bucket_overflow many_matches small_buffer no_table table_full stale_buckets \
 	read_error write_error output_full full_then_error reset invalid enable_refused fetch_error cpl_error \
-	cq_full interrupt registers odd_base random_mix random_errors
+	cq_full interrupt registers odd_base requests_meet table_write_stall random_mix random_errors
 HJ_TARGET_TESTS ?= rate_partition rate_build rate_probe rate_matches latency_probe
 # Tests that fail for a reason listed under the block's known issues
 HJ_KNOWN_FAILING ?=
@@ -324,8 +328,7 @@ hj-random-state:
 
 hj-test: hj-units hj-top hj-targets hj-random-state
 
-# The top-level testbench built with Verilator, which later measures line
-# and branch coverage. Not part of CI yet.
+# The top-level testbench built with Verilator without coverage, outside CI
 HJ_VERILATOR_TESTS ?= smoke random_mix
 HJ_VERILATOR_DIR := $(BUILD)/hj/verilator
 
@@ -338,6 +341,30 @@ hj-verilator-smoke:
 	  log=$(HJ_VERILATOR_DIR)/$$test.seed$$seed.log; \
 	  $(call check_run,$(HJ_VERILATOR_DIR)/obj/Vtb_fx_hj_top +TEST=$$test +verilator+seed+$$seed +verilator+error+limit+100000 > $$log 2>&1,$$log,hj verilator $$test seed $$seed); \
 	done; done
+
+# Formal proofs of the hash-join units, one target each so that they can
+# run side by side
+HJ_FORMAL_NAMES := $(basename $(notdir $(wildcard formal/hj/*.sby)))
+
+.PHONY: hj-formal $(addprefix hj-formal-,$(HJ_FORMAL_NAMES))
+
+hj-formal: $(addprefix hj-formal-,$(HJ_FORMAL_NAMES))
+
+$(addprefix hj-formal-,$(HJ_FORMAL_NAMES)): hj-formal-%:
+	@$(call formal_run,formal/hj/$*.sby,$(BUILD)/hj/formal,hj formal)
+
+# Line and branch coverage of rtl/hj with Verilator
+HJ_COVERAGE_KNOWN_FAILING ?= $(addprefix top:,$(HJ_KNOWN_FAILING))
+
+.PHONY: hj-coverage
+
+hj-coverage:
+	@UNIT_TESTS='$(HJ_UNIT_TESTS)' TOP_TESTS='$(HJ_TOP_TESTS) $(HJ_TARGET_TESTS)' TOP_FILES='$(HJ_TOP_FILES)' \
+	  KNOWN_FAILING='$(HJ_COVERAGE_KNOWN_FAILING)' COVERAGE_BUILD=$(BUILD)/hj/coverage \
+	  COVERAGE_TOP_MODULE=tb_fx_hj_top COVERAGE_UNIT_DIR=dv/hj/units COVERAGE_UNIT_TOP_PREFIX=tb_fx_hj_ \
+	  COVERAGE_REPORT_UNITS='frontend stream hash partition table output memory' \
+	  COVERAGE_RTL=rtl/hj/ COVERAGE_FILE_PREFIX=fx_hj_ COVERAGE_EXCLUSIONS=dv/hj/coverage_exclusions.tsv \
+	  bash dv/coverage/run.sh
 
 HJ_SYNTH_SDC := syn/fx_hj_top.sdc
 
