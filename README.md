@@ -122,20 +122,20 @@ Other checks and their figures:
 | formal proofs of dispatch ordering, contexts freed once, tree latch modes and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models, two runs of the tree latch protocol and three of the dispatcher's pipeline | all pass, longest run 78 s on two threads | `make model` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 and 35 cycles | `make top-cache_port_saturation` |
-| synthesis at the slow corner, 400 MHz | missed: worst setup slack -2.1 ps on five endpoints of one path across units, 716,938 cells, 139,118 registers (budget 150,000), 210,396 um2 | `make synth` |
-| synthesized whole-design netlist, smoke test and reset from unknown state | both pass on the release 1.0 netlist, not run again | `make netlist-smoke`, `make netlist-reset` |
+| synthesis at the slow corner, 400 MHz | met: worst setup slack 11.3 ps, 718,913 cells, 139,221 registers (budget 150,000), 210,777 um2 | `make synth` |
+| synthesized whole-design netlist, smoke test and reset from unknown state | both pass on that netlist | `make netlist-smoke`, `make netlist-reset` |
 
 Registers and setup slack per unit in that `make synth` run:
 
-| instance | registers | cells | worst slack (ps) | failing endpoints |
-| --- | --- | --- | --- | --- |
-| `u_frontend` | 13,680 | 60,309 | 46.7 | 0 |
-| `u_dispatch` | 10,422 | 46,432 | -2.1 | 5 |
-| `u_search` | 18,139 | 85,871 | 88.9 | 0 |
-| `u_nodecache` | 28,870 | 175,033 | 195.6 | 0 |
-| `u_update` (budget 30,000) | 26,810 | 135,970 | 127.6 | 0 |
-| `u_scanset` | 25,255 | 105,131 | 129.7 | 0 |
-| `u_memory` | 15,940 | 69,496 | 159.9 | 0 |
+| instance | registers | cells | worst slack (ps) |
+| --- | --- | --- | --- |
+| `u_frontend` | 13,776 | 60,386 | 113.4 |
+| `u_dispatch` | 10,422 | 46,263 | 11.3 |
+| `u_search` | 18,139 | 86,018 | 151.1 |
+| `u_nodecache` | 28,870 | 173,954 | 148.1 |
+| `u_update` (budget 30,000) | 26,817 | 140,623 | 79.2 |
+| `u_scanset` | 25,255 | 104,762 | 64.2 |
+| `u_memory` | 15,940 | 67,725 | 73.6 |
 
 Layout runs unit by unit, each unit as its own top with its neighbours'
 borders as port delays, from one `config.mk` and one SDC in `syn/layout/`,
@@ -144,19 +144,21 @@ unit border budgets that `make borders` derives from the unit netlists. The
 results per unit, and which RTL and constraints each was measured on, are in
 `syn/README.rst`.
 
-| unit | layout at 400 MHz (setup and hold slack, slow and fast corner) | equivalence of the routed netlist | make targets |
+| unit | layout at 400 MHz: setup and hold slack at the slow corner, then at the fast corner (ps) | equivalence of the routed netlist | make targets |
 | --- | --- | --- | --- |
-| `fx_frontend` | pass: setup 507.2 and 1,183.8 ps, hold 47.2 and 31.8 ps | proved | `make pnr-frontend`, `make equiv-frontend` |
-| `fx_dispatch` | pass: setup 639.6 and 1,211.4 ps, hold 39.6 and 28.6 ps | proved | `make pnr-dispatch`, `make equiv-dispatch` |
-| `fx_search` | pass: setup 203.9 and 966.3 ps, hold 39.5 and 20.0 ps | proved | `make pnr-search`, `make equiv-search` |
-| `fx_nodecache` | current RTL with the border budgets: missed, setup -106.2 and -19.9 ps, hold -6.9 and +19.5 ps. Before the tree latch change, with 500 ps on every port: pass, setup 462.4 and 1,056.3 ps, hold 57.8 and 19.6 ps | proved on the current RTL | `make pnr-nodecache`, `make equiv-nodecache` |
-| `fx_update` | current RTL with the border budgets: missed, setup -110.9 and +77.5 ps, hold 27.8 and 32.0 ps. Before the tree latch change, with a 250 ps allowance: pass, setup 20.3 and 105.0 ps, hold 23.5 and 28.4 ps | proved on the current RTL, in two steps | `make pnr-update`, `make equiv-update` |
-| `fx_scanset` | pass: setup 28.0 and 968.1 ps, hold 37.2 and 22.4 ps | proved | `make pnr-scanset`, `make equiv-scanset` |
-| `fx_memory` | pass: setup 419.3 and 934.3 ps, hold 39.3 and 20.7 ps | proved | `make pnr-memory`, `make equiv-memory` |
+| `fx_frontend` | missed: setup -263.9, hold 54.6; setup -231.6, hold 21.3 | proved | `make pnr-frontend`, `make equiv-frontend` |
+| `fx_dispatch` | pass: setup 4.3, hold 66.0; setup 207.7, hold 25.7 | proved | `make pnr-dispatch`, `make equiv-dispatch` |
+| `fx_search` | missed: 307 router DRC violations; timing met, setup 11.3, hold 38.4; setup 232.4, hold 21.4 | proved | `make pnr-search`, `make equiv-search` |
+| `fx_nodecache` | missed: setup -388.8, hold -45.3; setup -203.6, hold 17.0 | proved | `make pnr-nodecache`, `make equiv-nodecache` |
+| `fx_update` | missed: setup -138.3, hold 32.4; setup 48.6, hold 30.7 | proved in two steps | `make pnr-update`, `make equiv-synth-update`, `make equiv-layout-update` |
+| `fx_scanset` | pass: setup 36.3, hold 51.2; setup 262.6, hold 24.7 | proved | `make pnr-scanset`, `make equiv-scanset` |
+| `fx_memory` | pass: setup 10.2, hold 31.0; setup 49.0, hold 15.4 | proved | `make pnr-memory`, `make equiv-memory` |
 
-Every net is routed and the router reports no DRC violation in every run
-of the table. The rows of the other five units are release 1.0's, laid out
-with 500 ps on every port, and were not run with the border budgets.
+Every unit was laid out on its final RTL with the setup and hold budgets
+of the unit borders, and every net is routed in all seven. Only the search
+pipeline has router DRC violations. The hold budgets assume that the clock
+reaches the earliest register of one unit at most 60 ps after the earliest
+register of any other, which the top-level clock tree must meet.
 
 ## Known issues
 
@@ -188,23 +190,28 @@ Each item is a line and its reason.
   of its split. By the cache's rules a node whose reads always fail would
   then be fetched without end while its tree latch is held, and no test
   covers that case.
-- The update engine and the node cache miss their layouts with the unit
-  border budgets, after two attempts (`make pnr-update` -110.9 ps,
-  `make pnr-nodecache` -106.2 ps of setup at the slow corner). Fourteen
-  signals between units need a register or a skid entry before the budgets
-  fit, among them the node cache's request readies and responses and the
-  update engine's tree and node write requests. `syn/README.rst` lists them.
-  The front end, dispatcher, search pipeline, scan engine and memory unit
-  were not laid out again with the budgets.
-- The whole design misses 400 MHz in synthesis by 2.1 ps on five endpoints
-  of one path (`make synth`), after two attempts in this round. It starts at
-  the read pointer of the memory unit's write-back issue queue and ends at
-  the read address of the dispatcher's scan start table, through the
-  handshake logic of three units. The same path had 51.0 ps to spare in the
-  run before the path reuse, so it moves by about 50 ps with small changes
-  elsewhere. The first attempt missed by 1.7 ps inside the update
-  datapath's totals, which now have a step of their own. The path is one of
-  the border signals that need a register before the budgets fit.
+- Four units miss their layouts with the unit border budgets. The front end
+  (`make pnr-frontend`, -263.9 ps) misses on one path from `mem_fe_cpl_ready`
+  to `fe_disp_retire_ready`, for which the budgets leave no time. The node
+  cache (`make pnr-nodecache`, -388.8 ps of setup and -45.3 ps of hold at
+  the slow corner, after two attempts) misses on its registered response
+  outputs. The update engine (`make pnr-update`, -138.3 ps at the slow
+  corner) misses mostly on `upd_cache_tree_update` and
+  `mem_upd_limbo_reserve_ok`. Fourteen signals between units need a
+  register or a skid entry before the budgets fit, which moves a handshake
+  between units by a cycle, and `syn/README.rst` lists them. The front end
+  and the update engine have had one attempt each on this RTL. The search
+  pipeline meets timing but leaves 307 router DRC violations at the pins of
+  one register file macro after three runs, and the cause is not found.
+- The border budgets derived again from the final unit netlists differ by 10
+  to 110 ps on 159 of 305 signals from those the layouts used. The
+  dispatcher (4.3 ps of setup slack) and the memory unit (10.2 ps) were not
+  shown to pass with them.
+- The 60 ps bound on the clock skew between units is an estimate and a
+  requirement on a top-level clock tree that is not built.
+- The whole design meets 400 MHz in synthesis by only 11.3 ps (`make
+  synth`), inside the dispatcher. Slacks of a few tens of picoseconds move
+  between runs with small changes elsewhere, so this is not a stable margin.
 - `fx_update_slot.sv` (691 lines), `fx_update.sv` (669) and `fx_search.sv`
   (615) are past the size at which the house style splits a file.
 - The update engine's equivalence proof treats an unknown value of the RTL
@@ -246,8 +253,8 @@ Each item is a line and its reason.
 - The design is laid out unit by unit, not in one piece, so paths that cross
   a unit border are timed only by `make synth`, with ideal clocks, and by
   the port budgets of the units.
-- Area is high for the node count: 209,112 um2, of which the node cache's
-  macros take about half.
+- Area is high for the node count: 210,777 um2 in synthesis, of which the
+  node cache's macros take about half.
 
 # Hash-join and radix-partitioning engine
 
