@@ -289,12 +289,10 @@ Results
 -------
 
 Both runs start from all seven trees. The figures of the two runs below are
-from ``make model-fx_protocol`` and ``make model-fx_protocol_three_slots``
-with the rule of the slot's own path, on two threads of a machine at a load
-average of about 15 to 50 on eight cores. An earlier run of ``time make
-model`` on the model before that rule, with the three runs of the
-dispatcher model and the generation and compilation of every verifier, took
-8 min 9 s.
+from one run of ``time make model`` on the model with the rule of the slot's
+own path, on two threads of a lightly loaded machine of eight cores. The
+whole target, with the three runs of the dispatcher model and the generation
+and compilation of every verifier, took 4 min 6 s.
 
 .. list-table::
    :header-rows: 1
@@ -308,13 +306,13 @@ dispatcher model and the generation and compilation of every verifier, took
    * - ``fx_protocol``
      - 2 slots, 3 commands with at most one SEARCH or COUNT
      - 947,061
-     - 34 s
+     - 28 s
      - 178 MB
      - no error
    * - ``fx_protocol_three_slots``
      - 3 slots, 3 updates
      - 597,019
-     - 20 s
+     - 18 s
      - 111 MB
      - no error
 
@@ -528,8 +526,7 @@ Results
 ~~~~~~~
 
 The figures below are from the same run of ``time make model`` as the
-protocol model's, on two threads at a load average of about 17 to 33 on eight
-cores.
+protocol model's.
 
 .. list-table::
    :header-rows: 1
@@ -541,17 +538,17 @@ cores.
      - Result
    * - ``fx_dispatch_pipe``
      - 124,689
-     - 31 s
+     - 22 s
      - 14 MB
      - no error
    * - ``fx_dispatch_pipe_keys``
      - 23,906
-     - 4 s
+     - 3 s
      - 14 MB
      - no error
    * - ``fx_dispatch_pipe_points``
      - 177,883
-     - 78 s
+     - 36 s
      - 15 MB
      - no error
 
