@@ -121,7 +121,7 @@ Other checks and their figures:
 | planted faults (32 one-line faults across the eight units) | 31 caught, 1 waived with its reason | `make mutants` |
 | formal proofs of dispatch ordering, contexts freed once, tree latch modes and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models, two runs of the tree latch protocol and three of the dispatcher's pipeline | all pass, longest run 36 s on two threads | `make model` |
-| node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 and 35 cycles | `make top-cache_port_saturation` |
+| node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 cycles on both seeds | `make top-cache_port_saturation` |
 | synthesis at the slow corner, 400 MHz | met: worst setup slack 11.3 ps, 718,913 cells, 139,221 registers (budget 150,000), 210,777 um2 | `make synth` |
 | synthesized whole-design netlist, smoke test and reset from unknown state | both pass on that netlist | `make netlist-smoke`, `make netlist-reset` |
 
