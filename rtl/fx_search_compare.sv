@@ -37,8 +37,8 @@ module fx_search_compare
   assign hit      = rsp_valid && (rsp.outcome == RspHit);
 
   // Fences
-  assign low_ok   = header.flags.low_inf || (header.low_fence <= rsp_issue.key);
-  assign high_ok  = header.flags.high_inf || (rsp_issue.key < header.high_fence);
+  assign low_ok   = header.flags.low_inf || !fx_key_less(rsp_issue.key, header.low_fence);
+  assign high_ok  = header.flags.high_inf || fx_key_less(rsp_issue.key, header.high_fence);
 
   always_comb begin
     logic [NodeEntries-1:0] equal;
@@ -63,7 +63,7 @@ module fx_search_compare
     // Entry compares
     for (int i = 0; i < NodeEntries; i++) begin
       compare_d.used[i] = FillWidth'(i) < header.fill;
-      below[i] = rsp.node.entries[i].key <= rsp_issue.key;
+      below[i] = !fx_key_less(rsp_issue.key, rsp.node.entries[i].key);
       equal[i] = rsp.node.entries[i].key == rsp_issue.key;
     end
 

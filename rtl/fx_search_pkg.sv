@@ -225,4 +225,22 @@ package fx_search_pkg;
     return key ^ ~any_below;
   endfunction
 
+  // Key order as a tree of less and equal flags over ever wider bit groups.
+  // Synthesis builds the plain operator as a ripple chain through all 64
+  // bits, which leaves no room behind the node and tree table ports.
+  function automatic logic fx_key_less(input logic [KeyWidth-1:0] first,
+                                       input logic [KeyWidth-1:0] second);
+    logic [KeyWidth-1:0] less_bits;
+    logic [KeyWidth-1:0] equal_bits;
+    less_bits  = ~first & second;
+    equal_bits = ~(first ^ second);
+    for (int span = 1; span < KeyWidth; span = span * 2) begin
+      for (int low = 0; low + span < KeyWidth; low = low + 2 * span) begin
+        less_bits[low]  = less_bits[low+span] | (equal_bits[low+span] & less_bits[low]);
+        equal_bits[low] = equal_bits[low+span] & equal_bits[low];
+      end
+    end
+    return less_bits[0];
+  endfunction
+
 endpackage

@@ -57,8 +57,8 @@ module fx_search_start
       if (point) begin
         for (int l = PathLevels - 1; l >= 0; l--) begin
           if (usable && path.levels[l].valid && (HeightWidth'(l) < entry.height) &&
-              (path.levels[l].low_inf || (path.levels[l].low_fence <= command.op_key)) &&
-              (path.levels[l].high_inf || (command.op_key < path.levels[l].high_fence))) begin
+              (path.levels[l].low_inf || !fx_key_less(command.op_key, path.levels[l].low_fence)) &&
+              (path.levels[l].high_inf || fx_key_less(command.op_key, path.levels[l].high_fence))) begin
             ctx_d.id = path.levels[l].id;
             ctx_d.level = LevelWidth'(l);
           end
@@ -83,7 +83,7 @@ module fx_search_start
         OpCount: begin
           ctx_d.status = StatusOk;
           ctx_d.result_key = '0;
-          if (command.op_key > command.upper_key) begin
+          if (fx_key_less(command.upper_key, command.op_key)) begin
             state_d = CtxDone;
           end else if ((command.op_key == '0) && (command.upper_key == '1)) begin
             ctx_d.mode = ModeHeader;
