@@ -64,7 +64,9 @@ Unit ports
      - Exactly one result per start.
    * - ``search_cache_tree_read_valid``, ``search_cache_tree_read_tree``
      - tree id
-     - No ready. ``cache_search_tree_read`` (``fx_tree_read_t``) holds the
+     - No ready. Both leave a register of the search pipeline, loaded in the
+       cycle of the start handshake, restart or write-back that asks for
+       the read. ``cache_search_tree_read`` (``fx_tree_read_t``) holds the
        tree table entry and the path cache entry two cycles later.
    * - ``search_cache_path_write_valid``
      - ``fx_path_write_t``
@@ -300,7 +302,7 @@ the other side, with no other traffic.
    * - search
      - ``disp_search_start`` handshake
      - ``search_disp_result_valid``
-     - 3 + 8 per level
+     - 4 + 8 per level
    * - dispatch
      - ``search_disp_result`` handshake
      - ``disp_fe_retire_valid``
@@ -314,7 +316,7 @@ the other side, with no other traffic.
      - ``m_axi_awvalid``
      - 1
 
-The sum is 46 cycles at height four. One level of the search loop is eight
+The sum is 47 cycles at height four. One level of the search loop is eight
 cycles: arbitration, the four cycles of the cache (tag read, tag compare,
 bank read, data register), the 30 compares, and two stages of priority
 select. The child id from the second select stage goes straight back to

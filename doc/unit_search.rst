@@ -19,8 +19,10 @@ The unit is split into these files:
    * - ``fx_search_pkg.sv``
      - Stage records, context record and the select modes
    * - ``fx_search.sv``
-     - Context registers, command register files, tree table port,
-       arbitration, request register and result
+     - Context registers, command register files, arbitration, request
+       register and result
+   * - ``fx_search_tree_read.sv``
+     - Tree table port, with its register, and the reads in flight
    * - ``fx_search_start.sv``
      - First node of a pass, from the tree table and path cache
    * - ``fx_search_publish.sv``
@@ -149,27 +151,33 @@ outside the loop, so the adders never hold up the next access.
 Starts and latency
 ------------------
 
-A start reads the tree table in the cycle of its handshake, and the entry
-arrives two cycles later. That cycle decides the first node: the root at
-level ``height-1``, or for SEARCH the lowest cached path level whose fences
-hold the key when the path entry's version equals the tree's version and the
-tree's busy count is zero. The lookups of INSERT and DELETE use the path
+A start loads the tree table port register in the cycle of its handshake,
+so the read index reaches the cache one cycle later and the entry arrives
+three cycles after the handshake. That cycle decides the first node: the
+root at level ``height-1``, or for SEARCH the lowest cached path level whose
+fences hold the key when the path entry's version equals the tree's version
+and the tree's busy count is zero. The lookups of INSERT and DELETE use the path
 cache in the same way. Commands that need no node access (an empty tree,
 PRED of key 0, COUNT with ``key > upper_key``) finish in that cycle.
 
 The tree table port takes one read per cycle. A path write-back has the port
 first, then a restart (the lowest context number first), then a start, so
-``search_disp_start_ready`` is low in a cycle that a write-back or a restart
-uses.
+``search_disp_start_ready`` is low in a cycle in which a write-back or a
+restart loads the port register. The read index and its valid leave that
+register, because the choice waits on ``disp_search_start_valid`` and left
+the cache too little of the cycle. The checker asserts that every start
+handshake is followed in the next cycle by a read of its tree, and that
+every read was asked for by a start, a restart or a write-back.
 
 With no other traffic, the first request is accepted four cycles after the
 start handshake and a leaf result goes from the second select stage straight
-into the result register, so a depth-four lookup from the root takes 35
+into the result register, so a depth-four lookup from the root takes 36
 cycles from the start handshake to ``search_disp_result_valid``, four levels
-of eight cycles and three for the tree read and the request register.
-``make unit-search`` measures exactly 35, and 11 for a lookup that starts at a
-cached leaf. The second descent of COUNT reads the tree table again, which
-adds three cycles to a COUNT with a lower bound above 0.
+of eight cycles and four for the port register, the tree read and the
+request register. ``make unit-search`` measures exactly 36, and 12 for a
+lookup that starts at a cached leaf. The second descent of COUNT reads the
+tree table again, which adds four cycles to a COUNT with a lower bound
+above 0.
 
 Each context shows ``search_mem_pass_active`` from its start until it is
 done, with its tree on ``search_mem_pass_tree``, so the memory unit keeps a
@@ -180,9 +188,10 @@ cache. The levels the pass visited come from the level register files, and
 the levels above its first node are read again from the path cache, which
 holds nodes of the same structure version whenever the write-back can be
 accepted. A cached level whose version differs from the tree's is written
-back as not valid. The write-back reads the tree table in the cycle after
-the leaf result and reaches ``search_cache_path_write_valid`` four cycles
-after it.
+back as not valid. The write-back asks for the port in the cycle after the
+leaf result, its read reaches the cache one cycle later, and the path
+reaches ``search_cache_path_write_valid`` five cycles after the leaf
+result.
 
 The cache drops a path write that meets a tree read in the same cycle. A
 leaf result whose tree read would fall in the cycle of the previous
@@ -323,8 +332,8 @@ path. The command publishes no path, and the pipeline writes no node in any
 case. A one-cycle pulse (``tree_fault_q``) is raised for each command that
 gives up, for the front end's ``STATUS.TREE_FAULT`` bit. For example, a
 SEARCH whose root id names another tree reads the tree table 64 times, and
-with no other traffic it completes 704 cycles after its start, 64 passes of
-11 cycles (``make unit-search``).
+with no other traffic it completes 768 cycles after its start, 64 passes of
+12 cycles (``make unit-search``).
 The checker counts the failed checks per context on its own and asserts that
 every one below the limit restarts, that the 64th gives up, and that a
 give-up is a MEM_ERROR result with one pulse. It prints the largest count of

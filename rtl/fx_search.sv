@@ -49,7 +49,6 @@ module fx_search
     output logic search_fe_tree_fault
 );
 
-  localparam int unsigned TreeReadDelay = 2;
   localparam int unsigned CommandBits = $bits(fx_search_command_t);
 
   // Context registers
@@ -79,56 +78,41 @@ module fx_search
     end
   end
 
-  // Path write-back, start and restart share the tree table port, in that order
+  // Tree table port
   logic                   publish_read_valid;
   logic [TreeIdWidth-1:0] publish_read_tree;
-  logic                   start_ready_q;
   logic                   start_fire;
   logic [ CtxIdWidth-1:0] start_ctx;
   logic                   restart_fire;
   logic [ CtxIdWidth-1:0] restart_ctx;
+  logic                   command_read_valid;
+  logic [ CtxIdWidth-1:0] command_read_ctx;
+  logic                   tree_valid;
+  logic [ CtxIdWidth-1:0] tree_ctx;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_ready_q <= 1'b0;
-    end else begin
-      start_ready_q <= 1'b1;
-    end
-  end
-
-  assign search_disp_start_ready = start_ready_q && !(|ctx_restart) && !publish_read_valid;
-  assign start_fire = disp_search_start_valid && search_disp_start_ready;
   assign start_ctx = disp_search_start.ctx;
 
-  always_comb begin
-    restart_ctx = '0;
-    for (int c = NumContexts - 1; c >= 0; c--) begin
-      if (ctx_restart[c]) begin
-        restart_ctx = CtxIdWidth'(c);
-      end
-    end
-  end
-
-  assign restart_fire = start_ready_q && (|ctx_restart) && !publish_read_valid;
-  assign search_cache_tree_read_valid = publish_read_valid || start_fire || restart_fire;
-  assign search_cache_tree_read_tree = publish_read_valid ? publish_read_tree :
-      start_fire ? disp_search_start.tree_a : ctx_data_q[restart_ctx].tree;
-
-  // Tree table read in flight
-  logic [TreeReadDelay-1:0]                 tree_valid_q;
-  logic [TreeReadDelay-1:0][CtxIdWidth-1:0] tree_ctx_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tree_valid_q <= '0;
-    end else begin
-      tree_valid_q <= {tree_valid_q[TreeReadDelay-2:0], start_fire || restart_fire};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tree_ctx_q <= {tree_ctx_q[TreeReadDelay-2:0], start_fire ? start_ctx : restart_ctx};
-  end
+  fx_search_tree_read u_tree_read (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .publish_read_valid     (publish_read_valid),
+      .publish_read_tree      (publish_read_tree),
+      .disp_search_start_valid(disp_search_start_valid),
+      .start_ctx              (start_ctx),
+      .start_tree             (disp_search_start.tree_a),
+      .start_ready            (search_disp_start_ready),
+      .start_fire             (start_fire),
+      .restart_request        (ctx_restart),
+      .ctx_tree               (search_mem_pass_tree),
+      .restart_fire           (restart_fire),
+      .restart_ctx            (restart_ctx),
+      .read_valid             (search_cache_tree_read_valid),
+      .read_tree              (search_cache_tree_read_tree),
+      .command_read_valid     (command_read_valid),
+      .command_read_ctx       (command_read_ctx),
+      .tree_valid             (tree_valid),
+      .tree_ctx               (tree_ctx)
+  );
 
   // Command register file, read for the first node of a pass
   fx_search_command_t start_command;
@@ -143,8 +127,8 @@ module fx_search
       .Width(CommandBits)
   ) u_tree_command_ram (
       .clk  (clk),
-      .re   (tree_valid_q[0]),
-      .raddr(tree_ctx_q[0]),
+      .re   (command_read_valid),
+      .raddr(command_read_ctx),
       .rdata(tree_command),
       .we   (start_fire),
       .waddr(start_ctx),
@@ -152,13 +136,8 @@ module fx_search
   );
 
   // Descent start from the tree table and path cache
-  logic                                  tree_valid;
-  logic                 [CtxIdWidth-1:0] tree_ctx;
-  fx_search_context_t                    tree_data;
-  fx_search_ctx_state_e                  tree_state;
-
-  assign tree_valid = tree_valid_q[TreeReadDelay-1];
-  assign tree_ctx   = tree_ctx_q[TreeReadDelay-1];
+  fx_search_context_t   tree_data;
+  fx_search_ctx_state_e tree_state;
 
   fx_search_start u_start (
       .command  (tree_command),

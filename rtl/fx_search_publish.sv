@@ -1,8 +1,9 @@
 // Path write-back of a finished point lookup. Every node a pass visits in the
 // lowest three levels is kept in a register file per level, and the levels it
 // did not visit are read again from the path cache. The leaf result reads the
-// tree table and path cache in the next cycle, the register files one cycle
-// later, and the merged path goes to the cache three cycles after that.
+// tree table and path cache two cycles later, through the read port
+// register, the register files one cycle before the entry arrives, and the
+// merged path goes to the cache four cycles after the read.
 module fx_search_publish
   import fx_pkg::*;
   import fx_search_pkg::*;
@@ -29,7 +30,9 @@ module fx_search_publish
     output fx_path_write_t path_write
 );
 
-  localparam int unsigned TreeReadDelay = 2;
+  // The read index leaves a register, and the cache answers two cycles later
+  localparam int unsigned CacheReadDelay = 2;
+  localparam int unsigned TreeReadDelay = CacheReadDelay + 1;
   localparam int unsigned LevelBits = $bits(fx_path_level_t);
 
   typedef struct packed {
@@ -48,7 +51,7 @@ module fx_search_publish
 
   // The cache drops a path write that meets a tree read, so a leaf whose read
   // would fall in the cycle of the previous write-back publishes nothing
-  assign load = update_valid && update.path_publish && !valid_q[TreeReadDelay];
+  assign load = update_valid && update.path_publish && !valid_q[CacheReadDelay];
 
   // The leaf level is written in the same cycle
   always_comb begin
@@ -79,8 +82,10 @@ module fx_search_publish
         meta_q[s] <= meta_q[s-1];
       end
     end
-    if (valid_q[0]) begin
-      ctx_q[1] <= ctx_q[0];
+    for (int s = 1; s < TreeReadDelay; s++) begin
+      if (valid_q[s-1]) begin
+        ctx_q[s] <= ctx_q[s-1];
+      end
     end
   end
 
@@ -100,8 +105,8 @@ module fx_search_publish
         .Width(LevelBits)
     ) u_level_ram (
         .clk  (clk),
-        .re   (valid_q[1]),
-        .raddr(ctx_q[1]),
+        .re   (valid_q[TreeReadDelay-1]),
+        .raddr(ctx_q[TreeReadDelay-1]),
         .rdata(level_rdata[l]),
         .we   (level_we),
         .waddr(update.ctx),

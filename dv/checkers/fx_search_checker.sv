@@ -13,6 +13,7 @@ module fx_search_checker
     input fx_result_t                             search_disp_result,
     input logic                                   disp_search_result_ready,
     input logic                                   search_cache_tree_read_valid,
+    input logic                 [TreeIdWidth-1:0] search_cache_tree_read_tree,
     input logic                                   search_cache_req_valid,
     input fx_node_req_t                           search_cache_req,
     input logic                                   cache_search_req_ready,
@@ -114,8 +115,25 @@ module fx_search_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       search_cache_req_valid |-> search_cache_req.requester < RequesterWidth'(NumContexts));
 
+  logic restart_pending;
+
+  always_comb begin
+    restart_pending = 1'b0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (ctx_state_q[c] == CtxRestart) restart_pending = 1'b1;
+    end
+  end
+
+  // The tree table read index leaves a register, one cycle after the start
   tree_read_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> search_cache_tree_read_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_fire |=> search_cache_tree_read_valid &&
+      (search_cache_tree_read_tree == $past(disp_search_start.tree_a)));
+
+  tree_read_cause_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_cache_tree_read_valid |-> $past(start_fire || publish_read_valid) ||
+      $past(restart_pending));
 
   // Cache answers four cycles after each accepted access
   rsp_timing_a :
@@ -197,10 +215,11 @@ module fx_search_checker
       update_valid && update.fault
   ));
 
-  // The cache drops a path write that meets a tree read
+  // The cache drops a path write that meets a tree read, and the read of a
+  // write-back reaches the port one cycle after its request
   publish_apart_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      search_cache_path_write_valid |-> !publish_read_valid);
+      search_cache_path_write_valid |-> !$past(publish_read_valid));
 
   // Wakes only for parked contexts, or one parked in the same cycle
   for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
@@ -276,6 +295,7 @@ bind fx_search fx_search_checker u_fx_search_checker (
     .search_disp_result           (search_disp_result),
     .disp_search_result_ready     (disp_search_result_ready),
     .search_cache_tree_read_valid (search_cache_tree_read_valid),
+    .search_cache_tree_read_tree  (search_cache_tree_read_tree),
     .search_cache_req_valid       (search_cache_req_valid),
     .search_cache_req             (search_cache_req),
     .cache_search_req_ready       (cache_search_req_ready),

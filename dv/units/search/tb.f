@@ -7,6 +7,7 @@ rtl/fx_search_arbiter.sv
 rtl/fx_search_compare.sv
 rtl/fx_search_select.sv
 rtl/fx_search_start.sv
+rtl/fx_search_tree_read.sv
 rtl/fx_search_publish.sv
 rtl/fx_search_pass.sv
 rtl/fx_search.sv

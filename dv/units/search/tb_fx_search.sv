@@ -11,7 +11,7 @@ module tb_fx_search;
   localparam int unsigned PathTree = 8;
   localparam int unsigned MaxFanout = NodeEntries;
   localparam int unsigned WatchdogCycles = 4000000;
-  localparam int unsigned LatencyLimitDepthFour = 35;
+  localparam int unsigned LatencyLimitDepthFour = 36;
 
   logic                             clk;
   logic                             rst_n;
