@@ -88,13 +88,17 @@ register file has one write port. The PRED alternative (35 bits) stays in
 flops as well, because the RAM wrapper builds an array of 4,096 bits or less
 from flops anyway.
 
-``make synth-search`` gives the unit 17,945 registers and 18 register file
-macros (32x46), with a worst setup slack of +186 ps at 400 MHz, in the
-compare stage from the node response port. The key decrement after the
-command register file is a prefix OR in six steps (``fx_key_decrement`` in
+``make synth-search`` gives the unit 18,184 registers and 20 register file
+macros (18 of 32x46 and two of 128x64), with a worst setup slack of +117 ps
+at 400 MHz, in the second select stage. The key decrement after the command
+register file is a prefix OR in six steps (``fx_key_decrement`` in
 ``fx_search_pkg.sv``), because a plain ``- 1`` came out of synthesis as a
-64-bit ripple chain that left 39 ps of the cycle. The COUNT total is added
-with the same prefix adder as the rank sums, and subtracted as the
+64-bit ripple chain that left 39 ps of the cycle. Key order is tested the
+same way (``fx_key_less``), as a tree of less and equal flags over ever
+wider bit groups, in the compare stage and at the start of a descent. The
+plain ``<`` and ``<=`` were ripple chains too, and they were the longest
+paths behind the node response and tree table ports. The COUNT total is
+added with the same prefix adder as the rank sums, and subtracted as the
 complement of the complement's sum.
 
 Loop of one level
@@ -342,7 +346,13 @@ the run.
 ``RspRetry`` puts the context back among the ready ones. ``RspParked`` parks
 it until its bit appears on ``cache_wake``, and it then issues the same
 access again. A wake with ``error`` completes every woken context with
-MEM_ERROR, key 0 and value 0.
+MEM_ERROR, key 0 and value 0. A wake may name a context that parks in the
+same cycle. The wake test reads the context's state register and the
+response's outcome directly, not the state after the other events of the
+cycle, because nothing else can touch a parked context and the longer chain
+sat behind both the tree table and the node ports. The checker asserts that
+a parked context leaves that state only on a wake, and that every selected
+node belongs to a context whose access is in flight.
 
 Testbench
 ---------

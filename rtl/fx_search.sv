@@ -497,9 +497,13 @@ module fx_search
       ctx_state_d[rsp_ctx] = CtxReady;
     end
 
-    // Wake of parked contexts
+    // Wake of parked contexts, also of one parked in this cycle. Nothing else
+    // touches a parked context, so the test reads the state register and the
+    // response rather than the chain of events above, which is too slow
+    // behind the tree table and node ports.
     for (int c = 0; c < NumContexts; c++) begin
-      if (cache_wake_valid && cache_wake.mask[c] && (ctx_state_d[c] == CtxParked)) begin
+      if (cache_wake_valid && cache_wake.mask[c] &&
+          ((ctx_state_q[c] == CtxParked) || (rsp_park && (rsp_ctx == CtxIdWidth'(c))))) begin
         if (cache_wake.error) begin
           ctx_state_d[c]             = CtxDone;
           ctx_data_d[c].status       = StatusMemError;

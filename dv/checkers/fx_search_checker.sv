@@ -221,6 +221,11 @@ module fx_search_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       search_cache_path_write_valid |-> !$past(publish_read_valid));
 
+  // Every selected node belongs to a context with an access in flight
+  update_issued_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> ctx_state_q[update.ctx] == CtxIssued);
+
   // Wakes only for parked contexts, or one parked in the same cycle
   for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
     wake_parked_a :
@@ -228,6 +233,13 @@ module fx_search_checker
         cache_wake_valid && cache_wake.mask[c] |-> (ctx_state_q[c] == CtxParked) ||
         (cache_search_rsp_valid && (cache_search_rsp.outcome == RspParked) &&
          (cache_search_rsp.requester == RequesterWidth'(c))));
+
+    // The wake test reads the state register, so only a wake moves a parked
+    // context
+    parked_stays_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ctx_state_q[c] == CtxParked) && !(cache_wake_valid && cache_wake.mask[c]) |=>
+        ctx_state_q[c] == CtxParked);
 
     idle_free_a :
     assert property (@(posedge clk) disable iff (!rst_n)
