@@ -1,9 +1,9 @@
 // Path write-back of a finished point lookup. Every node a pass visits in the
 // lowest three levels is kept in a register file per level, and the levels it
 // did not visit are read again from the path cache. The leaf result reads the
-// tree table and path cache two cycles later, through the read port
-// register, the register files one cycle before the entry arrives, and the
-// merged path goes to the cache four cycles after the read.
+// tree table and path cache two cycles later, through the port register, and
+// the register files one cycle before the entry arrives. The merged path
+// goes to the cache five cycles after the leaf result.
 module fx_search_publish
   import fx_pkg::*;
   import fx_search_pkg::*;
