@@ -72,6 +72,9 @@ out of order, while one ID keeps its order. Interleaving can be switched off.
 Each channel has its own throttle in percent: ``arready``, ``awready`` and
 ``wready`` are dropped at random, and ``rvalid`` and ``bvalid`` are held back
 at random. Write data may arrive ahead of its address.
+AW, W and B can also stall in bursts: with ``write_stall_max`` set, each of
+them starts a stall of 1 to ``write_stall_max`` cycles with a chance of
+``write_stall_permille`` per thousand in every cycle it is not stalled.
 
 The model checks on every burst:
 
@@ -827,6 +830,51 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        three path nodes allowed to differ in their counts. Lookups of
        another tree run beside it, and the DELETE's key and leaf must still
        be found.
+   * - ``cpl_backpressure``
+     - Six trees of heights 1 to 3 under lookups, INSERTs, DELETEs, scans
+       and a few set operations, four commands posted on each of the eight
+       rings, with completion rings of 4 or 8 entries that software returns
+       only when full or after 10 to 150 idle cycles. AW, W and B stall in
+       bursts of 1 to 200 cycles. Four phases. In the second, two rings are
+       written 0 while their commands run, and once ``RING_STATUS.ACTIVE``
+       reads 0 exactly the descriptors before ``SQ_HEAD`` must have
+       completed. The enable must then be taken with every pointer at 0,
+       and the rest are posted again. In the third, a flush is started while
+       idle and 300 commands are posted at once, and no completion may be
+       written while ``FLUSH_BUSY`` reads 1. After each phase the ring
+       pointers, ``RING_STATUS``, ``STATUS``, the completion bits of
+       ``INT_STATUS`` and every ``TREE_CSN`` are checked.
+   * - ``reserve_contention``
+     - Twelve rounds on a pool set a few nodes short of what the round could
+       take. INSERTs into distinct full leaves under a root with room (one
+       node each) go out from rings 0 to 3, a UNION or DIFFERENCE into an
+       empty tree from ring 4, and DELETEs that merge or borrow in a
+       minimum-fill tree from rings 5 and 6, in random order with gaps of 0
+       to 6 cycles. ``AVAILABLE`` must equal ``POOL_SIZE - BUMP +
+       STACK_DEPTH`` while idle with limbo empty. The outcomes must fit one
+       serial order that keeps ring order and the split tree's CSN order,
+       with the nodes the DELETEs freed placed anywhere in it. A set
+       operation that fails NO_SPACE beside INSERTs or after DELETEs of its
+       round is accepted without a place in that order, because it may fail
+       against their reservations and limbo. The tree checker and the pool
+       balance run after each round. Fails unless some INSERT ran out.
+   * - ``root_change_lookups``
+     - Four trees of one root leaf move between 29 and 31 keys, so every
+       second INSERT splits the root and every second DELETE leaves one
+       leaf again. Lookups of the changed key, its neighbours, the middle
+       key, MIN, MAX and COUNTs come from other rings, posted from 8 cycles
+       before to 40 cycles after each change and right after a change's
+       completion. The height must read 2 at 31 keys and 1 at 29. Last,
+       each tree is deleted to empty with MIN, MAX and neighbour probes
+       during the last DELETEs and after the last one completed.
+   * - ``port_mix_saturation``
+     - Three trees of height 3 take INSERTs and DELETEs (rings 0 and 1),
+       scans and set operations (rings 2 and 3) and lookups (rings 4 to 7)
+       at once, in five phases with read latency of 4, 20, 60, 10 and 40
+       cycles plus jitter. Every node port must make requests, no search
+       port request may wait over 36 cycles, and no command may take more
+       than 100,000 cycles from posting to completion
+       (``+CMD_WATCHDOG``).
 
 Targets
 ~~~~~~~

@@ -62,6 +62,13 @@ class fx_axi_mem;
   int unsigned b_valid_pct = 100;
   bit interleave = 1;
 
+  // Stall bursts on AW, W and B. Each channel starts a stall of 1 to
+  // write_stall_max cycles with write_stall_permille chance in a cycle.
+  int unsigned write_stall_max = 0;
+  int unsigned write_stall_permille = 0;
+  longint unsigned write_stalls;
+  local longint unsigned aw_stall_end, w_stall_end, b_stall_end;
+
   // Address map for the ID checks
   bit [47:0] pool_base;
   longint unsigned pool_nodes;
@@ -587,8 +594,23 @@ class fx_axi_mem;
       end
     end
 
+    if (write_stall_max != 0) begin
+      if (vif.cycle >= aw_stall_end && $urandom_range(999) < write_stall_permille) begin
+        aw_stall_end = vif.cycle + $urandom_range(write_stall_max, 1);
+        write_stalls++;
+      end
+      if (vif.cycle >= w_stall_end && $urandom_range(999) < write_stall_permille) begin
+        w_stall_end = vif.cycle + $urandom_range(write_stall_max, 1);
+        write_stalls++;
+      end
+      if (vif.cycle >= b_stall_end && $urandom_range(999) < write_stall_permille) begin
+        b_stall_end = vif.cycle + $urandom_range(write_stall_max, 1);
+        write_stalls++;
+      end
+    end
+
     // Next write response
-    if (!b_valid) begin
+    if (!b_valid && vif.cycle >= b_stall_end) begin
       int ready_ids[$];
       for (int id = 0; id < 64; id++)
         if (b_q[id].size() != 0 && b_q[id][0].ready_cycle <= vif.cycle) ready_ids.push_back(id);
@@ -599,8 +621,8 @@ class fx_axi_mem;
     end
 
     vif.arready <= ($urandom_range(99) < ar_ready_pct);
-    vif.awready <= ($urandom_range(99) < aw_ready_pct);
-    vif.wready <= ($urandom_range(99) < w_ready_pct);
+    vif.awready <= ($urandom_range(99) < aw_ready_pct) && vif.cycle >= aw_stall_end;
+    vif.wready <= ($urandom_range(99) < w_ready_pct) && vif.cycle >= w_stall_end;
     vif.rvalid <= r_valid;
     vif.bvalid <= b_valid;
     if (r_valid) begin

@@ -9,6 +9,8 @@ class fx_cmd;
   fx_desc_t desc;
   fx_cpl_t cpl;
   bit done;
+  longint unsigned post_cycle;
+  longint unsigned done_cycle;
 
   // Filled by the scoreboard when the completion is checked
   bit invalid;

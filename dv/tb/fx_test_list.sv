@@ -85,6 +85,10 @@ class fx_tests;
       "update_fault_sibling_upper": begin fx_test_update_fault_sibling_upper t = new(env); test = t; end
       "ring_restart_fetch": begin fx_test_ring_restart_fetch t = new(env); test = t; end
       "ring_restart_waiting": begin fx_test_ring_restart_waiting t = new(env); test = t; end
+      "cpl_backpressure": begin fx_test_cpl_backpressure t = new(env); test = t; end
+      "reserve_contention": begin fx_test_reserve_contention t = new(env); test = t; end
+      "root_change_lookups": begin fx_test_root_change_lookups t = new(env); test = t; end
+      "port_mix_saturation": begin fx_test_port_mix_saturation t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();

@@ -104,6 +104,11 @@ class fx_tree_checker;
     return total;
   endfunction
 
+  // Nodes the last check walked
+  function int unsigned nodes_seen();
+    return visited.num();
+  endfunction
+
   // Number of problems found in tree t with the given root and height
   function int unsigned check(int unsigned t, bit [31:0] root, int unsigned height);
     tree = t;

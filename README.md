@@ -164,6 +164,10 @@ register of any other, which the top-level clock tree must meet.
 
 Each item is a line and its reason.
 
+- An INSERT can complete NO_SPACE although an INSERT of the same tree that
+  retires after it, by CSN and ring order, took the last free node. No
+  serial execution then gives its outcome, which the interface
+  specification promises (`make top-reserve_contention`).
 - The 70/30 target is missed in two runs. On four trees that nothing has
   read, the commands over 600 cycles (worst 841, `make top-latency_mix`)
   are among the first 32 of the mix. They wait for node fills while the
