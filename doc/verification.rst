@@ -834,7 +834,8 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
      - Six trees of heights 1 to 3 under lookups, INSERTs, DELETEs, scans
        and a few set operations, four commands posted on each of the eight
        rings, with completion rings of 4 or 8 entries that software returns
-       only when full or after 10 to 150 idle cycles. AW, W and B stall in
+       only after 10 to 150 cycles without a new entry, so full rings hold
+       the engine that long. AW, W and B stall in
        bursts of 1 to 200 cycles. Four phases. In the second, two rings are
        written 0 while their commands run, and once ``RING_STATUS.ACTIVE``
        reads 0 exactly the descriptors before ``SQ_HEAD`` must have
@@ -843,7 +844,9 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        idle and 300 commands are posted at once, and no completion may be
        written while ``FLUSH_BUSY`` reads 1. After each phase the ring
        pointers, ``RING_STATUS``, ``STATUS``, the completion bits of
-       ``INT_STATUS`` and every ``TREE_CSN`` are checked.
+       ``INT_STATUS`` and every ``TREE_CSN`` are checked. Fails unless some
+       completion ring ran full and the write channels stalled at least 20
+       times.
    * - ``reserve_contention``
      - Twelve rounds on a pool set a few nodes short of what the round could
        take. INSERTs into distinct full leaves under a root with room (one
@@ -874,7 +877,8 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        cycles plus jitter. Every node port must make requests, no search
        port request may wait over 36 cycles, and no command may take more
        than 100,000 cycles from posting to completion
-       (``+CMD_WATCHDOG``).
+       (``+CMD_WATCHDOG``). Each ring keeps four commands posted. The run
+       prints the worst command and the worst wait of each port.
 
 Targets
 ~~~~~~~

@@ -49,6 +49,19 @@ class fx_test_cpl_backpressure extends fx_timing_test;
   int unsigned restarts;
   int unsigned flushes_seen_busy;
   longint unsigned written_at[NumRings];
+  longint unsigned full_cycles;
+
+  // Cycles in which some ring's completion entries are all held by software
+  task count_full();
+    forever begin
+      env.cycles(1);
+      foreach (env.agents[r])
+        if (!env.agents[r].configuring && env.agents[r].written - env.agents[r].released >= env.agents[r].cq_entries()) begin
+          full_cycles++;
+          break;
+        end
+    end
+  endtask
 
   function new(fx_env env);
     super.new(env);
@@ -184,11 +197,16 @@ class fx_test_cpl_backpressure extends fx_timing_test;
       env.agents[r].cq_log = $urandom_range(3, 2);
       env.agents[r].max_posted = 4;
       env.agents[r].max_batch = 4;
-      env.agents[r].release_batch = env.agents[r].cq_entries();
+      // Slots go back only after the ring has been quiet a while, so a
+      // full completion ring holds the engine for that long
+      env.agents[r].release_batch = 1 << 20;
       env.agents[r].release_idle = $urandom_range(150, 10);
     end
     env.enable_rings();
     env.mem.write_stall_max = 200;
+    fork
+      count_full();
+    join_none
 
     for (int phase = 0; phase < 4; phase++) begin
       env.mem.write_stall_permille = $urandom_range(12, 3);
@@ -213,9 +231,10 @@ class fx_test_cpl_backpressure extends fx_timing_test;
       phase_end();
     end
     env.mem.write_stall_max = 0;
-    $display("cpl_backpressure: %0d write stall bursts, %0d ring restarts, flush seen busy %0d times",
-             env.mem.write_stalls, restarts, flushes_seen_busy);
+    $display("cpl_backpressure: %0d write stall bursts, %0d ring restarts, flush seen busy %0d times, %0d cycles with a full completion ring",
+             env.mem.write_stalls, restarts, flushes_seen_busy, full_cycles);
     if (env.mem.write_stalls < 20) fx_report::error("fewer than 20 write stall bursts");
+    if (full_cycles == 0) fx_report::error("no completion ring ran full");
     min_commands = pushed;
   endtask
 endclass
