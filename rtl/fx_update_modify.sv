@@ -306,6 +306,8 @@ module fx_update_modify
 
   // Tree table changes
   fx_update_modify_tree u_tree (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
       .begin_change               (state_q == ModBegin),
       .end_change                 ((state_q == ModEnd) && change_open_q),
       .root_slot                  (write_is_root),

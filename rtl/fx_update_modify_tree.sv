@@ -1,9 +1,14 @@
 // Tree table changes of the structural engine: the change window around the
-// writes, and the new root at its place in the write order
+// writes, and the new root at its place in the write order. The change leaves
+// a register, so the node cache applies it one cycle after the step that
+// makes it, and the engine's next write or end step is never earlier.
 module fx_update_modify_tree
   import fx_pkg::*;
   import fx_update_pkg::*;
 (
+    input logic clk,
+    input logic rst_n,
+
     input logic                              begin_change,
     input logic                              end_change,
     input logic                              root_slot,
@@ -22,6 +27,8 @@ module fx_update_modify_tree
 );
 
   fx_update_root_e root_now;
+  logic            change_valid;
+  fx_tree_update_t change;
 
   // A root split goes in before the left node, a collapse before the old
   // root's image, an emptied root before the leaf and a new leaf after it
@@ -37,36 +44,47 @@ module fx_update_modify_tree
   end
 
   always_comb begin
-    upd_cache_tree_update_valid = 1'b0;
-    upd_cache_tree_update = '0;
-    upd_cache_tree_update.tree = tree;
+    change_valid = 1'b0;
+    change = '0;
+    change.tree = tree;
     if (begin_change) begin
-      upd_cache_tree_update_valid = 1'b1;
-      upd_cache_tree_update.begin_change = 1'b1;
+      change_valid = 1'b1;
+      change.begin_change = 1'b1;
     end else if (end_change) begin
-      upd_cache_tree_update_valid = 1'b1;
-      upd_cache_tree_update.end_change = 1'b1;
+      change_valid = 1'b1;
+      change.end_change = 1'b1;
     end else if (root_slot && root_now != RootNone) begin
-      upd_cache_tree_update_valid = 1'b1;
-      upd_cache_tree_update.set_root = 1'b1;
+      change_valid = 1'b1;
+      change.set_root = 1'b1;
       unique case (root_now)
         RootSplit: begin
-          upd_cache_tree_update.root   = root_id;
-          upd_cache_tree_update.height = height + HeightWidth'(1);
+          change.root   = root_id;
+          change.height = height + HeightWidth'(1);
         end
         RootCollapse: begin
-          upd_cache_tree_update.root   = root_child;
-          upd_cache_tree_update.height = height - HeightWidth'(1);
+          change.root   = root_child;
+          change.height = height - HeightWidth'(1);
         end
         RootEmpty: begin
-          upd_cache_tree_update.root   = NodeNone;
-          upd_cache_tree_update.height = '0;
+          change.root   = NodeNone;
+          change.height = '0;
         end
         default: begin
-          upd_cache_tree_update.root   = new_id;
-          upd_cache_tree_update.height = HeightWidth'(1);
+          change.root   = new_id;
+          change.height = HeightWidth'(1);
         end
       endcase
+    end
+  end
+
+  // Port register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_cache_tree_update_valid <= 1'b0;
+      upd_cache_tree_update <= '0;
+    end else begin
+      upd_cache_tree_update_valid <= change_valid;
+      if (change_valid) upd_cache_tree_update <= change;
     end
   end
 
