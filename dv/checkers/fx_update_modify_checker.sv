@@ -74,7 +74,7 @@ bind fx_update_modify fx_update_modify_checker u_fx_update_modify_checker (
     .change_open(change_open_q),
     .sweep(sweep_q),
     .node_write(mod_edit_write_valid),
-    .tree_update(upd_cache_tree_update_valid),
+    .tree_update(u_tree.change_valid),
     .start(slot_mod_start && (state_q == ModIdle)),
     .insert(slot_mod_kind == 2'd1),
     .read_request(mod_req_valid),
@@ -82,4 +82,91 @@ bind fx_update_modify fx_update_modify_checker u_fx_update_modify_checker (
     .early_mask(mod_slot_count_early),
     .done_valid(mod_slot_done_valid),
     .done_count(mod_slot_done_count)
+);
+
+// Order of the registered tree table change against the events that other
+// readers of the tree table can see, attached to the update engine
+module fx_update_tree_order_checker
+  import fx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                 change_valid,
+    input fx_tree_update_t                      change,
+    input logic                                 upd_cache_tree_update_valid,
+    input fx_tree_update_t                      upd_cache_tree_update,
+    input logic                                 upd_cache_tree_read_valid,
+    input logic            [   TreeIdWidth-1:0] upd_cache_tree_read_tree,
+    input logic                                 upd_mem_free_valid,
+    input logic                                 mod_write_valid,
+    input logic                                 mod_done_valid,
+    input logic            [               2:0] token_slot,
+    input logic            [NumUpdateSlots-1:0] tlatch_release,
+    input logic            [NumUpdateSlots-1:0] grant_result
+);
+
+  // A change begun at the node cache port and not yet ended there
+  logic port_open_q;
+  logic port_end;
+  logic change_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open_q <= 1'b0;
+    end else if (upd_cache_tree_update_valid) begin
+      if (upd_cache_tree_update.begin_change) port_open_q <= 1'b1;
+      if (upd_cache_tree_update.end_change) port_open_q <= 1'b0;
+    end
+  end
+
+  assign port_end = upd_cache_tree_update_valid && upd_cache_tree_update.end_change;
+  assign change_pending = change_valid || (port_open_q && !port_end);
+
+  // The port shows exactly the change of the previous cycle
+  a_tree_update_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      change_valid |=> upd_cache_tree_update_valid && upd_cache_tree_update == $past(change));
+  a_tree_update_made :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !change_valid |=> !upd_cache_tree_update_valid);
+
+  // A table read asked in the cycle a change is still in the register would miss it,
+  // and only the changing slot holds the latch of that tree
+  a_no_tree_read_past_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      change_valid && upd_cache_tree_read_valid |-> upd_cache_tree_read_tree != change.tree);
+
+  // Images and frees of the change reach the node cache and the limbo no sooner than
+  // the table change made before them
+  a_write_after_change :
+  assert property (@(posedge clk) disable iff (!rst_n) change_valid |-> !mod_write_valid);
+  a_free_after_change :
+  assert property (@(posedge clk) disable iff (!rst_n) change_valid |-> !upd_mem_free_valid);
+
+  // The changing slot ends, lets go of its exclusive latch and completes only once the
+  // end of the change is at the port
+  a_done_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) change_pending |-> !mod_done_valid);
+  a_release_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      change_pending |-> !tlatch_release[token_slot] && !grant_result[token_slot]);
+
+endmodule
+
+bind fx_update fx_update_tree_order_checker u_fx_update_tree_order_checker (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .change_valid               (u_modify.u_tree.change_valid),
+    .change                     (u_modify.u_tree.change),
+    .upd_cache_tree_update_valid(upd_cache_tree_update_valid),
+    .upd_cache_tree_update      (upd_cache_tree_update),
+    .upd_cache_tree_read_valid  (upd_cache_tree_read_valid),
+    .upd_cache_tree_read_tree   (upd_cache_tree_read_tree),
+    .upd_mem_free_valid         (upd_mem_free_valid),
+    .mod_write_valid            (mod_write_valid),
+    .mod_done_valid             (mod_done_valid),
+    .token_slot                 (token_slot),
+    .tlatch_release             (tlatch_release),
+    .grant_result               (grant_result)
 );
