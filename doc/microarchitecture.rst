@@ -103,7 +103,11 @@ Unit ports
    * - ``upd_cache_tree_update_valid``
      - ``fx_tree_update_t``
      - Root and height change, or the start or end of a structure change
-       (version increment, busy count, path cache entry cleared).
+       (version increment, busy count, path cache entry cleared). Driven from
+       a register, so it reaches the table one cycle after the step that
+       makes it. The next node write, free, ``end_change``, exclusive latch
+       release and result of the change come no earlier than the cycle in
+       which it is on the port.
    * - ``fe_cache_tree_write_valid``, ``fe_cache_tree_sel``
      - ``fx_tree_write_t``
      - Register write of one tree table entry. Increments the version and

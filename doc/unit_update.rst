@@ -372,6 +372,17 @@ left image, and only image 2 is written. Every change of structure has
 its first write and ``end_change`` after its last, and nothing is marked for
 a step that ends before its first write.
 
+The table change leaves ``fx_update_modify_tree`` from a register, so the
+node cache applies it one cycle after the step that makes it. A tree table
+read asked in cycle t is answered from the table of cycle t + 1, so only a
+read asked in the step's own cycle can miss the change, and nothing that
+depends on the change has happened by then: the next image, the frees and
+the end step come at least one cycle later, the slot ends its step, lets go
+of its exclusive latch and completes no sooner than the cycle after the end
+step, and no other slot reads a tree whose exclusive latch is held. A search
+or scan read of that cycle therefore sees what a read one cycle earlier saw
+without the register, against every node write and free of the change.
+
 A borrow or merge reads the parent and the sibling before the node. Before
 it reads the node, the engine checks the sibling like a descent node: tree
 id, level, dead flag, a fill of 1 to 30, and the fence it shares with the
@@ -657,6 +668,11 @@ the latches, the count-adds and the structural engine:
   open, the sweep writes no node and no tree table entry, and the sibling
   of every cascade level above the leaves still passes its check when the
   level reads its node.
+- The tree table port shows exactly the change made in the previous cycle.
+  In the cycle a change is made, the engine makes no structural write, free
+  or tree read of that tree. From then until the end of the change is on the
+  port, the owning slot neither ends its step, releases its tree latch nor
+  is granted its result.
 - A slot parked on a leaf latch waits on an id that a busy slot holds.
 - A free slot, a slot that reports its result and a slot that waits for
   limbo entries hold no latch.
