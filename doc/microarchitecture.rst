@@ -45,7 +45,9 @@ Unit ports
      - ``fx_retire_t``
      - One retirement per cycle at most, in ring order within a ring. CSN
        fields are the values the completion reports. The front end writes the
-       result register at this handshake.
+       result register at this handshake. The ready leaves a flop of the
+       front end and does not depend on ``mem_fe_cpl_ready`` in the same
+       cycle.
    * - ``fe_disp_halt``
      - level
      - While high the dispatcher takes no new command.

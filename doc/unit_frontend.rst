@@ -21,7 +21,7 @@ writes. It is built from four blocks under ``fx_frontend``:
        and the queue to the dispatcher.
    * - ``fx_frontend_cpl``
      - Retirement, result registers, completion slots, ``CQ_TAIL``, the phase
-       and the completion output register.
+       and the completion output register with its skid entry.
 
 Normal operation
 ----------------
@@ -80,6 +80,23 @@ from the dispatcher's output register, ahead of a 59-bit add, and that does
 not fit in the cycle. The write
 response from the memory unit sets the ring's completion interrupt bit and
 ends the command.
+
+A skid entry sits behind the output register. ``fe_disp_retire_ready`` is
+high exactly when the skid entry is empty, so it comes straight from a flop,
+and ``mem_fe_cpl_ready`` only ends at the enables of the two entries. A retire
+that finds the output register free, or being taken in the same cycle, goes
+straight into it, so with nothing stalled a completion still reaches
+``fe_mem_cpl_valid`` one cycle after the retire handshake. When the memory
+unit holds the output register, the next retire is parked in the skid entry
+and the ready drops until the skid entry has moved up. For example, with the
+memory unit's ready held low and a retire offered every cycle, two retires
+are taken, the third waits at the port, and the entries leave in retire
+order once the ready returns.
+
+A completion in either entry counts as in flight. Its ring's command count
+only drops at the write response, so an enable of the ring is refused while
+it waits, and ``STATUS.IDLE`` stays low, which also keeps a flush from
+starting.
 
 Latency
 -------
@@ -329,6 +346,15 @@ still owed beats leaves it dropping them. A restart pulse finds no command of
 the ring selected and not completed, comes with no select of the ring, and
 leaves the ring with no pool entry, a zero count and no head for decode.
 
+For the completion stage the checker asserts that ``fe_disp_retire_ready``
+is the inverse of the skid entry's valid flop, that the skid entry is only
+full behind a full output register, holds its entry while the memory unit
+refuses and moves it up unchanged when the output register is taken, and
+that a retire which finds the output register free is at the port in the
+next cycle. It also keeps its own queue of the retires not yet written, and
+every completion handshake must carry the ring, tag, key, value and status
+of the oldest one, with the queue's depth equal to the stage's full entries.
+
 Verification
 ------------
 
@@ -373,6 +399,14 @@ later keys from them. Each seed runs these parts in order:
   returned, with six more descriptors fetched and waiting for slots. The
   write must be taken, and only the three descriptors posted after it may
   complete
+- completion backpressure, with the memory unit's ready following each of
+  the 16 patterns of period four and then stall runs of one to eight
+  cycles, while 12 commands a pattern go through one ring. The retire port
+  must have been held by a full skid entry in at least 16 separate runs.
+- two completions held by the memory unit and a third retire waiting at the
+  port. A flush and an enable of that ring must be refused, an enable of
+  another idle ring must be taken, and the three completions must then be
+  written in order
 - interrupt status against the responses sent, and the ``irq`` level
 - a fatal cause, after which no fetch or command may appear
 

@@ -1,8 +1,9 @@
 // Retirement and completion rings. A retired command writes its result
-// register and becomes one completion entry in a single output register,
-// addressed by the ring's base plus its tail. Slots are reserved when decode
-// selects a command and return when software moves CQ_HEAD past written
-// entries.
+// register and becomes one completion entry, addressed by the ring's base plus
+// its tail, in the output register or behind it in a skid entry. The retire
+// ready comes from the skid entry alone, so the memory unit's ready ends at
+// flops here. Slots are reserved when decode selects a command and return when
+// software moves CQ_HEAD past written entries.
 module fx_frontend_cpl
   import fx_pkg::*;
 #(
@@ -49,20 +50,24 @@ module fx_frontend_cpl
     output logic                    retire_fire
 );
 
-  logic          [RingIdxWidth-1:0] tail_q      [NumRings];
+  logic          [RingIdxWidth-1:0] tail_q       [NumRings];
   logic          [    NumRings-1:0] phase_q;
-  logic          [   SlotWidth-1:0] used_q      [NumRings];
-  logic          [   SlotWidth-1:0] written_q   [NumRings];
-  logic          [   SlotWidth-1:0] inflight_q  [NumRings];
-  logic          [  ResultBits-1:0] result_q    [NumRings] [NumResultRegs];
+  logic          [   SlotWidth-1:0] used_q       [NumRings];
+  logic          [   SlotWidth-1:0] written_q    [NumRings];
+  logic          [   SlotWidth-1:0] inflight_q   [NumRings];
+  logic          [  ResultBits-1:0] result_q     [NumRings] [NumResultRegs];
 
   logic                             out_valid_q;
   fx_cpl_write_t                    out_q;
+  logic                             skid_valid_q;
+  fx_cpl_write_t                    skid_q;
+  logic                             out_free;
   fx_cpl_t                          entry;
+  fx_cpl_write_t                    cpl_write;
   logic          [ RingIdWidth-1:0] retire_ring;
-  logic          [ CqBaseWidth-1:0] tail_addr_q [NumRings];
+  logic          [ CqBaseWidth-1:0] tail_addr_q  [NumRings];
 
-  assign fe_disp_retire_ready = !out_valid_q || mem_fe_cpl_ready;
+  assign fe_disp_retire_ready = !skid_valid_q;
   assign retire_fire = disp_fe_retire_valid && fe_disp_retire_ready;
   assign retire_ring = disp_fe_retire.ring;
 
@@ -81,21 +86,49 @@ module fx_frontend_cpl
     entry.csn_out = disp_fe_retire.csn_out;
   end
 
+  always_comb begin
+    cpl_write.ring = retire_ring;
+    cpl_write.addr = {tail_addr_q[retire_ring], 5'd0};
+    cpl_write.data = entry;
+  end
+
+  // Output register and skid entry. A retire goes straight to the output
+  // register when it is free, so an unstalled completion leaves a cycle after
+  // the handshake. The skid entry drains first and the retire ready is low
+  // while it is full, so entries leave in retire order.
+  assign out_free = !out_valid_q || mem_fe_cpl_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
-    end else if (retire_fire || mem_fe_cpl_ready) begin
-      out_valid_q <= retire_fire;
+    end else if (out_free) begin
+      out_valid_q <= skid_valid_q || retire_fire;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_q <= '0;
+    end else if (out_free && (skid_valid_q || retire_fire)) begin
+      out_q <= skid_valid_q ? skid_q : cpl_write;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (out_free) begin
+      skid_valid_q <= 1'b0;
     end else if (retire_fire) begin
-      out_q.ring <= retire_ring;
-      out_q.addr <= {tail_addr_q[retire_ring], 5'd0};
-      out_q.data <= entry;
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_q <= '0;
+    end else if (retire_fire && !out_free) begin
+      skid_q <= cpl_write;
     end
   end
 
@@ -208,7 +241,7 @@ module fx_frontend_cpl
     assign cpl_ring_dispatched[ring] = (inflight_q[ring] != '0) || reserve;
   end
 
-  assign cpl_busy = out_valid_q || (|cpl_ring_busy);
+  assign cpl_busy = out_valid_q || skid_valid_q || (|cpl_ring_busy);
 
   logic unused_done;
   assign unused_done = mem_fe_cpl_done.error;

@@ -63,7 +63,10 @@ module fx_frontend_checker
   input logic [    RingIdWidth-1:0] pop_ring,
   input logic [       NumRings-1:0] head_valid,
   input logic [    RingIdWidth-1:0] pool_owner [DescPoolEntries],
-  input logic [      SlotWidth-1:0] cq_inflight [NumRings]
+  input logic [      SlotWidth-1:0] cq_inflight [NumRings],
+  input logic                       cpl_out_valid,
+  input logic                       cpl_skid_valid,
+  input fx_cpl_write_t              cpl_skid
 );
 
   localparam int unsigned SharedEntries = DescPoolEntries - NumRings * DescPerRingReserved;
@@ -136,6 +139,64 @@ module fx_frontend_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    disp_fe_retire_valid && !fe_disp_retire_ready |=> disp_fe_retire_valid &&
                    $stable(disp_fe_retire));
+
+  // Completion stage. The retire ready leaves the skid entry's flop, and a
+  // retire that finds the output register free reaches the port a cycle later.
+  logic retire_take;
+  logic cpl_take;
+  fx_cpl_t cpl_entry;
+
+  assign retire_take = disp_fe_retire_valid && fe_disp_retire_ready;
+  assign cpl_take = fe_mem_cpl_valid && mem_fe_cpl_ready;
+  assign cpl_entry = fx_cpl_t'(fe_mem_cpl.data);
+
+  a_retire_ready_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_disp_retire_ready == !cpl_skid_valid);
+  a_cpl_valid_out :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_mem_cpl_valid == cpl_out_valid);
+  a_skid_behind_out :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_skid_valid |-> fe_mem_cpl_valid);
+  a_skid_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_skid_valid && !mem_fe_cpl_ready |=> cpl_skid_valid && $stable(cpl_skid));
+  a_skid_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_skid_valid && mem_fe_cpl_ready |=> !cpl_skid_valid && fe_mem_cpl_valid &&
+                   (fe_mem_cpl == $past(cpl_skid)));
+  a_retire_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire_take && (!fe_mem_cpl_valid || mem_fe_cpl_ready) |=> fe_mem_cpl_valid &&
+                   (fe_mem_cpl.ring == $past(disp_fe_retire.ring)) &&
+                   (cpl_entry.tag == $past(disp_fe_retire.tag)));
+
+  // Retires not yet written, oldest first, against the stage's two entries
+  fx_retire_t staged_q[2];
+  logic [1:0] staged_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_count_q <= '0;
+    end else begin
+      staged_count_q <= staged_count_q + 2'(retire_take) - 2'(cpl_take);
+      if (cpl_take) begin
+        staged_q[0] <= staged_q[1];
+      end
+      if (retire_take) begin
+        staged_q[staged_count_q-2'(cpl_take)] <= disp_fe_retire;
+      end
+    end
+  end
+
+  a_stage_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   staged_count_q == 2'(cpl_out_valid) + 2'(cpl_skid_valid));
+  a_cpl_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_take |-> (staged_count_q != '0) && (fe_mem_cpl.ring == staged_q[0].ring) &&
+                   (cpl_entry.tag == staged_q[0].tag) &&
+                   (cpl_entry.key == staged_q[0].key) &&
+                   (cpl_entry.value == staged_q[0].value) &&
+                   (cpl_entry.status == staged_q[0].status));
 
   // Fetch bursts
   a_fetch_burst :
@@ -280,5 +341,8 @@ bind fx_frontend fx_frontend_checker u_checker (
   .pop_ring            (decode_pop_ring),
   .head_valid          (fetch_head_valid),
   .pool_owner          (u_fetch.owner_q),
-  .cq_inflight         (u_cpl.inflight_q)
+  .cq_inflight         (u_cpl.inflight_q),
+  .cpl_out_valid       (u_cpl.out_valid_q),
+  .cpl_skid_valid      (u_cpl.skid_valid_q),
+  .cpl_skid            (u_cpl.skid_q)
 );

@@ -884,6 +884,101 @@ module tb_fx_frontend;
     check_rings();
   endtask
 
+  // Completion ready driven by every pattern of period four, then by runs of
+  // stalls up to eight cycles long, so that retires meet the output register
+  // and the skid entry in every state of the memory unit's ready
+  task automatic cpl_pattern_test();
+    int ring = $urandom_range(NumRings - 1, 0);
+    int unsigned stalls_before = dispatcher.retire_stalls;
+    int unsigned runs_before = dispatcher.retire_stall_runs;
+    memory.latency_min = 4;
+    memory.latency_max = 12;
+    memory.fetch_ready_pct = 100;
+    dispatcher.op_ready_pct = 100;
+    dispatcher.delay_max = 3;
+    software.configure(ring, 5, 5, 48'h000a_1000_0000, 48'h000a_9000_0000);
+    for (int pattern = 0; pattern < 16; pattern++) begin
+      memory.cpl_ready_pattern  = 16'(pattern);
+      memory.cpl_pattern_period = 4;
+      software.post(ring, 12);
+      idle_cycles(120);
+      memory.cpl_pattern_period = 0;
+      memory.cpl_ready_pct = 100;
+      drain();
+    end
+    for (int stall = 1; stall <= 8; stall++) begin
+      memory.cpl_ready_pattern  = 16'hffff << stall;
+      memory.cpl_pattern_period = stall + 1 + (stall % 3);
+      software.post(ring, 12);
+      idle_cycles(150);
+      memory.cpl_pattern_period = 0;
+      drain();
+    end
+    memory.cpl_ready_pct = 80;
+    check_rings();
+    $display("completion patterns: %0d retire stall cycles in %0d runs",
+             dispatcher.retire_stalls - stalls_before, dispatcher.retire_stall_runs - runs_before);
+    if (dispatcher.retire_stall_runs - runs_before < 16) fail("skid entry seldom full");
+  endtask
+
+  // Two completions held by the memory unit and a third retire waiting. A
+  // flush and the restart of the stalled ring must be refused, and the restart
+  // of an idle ring is taken; the held completions are then written in order.
+  function automatic bit retire_held();
+    return vif.disp_fe_retire_valid && !vif.fe_disp_retire_ready;
+  endfunction
+
+  task automatic cpl_stall_test();
+    int ring = $urandom_range(NumRings - 1, 0);
+    int other = (ring + 1 + $urandom_range(NumRings - 2, 0)) % NumRings;
+    int unsigned flushes = flush_starts;
+    int unsigned start;
+    bit taken;
+    memory.latency_min = 4;
+    memory.latency_max = 8;
+    memory.fetch_ready_pct = 100;
+    dispatcher.op_ready_pct = 100;
+    dispatcher.delay_max = 2;
+    software.configure(ring, 4, 4, 48'h000b_1000_0000, 48'h000b_9000_0000);
+    software.configure(other, 4, 4, 48'h000b_2000_0000, 48'h000b_a000_0000);
+    memory.cpl_ready_pct = 0;
+    software.post(ring, 3);
+    start = vif.cycle;
+    while (!retire_held() && vif.cycle - start < 2000) idle_cycles(1);
+    if (!retire_held()) begin
+      fail("retire never stalled behind a full skid entry");
+    end
+    if (model.cpl_written[ring] != 0) fail("completion written while the memory unit refused it");
+
+    lite.write(RegCtrl, 32'h3);
+    idle_cycles(4);
+    if (flush_starts != flushes) fail("flush started with completions held");
+    lite.expect_read(RegStatus, 32'h0, "STATUS busy with completions held", 32'h1);
+
+    lite.write(ring_reg(ring, RingCtrl), 0);
+    restart_write(ring, vif.cycle, "restart with completions held", taken);
+    if (taken) fail("restart of a ring with completions held was taken");
+    lite.write(ring_reg(other, RingCtrl), 0);
+    restart_write(other, vif.cycle, "restart beside held completions", taken);
+    if (!taken) fail("restart of an idle ring beside held completions was refused");
+    if (!retire_held()) begin
+      fail("held completions moved while the memory unit refused them");
+    end
+
+    memory.cpl_ready_pct = 100;
+    drain();
+    if (model.cpl_written[ring] != 3) begin
+      fail($sformatf("%0d completions after the held ones were released", model.cpl_written[ring]));
+    end
+    lite.expect_read(ring_reg(ring, RingCqTail), 3, "CQ_TAIL after the held completions");
+    lite.write(RegStatus, 32'h8);
+    software.configure(ring, 4, 4, 48'h000b_1000_0000, 48'h000b_9000_0000);
+    software.post(ring, 4);
+    memory.cpl_ready_pct = 80;
+    drain();
+    check_rings();
+  endtask
+
   // A fatal cause halts fetch and decode
   task automatic fatal_test();
     int unsigned fetches;
@@ -926,6 +1021,8 @@ module tb_fx_frontend;
     restart_test();
     restart_window_test();
     restart_waiting_test();
+    cpl_pattern_test();
+    cpl_stall_test();
     check_interrupts();
     fatal_test();
 

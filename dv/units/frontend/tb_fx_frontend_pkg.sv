@@ -368,6 +368,8 @@ package tb_fx_frontend_pkg;
     int unsigned done_cycles[NumRings][$];
     int unsigned fetch_ready_pct = 80;
     int unsigned cpl_ready_pct = 80;
+    bit [15:0] cpl_ready_pattern;
+    int unsigned cpl_pattern_period;
     int unsigned latency_min = 10;
     int unsigned latency_max = 80;
     int error_ring = -1;
@@ -460,9 +462,13 @@ package tb_fx_frontend_pkg;
       int start = $urandom_range(NumRings - 1, 0);
       bit idle = 1;
       vif.mem_fe_fetch_ready = $urandom_range(99, 0) < fetch_ready_pct;
-      vif.mem_fe_cpl_ready = $urandom_range(99, 0) < cpl_ready_pct;
+      if (cpl_pattern_period != 0) begin
+        vif.mem_fe_cpl_ready = cpl_ready_pattern[vif.cycle%cpl_pattern_period];
+      end else begin
+        vif.mem_fe_cpl_ready = $urandom_range(99, 0) < cpl_ready_pct;
+      end
       vif.mem_fe_fetch_beat_valid = 1'b0;
-      vif.mem_fe_cpl_done_valid = 1'b0;
+      vif.mem_fe_cpl_done_valid   = 1'b0;
       for (int offset = 0; offset < NumRings; offset++) begin
         int ring = (start + offset) % NumRings;
         if (beats[ring].size() != 0 && beats[ring][0].due <= vif.cycle &&
@@ -501,6 +507,9 @@ package tb_fx_frontend_pkg;
     int unsigned op_cycles[NumRings][$];
     int unsigned last_retire_cycle;
     int unsigned retire_count;
+    int unsigned retire_stalls;
+    int unsigned retire_stall_runs;
+    bit stalled;
     bit force_busy;
 
     function new(vif_t vif, fe_model model);
@@ -522,6 +531,11 @@ package tb_fx_frontend_pkg;
         op_cycles[op.ring].push_back(vif.cycle);
         last_op_cycle = vif.cycle;
       end
+      if (vif.disp_fe_retire_valid && !vif.fe_disp_retire_ready) begin
+        retire_stalls++;
+        if (!stalled) retire_stall_runs++;
+      end
+      stalled = vif.disp_fe_retire_valid && !vif.fe_disp_retire_ready;
       if (vif.disp_fe_retire_valid && vif.fe_disp_retire_ready) begin
         model.on_retire(current);
         presenting = 0;
