@@ -210,7 +210,8 @@ so every port with a valid request is served within 36 cycles.
        below the row's ``top``, are read.
    * - ``disp_scan_start_valid``, ``scan_disp_start_ready``
      - ``fx_start_t``
-     - SCAN, UNION, INTERSECT or DIFFERENCE.
+     - SCAN, UNION, INTERSECT or DIFFERENCE. Valid and record leave flops of
+       the dispatcher.
    * - ``scan_disp_result_valid``, ``disp_scan_result_ready``
      - ``fx_result_t``
      - Exactly one result per start.

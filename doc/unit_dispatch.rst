@@ -19,8 +19,8 @@ one-read one-write RAMs (``fx_ram_1r1w``), which the wrapper builds from
    * - ``fx_dispatch_pkg.sv``
      - Hazard entry, result entry and the conflict functions
    * - ``fx_dispatch.sv``
-     - Contexts, hazard compare, dependency and age matrices, routing and
-       results
+     - Contexts, hazard compare, dependency and age matrices, routing, the
+       scan output stage and results
    * - ``fx_dispatch_start.sv``
      - One start port: oldest candidate, row write bypass, the offer register
        and the port's RAM of op data, used three times
@@ -142,7 +142,7 @@ before its op retires, so nothing overwrites the rows in between.
      - Ready is always high.
    * - ``disp_scan_start_valid``, ``scan_disp_start_ready``
      - ``fx_start_t``
-     - SCAN, UNION, INTERSECT, DIFFERENCE
+     - SCAN, UNION, INTERSECT, DIFFERENCE. Valid and record leave flops.
    * - ``scan_disp_result_valid``, ``disp_scan_result_ready``
      - ``fx_result_t``
      - Ready is always high.
@@ -214,6 +214,26 @@ of the read address, and that path crossed the border and missed the clock
 in the whole design. For example, an INSERT whose lookup result arrives in
 cycle T is offered in T+1 with the ``found`` and value of that result.
 
+Scan output stage
+-----------------
+
+The scan start record is selected from the tables by the offered context
+(``u_scan_start/offer_ctx_q``), and that select together with the scan
+engine's input logic does not fit in the clock period. The record and its
+valid are therefore registered in an output register before the port, with a
+skid entry behind it. The scan offer is taken when the skid entry is empty, so the
+ready that the start port sees comes from a flop and ``scan_disp_start_ready``
+only ends at the enables of the two entries. An offer that finds the output
+register free, or being taken in the same cycle, goes straight into it, so a
+scan start costs one cycle more than a search start and the port still
+carries a start every cycle.
+
+The context is marked started when its offer enters the stage, which is
+what keeps it from being offered a second time while it waits there. Its
+table entries and op data stay unchanged until it retires, and it cannot
+retire before its result, which comes after the port handshake. Reset
+clears both entries.
+
 Retirement
 ----------
 
@@ -233,16 +253,18 @@ waiter in the same cycle.
 
    * - Path (idle)
      - Cycles
-   * - ``fe_disp_op`` handshake to ``disp_search_start_valid`` or
-       ``disp_scan_start_valid``
+   * - ``fe_disp_op`` handshake to ``disp_search_start_valid``
      - 2
+   * - ``fe_disp_op`` handshake to ``disp_scan_start_valid``
+     - 3
    * - ``search_disp_result`` handshake of an INSERT or DELETE to
        ``disp_upd_start_valid``
      - 1
    * - result handshake on any port to ``disp_fe_retire_valid``
      - 3
 
-These are the same as with the tables in flops. The dispatcher takes one op
+The search and retire figures are the same as with the tables in flops, and
+the scan start takes one more cycle in the scan output stage. The dispatcher takes one op
 and retires one op per cycle. ``disp_fe_op_ready``
 is low during halt and when every context is in use. ``disp_fe_csn`` shows the
 retired CSN of ``fe_disp_csn_tree`` one cycle after the request.
@@ -262,8 +284,9 @@ bypass. Without it, two back-to-back conflicting ops would run together.
 The bypass check uses the hold bits of the row write cycle, as the ready
 check of the row write stage did before the offers were registered. An op
 that waits only on a context retiring in its row write cycle starts one cycle
-later. Paths from ``fe_disp_retire_ready`` and the start readies now end at
-the offer registers and the RAM read addresses, so no input reaches a start
+later. Paths from ``fe_disp_retire_ready`` and the search and update start
+readies end at the offer registers and the RAM read addresses, the scan
+start ready ends at the scan output stage, and no input reaches a start
 output through logic.
 
 Pipeline model
@@ -320,7 +343,9 @@ empty row and not have started in the next cycle, else the op in the compare
 stage when it will enter the row write stage without a conflict. The model
 has one start port. The search and scan ports run the same logic on disjoint
 sets of contexts, and the update port starts a context that already holds
-its hazards and has an empty row. The results of the runs are recorded in
+its hazards and has an empty row. The scan output stage is not in the model,
+because it only delays a start that the offer has already handed over. The
+bound checker and the bounded formal proof of the dispatcher check it. The results of the runs are recorded in
 the protocol model document.
 
 We made a few choices to keep the runs small. Contexts, rings and keys are
@@ -374,8 +399,14 @@ with the key present and absent, place younger ops in lower contexts than
 older ones waiting on the search and update ports to check the oldest-first
 order, sweep the release of a writer waiting at the retire port across eight
 cycles around one or two same-key ops from other rings, fill all 32 contexts
-and hold the intake with halt. A run passes only if the scan and update
-ports were used and some lookups finished an op.
+and hold the intake with halt. Scan and set operations on distinct trees are
+sent eight at a time while the scan engine's ready follows each of the 16
+patterns of period four and then stall runs of one to eight cycles, and the
+skid entry must have been full for at least 16 cycles. At the end a reset
+arrives while both entries of the scan output stage hold a start. No start
+may be offered in reset or in the 20 cycles after it, and eight new scans
+must then start and retire. A run passes only if the scan and update ports
+were used and some lookups finished an op.
 
 The bound checker asserts the handshakes of all ports, routing by opcode,
 that a context is allocated only when free, started once on its first port
@@ -383,7 +414,14 @@ and at most once on the update port, answered once per start and freed once,
 that a DELETE of an absent key is finished by its lookup, that the ring lists
 account for every context in use, that no row bit names a context
 without hazards, and that every hazard entry in use has the shape of an
-accepted op.
+accepted op. For the scan output stage it asserts that the offer is taken
+exactly when the skid entry's flop is empty and marks its context started
+there, that a context in the stage is in use and not finished, that the skid
+entry is full only behind a full output register, holds while the scan
+engine refuses and moves up unchanged, and that an offer which finds the
+output register free is at the port in the next cycle. It also keeps its own
+queue of the offers taken, and each scan start must carry the whole record
+of the oldest one, at most once per context and allocation.
 
 Removing the row write mask from the RTL trips the row assertion and the
 watchdog, removing the bypass trips the scoreboard's ordering check, and

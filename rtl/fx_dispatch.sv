@@ -4,7 +4,8 @@
 // oldest first on the search or the scan port, and an INSERT or DELETE goes
 // on to the update port after its lookup in the search pipeline. The start
 // ports choose from the next state of the contexts because their op data
-// comes from RAMs a cycle after the read. Results retire in ring order through
+// comes from RAMs a cycle after the read, and the scan port registers its
+// record once more before the port. Results retire in ring order through
 // fx_dispatch_retire, which assigns commit sequence numbers and releases the
 // context's hazards.
 module fx_dispatch
@@ -314,6 +315,7 @@ module fx_dispatch
   fx_op_data_t search_start_data;
   fx_op_data_t scan_start_data;
   fx_op_data_t upd_start_data;
+  fx_start_t scan_offer;
   fx_op_data_t data_accept_s0;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -348,6 +350,10 @@ module fx_dispatch
       .start_onehot     (search_start_onehot)
   );
 
+  // The scan offer is taken by the scan output stage below, not by the port
+  logic scan_offer_valid;
+  logic scan_stage_ready;
+
   fx_dispatch_start #(
       .Contexts(Contexts)
   ) u_scan_start (
@@ -362,10 +368,10 @@ module fx_dispatch
       .data_write_value (data_accept_s0),
       .offer_read       (scan_offer_read),
       .offer_ctx_next   (scan_offer_ctx_next),
-      .start_valid      (disp_scan_start_valid),
+      .start_valid      (scan_offer_valid),
       .start_ctx        (scan_start_ctx),
       .start_data       (scan_start_data),
-      .start_ready      (scan_disp_start_ready),
+      .start_ready      (scan_stage_ready),
       .start_onehot     (scan_start_onehot)
   );
 
@@ -417,13 +423,63 @@ module fx_dispatch
       search_start_data,
       search_start_ctx
   );
-  assign disp_scan_start = start_of(
+  assign scan_offer = start_of(
       info_table_q[scan_start_ctx],
       hazard_table_q[scan_start_ctx],
       key_table_q[scan_start_ctx],
       scan_start_data,
       scan_start_ctx
   );
+
+  // Scan output stage. The table reads behind the scan offer do not fit in
+  // the cycle together with the scan engine's input logic, so the record is
+  // registered at the port, with a skid entry behind it to keep the port at
+  // full rate. The offer is taken, and its context marked started, when it
+  // enters the stage. The context's table entries stay put until its result
+  // comes back, which is after the port handshake.
+  logic scan_take;
+  logic scan_out_free;
+  logic scan_out_valid_q;
+  fx_start_t scan_out_q;
+  logic scan_skid_valid_q;
+  fx_start_t scan_skid_q;
+
+  assign scan_stage_ready = !scan_skid_valid_q;
+  assign scan_take = scan_offer_valid && scan_stage_ready;
+  assign scan_out_free = !scan_out_valid_q || scan_disp_start_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_out_valid_q <= 1'b0;
+    end else if (scan_out_free) begin
+      scan_out_valid_q <= scan_skid_valid_q || scan_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_out_free && (scan_skid_valid_q || scan_take)) begin
+      scan_out_q <= scan_skid_valid_q ? scan_skid_q : scan_offer;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_skid_valid_q <= 1'b0;
+    end else if (scan_out_free) begin
+      scan_skid_valid_q <= 1'b0;
+    end else if (scan_take) begin
+      scan_skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_take && !scan_out_free) begin
+      scan_skid_q <= scan_offer;
+    end
+  end
+
+  assign disp_scan_start_valid = scan_out_valid_q;
+  assign disp_scan_start = scan_out_q;
 
   always_comb begin
     disp_upd_start.op = start_of(

@@ -50,7 +50,14 @@ module fx_dispatch_checker
     input logic          [CtxWidth-1:0] alloc_ctx_s0,
     input logic          [CtxWidth-1:0] release_ctx_s3,
     input logic                         retire_sel_valid,
-    input logic          [  CtxWidth:0] retire_ring_count       [   Rings]
+    input logic          [  CtxWidth:0] retire_ring_count       [   Rings],
+    input logic                         scan_offer_valid,
+    input fx_start_t                    scan_offer,
+    input logic                         scan_stage_ready,
+    input logic          [Contexts-1:0] scan_start_onehot,
+    input logic                         scan_out_valid_q,
+    input logic                         scan_skid_valid_q,
+    input fx_start_t                    scan_skid_q
 );
 
   logic op_fire;
@@ -139,6 +146,63 @@ module fx_dispatch_checker
                    (disp_upd_start.op.opcode inside {OpInsert, OpDelete}) &&
                    ((disp_upd_start.op.opcode == OpInsert) || disp_upd_start.found));
 
+  // Scan output stage. The offer is taken when the skid entry, a flop, is
+  // empty, and the scan engine's ready reaches only the stage's flops.
+  logic scan_take;
+  fx_start_t scan_staged_q[2];
+  logic [1:0] scan_staged_count_q;
+  logic [Contexts-1:0] scan_sent_q;
+
+  assign scan_take = scan_offer_valid && scan_stage_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_staged_count_q <= '0;
+      scan_sent_q <= '0;
+    end else begin
+      scan_staged_count_q <= scan_staged_count_q + 2'(scan_take) - 2'(scan_start_fire);
+      if (scan_start_fire) begin
+        scan_staged_q[0] <= scan_staged_q[1];
+      end
+      if (scan_take) begin
+        scan_staged_q[scan_staged_count_q-2'(scan_start_fire)] <= scan_offer;
+      end
+      scan_sent_q <= (scan_sent_q | (scan_start_fire ? (Contexts'(1) << disp_scan_start.ctx) : '0)) &
+          ~(retire_fire ? (Contexts'(1) << release_ctx_s3) : '0);
+    end
+  end
+
+  a_scan_ready_skid :
+  assert property (scan_stage_ready == !scan_skid_valid_q);
+  a_scan_valid_out :
+  assert property (disp_scan_start_valid == scan_out_valid_q);
+  a_scan_onehot_take :
+  assert property (scan_start_onehot == (scan_take ? (Contexts'(1) << scan_offer.ctx) : '0));
+  a_scan_skid_behind :
+  assert property (scan_skid_valid_q |-> scan_out_valid_q);
+  a_scan_skid_stable :
+  assert property (scan_skid_valid_q && !scan_disp_start_ready |=>
+                   scan_skid_valid_q && $stable(scan_skid_q));
+  a_scan_skid_moves :
+  assert property (scan_skid_valid_q && scan_disp_start_ready |=>
+                   !scan_skid_valid_q && disp_scan_start_valid &&
+                   (disp_scan_start == $past(scan_skid_q)));
+  a_scan_take_direct :
+  assert property (scan_take && (!disp_scan_start_valid || scan_disp_start_ready) |=>
+                   disp_scan_start_valid && (disp_scan_start == $past(scan_offer)));
+  a_scan_stage_count :
+  assert property (scan_staged_count_q == 2'(scan_out_valid_q) + 2'(scan_skid_valid_q));
+  a_scan_in_order :
+  assert property (scan_start_fire |-> (scan_staged_count_q != '0) &&
+                   (disp_scan_start == scan_staged_q[0]));
+  a_scan_staged_kept :
+  assert property (scan_out_valid_q |-> ctx_valid_q[disp_scan_start.ctx] &&
+                   ctx_started_q[disp_scan_start.ctx] && !ctx_done_q[disp_scan_start.ctx]);
+  a_scan_skid_kept :
+  assert property (scan_skid_valid_q |-> ctx_valid_q[scan_skid_q.ctx] &&
+                   ctx_started_q[scan_skid_q.ctx] && !ctx_done_q[scan_skid_q.ctx] &&
+                   (scan_skid_q.ctx != disp_scan_start.ctx));
+
   // Context lifetime
   a_alloc_free :
   assert property (op_fire |-> !ctx_valid_q[alloc_ctx_s0]);
@@ -146,10 +210,15 @@ module fx_dispatch_checker
   assert property (search_start_fire |->
                    ctx_valid_q[disp_search_start.ctx] && !ctx_started_q[disp_search_start.ctx] &&
                    !ctx_scan_q[disp_search_start.ctx]);
+  a_scan_take_once :
+  assert property (scan_offer_valid && scan_stage_ready |->
+                   ctx_valid_q[scan_offer.ctx] && !ctx_started_q[scan_offer.ctx] &&
+                   ctx_scan_q[scan_offer.ctx]);
   a_scan_start_once :
   assert property (scan_start_fire |->
-                   ctx_valid_q[disp_scan_start.ctx] && !ctx_started_q[disp_scan_start.ctx] &&
-                   ctx_scan_q[disp_scan_start.ctx]);
+                   ctx_valid_q[disp_scan_start.ctx] && ctx_started_q[disp_scan_start.ctx] &&
+                   ctx_scan_q[disp_scan_start.ctx] && !ctx_done_q[disp_scan_start.ctx] &&
+                   !scan_sent_q[CtxWidth'(disp_scan_start.ctx)]);
   a_upd_start_once :
   assert property (upd_start_fire |->
                    ctx_upd_wait_q[disp_upd_start.op.ctx] && ctx_writer_q[disp_upd_start.op.ctx] &&

@@ -92,7 +92,11 @@ module tb_fx_dispatch;
   int search_ready_force;
   int scan_ready_force;
   int upd_ready_force;
+  bit [15:0] scan_ready_pattern;
+  int unsigned scan_pattern_period;
   fx_op_t directed_q[$];
+  int unsigned reset_errors;
+  bit main_passed;
 
   longint unsigned cycle;
   longint unsigned last_retire_cycle;
@@ -105,6 +109,7 @@ module tb_fx_dispatch;
   longint unsigned last_upd_result_cycle;
   longint unsigned last_scan_start_cycle;
   longint unsigned last_scan_result_cycle;
+  int unsigned scan_skid_cycles;
 
   // Engine answers. The search model gives a lookup result for pass one of an
   // INSERT or DELETE, and the update and scan models answer as their engines'
@@ -218,6 +223,7 @@ module tb_fx_dispatch;
         scoreboard.on_start(disp_scan_start, 1);
         last_scan_start_cycle = cycle;
       end
+      if (u_dut.scan_skid_valid_q) scan_skid_cycles++;
       if (search_disp_result_valid && disp_search_result_ready) begin
         scoreboard.on_search_result(search_disp_result);
         last_result_cycle = cycle;
@@ -310,7 +316,11 @@ module tb_fx_dispatch;
       end
       search_disp_start_ready <= port_ready(search_ready_force);
       upd_disp_start_ready <= port_ready(upd_ready_force);
-      scan_disp_start_ready <= port_ready(scan_ready_force);
+      if (scan_pattern_period != 0) begin
+        scan_disp_start_ready <= scan_ready_pattern[cycle%scan_pattern_period];
+      end else begin
+        scan_disp_start_ready <= port_ready(scan_ready_force);
+      end
       if (!search_disp_result_valid || disp_search_result_ready) begin
         search_disp_result_valid <= search_engine.pop_due(cycle, answer);
         search_disp_result <= answer;
@@ -351,6 +361,7 @@ module tb_fx_dispatch;
     search_ready_force = -1;
     scan_ready_force = -1;
     upd_ready_force = -1;
+    scan_pattern_period = 0;
   endtask
 
   task automatic drain(string phase);
@@ -415,7 +426,7 @@ module tb_fx_dispatch;
     op = source.make(3, 8'(OpScan), 64'd8);
     op.invalid = 1'b0;
     send_alone(op);
-    check_cycles("scan start", last_scan_start_cycle - last_accept_cycle, 2);
+    check_cycles("scan start", last_scan_start_cycle - last_accept_cycle, 3);
     check_cycles("scan retire", last_retire_valid_rise - last_scan_result_cycle, 3);
 
     op = source.make(4, 8'(OpUnion), 64'd9);
@@ -424,7 +435,7 @@ module tb_fx_dispatch;
     op.tree_b = 6'd1;
     op.tree_out = 6'd2;
     send_alone(op);
-    check_cycles("set operation start", last_scan_start_cycle - last_accept_cycle, 2);
+    check_cycles("set operation start", last_scan_start_cycle - last_accept_cycle, 3);
     check_cycles("set operation retire", last_retire_valid_rise - last_scan_result_cycle, 3);
     $display("latency: scan start %0d, retire %0d cycles",
              last_scan_start_cycle - last_accept_cycle,
@@ -597,6 +608,99 @@ module tb_fx_dispatch;
     $display("release offsets: %0d cases", cases);
   endtask
 
+  // Scan and set operations on distinct trees, queued back to back while
+  // the scan engine's ready follows every pattern of period four and then
+  // runs of stalls, so that starts meet the output register and the skid
+  // entry in every state of the port
+  function automatic void push_scans(int unsigned count, int unsigned first_tree);
+    for (int i = 0; i < count; i++) begin
+      fx_op_t op;
+      op = source.make(i % NumRings, (i % 3 == 2) ? 8'(OpUnion) : 8'(OpScan), 64'(i));
+      op.invalid = 1'b0;
+      op.tree_a = TreeIdWidth'(first_tree + 3 * i);
+      op.tree_b = TreeIdWidth'(first_tree + 3 * i + 1);
+      op.tree_out = TreeIdWidth'(first_tree + 3 * i + 2);
+      directed_q.push_back(op);
+    end
+  endfunction
+
+  task automatic test_scan_backpressure();
+    int unsigned starts_before;
+    int unsigned skid_before;
+    quiet_knobs();
+    latency_max   = 3;
+    starts_before = scoreboard.scan_starts;
+    skid_before   = scan_skid_cycles;
+    for (int pattern = 0; pattern < 16; pattern++) begin
+      scan_ready_pattern  = 16'(pattern);
+      scan_pattern_period = 4;
+      push_scans(8, 1);
+      wait_cycles(60);
+      scan_pattern_period = 0;
+      drain("scan backpressure");
+    end
+    for (int stall = 1; stall <= 8; stall++) begin
+      scan_ready_pattern  = 16'hffff << stall;
+      scan_pattern_period = stall + 1 + (stall % 3);
+      push_scans(8, 1);
+      wait_cycles(120);
+      scan_pattern_period = 0;
+      drain("scan stalls");
+    end
+    if (scoreboard.scan_starts - starts_before != 24 * 8) begin
+      scoreboard.fail($sformatf(
+                      "scan backpressure: %0d scan starts, %0d sent",
+                      scoreboard.scan_starts - starts_before,
+                      24 * 8
+                      ));
+    end
+    if (scan_skid_cycles - skid_before < 16) scoreboard.fail("scan skid entry seldom full");
+    $display("scan backpressure: %0d starts, skid entry full for %0d cycles",
+             scoreboard.scan_starts - starts_before, scan_skid_cycles - skid_before);
+  endtask
+
+  // Reset while both entries of the scan output stage hold a start. Nothing
+  // is offered after it, and scans run normally again.
+  task automatic test_reset_scan();
+    int unsigned waited;
+    quiet_knobs();
+    scan_ready_force = 0;
+    push_scans(4, 4);
+    waited = 0;
+    while (!u_dut.scan_skid_valid_q && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_dut.scan_skid_valid_q) scoreboard.fail("reset: scan output stage never filled");
+    @(negedge clk);
+    rst_n = 1'b0;
+    csn_check = 0;
+    directed_q.delete();
+    wait_cycles(3);
+    if (disp_scan_start_valid) scoreboard.fail("reset: scan start offered in reset");
+    reset_errors = scoreboard.errors;
+    scoreboard   = new();
+    #1 rst_n = 1'b1;
+    for (int i = 0; i < 20; i++) begin
+      @(posedge clk);
+      if (disp_scan_start_valid) scoreboard.fail("reset: scan start offered after reset");
+    end
+    if (!disp_fe_idle) scoreboard.fail("reset: contexts in use after reset");
+    scan_ready_force = -1;
+    start_ready_percent = 50;
+    latency_max = 5;
+    push_scans(8, 4);
+    drain("after reset");
+    if (scoreboard.scan_starts != 8 || scoreboard.retired != 8) begin
+      scoreboard.fail($sformatf(
+                      "after reset: %0d scan starts, %0d retired of 8",
+                      scoreboard.scan_starts,
+                      scoreboard.retired
+                      ));
+    end
+    $display("reset: scan output stage cleared with two starts held");
+  endtask
+
   // Every context in use, then the engine and the retire port let go
   task automatic test_full();
     int unsigned held_cycles;
@@ -685,6 +789,7 @@ module tb_fx_dispatch;
     test_pass_one();
     test_port_order();
     test_release_offsets();
+    test_scan_backpressure();
     test_full();
     test_halt();
     random_before = scoreboard.retired;
@@ -700,9 +805,12 @@ module tb_fx_dispatch;
              scoreboard.search_starts, scoreboard.scan_starts, scoreboard.upd_starts,
              scoreboard.upd_found, scoreboard.pass_one_finished);
     $display("changed ops retired %0d", scoreboard.changed_retired);
-    if (scoreboard.errors == 0 && scoreboard.accepted == scoreboard.retired &&
+    main_passed = scoreboard.errors == 0 && scoreboard.accepted == scoreboard.retired &&
         random_ops_total >= MinRandomOps && scoreboard.scan_starts != 0 &&
-        scoreboard.upd_starts != 0 && scoreboard.pass_one_finished != 0) begin
+        scoreboard.upd_starts != 0 && scoreboard.pass_one_finished != 0;
+    test_reset_scan();
+    $display("reset test errors %0d", reset_errors + scoreboard.errors);
+    if (main_passed && reset_errors == 0 && scoreboard.errors == 0) begin
       $display("PASSED");
     end else begin
       $error("FAILED");
