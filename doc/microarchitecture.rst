@@ -45,7 +45,9 @@ Unit ports
      - ``fx_retire_t``
      - One retirement per cycle at most, in ring order within a ring. CSN
        fields are the values the completion reports. The front end writes the
-       result register at this handshake.
+       result register at this handshake. The ready leaves a flop of the
+       front end and does not depend on ``mem_fe_cpl_ready`` in the same
+       cycle.
    * - ``fe_disp_halt``
      - level
      - While high the dispatcher takes no new command.
@@ -214,7 +216,8 @@ so every port with a valid request is served within 36 cycles.
        below the row's ``top``, are read.
    * - ``disp_scan_start_valid``, ``scan_disp_start_ready``
      - ``fx_start_t``
-     - SCAN, UNION, INTERSECT or DIFFERENCE.
+     - SCAN, UNION, INTERSECT or DIFFERENCE. Valid and record leave flops of
+       the dispatcher.
    * - ``scan_disp_result_valid``, ``disp_scan_result_ready``
      - ``fx_result_t``
      - Exactly one result per start.
