@@ -19,6 +19,12 @@ export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The 128 x 64 register file's supply rails on M4 end 24 nm from its pins, so
+# the via onto a pin fits only at some offsets of the track grid. The hook
+# moves these macros onto such an offset after placement.
+export MACRO_TRACK_MASTERS = fakeregfile_128x64
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_tracks.tcl
+
 # Slow corner for the steps, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
