@@ -152,8 +152,20 @@ Unit ports
      - No request queued and no AXI transaction outstanding.
    * - ``upd_mem_reserve_valid``, ``mem_upd_reserve_ok``
      - count
-     - Reserves nodes against the available count, answered in the same
-       cycle.
+     - Reserves nodes against the available count. The requester drives
+       the valid and the count from registers for one cycle. The memory
+       unit decides in that cycle and drives ``ok`` from a register in the
+       next cycle, high when the count was reserved and low when it was
+       refused. The reservation counts from the decision, so two requests
+       in one cycle or in back-to-back cycles (update and scan, or a reserve
+       and an unreserve) are never granted more than is free. The requester
+       acts on the answer in the cycle it arrives and knows which of its
+       requests it answers. It sends no request whose outcome depends on an
+       answer still on its way.
+   * - ``upd_mem_limbo_reserve_valid``, ``mem_upd_limbo_reserve_ok``
+     - count
+     - Reserves limbo entries, with the request and answer rule of
+       ``mem_upd_reserve_ok``.
    * - ``upd_mem_unreserve_valid``
      - count
      - Returns unused reservations.

@@ -75,8 +75,9 @@ These ports come on top of those in the microarchitecture document.
      - Tree of that context's pass, read only for a free.
    * - ``upd_mem_limbo_reserve_valid``, ``mem_upd_limbo_reserve_ok``
      - count
-     - Answered in the same cycle. Succeeds and reserves if the empty limbo
-       entries less reservations cover the count.
+     - Answered a cycle after the request, as node reserves are. Succeeds
+       and reserves if the empty limbo entries less reservations cover the
+       count.
    * - ``upd_mem_limbo_unreserve_valid``
      - count
      - Returns unused limbo reservations.
@@ -295,11 +296,12 @@ reservation of its engine.
    * - Event
      - Effect
    * - Reserve of ``n``
-     - ``mem_upd_reserve_ok`` in the same cycle if ``n`` is at most the
-       available count, which then drops by ``n``
+     - Granted if ``n`` is at most the available count, which then drops by
+       ``n``. ``mem_upd_reserve_ok`` follows in the next cycle
    * - Reserve of ``m`` by the scan engine
-     - ``mem_scan_reserve_ok`` if ``m`` is at most what the update engine's
-       reserve of the same cycle leaves. Both can succeed in one cycle
+     - Granted if ``m`` is at most what the update engine's reserve of the
+       same cycle leaves. Both can succeed in one cycle.
+       ``mem_scan_reserve_ok`` follows in the next cycle
    * - Unreserve of ``n``
      - Available count and reservations move back by ``n``
    * - Allocation
@@ -319,11 +321,17 @@ engine's unreserve count is a subtraction in that engine, and the grants
 depend on our own compares. None of them would reach the counters in time in
 the cycle they arrive, so the granted amounts of both engines and the scan
 engine's unreserve are registered first and added to the counters in the next
-cycle. The available count, the reservations of each engine and the answers
-of that next cycle are the registers corrected by these pending amounts, so
-every answer is the same as if the counters had moved at once. The update
-engine's unreserve comes from a register and moves the counters in its own
-cycle.
+cycle. The available count, the reservations of each engine and the
+decisions of that next cycle are the registers corrected by these pending
+amounts, so every decision is the same as if the counters had moved at once.
+The update engine's unreserve comes from a register and moves the counters in
+its own cycle.
+
+The decisions themselves are registered too, and ``mem_upd_reserve_ok`` and
+``mem_scan_reserve_ok`` leave those registers. The compare and the engines'
+logic behind the answer did not fit one period together, and with the
+register each side gets a whole cycle. A grant counts from the decision, not
+from the answer, so a reserve in the cycle between them already sees it.
 
 Each reserve compare is the sign of one sum of the available register, the
 pending amounts and the requested count (or both counts), with the counts
@@ -344,8 +352,10 @@ and the update engine has priority. An update allocates only a few ids, so
 the scan engine is held back only briefly.
 
 For example, with 100 ids available, a reserve of 60 by the update engine and
-of 50 by the scan engine in the same cycle gives ok to the update engine only.
-A reserve of 30 and 10 would give ok to both and leave 60. After a register write or a pool size
+of 50 by the scan engine in the same cycle grants the update engine only, and
+both answers arrive in the next cycle. A scan reserve of 50 in that next
+cycle is refused as well, because the 60 count from the decision. A reserve
+of 30 and 10 would grant both and leave 60. After a register write or a pool size
 change it is recomputed in the next cycle. Reserves are refused in the cycle
 of the change and the one after it, and allocations in the cycle after it, so
 no grant is pending when the recount runs. These changes happen only while
@@ -384,13 +394,14 @@ minus reservations. A reserve compares its count with the room only, and a
 free turns one reservation into one occupied entry, so it never waits on
 reclaim. ``LIMBO_COUNT`` reads the occupancy.
 
-The update engine's limbo reserve and unreserve arrive late in the cycle,
-because they are chosen among its slots in the same cycle. The granted and
-returned amounts are therefore registered as they come and reach both
-counters in the next cycle. Until then the room and the reservation count
-seen by a reserve, by the free handshake and by the checker are the registers
-corrected by the pending amounts, so the answers are those of counters that
-moved at once.
+A limbo reserve is decided in the cycle of its request and answered from a
+register in the next cycle, as node reserves are, because the compare with
+the room and the update engine's slot logic behind the answer did not fit one
+period together. The granted and returned amounts are registered as they come
+and reach both counters in the next cycle. Until then the room and the
+reservation count seen by a reserve, by the free handshake and by the checker
+are the registers corrected by the pending amounts, so the decisions are
+those of counters that moved at once.
 
 Free stack
 ----------
@@ -498,7 +509,8 @@ on the path from the pending scan unreserve through the reserve compare to
 4,290, the read side 2,963 (mostly the fill queue), the write side 3,557
 (mostly its data queues), the allocator 262 and the write-back buffer 905
 beside its two macros. The unit has not been laid out again since the
-pending reservation registers were added.
+pending reservation registers were added, and neither synthesis nor layout
+has been run since the reserve answers were registered.
 
 In ``make synth`` of the whole design the unit's worst path has 169 ps, from
 a pending grant to the available count. The paths from the update engine's
@@ -543,6 +555,18 @@ low in the cycle after a node handshake, every scan done matched by an open
 beat and at most 16 open, no cycle in which both engines take an id, and no
 scan allocation or unreserve beyond the scan engine's reservations.
 
+For the three reserve ports the checker asserts that ``ok`` is high only in
+the cycle after a request, and that the amount counted as pending in that
+cycle is the one answered (zero for a refusal). The limbo answer must equal
+the limbo decision of the cycle before. It also asserts the requesters' side
+of the rule: the scan engine sends no reserve or unreserve in the cycle after
+its reserve, and an update engine unreserve returns no more than the
+reservations already in the register, which excludes a grant still being
+answered. At every grant of a nonzero count, the reservations of both
+engines, pending ones included, plus the counts granted must not exceed the
+never-used ids below the pool size plus ``STACK_DEPTH``. A limbo grant must
+leave reservations plus occupancy at 64 or below.
+
 For the set engine's invalidations the checker keeps its own count of every
 id taken on ``scan_mem_node`` and not yet invalidated. It checks that every
 invalidation that limbo did not ask for is of such an id, that its count
@@ -566,7 +590,10 @@ limbo reservations, random pass bits for 32 contexts and random invalidation
 readiness, and the cache driver sends dead images of limbo ids until their
 invalidation. The model checks:
 
-- every status field in every cycle, and every reserve answer, node and limbo
+- every status field in every cycle, and every reserve answer, node and
+  limbo, which must come exactly one cycle after its request and never
+  otherwise. The model counts a grant from the decision, and while a recount
+  settles it takes the unit's answer and counts it on arrival.
 - an invalidation only for a limbo id whose model mask is empty
 - a push on the stack (watched inside the unit) only for an invalidated limbo
   id with an empty mask and no write-back pending
@@ -594,12 +621,20 @@ Misses on scan nodes must be forwarded with the scan node's data. A run fails
 if no set-engine invalidation or no dropped write-back happened.
 
 The scan engine's allocator ports get the same random mix as the update
-engine's. The model answers a scan reserve from what the update engine's
+engine's. The model decides a scan reserve from what the update engine's
 reserve of the cycle leaves, expects the scan engine not ready in a cycle in
 which the update engine takes an id, and checks ``mem_upd_pool_quiet`` in
-every cycle. A directed sequence has both engines reserve together, once
-with too little left for the scan engine and once with enough for both, and
-allocate together until both reservations are spent.
+every cycle. The drivers keep to the requester's side of the rule: the scan
+driver sends nothing in the cycle after its reserve, and neither driver
+returns or allocates against a grant whose answer has not arrived. A directed
+sequence has both engines reserve together, once with too little left for
+the scan engine and once with enough for both, and allocate together until
+both reservations are spent. Around the last free node it then has both
+engines take exactly what is free in one cycle and be refused one more node
+each, the update engine take the last node beside a scan reserve of one, a
+scan reserve in the cycle of an update unreserve (refused, since the return
+counts from the next cycle) and again after it, and each engine take the
+last node one cycle before the other asks for one.
 
 The run covers a directed allocator sequence, the two-engine sequence, a refill held back for 300
 cycles by a spill response that the memory model delays, 25,000 cycles in

@@ -80,7 +80,8 @@ Ports
        invalidation of its id in the node cache.
    * - ``scan_mem_reserve_valid``, ``mem_scan_reserve_ok``
      - count
-     - Reserves the output's exact node count, answered in the same cycle.
+     - Reserves the output's exact node count. The valid is a register,
+       high for one cycle, and the answer comes in the next.
    * - ``scan_mem_unreserve_valid``
      - count
      - Returns the nodes not allocated after a failed second pass.
@@ -273,8 +274,11 @@ the pass, counter ``l+1`` holds ``ceil(m_l / 30)``, the node count of level
 ``l``, with no divider. A walk of up to eight cycles sums the node counts up
 to the first level that has a single node, which gives the total and the
 height. A count of 0 completes OK with value 0 and ``changed`` clear, and the
-output stays empty. Otherwise the total is reserved in one cycle, and a
-refused reservation completes NO_SPACE with nothing changed.
+output stays empty. Otherwise the total is reserved. The reserve state drives
+the request from a register in its first cycle, and in its second it reads
+the answer, starting the second pass when it was granted and completing
+NO_SPACE with nothing changed when it was refused. Nothing else is sent to
+the allocator in between.
 
 The second pass restarts both streams and feeds the builder. Because every
 level's item count is now known, the builder sizes each node when it opens
@@ -414,7 +418,10 @@ alignment and strobes, that a stream never receives a leaf it has no room
 for, that merged keys strictly increase in both passes, that the second pass
 hands exactly the counted keys to the builder, that allocations stay within
 the reservation, and that the root is published only with the node port idle
-and every reserved node allocated. It also checks that the fatal pulse comes
+and every reserved node allocated. For the reserve it asserts a one-cycle
+request with no other allocator request in the cycle after it, and that the
+engine leaves the reserve state exactly one cycle after the request, to the
+second pass on a grant and to the result on a refusal. It also checks that the fatal pulse comes
 exactly with the MEM_ERROR result of a second pass that allocated nodes,
 that a failed stream receives no further leaf, raises ``failed`` only while
 empty, and that the merge's error flag rises only with a failed stream. For
@@ -438,7 +445,13 @@ checked against the tree rules and the reference result, including the fill
 of every node but the last two of each level. Directed parts cover empty,
 single-leaf and identical inputs, disjoint and nested key ranges, outputs of
 one to three levels, INVALID, OUTPUT_NOT_EMPTY, NO_SPACE with one node too
-few and an exact fit, and read errors in either pass.
+few and an exact fit, and read errors in either pass. The allocator model
+answers a reserve from a register one cycle after the request. In four
+directed unions it also serves an update engine reserve of the same cycle
+first, as the memory unit does, so that the scan engine's reserve is refused
+when the update engine's one node leaves one too few, granted when both fit
+exactly, refused when the update engine's two nodes leave one too few, and
+granted when the update engine's reserve is itself refused.
 
 The testbench decides whether a read error must be reported with its own
 merge of the inputs' key lists, cut at the first entry in or after the

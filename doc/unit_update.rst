@@ -416,10 +416,29 @@ write and completes NO_SPACE, so the tree is unchanged. If it fails while the
 pool is not quiet, the slot releases the latch, returns its reservation and
 waits for a quiet pool before it asks again.
 
-The reserve and unreserve requests are driven from registers. A reserve is
-picked in one cycle and answered by the allocator in the next, which is the
-slot's grant. An unreserve is granted when it is picked and reaches the
-allocator a cycle later, so the pool looks busy for one more cycle.
+The reserve and unreserve requests are driven from registers. A node or
+limbo reserve is picked in one cycle and sent from the request register in
+the next. The memory unit answers a cycle after that, and a second register
+holds the slot id so that the answer reaches the slot that asked as its
+grant. A slot with a request or an answer on the way is not picked again,
+and its goal, held count and limbo target cannot change while it waits. An
+unreserve is granted when it is picked and reaches the allocator a cycle
+later, so the pool looks busy for one more cycle.
+
+The grant register also holds ``mem_upd_pool_quiet`` of the decision's
+cycle, and a refused slot decides between NO_SPACE and the quiet-pool wait on
+that copy. With the live signal, a reserve refused beside another slot's
+unreserve could see the pool turn quiet in the answer's cycle and report
+NO_SPACE, though the returned nodes were not counted in its decision. A slot
+that waits for a quiet pool also reads the copy, one cycle late, which only
+delays its retry.
+
+For example, slot 2 picked in cycle 10 sends a reserve of 3 in cycle 11, and
+in cycle 12 it sees ``ports_slot_grant_reserve`` with ``mem_upd_reserve_ok``.
+Slot 5 can be picked in cycle 11 and send its own reserve in cycle 12, and the
+memory unit counts slot 2's nodes in that decision already. A split therefore
+waits one cycle longer for its nodes than before, and a limbo reserve that is
+refused is asked again every third cycle.
 
 Tree faults
 -----------
@@ -554,7 +573,9 @@ every request four cycles later with a hit, a park followed by a wake after
 tree table with busy counts, an allocator with a limited pool and a limbo of
 64 entries with context masks taken from the contexts on the freed node's
 tree. The cache model holds one count-add at a time, applies it 0 to 3
-cycles after it takes it and then reports it done. A dispatcher model issues INSERT and DELETE
+cycles after it takes it and then reports it done. The allocator and limbo
+models decide a reserve in the cycle of the request, count it at once and
+answer from a register in the next cycle. A dispatcher model issues INSERT and DELETE
 from a queue, never two ops on one key at a time, with ``found`` and the old
 value taken from a reference map when the op is issued. Each result is
 compared with the reference.
@@ -660,6 +681,10 @@ the latches, the count-adds and the structural engine:
 - A slot parked on a leaf latch waits on an id that a busy slot holds.
 - A free slot, a slot that reports its result and a slot that waits for
   limbo entries hold no latch.
+- A node or limbo reserve answer reaches exactly the slot named in the
+  request register of the cycle before, and no other cycle has one. No slot
+  is in the request and the answer register at once, and none is granted an
+  unreserve or a limbo return while its reserve is on the way.
 - A slot takes pass one's path only if the leaf row it loaded says the pass
   began at the root with no change in progress, the row's version equals the
   tree's version at the slot's tree read, and no change is in progress then.

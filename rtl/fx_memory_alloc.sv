@@ -1,10 +1,11 @@
 // Node allocator for the update and scan engines. Never-used ids come from the
 // bump pointer while it is below the pool size, and after that from the top of
-// the free stack. Reserves are answered in the cycle they arrive, but the grants
-// and the scan engine's unreserves reach the counters a cycle later, and every
-// answer uses the counters corrected by those pending changes. A bump or depth
-// write or a pool size change recomputes the available count in the following
-// cycle, during which reserves are refused.
+// the free stack. Reserves are decided in the cycle they arrive and answered
+// from a register in the next one. The grants and the scan engine's unreserves
+// reach the counters a cycle after the decision, and every decision uses the
+// counters corrected by those pending changes. A bump or depth write or a pool
+// size change recomputes the available count in the following cycle, during
+// which reserves are refused.
 module fx_memory_alloc
   import fx_pkg::*;
 (
@@ -54,6 +55,10 @@ module fx_memory_alloc
   logic resync_start;
   logic reserve_open;
   logic reserve_any;
+  logic upd_reserve_take;
+  logic scan_reserve_take;
+  logic upd_reserve_ok_q;
+  logic scan_reserve_ok_q;
   logic upd_alloc_take;
   logic scan_alloc_take;
   logic alloc_take;
@@ -183,14 +188,28 @@ module fx_memory_alloc
   assign scan_fits = !scan_left[WideWidth-1] || (scan_mem_reserve_count == '0);
   assign both_fit = !both_left[WideWidth-1] ||
       ((upd_mem_reserve_count == '0) && (scan_mem_reserve_count == '0));
-  assign mem_upd_reserve_ok = upd_mem_reserve_valid && reserve_open && upd_fits;
-  assign mem_scan_reserve_ok = scan_mem_reserve_valid && reserve_open &&
-      (mem_upd_reserve_ok ? both_fit : scan_fits);
-  assign upd_reserve_amount = mem_upd_reserve_ok ? upd_mem_reserve_count : '0;
-  assign scan_reserve_amount = mem_scan_reserve_ok ? scan_mem_reserve_count : '0;
+  assign upd_reserve_take = upd_mem_reserve_valid && reserve_open && upd_fits;
+  assign scan_reserve_take = scan_mem_reserve_valid && reserve_open &&
+      (upd_reserve_take ? both_fit : scan_fits);
+  assign upd_reserve_amount = upd_reserve_take ? upd_mem_reserve_count : '0;
+  assign scan_reserve_amount = scan_reserve_take ? scan_mem_reserve_count : '0;
   assign upd_unreserve_amount = upd_mem_unreserve_valid ? upd_mem_unreserve_count : '0;
   assign scan_unreserve_amount = scan_mem_unreserve_valid ? scan_mem_unreserve_count : '0;
-  assign reserve_any = mem_upd_reserve_ok || mem_scan_reserve_ok;
+  assign reserve_any = upd_reserve_take || scan_reserve_take;
+
+  // Answers leave registers, a cycle after the decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_reserve_ok_q  <= 1'b0;
+      scan_reserve_ok_q <= 1'b0;
+    end else begin
+      upd_reserve_ok_q  <= upd_reserve_take;
+      scan_reserve_ok_q <= scan_reserve_take;
+    end
+  end
+
+  assign mem_upd_reserve_ok = upd_reserve_ok_q;
+  assign mem_scan_reserve_ok = scan_reserve_ok_q;
 
   // The grants hang on the compares and the scan engine's unreserve count on a subtraction in
   // that engine, so all three are registered before they meet a sum. The update engine's

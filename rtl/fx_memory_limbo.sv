@@ -4,8 +4,9 @@
 // when that context's pass ends. Once the set is empty we ask the cache to
 // drop the line, and once that is done and no write-back of the id is left in
 // the buffer, the id goes onto the free stack. One id leaves per cycle.
-// Limbo reserves and unreserves are registered as they come and reach the
-// counters a cycle later, and the answers use the counters plus those changes.
+// A limbo reserve is decided in the cycle it arrives and answered from a
+// register in the next one. Reserves and unreserves reach the counters a cycle
+// later, and the decisions use the counters plus those changes.
 module fx_memory_limbo
   import fx_pkg::*;
 #(
@@ -77,6 +78,8 @@ module fx_memory_limbo
   logic room_en;
   logic [OccupancyWidth-1:0] reserve_amount;
   logic [OccupancyWidth-1:0] unreserve_amount;
+  logic reserve_take;
+  logic reserve_ok_q;
 
   // Reservation changes of the last cycle
   logic [OccupancyWidth-1:0] reserve_amount_q;
@@ -132,14 +135,22 @@ module fx_memory_limbo
   assign free_take = upd_mem_free_valid && mem_upd_free_ready;
 
   // Reservations against the empty entries
-  assign mem_upd_limbo_reserve_ok = upd_mem_limbo_reserve_valid &&
-      (upd_mem_limbo_reserve_count <= room);
-  assign reserve_amount = mem_upd_limbo_reserve_ok ? upd_mem_limbo_reserve_count : '0;
+  assign reserve_take = upd_mem_limbo_reserve_valid && (upd_mem_limbo_reserve_count <= room);
+  assign reserve_amount = reserve_take ? upd_mem_limbo_reserve_count : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_ok_q <= 1'b0;
+    end else begin
+      reserve_ok_q <= reserve_take;
+    end
+  end
+
+  assign mem_upd_limbo_reserve_ok = reserve_ok_q;
   assign unreserve_amount = upd_mem_limbo_unreserve_valid ? upd_mem_limbo_unreserve_count : '0;
 
-  // The update engine's requests arrive late in the cycle, so only the granted amounts are
-  // registered here. The counters take them in the next cycle, and until then the reserved
-  // count and the room are the registers corrected by the pending amounts.
+  // The granted amounts are registered and reach the counters in the next cycle. Until then
+  // the reserved count and the room are the registers corrected by the pending amounts.
   assign change_en = upd_mem_limbo_reserve_valid || upd_mem_limbo_unreserve_valid ||
       change_pending_q;
 
@@ -151,7 +162,7 @@ module fx_memory_limbo
     end else if (change_en) begin
       reserve_amount_q   <= reserve_amount;
       unreserve_amount_q <= unreserve_amount;
-      change_pending_q   <= mem_upd_limbo_reserve_ok || upd_mem_limbo_unreserve_valid;
+      change_pending_q   <= reserve_take || upd_mem_limbo_unreserve_valid;
     end
   end
 

@@ -381,6 +381,7 @@ module fx_scanset
   logic fatal_q;
   logic fault_d;
   logic fault_q;
+  logic reserve_valid_q;
 
   assign set_invalid = (disp_scan_start.tree_out == disp_scan_start.tree_a) ||
       (disp_scan_start.tree_out == disp_scan_start.tree_b);
@@ -402,7 +403,6 @@ module fx_scanset
     build_start                  = 1'b0;
     build_finish                 = 1'b0;
     build_abort                  = 1'b0;
-    scan_mem_reserve_valid       = 1'b0;
     scan_mem_unreserve_valid     = 1'b0;
     scan_cache_tree_update_valid = 1'b0;
     fatal_d                      = 1'b0;
@@ -513,13 +513,13 @@ module fx_scanset
           state_d = CtlReserve;
         end
       end
+      // Request in the first cycle, answer in the second
       CtlReserve: begin
-        scan_mem_reserve_valid = 1'b1;
-        if (mem_scan_reserve_ok) begin
+        if (!reserve_valid_q && mem_scan_reserve_ok) begin
           stream_start = 1'b1;
           build_start = 1'b1;
           state_d = CtlBuild;
-        end else begin
+        end else if (!reserve_valid_q) begin
           result_load = 1'b1;
           result_d.status = StatusNoSpace;
           state_d = CtlResult;
@@ -590,6 +590,15 @@ module fx_scanset
     scan_fe_fatal.modify_read_error = fatal_q;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_valid_q <= 1'b0;
+    end else begin
+      reserve_valid_q <= (state_q == CtlPlan) && plan_done_q;
+    end
+  end
+
+  assign scan_mem_reserve_valid   = reserve_valid_q;
   assign scan_mem_reserve_count   = plan_total_q;
   assign scan_mem_unreserve_count = plan_total_q - build_alloc_count_q;
 

@@ -132,6 +132,7 @@ module fx_update
   logic              [        Slots-1:0]                                       grant_unreserve;
   logic              [        Slots-1:0]                                       grant_limbo;
   logic              [        Slots-1:0]                                       grant_limbo_return;
+  logic                                                                          pool_quiet;
   logic              [        Slots-1:0]                                       grant_count;
   logic              [        Slots-1:0]                                       grant_plain;
   logic              [        Slots-1:0]                                       grant_token;
@@ -365,7 +366,7 @@ module fx_update
         .slot_edit_remove             (edit_remove[s]),
         .slot_edit_leaf_only          (visit_leaf_only[s]),
         .mem_upd_reserve_ok           (mem_upd_reserve_ok),
-        .mem_upd_pool_quiet           (mem_upd_pool_quiet),
+        .ports_slot_pool_quiet        (pool_quiet),
         .mem_upd_limbo_reserve_ok     (mem_upd_limbo_reserve_ok),
         .slot_top_free                (free_slot[s]),
         .slot_top_pass                (pass_slot[s]),
@@ -425,6 +426,8 @@ module fx_update
       .ports_slot_grant_unreserve   (grant_unreserve),
       .ports_slot_grant_limbo       (grant_limbo),
       .ports_slot_grant_limbo_return(grant_limbo_return),
+      .mem_upd_pool_quiet           (mem_upd_pool_quiet),
+      .ports_slot_pool_quiet        (pool_quiet),
       .ports_slot_grant_count       (grant_count),
       .ports_slot_grant_plain       (grant_plain),
       .ports_slot_grant_token       (grant_token),

@@ -40,6 +40,8 @@ module fx_update_ports
     output logic [Slots-1:0] ports_slot_grant_unreserve,
     output logic [Slots-1:0] ports_slot_grant_limbo,
     output logic [Slots-1:0] ports_slot_grant_limbo_return,
+    input  logic             mem_upd_pool_quiet,
+    output logic             ports_slot_pool_quiet,
     output logic [Slots-1:0] ports_slot_grant_count,
     output logic [Slots-1:0] ports_slot_grant_plain,
     output logic [Slots-1:0] ports_slot_grant_token,
@@ -133,8 +135,16 @@ module fx_update_ports
   logic                                             reserve_valid_q;
   logic          [    SlotWidth-1:0]                reserve_slot_q;
   logic          [  NodeIdWidth-1:0]                reserve_count_q;
+  logic                                             reserve_answer_q;
+  logic          [    SlotWidth-1:0]                reserve_answer_slot_q;
+  logic                                             pool_quiet_q;
   logic                                             unreserve_valid_q;
   logic          [  NodeIdWidth-1:0]                unreserve_count_q;
+  logic                                             limbo_valid_q;
+  logic          [    SlotWidth-1:0]                limbo_slot_q;
+  logic          [              6:0]                limbo_count_q;
+  logic                                             limbo_answer_q;
+  logic          [    SlotWidth-1:0]                limbo_answer_slot_q;
 
   logic                                             req_load;
   logic                                             count_accept;
@@ -146,7 +156,11 @@ module fx_update_ports
   logic          [   LevelWidth-1:0]                count_level;
   logic          [        Slots-1:0]                read_exclusive;
   logic          [        Slots-1:0]                reserve_asked;
+  logic          [        Slots-1:0]                reserve_answered;
   logic          [        Slots-1:0]                reserve_pick;
+  logic          [        Slots-1:0]                limbo_asked;
+  logic          [        Slots-1:0]                limbo_answered;
+  logic          [        Slots-1:0]                limbo_pick;
   logic          [    SlotWidth-1:0]                reserve_slot;
   logic          [    SlotWidth-1:0]                unreserve_slot;
   logic          [    SlotWidth-1:0]                limbo_slot;
@@ -218,10 +232,16 @@ module fx_update_ports
       (read_exclusive != '0) ? read_exclusive : slot_ports_want_read, older_q
   ) : '0;
   assign reserve_asked = reserve_valid_q ? (Slots'(1) << reserve_slot_q) : '0;
-  assign reserve_pick = fx_oldest(slot_ports_want_reserve & ~reserve_asked, older_q);
-  assign ports_slot_grant_reserve = reserve_asked;
+  assign reserve_answered = reserve_answer_q ? (Slots'(1) << reserve_answer_slot_q) : '0;
+  assign reserve_pick = fx_oldest(
+      slot_ports_want_reserve & ~reserve_asked & ~reserve_answered, older_q
+  );
+  assign ports_slot_grant_reserve = reserve_answered;
   assign ports_slot_grant_unreserve = fx_oldest(slot_ports_want_unreserve, older_q);
-  assign ports_slot_grant_limbo = fx_oldest(slot_ports_want_limbo, older_q);
+  assign limbo_asked = limbo_valid_q ? (Slots'(1) << limbo_slot_q) : '0;
+  assign limbo_answered = limbo_answer_q ? (Slots'(1) << limbo_answer_slot_q) : '0;
+  assign limbo_pick = fx_oldest(slot_ports_want_limbo & ~limbo_asked & ~limbo_answered, older_q);
+  assign ports_slot_grant_limbo = limbo_answered;
   assign ports_slot_grant_limbo_return = fx_oldest(slot_ports_want_limbo_return, older_q);
   assign ports_slot_grant_count = count_load ? fx_oldest(slot_ports_want_count, older_q) : '0;
   assign ports_slot_grant_plain = fx_oldest(slot_ports_want_plain, older_q);
@@ -236,7 +256,7 @@ module fx_update_ports
   assign count_level = slot_ports_count_pick[count_slot];
   assign reserve_slot = fx_slot_of(reserve_pick);
   assign unreserve_slot = fx_slot_of(ports_slot_grant_unreserve);
-  assign limbo_slot = fx_slot_of(ports_slot_grant_limbo);
+  assign limbo_slot = fx_slot_of(limbo_pick);
   assign limbo_return_slot = fx_slot_of(ports_slot_grant_limbo_return);
   assign result_slot = fx_slot_of(ports_slot_grant_result);
 
@@ -369,10 +389,11 @@ module fx_update_ports
 
   // Node reservations from registers
   //
-  // A reserve is granted, and answered by the allocator, in the cycle after its slot is
-  // picked. The slot's goal and held count cannot change while it waits, and the slot in
-  // the register is not picked again. An unreserve is granted at once and reaches the
-  // allocator a cycle later, so the pool looks busy for that cycle.
+  // A picked slot's reserve leaves the request register in the next cycle, and the
+  // allocator's answer comes back one cycle after that, when the answer register names the
+  // slot as granted. The slot's goal and held count cannot change while it waits, and a slot
+  // with a request or answer on the way is not picked again. An unreserve is granted at
+  // once and reaches the allocator a cycle later, so the pool looks busy for that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_valid_q <= 1'b0;
@@ -387,6 +408,29 @@ module fx_update_ports
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_answer_q <= 1'b0;
+      reserve_answer_slot_q <= '0;
+    end else begin
+      reserve_answer_q <= reserve_valid_q;
+      if (reserve_valid_q) reserve_answer_slot_q <= reserve_slot_q;
+    end
+  end
+
+  // The pool state of the decision cycle goes with the answer. A reserve refused beside
+  // another slot's unreserve would otherwise see a pool that went quiet a cycle later and
+  // report NO_SPACE, though the returned nodes were not yet counted in its decision.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_quiet_q <= 1'b0;
+    end else begin
+      pool_quiet_q <= mem_upd_pool_quiet;
+    end
+  end
+
+  assign ports_slot_pool_quiet = pool_quiet_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,10 +451,33 @@ module fx_update_ports
   assign upd_mem_unreserve_valid = unreserve_valid_q;
   assign upd_mem_unreserve_count = unreserve_count_q;
 
-  // Limbo reservations
-  assign upd_mem_limbo_reserve_valid = ports_slot_grant_limbo != '0;
-  assign upd_mem_limbo_reserve_count = 7'(slot_ports_target[limbo_slot] -
-      slot_ports_limbo_held[limbo_slot]);
+  // Limbo reservations, in the same two steps as node reservations
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limbo_valid_q <= 1'b0;
+      limbo_slot_q  <= '0;
+      limbo_count_q <= '0;
+    end else begin
+      limbo_valid_q <= limbo_pick != '0;
+      if (limbo_pick != '0) begin
+        limbo_slot_q  <= limbo_slot;
+        limbo_count_q <= 7'(slot_ports_target[limbo_slot] - slot_ports_limbo_held[limbo_slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limbo_answer_q <= 1'b0;
+      limbo_answer_slot_q <= '0;
+    end else begin
+      limbo_answer_q <= limbo_valid_q;
+      if (limbo_valid_q) limbo_answer_slot_q <= limbo_slot_q;
+    end
+  end
+
+  assign upd_mem_limbo_reserve_valid = limbo_valid_q;
+  assign upd_mem_limbo_reserve_count = limbo_count_q;
   assign upd_mem_limbo_unreserve_valid = ports_slot_grant_limbo_return != '0;
   assign upd_mem_limbo_unreserve_count = 7'(slot_ports_limbo_held[limbo_return_slot]);
 

@@ -109,7 +109,7 @@ module fx_update_slot
 
     // Reservations
     input logic mem_upd_reserve_ok,
-    input logic mem_upd_pool_quiet,
+    input logic ports_slot_pool_quiet,
     input logic mem_upd_limbo_reserve_ok,
 
     // Slot fields
@@ -499,17 +499,17 @@ module fx_update_slot
             else state_q <= SlotModifyWait;
           end else if (ports_slot_grant_reserve) begin
             // NO_SPACE only with the pool quiet, otherwise wait for it holding nothing
-            no_space_q <= mem_upd_pool_quiet;
+            no_space_q <= ports_slot_pool_quiet;
             plain_q <= 1'b0;
             count_q <= '0;
-            after_q <= mem_upd_pool_quiet ? SlotUnreserve : SlotQuiet;
+            after_q <= ports_slot_pool_quiet ? SlotUnreserve : SlotQuiet;
             state_q <= SlotRelease;
           end
         end
 
         SlotQuiet: begin
           if (ports_slot_grant_unreserve) node_held_q <= '0;
-          if (node_held_q == '0 && mem_upd_pool_quiet) state_q <= SlotLatchAsk;
+          if (node_held_q == '0 && ports_slot_pool_quiet) state_q <= SlotLatchAsk;
         end
 
         SlotLimbo: begin

@@ -80,6 +80,24 @@ module fx_memory_checker
     input logic             [ NodeIdWidth-1:0] mem_scan_alloc_id,
     input logic             [ NodeIdWidth-1:0] scan_reserved_base,
     input logic                                alloc_resync,
+    input logic                                upd_mem_reserve_valid,
+    input logic             [ NodeIdWidth-1:0] upd_mem_reserve_count,
+    input logic                                mem_upd_reserve_ok,
+    input logic                                upd_mem_unreserve_valid,
+    input logic             [ NodeIdWidth-1:0] upd_mem_unreserve_count,
+    input logic                                scan_mem_reserve_valid,
+    input logic             [ NodeIdWidth-1:0] scan_mem_reserve_count,
+    input logic                                mem_scan_reserve_ok,
+    input logic                                upd_mem_limbo_reserve_valid,
+    input logic             [             6:0] upd_mem_limbo_reserve_count,
+    input logic                                mem_upd_limbo_reserve_ok,
+    input logic                                alloc_upd_take,
+    input logic                                alloc_scan_take,
+    input logic                                limbo_take,
+    input logic             [ NodeIdWidth-1:0] alloc_pool_size,
+    input logic             [ NodeIdWidth-1:0] alloc_bump,
+    input logic             [ NodeIdWidth-1:0] alloc_stack_depth,
+    input logic             [ NodeIdWidth-1:0] upd_reserved_base,
     input logic             [ NodeIdWidth-1:0] alloc_upd_grant,
     input logic             [ NodeIdWidth-1:0] alloc_scan_grant,
     input logic             [ NodeIdWidth-1:0] alloc_scan_return,
@@ -454,6 +472,60 @@ module fx_memory_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_mem_unreserve_valid |-> scan_mem_unreserve_count <= scan_reserved);
 
+  // Reserve answers leave a register exactly one cycle after the request, and the amount
+  // counted in that cycle is the one answered
+  assert_upd_answer_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_upd_reserve_ok |-> $past(upd_mem_reserve_valid));
+  assert_upd_answer_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(upd_mem_reserve_valid) |->
+      alloc_upd_grant == (mem_upd_reserve_ok ? $past(upd_mem_reserve_count) : '0));
+  assert_scan_answer_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_scan_reserve_ok |-> $past(scan_mem_reserve_valid));
+  assert_scan_answer_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(scan_mem_reserve_valid) |->
+      alloc_scan_grant == (mem_scan_reserve_ok ? $past(scan_mem_reserve_count) : '0));
+  assert_limbo_answer_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_upd_limbo_reserve_ok |-> $past(upd_mem_limbo_reserve_valid));
+  assert_limbo_answer_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_limbo_reserve_valid |=> mem_upd_limbo_reserve_ok == $past(limbo_take));
+
+  // Requesters send nothing that depends on an open answer. The scan engine has one
+  // request, so it stays silent while its answer is on the way, and the update engine
+  // gives back only reservations it has been told of.
+  assert_scan_answer_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_mem_reserve_valid |=> !scan_mem_reserve_valid && !scan_mem_unreserve_valid);
+  assert_upd_unreserve_told :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_mem_unreserve_valid |-> upd_mem_unreserve_count <= upd_reserved_base);
+
+  // Granted and not yet returned reservations never exceed the free nodes. The pending
+  // changes count from the decision, and a grant of nothing is always allowed.
+  logic [NodeIdWidth+3:0] free_nodes;
+  logic [NodeIdWidth+3:0] reserved_nodes;
+  logic [NodeIdWidth+3:0] granted_nodes;
+
+  assign free_nodes = (alloc_bump < alloc_pool_size ?
+      (NodeIdWidth + 4)'(alloc_pool_size - alloc_bump) : '0) + (NodeIdWidth + 4)'(alloc_stack_depth);
+  assign reserved_nodes = (NodeIdWidth + 4)'(upd_reserved_base) + (NodeIdWidth + 4)'(alloc_upd_grant) +
+      (NodeIdWidth + 4)'(scan_reserved);
+  assign granted_nodes = (alloc_upd_take ? (NodeIdWidth + 4)'(upd_mem_reserve_count) : '0) +
+      (alloc_scan_take ? (NodeIdWidth + 4)'(scan_mem_reserve_count) : '0);
+
+  assert_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_nodes != '0 |-> reserved_nodes + granted_nodes <= free_nodes);
+  assert_limbo_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      limbo_take |-> 8'(limbo_reserved) + 8'(limbo_occupancy) + 8'(upd_mem_limbo_reserve_count) <=
+      8'(LimboEntries));
+
   // Every id the set engine writes is invalidated in the cache before its
   // write counts as answered, and no cached copy of it is written back meanwhile
   int unsigned scan_stale[int unsigned];
@@ -617,6 +689,24 @@ bind fx_memory fx_memory_checker u_checker (
     .mem_scan_alloc_id            (mem_scan_alloc_id),
     .scan_reserved_base           (u_alloc.scan_reserved_q),
     .alloc_resync                 (u_alloc.resync_q),
+    .upd_mem_reserve_valid        (upd_mem_reserve_valid),
+    .upd_mem_reserve_count        (upd_mem_reserve_count),
+    .mem_upd_reserve_ok           (mem_upd_reserve_ok),
+    .upd_mem_unreserve_valid      (upd_mem_unreserve_valid),
+    .upd_mem_unreserve_count      (upd_mem_unreserve_count),
+    .scan_mem_reserve_valid       (scan_mem_reserve_valid),
+    .scan_mem_reserve_count       (scan_mem_reserve_count),
+    .mem_scan_reserve_ok          (mem_scan_reserve_ok),
+    .upd_mem_limbo_reserve_valid  (upd_mem_limbo_reserve_valid),
+    .upd_mem_limbo_reserve_count  (upd_mem_limbo_reserve_count),
+    .mem_upd_limbo_reserve_ok     (mem_upd_limbo_reserve_ok),
+    .alloc_upd_take               (u_alloc.upd_reserve_take),
+    .alloc_scan_take              (u_alloc.scan_reserve_take),
+    .limbo_take                   (u_limbo.reserve_take),
+    .alloc_pool_size              (u_alloc.pool_size_q),
+    .alloc_bump                   (u_alloc.bump_q),
+    .alloc_stack_depth            (u_alloc.stack_depth),
+    .upd_reserved_base            (u_alloc.upd_reserved_q),
     .alloc_upd_grant              (u_alloc.upd_grant_q),
     .alloc_scan_grant             (u_alloc.scan_grant_q),
     .alloc_scan_return            (u_alloc.scan_return_q),

@@ -355,9 +355,10 @@ module fx_scanset_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_fire |-> build_alloc_count_q < plan_total_q);
 
+  // One request, and nothing else sent while its answer is on the way
   reserve_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_mem_reserve_valid |=> !scan_mem_reserve_valid);
+      scan_mem_reserve_valid |=> !scan_mem_reserve_valid && !scan_mem_unreserve_valid);
 
   unreserve_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -380,9 +381,16 @@ module fx_scanset_checker
       scan_cache_tree_update_valid |=> scan_disp_result_valid && scan_disp_result.changed &&
       (scan_disp_result.value == ValueWidth'(plan_items)));
 
-  reserve_then_build_a :
+  // The answer is taken exactly one cycle after the request, and only then
+  reserve_answer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_mem_reserve_valid && mem_scan_reserve_ok |=> ctl_state_q == CtlBuild);
+      scan_mem_reserve_valid |=> ctl_state_q == CtlReserve ##1
+      ctl_state_q == ($past(mem_scan_reserve_ok) ? CtlBuild : CtlResult));
+  reserve_leave_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(ctl_state_q == CtlReserve) && ctl_state_q != CtlReserve |-> $past(
+      scan_mem_reserve_valid, 2
+  ));
 
   // A building pass that ends in an error halts the engine if it took nodes
   fatal_abort_a :

@@ -32,6 +32,18 @@ module fx_update_checker
     input logic            upd_mem_unreserve_valid,
     input logic [NodeIdWidth-1:0] upd_mem_unreserve_count,
     input logic            upd_fe_tree_fault,
+    input logic            upd_mem_limbo_reserve_valid,
+
+    input logic [2:0]                    reserve_slot,
+    input logic [2:0]                    limbo_slot,
+    input logic [NumUpdateSlots-1:0]     reserve_asked,
+    input logic [NumUpdateSlots-1:0]     reserve_answered,
+    input logic [NumUpdateSlots-1:0]     limbo_asked,
+    input logic [NumUpdateSlots-1:0]     limbo_answered,
+    input logic [NumUpdateSlots-1:0]     grant_reserve,
+    input logic [NumUpdateSlots-1:0]     grant_unreserve,
+    input logic [NumUpdateSlots-1:0]     grant_limbo,
+    input logic [NumUpdateSlots-1:0]     grant_limbo_return,
 
     input logic                          try_granted,
     input logic [NumUpdateSlots-1:0]     leaf_held,
@@ -149,6 +161,26 @@ module fx_update_checker
   a_unreserve_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_mem_unreserve_valid |-> upd_mem_unreserve_count != '0);
+  // Reserve answers reach exactly the slot that asked, one cycle after its request
+  a_reserve_answer_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_reserve == ($past(upd_mem_reserve_valid) ? NumUpdateSlots'(1) << $past(reserve_slot) :
+      '0));
+  a_limbo_answer_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_limbo == ($past(upd_mem_limbo_reserve_valid) ? NumUpdateSlots'(1) << $past(limbo_slot) :
+      '0));
+
+  // No slot sends a request that depends on its open answer
+  a_reserve_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reserve_asked & reserve_answered) == '0 &&
+      (grant_unreserve & (reserve_asked | reserve_answered)) == '0);
+  a_limbo_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (limbo_asked & limbo_answered) == '0 &&
+      (grant_limbo_return & (limbo_asked | limbo_answered)) == '0);
+
   a_tree_update_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_cache_tree_update_valid |-> $onehot({upd_cache_tree_update.set_root,
@@ -541,6 +573,17 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .upd_mem_unreserve_valid    (upd_mem_unreserve_valid),
     .upd_mem_unreserve_count    (upd_mem_unreserve_count),
     .upd_fe_tree_fault          (upd_fe_tree_fault),
+    .upd_mem_limbo_reserve_valid(upd_mem_limbo_reserve_valid),
+    .reserve_slot               (u_ports.reserve_slot_q),
+    .limbo_slot                 (u_ports.limbo_slot_q),
+    .reserve_asked              (u_ports.reserve_asked),
+    .reserve_answered           (u_ports.reserve_answered),
+    .limbo_asked                (u_ports.limbo_asked),
+    .limbo_answered             (u_ports.limbo_answered),
+    .grant_reserve              (grant_reserve),
+    .grant_unreserve            (grant_unreserve),
+    .grant_limbo                (grant_limbo),
+    .grant_limbo_return         (grant_limbo_return),
     .try_granted                (try_granted),
     .leaf_held                  (held),
     .leaf_key                   (leaf_key),

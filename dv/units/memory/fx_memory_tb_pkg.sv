@@ -969,6 +969,19 @@ package fx_memory_tb_pkg;
     longint scan_unreserve_request;
     bit both_alloc_request;
 
+    // Answers on their way, decided in the last cycle. An answer is expected when the model
+    // knew the decision, and otherwise, while a recount settles, the unit's answer is taken.
+    bit upd_answer_open;
+    bit upd_answer_known;
+    bit upd_answer_expect;
+    longint upd_answer_count;
+    bit scan_answer_open;
+    bit scan_answer_known;
+    bit scan_answer_expect;
+    longint scan_answer_count;
+    bit limbo_answer_open;
+    bit limbo_answer_expect;
+
     // Traffic mix
     int unsigned reserve_pct;
     int unsigned unreserve_pct;
@@ -1060,6 +1073,9 @@ package fx_memory_tb_pkg;
       upd_unreserve_request = -1;
       scan_unreserve_request = -1;
       both_alloc_request = 0;
+      upd_answer_open = 0;
+      scan_answer_open = 0;
+      limbo_answer_open = 0;
       bump_request = -1;
       depth_request = -1;
       flush_request = 0;
@@ -1202,6 +1218,15 @@ package fx_memory_tb_pkg;
       end
     endfunction
 
+    // An answer comes exactly one cycle after its request, and never otherwise
+    function void check_answer(string name, bit ok, bit open, bit known, bit expect_ok);
+      if (!open && ok) begin
+        tb_log::fail($sformatf("%s answered without a request in the last cycle", name));
+      end else if (open && known && ok != expect_ok) begin
+        tb_log::fail($sformatf("%s answered %0d, expected %0d", name, ok, expect_ok));
+      end
+    endfunction
+
     task automatic step();
       bit reserve_valid = vif.upd_mem_reserve_valid;
       longint count = vif.upd_mem_reserve_count;
@@ -1213,13 +1238,36 @@ package fx_memory_tb_pkg;
       bit upd_alloc_take = vif.upd_mem_alloc_valid && vif.mem_upd_alloc_ready;
       bit scan_alloc_take = vif.scan_mem_alloc_valid && vif.mem_scan_alloc_ready;
       longint share;
+      longint upd_told;
+      longint scan_told;
       bit expect_quiet;
       bit expect_ok;
       bit free_held;
       bit free_next;
       int unsigned id;
 
-      // Status and same-cycle answers, skipped while a recount settles
+      // Answers to the requests of the last cycle
+      check_answer("reserve", vif.mem_upd_reserve_ok, upd_answer_open, upd_answer_known,
+                   upd_answer_expect);
+      if (upd_answer_open && !upd_answer_known && vif.mem_upd_reserve_ok) begin
+        reserved += upd_answer_count;
+      end
+      check_answer("scan reserve", vif.mem_scan_reserve_ok, scan_answer_open, scan_answer_known,
+                   scan_answer_expect);
+      if (scan_answer_open && !scan_answer_known && vif.mem_scan_reserve_ok) begin
+        scan_reserved += scan_answer_count;
+      end
+      check_answer("limbo reserve", vif.mem_upd_limbo_reserve_ok, limbo_answer_open, 1,
+                   limbo_answer_expect);
+      upd_answer_open = reserve_valid;
+      upd_answer_known = (quiet == 0);
+      upd_answer_count = count;
+      scan_answer_open = scan_reserve_valid;
+      scan_answer_known = (quiet == 0);
+      scan_answer_count = scan_count;
+      limbo_answer_open = limbo_valid;
+
+      // Status and decisions, skipped while a recount settles
       if (quiet == 0) begin
         if (vif.mem_fe_alloc_status.bump != 32'(bump) ||
             vif.mem_fe_alloc_status.available != 32'(available()) ||
@@ -1238,18 +1286,12 @@ package fx_memory_tb_pkg;
           tb_log::fail("alloc ready with nothing to hand out");
         end
         expect_ok = reserve_valid && (count <= available());
-        if (vif.mem_upd_reserve_ok != expect_ok) begin
-          tb_log::fail($sformatf("reserve %0d answered %0d with %0d available", count,
-                                 vif.mem_upd_reserve_ok, available()));
-        end
+        upd_answer_expect = expect_ok;
 
         // The scan engine gets what the update engine leaves in the same cycle
         share = expect_ok ? count : 0;
         expect_ok = scan_reserve_valid && (scan_count + share <= available());
-        if (vif.mem_scan_reserve_ok != expect_ok) begin
-          tb_log::fail($sformatf("scan reserve %0d answered %0d with %0d available, %0d to update",
-                                 scan_count, vif.mem_scan_reserve_ok, available(), share));
-        end
+        scan_answer_expect = expect_ok;
         if (scan_reserve_valid && !expect_ok && scan_count <= available()) begin
           scan_refused_for_update++;
         end
@@ -1273,11 +1315,7 @@ package fx_memory_tb_pkg;
       quiet_cycles += expect_quiet;
       if (upd_alloc_take && scan_alloc_take) tb_log::fail("both engines took an id in one cycle");
       both_alloc_cycles += (vif.upd_mem_alloc_valid && vif.scan_mem_alloc_valid);
-      expect_ok = limbo_valid && (limbo_count <= limbo_room());
-      if (vif.mem_upd_limbo_reserve_ok != expect_ok) begin
-        tb_log::fail($sformatf("limbo reserve %0d answered %0d with room %0d", limbo_count,
-                               vif.mem_upd_limbo_reserve_ok, limbo_room()));
-      end
+      limbo_answer_expect = limbo_valid && (limbo_count <= limbo_room());
       if (bump >= pool_size && stack.size() == 0 && limbo_mask.size() == 0) exhausted_cycles++;
       if (limbo_room() == 0) limbo_full_cycles++;
 
@@ -1313,7 +1351,7 @@ package fx_memory_tb_pkg;
         frees++;
       end
       free_held = vif.upd_mem_free_valid && !vif.mem_upd_free_ready;
-      if (limbo_valid && vif.mem_upd_limbo_reserve_ok) begin
+      if (limbo_valid && limbo_answer_expect) begin
         limbo_reserved += limbo_count;
         limbo_reserves_ok++;
       end else if (limbo_valid) begin
@@ -1331,17 +1369,17 @@ package fx_memory_tb_pkg;
         end
         quiet = 2;
       end
-      if (reserve_valid && vif.mem_upd_reserve_ok) begin
+      if (reserve_valid && upd_answer_known && upd_answer_expect) begin
         reserved += count;
         reserves_ok++;
       end else if (reserve_valid) begin
         reserves_refused++;
       end
       if (vif.upd_mem_unreserve_valid) reserved -= vif.upd_mem_unreserve_count;
-      if (scan_reserve_valid && vif.mem_scan_reserve_ok) begin
+      if (scan_reserve_valid && scan_answer_known && scan_answer_expect) begin
         scan_reserved += scan_count;
         scan_reserves_ok++;
-        both_reserves_ok += (reserve_valid && vif.mem_upd_reserve_ok);
+        both_reserves_ok += (reserve_valid && upd_answer_expect);
       end else if (scan_reserve_valid) begin
         scan_reserves_refused++;
       end
@@ -1432,15 +1470,20 @@ package fx_memory_tb_pkg;
       end
       vif.search_mem_pass_active <= active;
       if (!free_held) vif.upd_mem_free_valid <= 0;
+      // A requester never counts on a grant whose answer is still on its way, and the scan
+      // engine sends nothing while its answer is open
+      upd_told = reserved - ((reserve_valid && upd_answer_known && upd_answer_expect) ? count : 0);
+      scan_told = scan_reserved -
+          ((scan_reserve_valid && scan_answer_known && scan_answer_expect) ? scan_count : 0);
       if (enable && quiet == 0) begin
         if (chance(reserve_pct)) begin
           vif.upd_mem_reserve_valid <= 1;
           vif.upd_mem_reserve_count <= 32'($urandom % 8 + ((chance(5) != 0) ? available() : 0));
         end
-        if (reserved > 0 && chance(unreserve_pct)) begin
+        if (upd_told > 0 && chance(unreserve_pct)) begin
           vif.upd_mem_unreserve_valid <= 1;
-          vif.upd_mem_unreserve_count <= 32'($urandom % (reserved + 1));
-        end else if (reserved > 0 && chance(alloc_pct)) begin
+          vif.upd_mem_unreserve_count <= 32'($urandom % (upd_told + 1));
+        end else if (upd_told > 0 && chance(alloc_pct)) begin
           vif.upd_mem_alloc_valid <= 1;
         end
         if (chance(limbo_reserve_pct)) begin
@@ -1448,14 +1491,14 @@ package fx_memory_tb_pkg;
           vif.upd_mem_limbo_reserve_count <= 7'(1 + $urandom % 9 + ((chance(3) != 0) ? 40 : 0));
         end
         // The scan engine mirrors the update engine's mix
-        if (chance(reserve_pct)) begin
+        if (!scan_reserve_valid && chance(reserve_pct)) begin
           vif.scan_mem_reserve_valid <= 1;
           vif.scan_mem_reserve_count <= 32'($urandom % 8 + ((chance(5) != 0) ? available() : 0));
         end
-        if (scan_reserved > 0 && chance(unreserve_pct)) begin
+        if (!scan_reserve_valid && scan_told > 0 && chance(unreserve_pct)) begin
           vif.scan_mem_unreserve_valid <= 1;
-          vif.scan_mem_unreserve_count <= 32'($urandom % (scan_reserved + 1));
-        end else if (scan_reserved > 0 && chance(alloc_pct)) begin
+          vif.scan_mem_unreserve_count <= 32'($urandom % (scan_told + 1));
+        end else if (scan_told > 0 && chance(alloc_pct)) begin
           vif.scan_mem_alloc_valid <= 1;
         end
         free_next = free_held;

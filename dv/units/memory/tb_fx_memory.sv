@@ -483,7 +483,73 @@ module tb_fx_memory;
     run(2);
     if (alloc.reserved != 0 || alloc.scan_reserved != 0) tb_log::fail("reservations left over");
     if (!bus.mem_upd_pool_quiet && alloc.limbo_mask.size() == 0) tb_log::fail("pool not quiet");
+    last_node_directed();
     alloc.enable = 1;
+  endtask
+
+  // Both engines reserve around the last free node, in one cycle and in back-to-back cycles.
+  // The model's answers are checked every cycle, and the counts here show that each case
+  // reached the intended decision.
+  task automatic last_node_directed();
+    longint left = alloc.available();
+
+    // Together they take exactly what is free, then nothing is left for either
+    alloc.upd_reserve_request = left - 1;
+    alloc.scan_reserve_request = 1;
+    run(2);
+    if (alloc.reserved != left - 1 || alloc.scan_reserved != 1) begin
+      tb_log::fail("reserves of the last nodes in one cycle refused");
+    end
+    alloc.upd_reserve_request = 1;
+    alloc.scan_reserve_request = 1;
+    run(2);
+    if (alloc.reserved != left - 1 || alloc.scan_reserved != 1) begin
+      tb_log::fail("reserves granted with no node free");
+    end
+    alloc.upd_unreserve_request = alloc.reserved;
+    alloc.scan_unreserve_request = alloc.scan_reserved;
+    run(2);
+
+    // The update engine takes the last node, so the scan engine's one is refused
+    alloc.upd_reserve_request = left;
+    alloc.scan_reserve_request = 1;
+    run(2);
+    if (alloc.reserved != left || alloc.scan_reserved != 0) begin
+      tb_log::fail("scan reserve granted beside the update engine's last node");
+    end
+
+    // A return in the cycle of a reserve counts from the next cycle
+    alloc.upd_unreserve_request = 1;
+    alloc.scan_reserve_request = 1;
+    run(2);
+    if (alloc.scan_reserved != 0) tb_log::fail("scan reserve granted before a return counted");
+    alloc.scan_reserve_request = 1;
+    run(2);
+    if (alloc.scan_reserved != 1) tb_log::fail("scan reserve after a return refused");
+    alloc.upd_unreserve_request = alloc.reserved;
+    alloc.scan_unreserve_request = alloc.scan_reserved;
+    run(2);
+
+    // Back to back, the first decision holds the last node
+    alloc.upd_reserve_request = left;
+    run(1);
+    alloc.scan_reserve_request = 1;
+    run(2);
+    if (alloc.reserved != left || alloc.scan_reserved != 0) begin
+      tb_log::fail("scan reserve granted a cycle after the update engine took the last node");
+    end
+    alloc.upd_unreserve_request = alloc.reserved;
+    run(2);
+    alloc.scan_reserve_request = left;
+    run(1);
+    alloc.upd_reserve_request = 1;
+    run(2);
+    if (alloc.scan_reserved != left || alloc.reserved != 0) begin
+      tb_log::fail("reserve granted a cycle after the scan engine took the last node");
+    end
+    alloc.scan_unreserve_request = alloc.scan_reserved;
+    run(2);
+    if (alloc.reserved != 0 || alloc.scan_reserved != 0) tb_log::fail("reservations left over");
   endtask
 
   // Directed allocator sequence

@@ -544,6 +544,9 @@ module tb_fx_scanset;
   int unsigned     op_reserve_calls = 0;
   int unsigned     op_unreserved = 0;
   int unsigned     op_allocated = 0;
+  // An update engine reserve in the cycle of the scan reserve, served first as in the allocator
+  int unsigned     rival_reserve = 0;
+  int unsigned     rival_taken = 0;
   int unsigned     next_alloc_id = AllocBase;
 
   int unsigned     fatal_pulses = 0;
@@ -552,8 +555,6 @@ module tb_fx_scanset;
   always @(posedge clk) begin
     if (rst_n && scan_fe_tree_fault) fault_pulses++;
   end
-
-  assign mem_scan_reserve_ok = scan_mem_reserve_count <= alloc_available;
 
   always @(posedge clk) begin
     if (rst_n && (scan_fe_fatal != '0)) begin
@@ -568,6 +569,7 @@ module tb_fx_scanset;
       mem_scan_node_idle <= 1'b1;
       mem_scan_alloc_ready <= 1'b0;
       mem_scan_alloc_id <= AllocBase;
+      mem_scan_reserve_ok <= 1'b0;
       node_due.delete();
     end else begin
       if (scan_mem_node_valid && mem_scan_node_ready) begin
@@ -583,11 +585,18 @@ module tb_fx_scanset;
       mem_scan_node_idle <= node_due.size() == 0;
       mem_scan_node_ready <= $urandom_range(99) >= node_stall_percent;
 
+      // Decided here, answered from a register in the next cycle
+      mem_scan_reserve_ok <= 1'b0;
       if (scan_mem_reserve_valid) begin
+        automatic int unsigned rival = (rival_reserve <= alloc_available) ? rival_reserve : 0;
         op_reserve_calls++;
-        if (scan_mem_reserve_count <= alloc_available) begin
-          alloc_available <= alloc_available - scan_mem_reserve_count;
+        rival_taken += rival;
+        if (scan_mem_reserve_count <= alloc_available - rival) begin
+          alloc_available <= alloc_available - rival - scan_mem_reserve_count;
           op_reserved += scan_mem_reserve_count;
+          mem_scan_reserve_ok <= 1'b1;
+        end else begin
+          alloc_available <= alloc_available - rival;
         end
         if (bad_arm_on_reserve) bad_armed = 1;
       end
@@ -1256,7 +1265,8 @@ module tb_fx_scanset;
     if (out == a || out == b) expect_status = StatusInvalid;
     else if (tree_height[out] != 0) expect_status = StatusOutputNotEmpty;
     else if (keys.size() == 0) expect_status = StatusOk;
-    else if (expect_nodes > available) expect_status = StatusNoSpace;
+    else if (expect_nodes + ((rival_reserve <= available) ? rival_reserve : 0) > available)
+      expect_status = StatusNoSpace;
     else expect_status = StatusOk;
 
     reset_op_counters();
@@ -1310,7 +1320,9 @@ module tb_fx_scanset;
       else bad_armed = 1;
     end
 
+    rival_taken = 0;
     issue(s, r);
+    alloc_available += rival_taken;
     bad_armed = 0;
     bad_arm_on_reserve = 0;
     if (!must_fail && bad_hits != 0) set_errors_ignored++;
@@ -1677,6 +1689,18 @@ module tb_fx_scanset;
       set_result(OpUnion, 1, 9, keys, vals);
       need = output_nodes(keys.size(), h);
       run_set(OpUnion, 1, 9, fresh_output(), need - 1);
+
+      // The update engine reserves in the same cycle, around the last free node
+      set_result(OpUnion, 5, 7, keys, vals);
+      need = output_nodes(keys.size(), h);
+      rival_reserve = 1;
+      run_set(OpUnion, 5, 7, fresh_output(), need);
+      run_set(OpUnion, 5, 7, fresh_output(), need + 1);
+      rival_reserve = 2;
+      run_set(OpUnion, 5, 7, fresh_output(), need + 1);
+      rival_reserve = need + 2;
+      run_set(OpUnion, 5, 7, fresh_output(), need + 1);
+      rival_reserve = 0;
     end
 
     // Output write errors and node read errors

@@ -39,7 +39,7 @@ module tb_fx_update;
   logic                   cache_upd_write_ready;
   logic                   upd_mem_reserve_valid;
   logic [NodeIdWidth-1:0] upd_mem_reserve_count;
-  logic                   mem_upd_reserve_ok;
+  logic                   mem_upd_reserve_ok = 1'b0;
   logic                   upd_mem_unreserve_valid;
   logic [NodeIdWidth-1:0] upd_mem_unreserve_count;
   logic                   upd_mem_alloc_valid;
@@ -51,7 +51,7 @@ module tb_fx_update;
   logic                   mem_upd_free_ready;
   logic                   upd_mem_limbo_reserve_valid;
   logic [            6:0] upd_mem_limbo_reserve_count;
-  logic                   mem_upd_limbo_reserve_ok;
+  logic                   mem_upd_limbo_reserve_ok = 1'b0;
   logic                   upd_mem_limbo_unreserve_valid;
   logic [            6:0] upd_mem_limbo_unreserve_count;
   logic [NumContexts-1:0] upd_mem_pass_active;
@@ -97,6 +97,8 @@ module tb_fx_update;
   logic [NumContexts-1:0] limbo_mask  [$];
   int unsigned          limbo_age     [$];
   int unsigned          last_quiet_fail = 0;
+  logic                 reserve_fits;
+  logic                 limbo_reserve_fits;
 
   // Tree table
   fx_tree_entry_t       table_q       [NumTrees];
@@ -193,10 +195,10 @@ module tb_fx_update;
     end
   endtask
 
-  // Same-cycle allocator answers
+  // Allocator decisions. The answers leave registers in the next cycle.
   always_comb begin
-    mem_upd_reserve_ok = upd_mem_reserve_count <= NodeIdWidth'(free_list.size() - reserved);
-    mem_upd_limbo_reserve_ok = int'(upd_mem_limbo_reserve_count) <=
+    reserve_fits = upd_mem_reserve_count <= NodeIdWidth'(free_list.size() - reserved);
+    limbo_reserve_fits = int'(upd_mem_limbo_reserve_count) <=
         int'(LimboEntries) - limbo_id.size() - int'(limbo_reserved);
     mem_upd_pool_quiet = (reserved == 0) && (limbo_id.size() == 0);
     mem_upd_alloc_id = (free_list.size() != 0) ? free_list[0] : '1;
@@ -358,12 +360,14 @@ module tb_fx_update;
         end
       end
 
-      // Allocator
-      if (upd_mem_reserve_valid) begin
-        if (mem_upd_reserve_ok) reserved += upd_mem_reserve_count;
-        else if (mem_upd_pool_quiet) last_quiet_fail = cycle;
+      // Allocator. A refusal goes with the pool state of the decision's cycle.
+      if (upd_mem_reserve_valid && !reserve_fits) begin
+        if (mem_upd_pool_quiet) last_quiet_fail = cycle;
         else cov_quiet_wait++;
       end
+      mem_upd_reserve_ok <= upd_mem_reserve_valid && reserve_fits;
+      mem_upd_limbo_reserve_ok <= upd_mem_limbo_reserve_valid && limbo_reserve_fits;
+      if (upd_mem_reserve_valid && reserve_fits) reserved += upd_mem_reserve_count;
       if (upd_mem_unreserve_valid) begin
         if (upd_mem_unreserve_count > reserved) begin
           $error("unreserve of %0d with %0d reserved", upd_mem_unreserve_count, reserved);
@@ -378,7 +382,7 @@ module tb_fx_update;
         void'(free_list.pop_front());
         reserved--;
       end
-      if (upd_mem_limbo_reserve_valid && mem_upd_limbo_reserve_ok) begin
+      if (upd_mem_limbo_reserve_valid && limbo_reserve_fits) begin
         limbo_reserved += upd_mem_limbo_reserve_count;
       end
       if (upd_mem_limbo_unreserve_valid) begin
