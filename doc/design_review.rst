@@ -474,3 +474,152 @@ the third, through the update engine's documents.
      - No test, because the update engine's unit testbench never misses a
        count-add and no top-level test makes a count-add's fill fail
        twice.
+
+Review of the border register stages
+------------------------------------
+
+Six handshakes between units were moved behind a register so that the units
+meet 400 MHz in layout: the front end's retire ready (a skid entry behind
+the completion output register), the dispatcher's scan start (a two-entry
+output stage), the search pipeline's tree table read index, the update
+engine's tree table change, the node cache's request readies (an offer
+chosen a cycle ahead) and the memory unit's node and limbo reserve answers.
+The cases below were worked cycle by cycle through the unit documents, the
+signal table and latency budget of the microarchitecture document and the
+ordering rules of the interface specification. The RTL was read only to
+confirm a case. The latency figures come from ``make top-latency`` with seed
+1 and from a copy of that test with one sample added, which is not in the
+repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An idle SEARCH of a height-four tree comes after an INSERT. The node
+       cache keeps its offer on the update port while no port asks. The
+       start handshake is in cycle T, the tree read is on the port in T+1,
+       and the first node request shows in T+4, finds the offer elsewhere
+       and is taken in T+5. The leaf result comes in T+37 and the whole
+       command takes 48 cycles, while the latency budget gives 47. The same
+       happens after a scan. A sample taken 20 cycles after an overwrite
+       INSERT measured 48 with the registered offer and 47 without it.
+     - document only (target met with no cycle to spare)
+     - Move the offer to the search port in a cycle in which no port asks,
+       so the update and scan ports pay the cycle instead, or give the
+       extra cycle in the search row of the budget. In both cases add a
+       sample after an INSERT to ``latency``, which today times SEARCHes
+       that follow SEARCHes only.
+     - none yet
+   * - The readies of the three node ports still pass the slot-free term.
+       The node cache document gives 1,317 ps from the flush set register
+       to the ready ports, where the needs in the synthesis notes were
+       1,038, 1,027 and 1,048 ps before the change. With the receivers'
+       needs and the allowances unchanged, the spares become -685 ps
+       (search), -445 ps (update) and -381 ps (scan), against -406, -155
+       and -112 ps before.
+     - target missed (by the documents' figures, no layout run)
+     - Choose a cycle ahead whether the cache's own operations will take
+       the slot, as is done for the offer, so each ready is a flop gated by
+       another flop. Then derive the budgets again and lay out the node
+       cache.
+     - none yet
+   * - The README gives 46 cycles for the idle SEARCH and 22 from the cached
+       leaf. With the tree read register in the search pipeline,
+       ``make top-latency`` measures 47 and 23.
+     - document only
+     - Give the measured figures.
+     - ``latency``
+   * - The node cache document still says that the search pipeline may
+       offer a different context from cycle to cycle, while the offer rule
+       relies on every port holding its request until it is taken, and the
+       checker asserts that for the search port as well.
+     - document only
+     - Say that a port keeps its request until it is served, and that the
+       wait count restarts at a grant.
+     - Node cache checker (held search, update and scan requests)
+   * - The memory unit document's example sends a scan reserve in the cycle
+       after a scan reserve, which the scan engine never does and its
+       checker forbids.
+     - document only
+     - Use an update engine reserve in the next cycle for the example.
+     - none yet
+   * - A SEARCH start handshake comes in the cycle before an update
+       engine's change step c, so its tree read is on the port in c and
+       sees the table of c+1 without the change, as a read in c-1 did
+       before. The
+       change's first node write and its frees come in c+1 or later, and
+       the node checks and the path cache's version compare handle them as
+       before. A read loaded in c is on the port in c+1 and sees the
+       change.
+     - none as built
+     - None needed.
+     - ``root_change_lookups`` posts lookups around each root change, but
+       no run records a read in the change cycle itself.
+   * - A root collapse frees the old root while a restart's read, on the
+       port in the change cycle, still returns it. The frees come in c+1 or
+       later, and the restarting context is in ``search_mem_pass_active``
+       for its whole pass, so the limbo mask keeps the old root until the
+       pass ends.
+     - none as built
+     - None needed.
+     - none yet
+   * - A path write-back with the old version meets ``begin_change`` in one
+       cycle. Whichever of the write and the clear wins, the path entry
+       holds a version that the tree no longer has and is never used.
+     - none as built
+     - None needed.
+     - none yet
+   * - A completion waits in the skid entry while its ring is disabled and
+       enabled again, or a flush is started. The ring's count only drops at
+       the write response, so the enable is refused and ``STATUS.IDLE``
+       stays low, which keeps the flush from starting.
+     - none as built
+     - None needed.
+     - Front end unit test (held completion facing a flush and an enable)
+   * - A scan start waits in the dispatcher's output stage when reset comes,
+       or when a fatal cause halts the engine. Reset clears both entries
+       with the contexts. The halt stops only the intake, so the start goes
+       out and its command completes.
+     - none as built
+     - None needed.
+     - Dispatcher unit test (reset with both entries full). The halt: none
+       yet.
+   * - Node port wait bound with the offer chosen a cycle ahead. A port that
+       is not served at a wait of 31 is in class 2 for the next cycle, is
+       offered the slot when it waits out its limit at 32, and other class 2
+       ports are served in back-to-back free slots because the next offer is
+       chosen while one is served. The slot that the update port leaves
+       unused only delays waiters in class 0. The worst wait stays 32 + 2 +
+       2 = 36 cycles.
+     - none as built
+     - None needed.
+     - Node cache checker (36-cycle bound), ``port_mix_saturation``
+   * - A node request is withdrawn or changed while the offer for it is
+       pending. No port can do this, since all three hold their request and
+       payload until it is taken.
+     - none as built
+     - None needed.
+     - Node cache checker (held search, update and scan requests)
+   * - The update engine takes the last free node in cycle t and the scan
+       engine asks for one in t+1, or the other way round. The grant counts
+       from the decision through the pending registers, so the second
+       request is refused. A refused update slot sees the pool busy, because
+       the quiet term includes the pending grants, and waits rather than
+       completing NO_SPACE.
+     - none as built
+     - None needed.
+     - Memory unit test (each engine takes the last node one cycle before
+       the other asks)
+   * - An update unreserve and an update reserve reach the allocator in one
+       cycle. The reserve is decided without the returned nodes. The copy of
+       ``mem_upd_pool_quiet`` taken in that cycle is low, since the returned
+       reservation is still counted, so the slot waits for a quiet pool and
+       asks again.
+     - none as built
+     - None needed.
+     - Memory unit test (scan reserve beside an update unreserve). The
+       update engine's side: none yet.
