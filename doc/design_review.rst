@@ -520,7 +520,9 @@ repository.
        1,038, 1,027 and 1,048 ps before the change. With the receivers'
        needs and the allowances unchanged, the spares become -685 ps
        (search), -445 ps (update) and -381 ps (scan), against -406, -155
-       and -112 ps before.
+       and -112 ps before. The slot-free term stood in front of the
+       readies before the change as well, so the offer register takes the
+       valids off the path but leaves its longest part.
      - target missed (by the documents' figures, no layout run)
      - Choose a cycle ahead whether the cache's own operations will take
        the slot, as is done for the offer, so each ready is a flop gated by
