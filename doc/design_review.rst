@@ -552,10 +552,9 @@ repository.
    * - A SEARCH start handshake comes in the cycle before an update
        engine's change step c, so its tree read is on the port in c and
        sees the table of c+1 without the change, as a read in c-1 did
-       before. The
-       change's first node write and its frees come in c+1 or later, and
-       the node checks and the path cache's version compare handle them as
-       before. A read loaded in c is on the port in c+1 and sees the
+       before. The change's first node write and its frees come in c+1 or
+       later, and the node checks and the path cache's version compare
+       handle them as before. A read loaded in c is on the port in c+1 and sees the
        change.
      - none as built
      - None needed.
