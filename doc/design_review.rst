@@ -478,12 +478,14 @@ the third, through the update engine's documents.
 Review of the border register stages
 ------------------------------------
 
-Six handshakes between units were moved behind a register so that the units
+Five handshakes between units were moved behind a register so that the units
 meet 400 MHz in layout: the front end's retire ready (a skid entry behind
-the completion output register), the dispatcher's scan start (a two-entry
-output stage), the search pipeline's tree table read index, the update
-engine's tree table change, the node cache's request readies (an offer
-chosen a cycle ahead) and the memory unit's node and limbo reserve answers.
+the completion output register), the dispatcher's scan start (an output
+register), the search pipeline's tree table read index, the update engine's
+tree table change and the memory unit's node and limbo reserve answers. A
+sixth plan, the node cache's request readies from an offer chosen a cycle
+ahead, was reviewed and dropped after the first two findings below, so the
+readies are as they were.
 The cases below were worked cycle by cycle through the unit documents, the
 signal table and latency budget of the microarchitecture document and the
 ordering rules of the interface specification. The RTL was read only to
@@ -508,12 +510,10 @@ repository.
        happens after a scan. A sample taken 20 cycles after an overwrite
        INSERT measured 48 with the registered offer and 47 without it.
      - document only (target met with no cycle to spare)
-     - Move the offer to the search port in a cycle in which no port asks,
-       so the update and scan ports pay the cycle instead, or give the
-       extra cycle in the search row of the budget. In both cases add a
-       sample after an INSERT to ``latency``, which today times SEARCHes
-       that follow SEARCHes only.
-     - none yet
+     - The registered offer was dropped, so a SEARCH after an INSERT is
+       not delayed by it. A sample after an INSERT is still missing from
+       ``latency``, which times SEARCHes that follow SEARCHes only.
+     - ``latency`` (47 cycles without the offer)
    * - The readies of the three node ports still pass the slot-free term.
        The node cache document gives 1,317 ps from the flush set register
        to the ready ports, where the needs in the synthesis notes were
@@ -524,25 +524,18 @@ repository.
        readies before the change as well, so the offer register takes the
        valids off the path but leaves its longest part.
      - target missed (by the documents' figures, no layout run)
-     - Choose a cycle ahead whether the cache's own operations will take
-       the slot, as is done for the offer, so each ready is a flop gated by
-       another flop. Then derive the budgets again and lay out the node
-       cache.
-     - none yet
+     - The registered offer was dropped, because it gained nothing on the
+       longest part. Choosing a cycle ahead whether the cache's own
+       operations will take the slot, so that each ready is a flop gated by
+       another flop, is the change that would help. It was not made, and
+       the readies stay among the border signals that do not fit.
+     - ``make borders``
    * - The README gives 46 cycles for the idle SEARCH and 22 from the cached
        leaf. With the tree read register in the search pipeline,
        ``make top-latency`` measures 47 and 23.
      - document only
      - Give the measured figures.
      - ``latency``
-   * - The node cache document still says that the search pipeline may
-       offer a different context from cycle to cycle, while the offer rule
-       relies on every port holding its request until it is taken, and the
-       checker asserts that for the search port as well.
-     - document only
-     - Say that a port keeps its request until it is served, and that the
-       wait count restarts at a grant.
-     - Node cache checker (held search, update and scan requests)
    * - The memory unit document's example sends a scan reserve in the cycle
        after a scan reserve, which the scan engine never does and its
        checker forbids.
@@ -582,29 +575,13 @@ repository.
      - None needed.
      - Front end unit test (held completion facing a flush and an enable)
    * - A scan start waits in the dispatcher's output stage when reset comes,
-       or when a fatal cause halts the engine. Reset clears both entries
-       with the contexts. The halt stops only the intake, so the start goes
+       or when a fatal cause halts the engine. Reset clears the stage with
+       the contexts. The halt stops only the intake, so the start goes
        out and its command completes.
      - none as built
      - None needed.
-     - Dispatcher unit test (reset with both entries full). The halt: none
+     - Dispatcher unit test (reset with the stage full). The halt: none
        yet.
-   * - Node port wait bound with the offer chosen a cycle ahead. A port that
-       is not served at a wait of 31 is in class 2 for the next cycle, is
-       offered the slot when it waits out its limit at 32, and other class 2
-       ports are served in back-to-back free slots because the next offer is
-       chosen while one is served. The slot that the update port leaves
-       unused only delays waiters in class 0. The worst wait stays 32 + 2 +
-       2 = 36 cycles.
-     - none as built
-     - None needed.
-     - Node cache checker (36-cycle bound), ``port_mix_saturation``
-   * - A node request is withdrawn or changed while the offer for it is
-       pending. No port can do this, since all three hold their request and
-       payload until it is taken.
-     - none as built
-     - None needed.
-     - Node cache checker (held search, update and scan requests)
    * - The update engine takes the last free node in cycle t and the scan
        engine asks for one in t+1, or the other way round. The grant counts
        from the decision through the pending registers, so the second

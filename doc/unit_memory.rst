@@ -353,8 +353,8 @@ the scan engine is held back only briefly.
 
 For example, with 100 ids available, a reserve of 60 by the update engine and
 of 50 by the scan engine in the same cycle grants the update engine only, and
-both answers arrive in the next cycle. A scan reserve of 50 in that next
-cycle is refused as well, because the 60 count from the decision. A reserve
+both answers arrive in the next cycle. An update engine reserve of 50 in
+that next cycle is refused as well, because the 60 count from the decision. A reserve
 of 30 and 10 would grant both and leave 60. After a register write or a pool size
 change it is recomputed in the next cycle. Reserves are refused in the cycle
 of the change and the one after it, and allocations in the cycle after it, so
