@@ -350,7 +350,7 @@ module fx_dispatch
       .start_onehot     (search_start_onehot)
   );
 
-  // The scan offer is taken by the scan output stage below, not by the port
+  // The scan offer is taken by the scan output register below, not by the port
   logic scan_offer_valid;
   logic scan_stage_ready;
 
@@ -431,50 +431,29 @@ module fx_dispatch
       scan_start_ctx
   );
 
-  // Scan output stage. The table reads behind the scan offer do not fit in
-  // the cycle together with the scan engine's input logic, so the record is
-  // registered at the port, with a skid entry behind it to keep the port at
-  // full rate. The offer is taken, and its context marked started, when it
-  // enters the stage. The context's table entries stay put until its result
-  // comes back, which is after the port handshake.
+  // Scan output register. The table reads behind the scan offer do not fit
+  // in the cycle together with the scan engine's input logic, so the record
+  // is registered at the port. The offer is taken, and its context marked
+  // started, when it enters the register, and the context's table entries
+  // stay put until its result comes back after the port handshake.
   logic scan_take;
-  logic scan_out_free;
   logic scan_out_valid_q;
   fx_start_t scan_out_q;
-  logic scan_skid_valid_q;
-  fx_start_t scan_skid_q;
 
-  assign scan_stage_ready = !scan_skid_valid_q;
+  assign scan_stage_ready = !scan_out_valid_q || scan_disp_start_ready;
   assign scan_take = scan_offer_valid && scan_stage_ready;
-  assign scan_out_free = !scan_out_valid_q || scan_disp_start_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_out_valid_q <= 1'b0;
-    end else if (scan_out_free) begin
-      scan_out_valid_q <= scan_skid_valid_q || scan_take;
+    end else if (scan_stage_ready) begin
+      scan_out_valid_q <= scan_offer_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scan_out_free && (scan_skid_valid_q || scan_take)) begin
-      scan_out_q <= scan_skid_valid_q ? scan_skid_q : scan_offer;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_skid_valid_q <= 1'b0;
-    end else if (scan_out_free) begin
-      scan_skid_valid_q <= 1'b0;
-    end else if (scan_take) begin
-      scan_skid_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scan_take && !scan_out_free) begin
-      scan_skid_q <= scan_offer;
+    if (scan_take) begin
+      scan_out_q <= scan_offer;
     end
   end
 

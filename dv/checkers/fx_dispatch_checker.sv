@@ -56,8 +56,7 @@ module fx_dispatch_checker
     input logic                         scan_stage_ready,
     input logic          [Contexts-1:0] scan_start_onehot,
     input logic                         scan_out_valid_q,
-    input logic                         scan_skid_valid_q,
-    input fx_start_t                    scan_skid_q
+    input fx_start_t                    scan_out_q
 );
 
   logic op_fire;
@@ -146,62 +145,48 @@ module fx_dispatch_checker
                    (disp_upd_start.op.opcode inside {OpInsert, OpDelete}) &&
                    ((disp_upd_start.op.opcode == OpInsert) || disp_upd_start.found));
 
-  // Scan output stage. The offer is taken when the skid entry, a flop, is
-  // empty, and the scan engine's ready reaches only the stage's flops.
+  // Scan output register. The checker counts the offers taken and keeps the
+  // record of the last one, so a lost, repeated or reordered start shows up
+  // as a count other than the port's valid or a record that differs.
   logic scan_take;
-  fx_start_t scan_staged_q[2];
-  logic [1:0] scan_staged_count_q;
+  fx_start_t scan_taken_q;
+  logic [1:0] scan_taken_count_q;
   logic [Contexts-1:0] scan_sent_q;
 
   assign scan_take = scan_offer_valid && scan_stage_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_staged_count_q <= '0;
+      scan_taken_count_q <= '0;
       scan_sent_q <= '0;
     end else begin
-      scan_staged_count_q <= scan_staged_count_q + 2'(scan_take) - 2'(scan_start_fire);
-      if (scan_start_fire) begin
-        scan_staged_q[0] <= scan_staged_q[1];
-      end
-      if (scan_take) begin
-        scan_staged_q[scan_staged_count_q-2'(scan_start_fire)] <= scan_offer;
-      end
+      scan_taken_count_q <= scan_taken_count_q + 2'(scan_take) - 2'(scan_start_fire);
       scan_sent_q <= (scan_sent_q | (scan_start_fire ? (Contexts'(1) << disp_scan_start.ctx) : '0)) &
           ~(retire_fire ? (Contexts'(1) << release_ctx_s3) : '0);
     end
   end
 
-  a_scan_ready_skid :
-  assert property (scan_stage_ready == !scan_skid_valid_q);
-  a_scan_valid_out :
-  assert property (disp_scan_start_valid == scan_out_valid_q);
+  always_ff @(posedge clk) begin
+    if (scan_take) begin
+      scan_taken_q <= scan_offer;
+    end
+  end
+
+  a_scan_port_flops :
+  assert property ((disp_scan_start_valid == scan_out_valid_q) && (disp_scan_start === scan_out_q));
+  a_scan_take_free :
+  assert property (scan_stage_ready == (!scan_out_valid_q || scan_disp_start_ready));
   a_scan_onehot_take :
   assert property (scan_start_onehot == (scan_take ? (Contexts'(1) << scan_offer.ctx) : '0));
-  a_scan_skid_behind :
-  assert property (scan_skid_valid_q |-> scan_out_valid_q);
-  a_scan_skid_stable :
-  assert property (scan_skid_valid_q && !scan_disp_start_ready |=>
-                   scan_skid_valid_q && $stable(scan_skid_q));
-  a_scan_skid_moves :
-  assert property (scan_skid_valid_q && scan_disp_start_ready |=>
-                   !scan_skid_valid_q && disp_scan_start_valid &&
-                   (disp_scan_start == $past(scan_skid_q)));
-  a_scan_take_direct :
-  assert property (scan_take && (!disp_scan_start_valid || scan_disp_start_ready) |=>
-                   disp_scan_start_valid && (disp_scan_start == $past(scan_offer)));
-  a_scan_stage_count :
-  assert property (scan_staged_count_q == 2'(scan_out_valid_q) + 2'(scan_skid_valid_q));
+  a_scan_take_next :
+  assert property (scan_take |=> disp_scan_start_valid && (disp_scan_start == $past(scan_offer)));
+  a_scan_taken_count :
+  assert property (scan_taken_count_q == 2'(disp_scan_start_valid));
   a_scan_in_order :
-  assert property (scan_start_fire |-> (scan_staged_count_q != '0) &&
-                   (disp_scan_start == scan_staged_q[0]));
+  assert property (scan_start_fire |-> disp_scan_start == scan_taken_q);
   a_scan_staged_kept :
   assert property (scan_out_valid_q |-> ctx_valid_q[disp_scan_start.ctx] &&
                    ctx_started_q[disp_scan_start.ctx] && !ctx_done_q[disp_scan_start.ctx]);
-  a_scan_skid_kept :
-  assert property (scan_skid_valid_q |-> ctx_valid_q[scan_skid_q.ctx] &&
-                   ctx_started_q[scan_skid_q.ctx] && !ctx_done_q[scan_skid_q.ctx] &&
-                   (scan_skid_q.ctx != disp_scan_start.ctx));
 
   // Context lifetime
   a_alloc_free :

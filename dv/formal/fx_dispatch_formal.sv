@@ -386,12 +386,11 @@ module fx_dispatch_formal
   assign upd_wait_flags = u_dut.ctx_upd_wait_q;
   assign upd_run_flags = u_dut.ctx_upd_run_q;
 
-  // Contexts whose scan start waits in the scan output stage
+  // Context whose scan start waits in the scan output register
   ctx_mask_t scan_staged;
 
   assign scan_staged =
-      (u_dut.scan_out_valid_q ? (ctx_mask_t'(1) << CtxWidth'(u_dut.scan_out_q.ctx)) : '0) |
-      (u_dut.scan_skid_valid_q ? (ctx_mask_t'(1) << CtxWidth'(u_dut.scan_skid_q.ctx)) : '0);
+      u_dut.scan_out_valid_q ? (ctx_mask_t'(1) << CtxWidth'(u_dut.scan_out_q.ctx)) : '0;
   assign s1_onehot = u_dut.s1_valid_q ? (ctx_mask_t'(1) << u_dut.s1_ctx_q) : '0;
   assign s2_onehot = u_dut.s2_valid_q ? (ctx_mask_t'(1) << u_dut.s2_ctx_q) : '0;
 
@@ -442,10 +441,6 @@ module fx_dispatch_formal
       owed_scan : assert (scan_owed_q == (started_flags & scan_flags & ~done_flags & ~scan_staged));
       scan_stage_flags :
       assert ((scan_staged & ~(valid_flags & started_flags & scan_flags & ~done_flags)) == '0);
-      if (u_dut.scan_skid_valid_q) begin
-        scan_skid_behind :
-        assert (u_dut.scan_out_valid_q && (u_dut.scan_skid_q.ctx != u_dut.scan_out_q.ctx));
-      end
       owed_upd : assert (upd_owed_q == (upd_run_flags & ~done_flags));
       flags_valid :
       assert (((hold_flags | started_flags | done_flags | upd_wait_flags |

@@ -109,7 +109,8 @@ module tb_fx_dispatch;
   longint unsigned last_upd_result_cycle;
   longint unsigned last_scan_start_cycle;
   longint unsigned last_scan_result_cycle;
-  int unsigned scan_skid_cycles;
+  int unsigned scan_wait_cycles;
+  int unsigned scan_refill_cycles;
 
   // Engine answers. The search model gives a lookup result for pass one of an
   // INSERT or DELETE, and the update and scan models answer as their engines'
@@ -223,7 +224,10 @@ module tb_fx_dispatch;
         scoreboard.on_start(disp_scan_start, 1);
         last_scan_start_cycle = cycle;
       end
-      if (u_dut.scan_skid_valid_q) scan_skid_cycles++;
+      if (u_dut.scan_offer_valid && u_dut.scan_out_valid_q) begin
+        if (scan_disp_start_ready) scan_refill_cycles++;
+        else scan_wait_cycles++;
+      end
       if (search_disp_result_valid && disp_search_result_ready) begin
         scoreboard.on_search_result(search_disp_result);
         last_result_cycle = cycle;
@@ -610,8 +614,8 @@ module tb_fx_dispatch;
 
   // Scan and set operations on distinct trees, queued back to back while
   // the scan engine's ready follows every pattern of period four and then
-  // runs of stalls, so that starts meet the output register and the skid
-  // entry in every state of the port
+  // runs of stalls, so that offers meet the output register full and
+  // refused, and full and leaving
   function automatic void push_scans(int unsigned count, int unsigned first_tree);
     for (int i = 0; i < count; i++) begin
       fx_op_t op;
@@ -626,11 +630,13 @@ module tb_fx_dispatch;
 
   task automatic test_scan_backpressure();
     int unsigned starts_before;
-    int unsigned skid_before;
+    int unsigned wait_before;
+    int unsigned refill_before;
     quiet_knobs();
     latency_max   = 3;
     starts_before = scoreboard.scan_starts;
-    skid_before   = scan_skid_cycles;
+    wait_before   = scan_wait_cycles;
+    refill_before = scan_refill_cycles;
     for (int pattern = 0; pattern < 16; pattern++) begin
       scan_ready_pattern  = 16'(pattern);
       scan_pattern_period = 4;
@@ -654,24 +660,29 @@ module tb_fx_dispatch;
                       24 * 8
                       ));
     end
-    if (scan_skid_cycles - skid_before < 16) scoreboard.fail("scan skid entry seldom full");
-    $display("scan backpressure: %0d starts, skid entry full for %0d cycles",
-             scoreboard.scan_starts - starts_before, scan_skid_cycles - skid_before);
+    if (scan_wait_cycles - wait_before < 16) scoreboard.fail("scan offer seldom refused");
+    if (scan_refill_cycles - refill_before < 16) scoreboard.fail("scan register seldom refilled");
+    $display("scan backpressure: %0d starts, offer refused %0d and taken behind a start %0d cycles",
+             scoreboard.scan_starts - starts_before, scan_wait_cycles - wait_before,
+             scan_refill_cycles - refill_before);
   endtask
 
-  // Reset while both entries of the scan output stage hold a start. Nothing
-  // is offered after it, and scans run normally again.
+  // Reset while the scan output register holds a start and the next offer
+  // waits behind it. Nothing is offered after it, and scans run normally
+  // again.
   task automatic test_reset_scan();
     int unsigned waited;
     quiet_knobs();
     scan_ready_force = 0;
     push_scans(4, 4);
     waited = 0;
-    while (!u_dut.scan_skid_valid_q && waited < 200) begin
+    while (!(u_dut.scan_out_valid_q && u_dut.scan_offer_valid) && waited < 200) begin
       @(posedge clk);
       waited++;
     end
-    if (!u_dut.scan_skid_valid_q) scoreboard.fail("reset: scan output stage never filled");
+    if (!(u_dut.scan_out_valid_q && u_dut.scan_offer_valid)) begin
+      scoreboard.fail("reset: scan output register never filled");
+    end
     @(negedge clk);
     rst_n = 1'b0;
     csn_check = 0;
@@ -698,7 +709,7 @@ module tb_fx_dispatch;
                       scoreboard.retired
                       ));
     end
-    $display("reset: scan output stage cleared with two starts held");
+    $display("reset: scan output register cleared with a start held");
   endtask
 
   // Every context in use, then the engine and the retire port let go
