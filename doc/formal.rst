@@ -109,7 +109,7 @@ are free, the proof covers every pair of ops.
      - Property
    * - ``order``
      - A younger op that conflicts with the older one starts on no port,
-       and enters no scan output stage, before the older one retires.
+       and enters no scan output register, before the older one retires.
    * - ``alloc_free``, ``free_in_use``, ``flags_in_use``
      - A context is allocated only while free and freed only while in use,
        so it is freed exactly once per allocation. The set in use, kept from
@@ -131,16 +131,15 @@ are free, the proof covers every pair of ops.
 
 The harness also asserts the helper invariants that we wrote for an
 induction proof: the owed results against the context flags, the pipeline
-stages, the start offers, the scan output stage (its contexts are started,
-in use, not finished and not yet owed a result, and its two entries name
-different contexts), the age matrix as a strict order, the ring lists
-walked from their heads against the contexts in use, the tracked ops'
-table entries and position in their ring, and the shape of every hazard
-entry in use and of the tracked ops' accesses (``hazard_shape``,
-``older_shape``, ``younger_shape``). A shape is either one class on
-``tree_a`` or the two reads and the write of a set operation. They are
-checked like the properties above, and the checker asserts the hazard shape
-in simulation as ``a_hazard_shape``.
+stages, the start offers, the scan output register (its context is started,
+in use, not finished and not yet owed a result), the age matrix as a strict
+order, the ring lists walked from their heads against the contexts in use,
+the tracked ops' table entries and position in their ring, and the shape of
+every hazard entry in use and of the tracked ops' accesses
+(``hazard_shape``, ``older_shape``, ``younger_shape``). A shape is either one
+class on ``tree_a`` or the two reads and the write of a set operation. They
+are checked like the properties above, and the checker asserts the hazard
+shape in simulation as ``a_hazard_shape``.
 
 The script maps every ROM to logic after ``prep`` (``memory_map
 -rom-only``). Yosys turns a ``case`` with constant results, such as the

@@ -217,7 +217,9 @@ so every port with a valid request is served within 36 cycles.
    * - ``disp_scan_start_valid``, ``scan_disp_start_ready``
      - ``fx_start_t``
      - SCAN, UNION, INTERSECT or DIFFERENCE. Valid and record leave flops of
-       the dispatcher.
+       the dispatcher. The ready reaches the dispatcher's scan offer logic,
+       so it must come from a register of the scan engine through a short
+       decode.
    * - ``scan_disp_result_valid``, ``disp_scan_result_ready``
      - ``fx_result_t``
      - Exactly one result per start.

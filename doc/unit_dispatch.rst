@@ -20,7 +20,7 @@ one-read one-write RAMs (``fx_ram_1r1w``), which the wrapper builds from
      - Hazard entry, result entry and the conflict functions
    * - ``fx_dispatch.sv``
      - Contexts, hazard compare, dependency and age matrices, routing, the
-       scan output stage and results
+       scan output register and results
    * - ``fx_dispatch_start.sv``
      - One start port: oldest candidate, row write bypass, the offer register
        and the port's RAM of op data, used three times
@@ -214,25 +214,31 @@ of the read address, and that path crossed the border and missed the clock
 in the whole design. For example, an INSERT whose lookup result arrives in
 cycle T is offered in T+1 with the ``found`` and value of that result.
 
-Scan output stage
------------------
+Scan output register
+--------------------
 
 The scan start record is selected from the tables by the offered context
 (``u_scan_start/offer_ctx_q``), and that select together with the scan
-engine's input logic does not fit in the clock period. The record and its
-valid are therefore registered in an output register before the port, with a
-skid entry behind it. The scan offer is taken when the skid entry is empty, so the
-ready that the start port sees comes from a flop and ``scan_disp_start_ready``
-only ends at the enables of the two entries. An offer that finds the output
-register free, or being taken in the same cycle, goes straight into it, so a
-scan start costs one cycle more than a search start and the port still
-carries a start every cycle.
+engine's input logic does not fit in the clock period. We therefore load the
+record and its valid into an output register (``scan_out_q``,
+``scan_out_valid_q``) that drives ``disp_scan_start``. The scan offer is
+taken when the register is empty or its start is taken in the same cycle
+(``!scan_out_valid_q || scan_disp_start_ready``), so a scan start costs one
+cycle more than a search start. For example, a SCAN accepted in cycle T is
+offered in T+2 and appears at the port in T+3.
 
-The context is marked started when its offer enters the stage, which is
+There is no skid entry behind the register. The scan engine takes a start
+only when it is idle and raises its ready from a compare of its own state
+register, so starts never arrive at one per cycle, and the ready is a short
+path even though it reaches the scan offer's hold logic and the read address
+of its op data RAM. A skid entry would hold a second 303-bit record and put
+the dispatcher over its register budget.
+
+The context is marked started when its offer enters the register, which is
 what keeps it from being offered a second time while it waits there. Its
 table entries and op data stay unchanged until it retires, and it cannot
 retire before its result, which comes after the port handshake. Reset
-clears both entries.
+clears the register's valid.
 
 Retirement
 ----------
@@ -264,8 +270,8 @@ waiter in the same cycle.
      - 3
 
 The search and retire figures are the same as with the tables in flops, and
-the scan start takes one more cycle in the scan output stage. The dispatcher takes one op
-and retires one op per cycle. ``disp_fe_op_ready``
+the scan start takes one more cycle in the scan output register. The
+dispatcher takes one op and retires one op per cycle. ``disp_fe_op_ready``
 is low during halt and when every context is in use. ``disp_fe_csn`` shows the
 retired CSN of ``fe_disp_csn_tree`` one cycle after the request.
 
@@ -284,10 +290,9 @@ bypass. Without it, two back-to-back conflicting ops would run together.
 The bypass check uses the hold bits of the row write cycle, as the ready
 check of the row write stage did before the offers were registered. An op
 that waits only on a context retiring in its row write cycle starts one cycle
-later. Paths from ``fe_disp_retire_ready`` and the search and update start
-readies end at the offer registers and the RAM read addresses, the scan
-start ready ends at the scan output stage, and no input reaches a start
-output through logic.
+later. Paths from ``fe_disp_retire_ready`` and the start readies end at the
+offer registers, the RAM read addresses and the scan output register, and no
+input reaches a start output through logic.
 
 Pipeline model
 --------------
@@ -343,10 +348,10 @@ empty row and not have started in the next cycle, else the op in the compare
 stage when it will enter the row write stage without a conflict. The model
 has one start port. The search and scan ports run the same logic on disjoint
 sets of contexts, and the update port starts a context that already holds
-its hazards and has an empty row. The scan output stage is not in the model,
-because it only delays a start that the offer has already handed over. The
-bound checker and the bounded formal proof of the dispatcher check it. The results of the runs are recorded in
-the protocol model document.
+its hazards and has an empty row. The scan output register is not in the
+model, because it only delays a start that the offer has already handed
+over. The bound checker and the bounded formal proof of the dispatcher check
+it. The results of the runs are recorded in the protocol model document.
 
 We made a few choices to keep the runs small. Contexts, rings and keys are
 symmetric types, because the design only compares them for equality. The
@@ -365,12 +370,14 @@ carry no data and CSNs are not modelled.
 Synthesis
 ---------
 
-``make synth-dispatch`` with ``SYNTH_THREADS=2``, on the tree with the half
-age matrix, gave 10,553 registers and a worst slack of 195.5 ps against the
-2,500 ps clock at the slow corner, with no warnings. The budget is 11,000
-registers. The full age matrix gave 11,073 registers in the same run setup.
-The worst path runs from ``search_disp_result`` into the lookup RAM's read
-register (``u_lookup``).
+``make synth-dispatch`` with ``SYNTH_THREADS=2``, with the half age matrix and
+the single scan output register, gave 10,726 registers and a worst slack of
+166.6 ps against the 2,500 ps clock at the slow corner, with no warnings. The
+budget is 11,000 registers. On an earlier tree the full age matrix gave
+11,073 registers in the same run setup, and the scan output stage with a
+skid entry gave 11,030. The worst path runs from ``search_disp_result``
+through the update port's candidates into its offer register
+(``u_upd_start/offer_ctx_q``).
 
 Verification
 ------------
@@ -401,11 +408,12 @@ order, sweep the release of a writer waiting at the retire port across eight
 cycles around one or two same-key ops from other rings, fill all 32 contexts
 and hold the intake with halt. Scan and set operations on distinct trees are
 sent eight at a time while the scan engine's ready follows each of the 16
-patterns of period four and then stall runs of one to eight cycles, and the
-skid entry must have been full for at least 16 cycles. At the end a reset
-arrives while both entries of the scan output stage hold a start. No start
-may be offered in reset or in the 20 cycles after it, and eight new scans
-must then start and retire. A run passes only if the scan and update ports
+patterns of period four and then stall runs of one to eight cycles. An offer
+must have waited behind a refused start for at least 16 cycles, and entered
+the register in the cycle its start left for at least 16. At the end a reset
+arrives while the scan output register holds a start and the next offer
+waits behind it. No start may be offered in reset or in the 20 cycles after
+it, and eight new scans must then start and retire. A run passes only if the scan and update ports
 were used and some lookups finished an op.
 
 The bound checker asserts the handshakes of all ports, routing by opcode,
@@ -414,14 +422,14 @@ and at most once on the update port, answered once per start and freed once,
 that a DELETE of an absent key is finished by its lookup, that the ring lists
 account for every context in use, that no row bit names a context
 without hazards, and that every hazard entry in use has the shape of an
-accepted op. For the scan output stage it asserts that the offer is taken
-exactly when the skid entry's flop is empty and marks its context started
-there, that a context in the stage is in use and not finished, that the skid
-entry is full only behind a full output register, holds while the scan
-engine refuses and moves up unchanged, and that an offer which finds the
-output register free is at the port in the next cycle. It also keeps its own
-queue of the offers taken, and each scan start must carry the whole record
-of the oldest one, at most once per context and allocation.
+accepted op. For the scan output register it asserts that the valid and
+record at the port are the register's flops, that the offer is taken exactly
+when the register is empty or its start leaves and marks its context started
+there, that a taken offer is at the port in the next cycle, and that a
+context in the register is in use and not finished. It also counts the
+offers taken against the starts, which must equal the port's valid, and each
+scan start must carry the whole record of the last offer taken, at most once
+per context and allocation.
 
 Removing the row write mask from the RTL trips the row assertion and the
 watchdog, removing the bypass trips the scoreboard's ordering check, and
