@@ -82,7 +82,11 @@ latches. A set operation's node writes keep the node cache coherent, a ring
 enable is refused while the ring's commands are dispatched, and a taken ring
 restart discards the ring's fetched descriptors that were not dispatched.
 The layout constraints give each signal between two units a setup and a hold
-budget on each side. No new release is marked, because the 70/30 target is
+budget on each side, and the signals that did not fit their budgets leave a
+register: the front end's retire ready (behind a skid entry), the
+dispatcher's scan start, the search pipeline's tree table read, the update
+engine's tree table change and the memory unit's reservation answers, which
+come a cycle after the request. No new release is marked, because the 70/30 target is
 missed (see Known issues).
 
 The update engine takes over pass one's path for leaf edits whenever the
@@ -103,15 +107,15 @@ commands posted on each ring and every command of the mix counted (see
 
 | measure | target | measured | make target |
 | --- | --- | --- | --- |
-| idle SEARCH, height four from the root, four resident nodes, last descriptor beat to completion write | at most 48 cycles | 46 cycles | `make top-latency` |
-| the same from the cached leaf (one node, no target) | | 22 cycles | `make top-latency` |
+| idle SEARCH, height four from the root, four resident nodes, last descriptor beat to completion write | at most 48 cycles | 47 cycles | `make top-latency` |
+| the same from the cached leaf (one node, no target) | | 23 cycles | `make top-latency` |
 | resident random SEARCH, height three, 32 in flight, one ring | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_one_ring` |
 | the same from eight rings | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_eight_rings` |
-| the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.42 to 3.43 and 3.41 to 3.42 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
+| the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.41 to 3.42 and 3.40 to 3.42 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
 | SEARCH on a tree over eight times the cache, 150 ns memory | at least 70% of read bandwidth | 100% | `make top-bandwidth` |
-| 70/30 SEARCH and INSERT at full load with splits, four trees that nothing has read | no command over 600 cycles | missed: worst 798 and 841 cycles, mean 166.7 and 172.0, 24 and 26 of 4,000 over 600 | `make top-latency_mix` |
-| the same on one tree | no command over 600 cycles | worst 469 and 410 cycles, mean 165.1 and 160.0 | `make top-latency_mix_one_tree` |
-| the same on one tree of 167 full leaves, every node read once before, 2,000 commands | no command over 600 cycles | missed: worst 747 and 709 cycles, mean 191.1 and 185.8, 64 and 25 of 2,000 over 600 | `make top-latency_mix_full_leaves` |
+| 70/30 SEARCH and INSERT at full load with splits, four trees that nothing has read | no command over 600 cycles | missed: worst 827 and 810 cycles, mean 167.0 and 171.1, 26 and 28 of 4,000 over 600 | `make top-latency_mix` |
+| the same on one tree | no command over 600 cycles | worst 499 and 410 cycles, mean 164.2 and 163.4 | `make top-latency_mix_one_tree` |
+| the same on one tree of 167 full leaves, every node read once before, 2,000 commands | no command over 600 cycles | missed: worst 910 and 861 cycles, mean 194.9 and 190.0, 106 and 108 of 2,000 over 600 | `make top-latency_mix_full_leaves` |
 
 Other checks and their figures:
 
@@ -169,16 +173,19 @@ Each item is a line and its reason.
   serial execution then gives its outcome, which the interface
   specification promises (`make top-reserve_contention`).
 - The 70/30 target is missed in two runs. On four trees that nothing has
-  read, the commands over 600 cycles (worst 841, `make top-latency_mix`)
+  read, the commands over 600 cycles (worst 827, `make top-latency_mix`)
   are among the first 32 of the mix. They wait for node fills while the
   read channel carries a beat in nearly every cycle, since each cold
   descent reads every node of its path in 16 beats. On one tree whose
-  leaves are all full (worst 747 on seeds 1 and 2, and up to 1,094 on
-  seeds 1 to 8, `make top-latency_mix_full_leaves`), the splits of one tree
-  run one at a time under its exclusive latch and through the one
-  structural engine, and up to about 15 INSERTs queue behind them. Meeting
-  the target there needs splits under different parents to overlap, which
-  is a new latch protocol.
+  leaves are all full (worst 910 and 861 on seeds 1 and 2,
+  `make top-latency_mix_full_leaves`), the splits of one tree run one at a
+  time under its exclusive latch and through the one structural engine, and
+  up to about 15 INSERTs queue behind them. Meeting the target there needs
+  splits under different parents to overlap, which is a new latch protocol.
+  The registered reservation answers made this run worse (747 and 709
+  before, with 64 and 25 commands over 600 against 106 and 108 now), since
+  a split now holds its exclusive latch for the cycles of the answer. The
+  cause of the whole difference was not traced.
 - Pass one hands its path to the update engine, but not its leaf's fill or
   the siblings on its path, so an op whose leaf turns out unsafe still reads
   that leaf under the shared latch and then descends again under the
@@ -216,8 +223,8 @@ Each item is a line and its reason.
 - The whole design meets 400 MHz in synthesis by only 11.3 ps (`make
   synth`), inside the dispatcher. Slacks of a few tens of picoseconds move
   between runs with small changes elsewhere, so this is not a stable margin.
-- `fx_update_slot.sv` (691 lines), `fx_update.sv` (669) and `fx_search.sv`
-  (615) are past the size at which the house style splits a file.
+- `fx_update_slot.sv` (691 lines) and `fx_update.sv` (672) are past the
+  size at which the house style splits a file.
 - The update engine's equivalence proof treats an unknown value of the RTL
   as free, because its RTL has overlapping `unique case` items and array
   reads past the end where synthesis may build any value.
