@@ -126,20 +126,20 @@ Other checks and their figures:
 | formal proofs of dispatch ordering, contexts freed once, tree latch modes and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models, two runs of the tree latch protocol and three of the dispatcher's pipeline | all pass, longest run 36 s on two threads | `make model` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 cycles on both seeds | `make top-cache_port_saturation` |
-| synthesis at the slow corner, 400 MHz | met: worst setup slack 11.3 ps, 718,913 cells, 139,221 registers (budget 150,000), 210,777 um2 | `make synth` |
+| synthesis at the slow corner, 400 MHz | missed: worst setup slack -11.5 ps on one endpoint in the update engine, 719,674 cells, 139,969 registers (budget 150,000), 211,006 um2 | `make synth` |
 | synthesized whole-design netlist, smoke test and reset from unknown state | both pass on that netlist | `make netlist-smoke`, `make netlist-reset` |
 
 Registers and setup slack per unit in that `make synth` run:
 
 | instance | registers | cells | worst slack (ps) |
 | --- | --- | --- | --- |
-| `u_frontend` | 13,776 | 60,386 | 113.4 |
-| `u_dispatch` | 10,422 | 46,263 | 11.3 |
-| `u_search` | 18,139 | 86,018 | 151.1 |
-| `u_nodecache` | 28,870 | 173,954 | 148.1 |
-| `u_update` (budget 30,000) | 26,817 | 140,623 | 79.2 |
-| `u_scanset` | 25,255 | 104,762 | 64.2 |
-| `u_memory` | 15,940 | 67,725 | 73.6 |
+| `u_frontend` | 14,077 | 60,819 | 54.8 |
+| `u_dispatch` | 10,658 | 48,453 | 53.7 |
+| `u_search` | 18,216 | 80,833 | 214.7 |
+| `u_nodecache` | 28,870 | 173,833 | 172.2 |
+| `u_update` (budget 30,000) | 26,883 | 145,837 | -11.5 |
+| `u_scanset` | 25,320 | 103,633 | 250.4 |
+| `u_memory` | 15,943 | 68,906 | 114.2 |
 
 Layout runs unit by unit, each unit as its own top with its neighbours'
 borders as port delays, from one `config.mk` and one SDC in `syn/layout/`,
@@ -150,17 +150,19 @@ results per unit, and which RTL and constraints each was measured on, are in
 
 | unit | layout at 400 MHz: setup and hold slack at the slow corner, then at the fast corner (ps) | equivalence of the routed netlist | make targets |
 | --- | --- | --- | --- |
-| `fx_frontend` | missed: setup -263.9, hold 54.6; setup -231.6, hold 21.3 | proved | `make pnr-frontend`, `make equiv-frontend` |
-| `fx_dispatch` | pass: setup 4.3, hold 66.0; setup 207.7, hold 25.7 | proved | `make pnr-dispatch`, `make equiv-dispatch` |
-| `fx_search` | missed: 307 router DRC violations; timing met, setup 11.3, hold 38.4; setup 232.4, hold 21.4 | proved | `make pnr-search`, `make equiv-search` |
-| `fx_nodecache` | missed: setup -388.8, hold -45.3; setup -203.6, hold 17.0 | proved | `make pnr-nodecache`, `make equiv-nodecache` |
-| `fx_update` | missed: setup -138.3, hold 32.4; setup 48.6, hold 30.7 | proved in two steps | `make pnr-update`, `make equiv-synth-update`, `make equiv-layout-update` |
-| `fx_scanset` | pass: setup 36.3, hold 51.2; setup 262.6, hold 24.7 | proved | `make pnr-scanset`, `make equiv-scanset` |
-| `fx_memory` | pass: setup 10.2, hold 31.0; setup 49.0, hold 15.4 | proved | `make pnr-memory`, `make equiv-memory` |
+| `fx_frontend` | pass: setup 40.3, hold 44.9; setup 229.0, hold 16.3 | proved | `make pnr-frontend`, `make equiv-frontend` |
+| `fx_dispatch` | pass: setup 61.7, hold 64.4; setup 304.3, hold 21.0 | proved | `make pnr-dispatch`, `make equiv-dispatch` |
+| `fx_search` | pass: setup 43.0, hold 53.0; setup 232.4, hold 20.2 | proved | `make pnr-search`, `make equiv-search` |
+| `fx_nodecache` | missed: setup -388.8, hold -45.3; setup -203.6, hold 17.0 (earlier budgets); with the current budgets global routing ended with congestion | proved (earlier layout) | `make pnr-nodecache`, `make equiv-nodecache` |
+| `fx_update` | missed: setup -6.4 on one endpoint, hold 27.7; setup 233.7, hold 27.5 | proved in two steps | `make pnr-update`, `make equiv-synth-update`, `make equiv-layout-update` |
+| `fx_scanset` | pass: setup 11.6, hold 38.0; setup 272.5, hold 27.6 | proved | `make pnr-scanset`, `make equiv-scanset` |
+| `fx_memory` | pass: setup 60.2, hold 19.9; setup 130.4, hold 9.9 | proved | `make pnr-memory`, `make equiv-memory` |
 
-Every unit was laid out on its final RTL with the setup and hold budgets
-of the unit borders, and every net is routed in all seven. Only the search
-pipeline has router DRC violations. The hold budgets assume that the clock
+Every unit but the node cache was laid out on its final RTL with the setup
+and hold budgets derived from the final unit netlists, and every net is
+routed with no router DRC violation in those six. The node cache's RTL did
+not change, and its row is its layout with the earlier budgets. The hold
+budgets assume that the clock
 reaches the earliest register of one unit at most 60 ps after the earliest
 register of any other, which the top-level clock tree must meet.
 
@@ -201,28 +203,26 @@ Each item is a line and its reason.
   of its split. By the cache's rules a node whose reads always fail would
   then be fetched without end while its tree latch is held, and no test
   covers that case.
-- Four units miss their layouts with the unit border budgets. The front end
-  (`make pnr-frontend`, -263.9 ps) misses on one path from `mem_fe_cpl_ready`
-  to `fe_disp_retire_ready`, for which the budgets leave no time. The node
-  cache (`make pnr-nodecache`, -388.8 ps of setup and -45.3 ps of hold at
-  the slow corner, after two attempts) misses on its registered response
-  outputs. The update engine (`make pnr-update`, -138.3 ps at the slow
-  corner) misses mostly on `upd_cache_tree_update` and
-  `mem_upd_limbo_reserve_ok`. Fourteen signals between units need a
-  register or a skid entry before the budgets fit, which moves a handshake
-  between units by a cycle, and `syn/README.rst` lists them. The front end
-  and the update engine have had one attempt each on this RTL. The search
-  pipeline meets timing but leaves 307 router DRC violations at the pins of
-  one register file macro after three runs, and the cause is not found.
-- The border budgets derived again from the final unit netlists differ by 10
-  to 110 ps on 159 of 305 signals from those the layouts used. The
-  dispatcher (4.3 ps of setup slack) and the memory unit (10.2 ps) were not
-  shown to pass with them.
+- Two units miss their layouts with the unit border budgets. The update
+  engine (`make pnr-update`) misses setup at the slow corner by 6.4 ps on
+  one output bit (`upd_cache_req[13]`, straight from its register) after
+  two attempts on RTL with the border changes. The node cache (`make
+  pnr-nodecache`) misses setup by 388.8 ps and hold by 45.3 ps at the slow
+  corner with the earlier budgets, after two attempts, on its registered
+  response outputs, and its third run, with the current
+  budgets, ended in global routing with congestion. Six signals between
+  units still do not fit their budgets (`syn/README.rst` lists them): the
+  node cache's three request readies, which wait on its own slot-free logic,
+  and three wide node buses.
 - The 60 ps bound on the clock skew between units is an estimate and a
   requirement on a top-level clock tree that is not built.
-- The whole design meets 400 MHz in synthesis by only 11.3 ps (`make
-  synth`), inside the dispatcher. Slacks of a few tens of picoseconds move
-  between runs with small changes elsewhere, so this is not a stable margin.
+- The whole design misses 400 MHz in synthesis by 11.5 ps on one endpoint
+  (`make synth`), inside the update engine's node datapath (the step
+  register to the low half of its count sum), logic that the last changes
+  did not touch. The update engine synthesized alone meets the clock by
+  168.9 ps, and its layout is timed on its own netlist. Slacks of a few tens
+  of picoseconds move between runs with small changes elsewhere (the run
+  before met by 11.3 ps), and the path was not mended.
 - `fx_update_slot.sv` (691 lines) and `fx_update.sv` (672) are past the
   size at which the house style splits a file.
 - The update engine's equivalence proof treats an unknown value of the RTL
@@ -239,9 +239,10 @@ Each item is a line and its reason.
 - After a fatal halt the node cache can still write dirty nodes back, so
   memory is not a valid image of the tree that the failed command was
   changing. The specification says so.
-- The front end holds 13,776 registers against its own budget of 13,000
+- The front end holds 14,077 registers against its own budget of 13,000
   (`make synth-frontend`), 96 of them the ring of each descriptor pool
-  entry, and the scan and set engine 25,383, because its read-ahead leaf
+  entry and about 300 its completion skid entry, and the scan and set
+  engine 25,384, because its read-ahead leaf
   registers were not moved behind the RAM wrapper. The whole design is
   within its budget.
 - The formal proof of the dispatcher is bounded at 20 cycles after reset. Two
@@ -264,7 +265,7 @@ Each item is a line and its reason.
 - The design is laid out unit by unit, not in one piece, so paths that cross
   a unit border are timed only by `make synth`, with ideal clocks, and by
   the port budgets of the units.
-- Area is high for the node count: 210,777 um2 in synthesis, of which the
+- Area is high for the node count: 211,006 um2 in synthesis, of which the
   node cache's macros take about half.
 
 # Hash-join and radix-partitioning engine
