@@ -549,7 +549,7 @@ class fx_test_fatal_second_pass extends fx_error_test;
     super.new(env);
     this.split = split;
     // Lookups of the other rings that finish before the halt vary with the
-    // simulator's random streams (96 to 150 seen)
+    // simulator's random streams (147 to 168 seen)
     min_commands = 80;
   endfunction
 
@@ -623,7 +623,7 @@ class fx_test_fatal_second_pass extends fx_error_test;
       traffic(1200, 8'hfe, pressure, 0, OpSearch);
       // A pass one from the cached leaf reaches the halt sooner, so the
       // lookups of the other rings get longer to complete before it
-      env.cycles(split ? 300 : 500);
+      env.cycles(split ? 300 : 800);
       env.agents[0].push(cmd(OpInsert, a, keys[a]));
       while (!fatal_seen && env.agents[0].busy()) env.cycles(1);
       foreach (paths[a][p])
