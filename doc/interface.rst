@@ -579,16 +579,29 @@ Commands
 
 INSERT and the set operations take nodes from one pool that all trees
 share, and DELETE gives nodes back to it. Their outcomes follow retirement
-order like every other result. A set operation always runs alone among these
-three commands. An INSERT runs alone when ``AVAILABLE`` is below 288 as it is
-ordered against the commands in flight, or when a set operation is in flight
-then. The figure is 32 commands in flight, each an INSERT that splits all
-eight levels and adds a root. A command that
-runs alone starts only after every INSERT, DELETE and set operation taken
-before it has retired, and none taken after it starts before it retires.
-Other INSERTs and DELETEs run side by side, and the pool then always holds
-what the INSERTs in flight can still need, so none of them completes
-NO_SPACE.
+order like every other result.
+
+A set operation runs alone among these three commands: it starts only after
+every INSERT, DELETE and set operation taken before it has retired, and none
+taken after it starts before it retires. An INSERT taken while a set
+operation is in flight runs alone in the same way, and a DELETE taken then
+starts only after that set operation has retired.
+
+Every other INSERT and DELETE runs its lookup at once, and starts its second
+pass (the part that can change the tree) in the order the commands were
+taken. An INSERT earmarks nine nodes, a split on each of eight levels and a
+new root, from the cycle its second pass is let go until that pass ends. Its
+second pass is let go once ``AVAILABLE`` covers nine nodes for it and nine
+for every earmark still held. Until then it waits, and so does the second
+pass of every INSERT and DELETE taken after it. The pool therefore always
+holds what the earmarked INSERTs can still need, and none of them completes
+NO_SPACE. A DELETE is let go as soon as every INSERT and DELETE taken before
+it has been.
+
+An INSERT that ``AVAILABLE`` cannot cover with no earmark held runs alone: its
+second pass is let go only after every INSERT, DELETE and set operation taken
+before it has retired, and no INSERT or DELETE taken after it starts its second
+pass before it retires.
 
 A command that runs alone completes NO_SPACE only when the free nodes cannot
 hold the nodes it needs while no node reservation is held and no freed node
@@ -600,11 +613,14 @@ limbo is empty. For example, with one node free, an INSERT of ring 0 whose
 leaf needs it and an INSERT behind it whose leaf needs it too complete OK and
 NO_SPACE in that order, whichever of the two leaves is read first.
 
-Running alone costs throughput. While ``AVAILABLE`` is below 288, each INSERT
-runs its lookup and its update while no other INSERT, DELETE or set operation
-runs, and the commands of its ring behind it wait for it to retire. INSERTs
-and DELETEs taken while a set operation is in flight wait for it whatever the
-pool size.
+The order costs time only on a short pool or beside a set operation. With 32
+commands in flight an INSERT never waits for the pool while ``AVAILABLE`` is
+288 or more, and with ``n`` INSERTs in their second pass it waits only while
+``AVAILABLE`` is below ``9 * (n + 1)``. The second passes of the INSERTs and
+DELETEs taken behind a waiting INSERT wait with it, and the commands of their
+rings wait behind them to retire in ring order. While fewer than nine nodes
+are available every INSERT runs alone. A set operation in flight holds back
+every INSERT and DELETE taken after it whatever the pool size.
 
 Keys compare as unsigned 64-bit numbers. Any other opcode, a tree id of 64 or
 more in a field the command uses, or a bad composition field completes
