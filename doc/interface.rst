@@ -596,7 +596,8 @@ for every earmark still held. Until then it waits, and so does the second
 pass of every INSERT and DELETE taken after it. The pool therefore always
 holds what the earmarked INSERTs can still need, and none of them completes
 NO_SPACE. A DELETE is let go as soon as every INSERT and DELETE taken before
-it has been.
+it has been let go, unless a command taken before it that runs alone has not
+retired yet.
 
 An INSERT that ``AVAILABLE`` cannot cover with no earmark held runs alone: its
 second pass is let go only after every INSERT, DELETE and set operation taken
