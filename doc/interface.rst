@@ -589,15 +589,18 @@ starts only after that set operation has retired.
 
 Every other INSERT and DELETE runs its lookup at once, and starts its second
 pass (the part that can change the tree) in the order the commands were
-taken. An INSERT earmarks nine nodes, a split on each of eight levels and a
-new root, from the cycle its second pass is let go until that pass ends. Its
-second pass is let go once ``AVAILABLE`` covers nine nodes for it and nine
-for every earmark still held. Until then it waits, and so does the second
-pass of every INSERT and DELETE taken after it. The pool therefore always
-holds what the earmarked INSERTs can still need, and none of them completes
-NO_SPACE. A DELETE is let go as soon as every INSERT and DELETE taken before
-it has been let go, unless a command taken before it that runs alone has not
-retired yet.
+taken. Each of them earmarks nine nodes from the cycle its second pass is let
+go: an INSERT for a split on each of eight levels and a new root, the most it
+can take, until that pass ends, and a DELETE for the most it can give back,
+until it retires, because the nodes it frees can return to the pool before
+its place in retirement order. A DELETE is let go as soon as every INSERT and
+DELETE taken before it has been let go, unless a command taken before it that
+runs alone has not retired yet. An INSERT's second pass is let go once
+``AVAILABLE`` covers nine nodes for it and nine for every earmark still held.
+Until then it waits, and so does the second pass of every INSERT and DELETE
+taken after it. The pool therefore always holds what the earmarked INSERTs can
+still need, without a node that an unretired DELETE gave back, and none of
+them completes NO_SPACE.
 
 An INSERT that ``AVAILABLE`` cannot cover with no earmark held runs alone: its
 second pass is let go only after every INSERT, DELETE and set operation taken
@@ -617,7 +620,8 @@ NO_SPACE in that order, whichever of the two leaves is read first.
 The order costs time only on a short pool or beside a set operation. With 32
 commands in flight an INSERT never waits for the pool while ``AVAILABLE`` is
 288 or more, and with ``n`` INSERTs in their second pass it waits only while
-``AVAILABLE`` is below ``9 * (n + 1)``. The second passes of the INSERTs and
+``AVAILABLE`` is below ``9 * (n + 1)``, where ``n`` also counts the DELETEs
+let go and not yet retired. The second passes of the INSERTs and
 DELETEs taken behind a waiting INSERT wait with it, and the commands of their
 rings wait behind them to retire in ring order. While fewer than nine nodes
 are available every INSERT runs alone. A set operation in flight holds back
