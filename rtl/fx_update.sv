@@ -198,6 +198,8 @@ module fx_update
   fx_update_cmd_t                                                              mod_cmd;
   logic                                                                        mod_cmd_ready;
   logic                                                                        mod_result_valid;
+  logic                                                                        mod_result_next;
+  logic                                                                        mod_first_final;
   fx_update_result_t                                                           mod_result;
   logic                                                                        mod_result_ready;
   logic                                                                        mod_write_valid;
@@ -581,6 +583,8 @@ module fx_update
       .mod_edit_cmd               (mod_cmd),
       .edit_mod_cmd_ready         (mod_cmd_ready),
       .edit_mod_result_valid      (mod_result_valid),
+      .edit_mod_result_next       (mod_result_next),
+      .edit_mod_first_final       (mod_first_final),
       .edit_mod_result            (mod_result),
       .mod_edit_result_ready      (mod_result_ready),
       .mod_edit_write_valid       (mod_write_valid),
@@ -627,6 +631,8 @@ module fx_update
       .mod_edit_cmd         (mod_cmd),
       .edit_mod_cmd_ready   (mod_cmd_ready),
       .edit_mod_result_valid(mod_result_valid),
+      .edit_mod_result_next (mod_result_next),
+      .edit_mod_first_final (mod_first_final),
       .edit_mod_result      (mod_result),
       .mod_edit_result_ready(mod_result_ready),
       .mod_edit_write_valid (mod_write_valid),

@@ -15,6 +15,8 @@ module fx_update_datapath
     input  fx_update_cmd_t    ctrl_dp_cmd,
     output logic              dp_ctrl_cmd_ready,
     output logic              dp_ctrl_result_valid,
+    output logic              dp_ctrl_result_next,
+    output logic              dp_ctrl_first_final,
     output fx_update_result_t dp_ctrl_result,
     input  logic              ctrl_dp_result_ready
 );
@@ -314,6 +316,11 @@ module fx_update_datapath
     for (int k = 0; k < UpdateImages; k++) begin
       dp_ctrl_result.images[k].node.header.count = count_q[k];
     end
+    // A leaf's count is its fill, so the first image of a leaf needs no sum
+    if (shape_images[ImageFirst].node.header.level == '0) begin
+      dp_ctrl_result.images[ImageFirst].node.header.count =
+          CountWidth'(shape_images[ImageFirst].node.header.fill);
+    end
 
     if (shape.patch_parent) begin
       for (int i = 0; i < NodeEntries; i++) begin
@@ -330,5 +337,10 @@ module fx_update_datapath
   end
 
   assign dp_ctrl_result_valid = result_valid_q;
+  assign dp_ctrl_result_next  = running_q && (step_q == StepCounts);
+
+  // The first image of a leaf is final from the cycle after the handshake, when the edited
+  // node is in its register
+  assign dp_ctrl_first_final  = busy_q && (shape_images[ImageFirst].node.header.level == '0);
 
 endmodule

@@ -34,6 +34,8 @@ module fx_update_edit
     input  fx_update_cmd_t    mod_edit_cmd,
     output logic              edit_mod_cmd_ready,
     output logic              edit_mod_result_valid,
+    output logic              edit_mod_result_next,
+    output logic              edit_mod_first_final,
     output fx_update_result_t edit_mod_result,
     input  logic              mod_edit_result_ready,
     input  logic              mod_edit_write_valid,
@@ -159,6 +161,8 @@ module fx_update_edit
       .ctrl_dp_cmd         (mod_edit_cmd),
       .dp_ctrl_cmd_ready   (edit_mod_cmd_ready),
       .dp_ctrl_result_valid(edit_mod_result_valid),
+      .dp_ctrl_result_next (edit_mod_result_next),
+      .dp_ctrl_first_final (edit_mod_first_final),
       .dp_ctrl_result      (edit_mod_result),
       .ctrl_dp_result_ready(mod_edit_result_ready)
   );

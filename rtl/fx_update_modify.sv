@@ -56,6 +56,8 @@ module fx_update_modify
     output fx_update_cmd_t    mod_edit_cmd,
     input  logic              edit_mod_cmd_ready,
     input  logic              edit_mod_result_valid,
+    input  logic              edit_mod_result_next,
+    input  logic              edit_mod_first_final,
     input  fx_update_result_t edit_mod_result,
     output logic              mod_edit_result_ready,
     output logic              mod_edit_write_valid,
@@ -116,6 +118,8 @@ module fx_update_modify
   logic              [NodeIdWidth-1:0]                  root_id_q;
   logic              [            2:0]                  write_step_q;
   logic                                                 write_first_q;
+  logic                                                 first_due_q;
+  logic                                                 first_done_q;
   logic              [            1:0]                  free_pending_q;
   logic              [            1:0][NodeIdWidth-1:0] free_id_q;
 
@@ -139,15 +143,22 @@ module fx_update_modify
   logic                                                 plan_rebalance_q;
   logic              [            2:0]                  plan_reads_q;
   logic              [  MaxHeight-1:0]                  plan_written_q;
+  logic                                                 plan_first_early_q;
 
   // Plan of the next step
   fx_update_plan_t                                      plan;
+  logic                                                 plan_load;
+  logic              [ LevelWidth-1:0]                  plan_level;
+  logic                                                 plan_down;
+  logic              [  MaxHeight-1:0]                  plan_written;
   logic              [ LevelWidth-1:0]                  parent_level;
 
   fx_update_cmd_t                                       dp_cmd;
   logic                                                 dp_cmd_valid;
   logic                                                 dp_cmd_ready;
-  logic                                                 dp_result_valid;
+  logic                                                 dp_result_next;
+  logic                                                 dp_first_final;
+  logic                                                 dp_cmd_fire;
   fx_update_result_t                                    dp_result;
   logic                                                 dp_result_ready;
 
@@ -160,6 +171,10 @@ module fx_update_modify
   logic              [            1:0]                  write_position;
   logic              [            1:0]                  image_position;
   logic                                                 image_wanted;
+  logic                                                 first_write;
+  logic                                                 first_taken;
+  logic                                                 first_done;
+  logic              [            1:0]                  write_image;
   logic                                                 write_advance;
   logic                                                 merge_step;
   logic                                                 cascade_step;
@@ -173,19 +188,25 @@ module fx_update_modify
   logic                                                 begin_now;
   logic              [            2:0]                  write_start;
   logic              [            2:0]                  write_next;
+  logic                                                 write_finish;
   logic                                                 free_now;
 
   // Levels
   assign parent_level = level_q + LevelWidth'(1);
 
-  // Step plan
+  // Step plan, made in the start cycle for the first level
+  assign plan_load = (state_q == ModPlan) || ((state_q == ModIdle) && slot_mod_start);
+  assign plan_level = (state_q == ModIdle) ? slot_mod_level : level_q;
+  assign plan_down = (state_q != ModIdle) && down_q;
+  assign plan_written = (state_q == ModIdle) ? '0 : written_q;
+
   fx_update_modify_plan u_plan (
       .slot_mod_kind     (slot_mod_kind),
       .slot_mod_height   (slot_mod_height),
       .slot_mod_path_fill(slot_mod_path_fill),
-      .level             (level_q),
-      .down              (down_q),
-      .written           (written_q),
+      .level             (plan_level),
+      .down              (plan_down),
+      .written           (plan_written),
       .plan              (plan)
   );
 
@@ -237,7 +258,9 @@ module fx_update_modify
   assign mod_edit_cmd_valid = dp_cmd_valid;
   assign mod_edit_cmd = dp_cmd;
   assign dp_cmd_ready = edit_mod_cmd_ready;
-  assign dp_result_valid = edit_mod_result_valid;
+  assign dp_result_next = edit_mod_result_next;
+  assign dp_first_final = edit_mod_first_final;
+  assign dp_cmd_fire = dp_cmd_valid && dp_cmd_ready;
   assign dp_result = edit_mod_result;
   assign mod_edit_result_ready = dp_result_ready;
 
@@ -289,7 +312,10 @@ module fx_update_modify
   );
 
   assign mod_read_error = my_wake && cache_wake.error;
-  assign node_hit = my_response && (cache_upd_rsp.outcome == RspHit) && (read_target == 2'd0);
+  // The node goes into the datapath only once the new ids are in, and an answer that comes
+  // before them is read again
+  assign node_hit = my_response && (cache_upd_rsp.outcome == RspHit) && (read_target == 2'd0) &&
+      (alloc_need_q == '0);
 
   // Write sequence: even steps place a tree table change, odd steps an image
   assign write_position = write_step_q[2:1];
@@ -301,24 +327,37 @@ module fx_update_modify
 
   assign image_wanted = write_is_image && plan_write_mask_q[image_position] &&
       dp_result.images[image_position].write;
-  assign mod_edit_write_valid = image_wanted;
-  assign mod_edit_write.id = dp_result.images[image_position].id;
-  assign mod_edit_write.node = dp_result.images[image_position].node;
+
+  // The new right leaf of a split needs no sum, so it is written while the datapath forms
+  // the counts, and the cache is ready again for the parent when the result arrives
+  assign first_write = (state_q == ModResult) && first_due_q && dp_first_final;
+  assign first_taken = first_write && edit_mod_write_ready;
+  assign first_done = first_done_q || first_taken;
+
+  assign write_image = first_write ? 2'(ImageFirst) : image_position;
+  assign mod_edit_write_valid = image_wanted || first_write;
+  assign mod_edit_write.id = dp_result.images[write_image].id;
+  assign mod_edit_write.node = dp_result.images[write_image].node;
   assign write_advance = (state_q == ModWrite) && (write_step_q != 3'd7) &&
       (!image_wanted || edit_mod_write_ready);
 
-  // A step without a table change skips the even positions, which hold nothing
-  assign write_start = (plan_root_q == RootNone) ? 3'd1 : 3'd0;
+  // A step without a table change skips the even positions, which hold nothing, and one
+  // whose first image is out starts at the parent
+  assign write_start = (plan_root_q != RootNone) ? 3'd0 : first_done ? 3'd3 : 3'd1;
   assign write_next = write_step_q + ((plan_root_q == RootNone) ? 3'd2 : 3'd1);
 
-  // The change opens in the cycle the result arrives, so its first write follows at once
-  assign begin_now = (state_q == ModResult) && dp_result_valid && plan_structural_q &&
-      !change_open_q;
+  // The step ends with its last write, so the datapath is free from the next cycle
+  assign write_finish = write_advance && (write_next == 3'd7);
+
+  // The change opens one cycle before its first write: with the command when the first
+  // image goes early, otherwise in the cycle before the result arrives
+  assign begin_now = plan_structural_q && !change_open_q &&
+      ((dp_cmd_fire && plan_first_early_q) || ((state_q == ModResult) && dp_result_next));
 
   assign free_now = (plan_rebalance_q && merge_step) ||
       (plan_root_q == RootCollapse && dp_result.root_collapse) ||
       (plan_root_q == RootEmpty && dp_result.root_empty);
-  assign dp_result_ready = (state_q == ModWrite) && (write_step_q == 3'd7);
+  assign dp_result_ready = write_finish;
 
   // Tree table changes
   fx_update_modify_tree u_tree (
@@ -341,7 +380,10 @@ module fx_update_modify
   );
 
   // Allocation and frees
-  assign upd_mem_alloc_valid = (state_q == ModAlloc);
+  // New ids are taken beside the reads. None is taken while a read waits for its wake, so
+  // that no node is taken in the cycle of a read error.
+  assign upd_mem_alloc_valid = (alloc_need_q != '0) &&
+      ((state_q == ModAlloc) || (state_q == ModRead) || (state_q == ModResponse));
   assign mod_slot_alloc_fire = upd_mem_alloc_valid && mem_upd_alloc_ready;
   assign upd_mem_free_valid = (state_q == ModFree) && (free_pending_q != '0);
   assign upd_mem_free_id = free_pending_q[0] ? free_id_q[0] : free_id_q[1];
@@ -374,8 +416,10 @@ module fx_update_modify
   assign mod_slot_done_fault = fault_q;
   assign mod_slot_busy = (state_q != ModIdle);
 
+  // The writes start on the announcement of the result, so its valid is not used here
   logic unused_result;
-  assign unused_result = ^{dp_result.slot, dp_result.found, dp_result.found_value};
+  assign unused_result = ^{edit_mod_result_valid, dp_result.slot, dp_result.found,
+                            dp_result.found_value};
 
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -393,6 +437,8 @@ module fx_update_modify
       root_id_q <= '0;
       write_step_q <= '0;
       write_first_q <= 1'b0;
+      first_due_q <= 1'b0;
+      first_done_q <= 1'b0;
       free_pending_q <= '0;
       free_id_q <= '0;
       sweep_q <= 1'b0;
@@ -412,7 +458,26 @@ module fx_update_modify
       plan_rebalance_q <= 1'b0;
       plan_reads_q <= '0;
       plan_written_q <= '0;
+      plan_first_early_q <= 1'b0;
     end else begin
+      // New ids, beside the reads
+      if (mod_slot_alloc_fire) begin
+        if (alloc_need_q == 2'd2) root_id_q <= mem_upd_alloc_id;
+        else new_id_q <= mem_upd_alloc_id;
+        alloc_need_q <= alloc_need_q - 2'd1;
+      end
+
+      // Early first image
+      if (dp_cmd_fire) begin
+        first_due_q  <= plan_first_early_q;
+        first_done_q <= 1'b0;
+      end else if (first_taken) begin
+        first_due_q  <= 1'b0;
+        first_done_q <= 1'b1;
+      end
+
+      if (begin_now) change_open_q <= 1'b1;
+
       unique case (state_q)
         ModIdle: begin
           if (slot_mod_start) begin
@@ -424,40 +489,15 @@ module fx_update_modify
             fault_q <= 1'b0;
             sweep_q <= 1'b0;
             swept_q <= 1'b0;
-            state_q <= ModPlan;
           end
         end
 
+        // The plan registers load below, in this cycle and in the start cycle
         ModPlan: begin
-          plan_edit_q <= plan.edit;
-          plan_step_q <= plan.step;
-          plan_parent_q <= plan.parent;
-          plan_node_root_q <= plan.node_root;
-          plan_parent_root_q <= plan.parent_root;
-          plan_write_mask_q <= plan.write_mask;
-          plan_root_q <= plan.root;
-          plan_after_q <= plan.after;
-          plan_structural_q <= plan.structural;
-          plan_record_q <= plan.record;
-          plan_rebalance_q <= plan.rebalance;
-          plan_written_q <= plan.written;
-          read_pending_q <= plan.reads;
-          plan_reads_q <= plan.reads;
-          alloc_need_q <= plan.allocs;
-          if (plan.allocs != '0) state_q <= ModAlloc;
-          else if (plan.reads != '0) state_q <= ModRead;
-          else state_q <= ModCommand;
         end
 
         ModAlloc: begin
-          if (mem_upd_alloc_ready) begin
-            if (alloc_need_q == 2'd2) root_id_q <= mem_upd_alloc_id;
-            else new_id_q <= mem_upd_alloc_id;
-            alloc_need_q <= alloc_need_q - 2'd1;
-            if (alloc_need_q == 2'd1) begin
-              state_q <= (read_pending_q != '0) ? ModRead : ModCommand;
-            end
-          end
+          if (mod_slot_alloc_fire && (alloc_need_q == 2'd1)) state_q <= ModCommand;
         end
 
         ModRead: begin
@@ -499,7 +539,7 @@ module fx_update_modify
                 read_pending_q[read_target] <= 1'b0;
                 if (node_hit && dp_cmd_ready) begin
                   state_q <= ModResult;
-                end else if (node_hit) begin
+                end else if (read_target == 2'd0) begin
                   // The datapath is idle while the engine reads, so this read again is a guard
                   read_pending_q[read_target] <= 1'b1;
                   state_q <= ModRead;
@@ -526,11 +566,11 @@ module fx_update_modify
           if (dp_cmd_ready) state_q <= ModResult;
         end
 
+        // The writes start in the cycle the result arrives
         ModResult: begin
-          if (dp_result_valid) begin
+          if (dp_result_next) begin
             write_step_q  <= write_start;
             write_first_q <= 1'b1;
-            if (begin_now) change_open_q <= 1'b1;
             state_q <= ModWrite;
           end
         end
@@ -538,7 +578,7 @@ module fx_update_modify
         ModWrite: begin
           write_first_q <= 1'b0;
           if (write_advance) write_step_q <= write_next;
-          if (write_step_q == 3'd7) begin
+          if (write_finish) begin
             free_pending_q <= '0;
             free_id_q[0]   <= dp_result.images[ImageLast].id;
             free_id_q[1]   <= dp_result.images[ImageParent].id;
@@ -606,6 +646,29 @@ module fx_update_modify
           state_q <= ModHalt;
         end
       endcase
+
+      if (plan_load) begin
+        plan_edit_q <= plan.edit;
+        plan_step_q <= plan.step;
+        plan_parent_q <= plan.parent;
+        plan_node_root_q <= plan.node_root;
+        plan_parent_root_q <= plan.parent_root;
+        plan_write_mask_q <= plan.write_mask;
+        plan_root_q <= plan.root;
+        plan_after_q <= plan.after;
+        plan_structural_q <= plan.structural;
+        plan_record_q <= plan.record;
+        plan_rebalance_q <= plan.rebalance;
+        plan_written_q <= plan.written;
+        plan_first_early_q <= (plan.step == StepSplit) && (plan_level == '0) &&
+            (plan.root == RootNone) && plan.write_mask[ImageFirst];
+        read_pending_q <= plan.reads;
+        plan_reads_q <= plan.reads;
+        alloc_need_q <= plan.allocs;
+        if (plan.reads != '0) state_q <= ModRead;
+        else if (plan.allocs != '0) state_q <= ModAlloc;
+        else state_q <= ModCommand;
+      end
     end
   end
 
@@ -626,7 +689,7 @@ module fx_update_modify
       rec_left_q <= '0;
       rec_right_q <= '0;
       rec_new_q <= '0;
-    end else if (state_q == ModWrite && write_step_q == 3'd7 && plan_record_q) begin
+    end else if (write_finish && plan_record_q) begin
       rec_separator_q[level_q] <= dp_result.separator;
       rec_left_q[level_q] <= dp_result.left_count;
       rec_right_q[level_q] <= dp_result.right_count;
