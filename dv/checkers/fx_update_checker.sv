@@ -289,7 +289,7 @@ module fx_update_checker
       upd_fe_tree_fault |-> upd_disp_result_valid && upd_disp_result.status == StatusMemError &&
       !$past(upd_disp_result_valid && !disp_upd_result_ready));
 
-  // Structural writes of the result at the datapath output
+  // Structural writes of a step, from its command until its result is taken
   logic [UpdateImages-1:0] image_due;
   logic [UpdateImages-1:0] image_written_q;
   logic [UpdateImages-1:0] image_written;
@@ -302,7 +302,7 @@ module fx_update_checker
     image_written = image_written_q;
     for (int p = 0; p < UpdateImages; p++) begin
       image_due[p] = mod_write_mask[p] && mod_result.images[p].write;
-      if (mod_result_valid && mod_write_valid && mod_write_ready &&
+      if (mod_busy && mod_write_valid && mod_write_ready &&
           mod_write.id == mod_result.images[p].id) begin
         image_written[p] = 1'b1;
       end

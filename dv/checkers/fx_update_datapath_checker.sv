@@ -12,6 +12,8 @@ module fx_update_datapath_checker
     input fx_update_cmd_t                    ctrl_dp_cmd,
     input logic                              dp_ctrl_cmd_ready,
     input logic                              dp_ctrl_result_valid,
+    input logic                              dp_ctrl_result_next,
+    input logic                              dp_ctrl_first_final,
     input fx_update_result_t                 dp_ctrl_result,
     input logic                              ctrl_dp_result_ready,
     input logic                              busy,
@@ -81,6 +83,31 @@ module fx_update_datapath_checker
                    !ctrl_dp_result_ready |=> dp_ctrl_result_valid && $stable(
       dp_ctrl_result
   ));
+
+  // The result follows its announcement, and a first image announced final is the one the
+  // result shows
+  result_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_ctrl_result_next |=> dp_ctrl_result_valid && !$past(
+      dp_ctrl_result_valid
+  ));
+
+  result_announced_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      dp_ctrl_result_valid
+  ) |-> $past(
+      dp_ctrl_result_next
+  ));
+
+  first_final_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_first_final && !result_fire |=>
+                   dp_ctrl_first_final && $stable(
+      dp_ctrl_result.images[ImageFirst]
+  ));
+
+  first_final_leaf_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_first_final |->
+                   busy && (dp_ctrl_result.images[ImageFirst].node.header.level == '0));
 
   ready_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_cmd_ready == (in_flight_q == '0));
@@ -160,6 +187,8 @@ bind fx_update_datapath fx_update_datapath_checker #(
     .ctrl_dp_cmd         (ctrl_dp_cmd),
     .dp_ctrl_cmd_ready   (dp_ctrl_cmd_ready),
     .dp_ctrl_result_valid(dp_ctrl_result_valid),
+    .dp_ctrl_result_next (dp_ctrl_result_next),
+    .dp_ctrl_first_final (dp_ctrl_first_final),
     .dp_ctrl_result      (dp_ctrl_result),
     .ctrl_dp_result_ready(ctrl_dp_result_ready),
     .busy                (busy_q),
