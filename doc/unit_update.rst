@@ -378,17 +378,55 @@ left image, and only image 2 is written. Every change of structure has
 its first write and ``end_change`` after its last, and nothing is marked for
 a step that ends before its first write.
 
+The engine plans the first level in the cycle that it takes the token, and
+each later level in a plan cycle of its own. It asks the allocator for new
+ids beside its reads, and the node goes into the datapath only once they are
+in, so a node answer that comes first is read again. The reads go out one at
+a time, because the engine reads with the requester of its slot and the node
+cache parks at most one read of a requester at a time. A second read sent
+behind the first could be parked while the first waits for its fill.
+
 The write sequence of a step has a place for a tree table change before
-each of the three images and one after them. ``begin_change`` goes out in
-the cycle that the datapath result arrives, so the first write follows in
-the next cycle. A step with no table change of its own skips the four table
-places, and a step that frees nothing goes on to the next level or to
-``end_change`` straight after its last image. In ``make
-top-latency_mix_full_leaves`` on seed 1, where every node is resident, a
-split whose parent has room takes 35 cycles in the engine from its plan to
-its done cycle: 2 to plan and allocate, 12 for the parent and node reads, 8
-in the datapath, 11 for the three writes, which the node cache takes about
-one every four cycles, and 2 to end the change.
+each of the three images and one after them. The datapath tells the engine
+one cycle ahead that its result will be valid, so ``begin_change`` goes out
+in that cycle and the first write in the cycle that the result arrives. A
+step with no table change of its own skips the four table places, and a step
+ends in the cycle that its last image is taken. One that frees nothing goes
+on to the next level or to ``end_change`` in the next cycle.
+
+The node cache holds one node write at a time and takes the next only once
+the last has been written into its line, which allows one write about every
+four cycles (see the node cache's section on count-adds and node writes). A
+split of a leaf therefore writes its new right leaf while the datapath forms
+the counts. That image needs no sum, because a leaf's count is its fill, and
+the datapath marks it final from the cycle after the command. The change
+opens with ``begin_change`` in the command cycle, the right leaf is written
+in the next, and the parent follows in the cycle that the result arrives,
+when the cache is ready again. If the leaf write has not been taken by then,
+it goes first in the usual order. Either way the images are written in the
+order of the table above.
+
+A probe on the engine, run once in ``make top-latency_mix_full_leaves`` on
+seed 1 and not kept in the testbench, gave the cycles of a split whose parent
+has room, where every node is resident. After the cycle in which it takes the
+token and makes its plan, such a split takes 26 cycles in the engine up to
+and including its done cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Work
+   * - 12
+     - Parent and node reads, six each from the request to the answer, with
+       the allocation beside the first
+   * - 7
+     - Datapath, with the new right leaf written in the first of them
+   * - 5
+     - Parent and left leaf, the left leaf taken when the cache is ready
+       again
+   * - 2
+     - ``end_change`` and the done cycle
 
 The table change leaves ``fx_update_modify_tree`` from a register, so the
 node cache applies it one cycle after the step that makes it. A tree table
@@ -572,6 +610,20 @@ where the same run on the RTL before the sweep gave 26,814 registers and
 the engine's state, has 326.6 ps to spare. The whole design has not been
 synthesized with the sweep.
 
+The shorter structural changes (see Structural modification) add three
+registers to ``u_modify``: the plan's early first image flag, and whether
+that image is owed and whether it has been written. ``make synth-update``
+gives 27,663 registers and a worst setup slack of +81.1 ps at 400 MHz, on the
+path from the edited node's lanes into the whole node's sum in the datapath,
+whose logic the change leaves as it was. The same run on the RTL before the
+change gave 27,660 registers and +105.8 ps, on a path from the ports' token
+slot into the datapath's edited node register, which now has 230 ps to
+spare. In that run the lane path had 124.3 ps, and the visit unit, which
+the change does not touch, came out 530 cells larger in the second run, so
+part of the difference is the synthesis run itself. Synthesis estimates the
+layout at 209 ps to spare, against 178 ps before. The layout, the
+equivalence checks and the whole design have not been run with the change.
+
 What is serialized
 ------------------
 
@@ -593,17 +645,16 @@ that time goes to their own count-adds, which the node cache takes one at a
 time.
 
 A probe on the slots, run once in ``make top-latency_mix_full_leaves`` on
-seed 1 and not kept in the testbench, gave the make-up of a split's
-exclusive hold. The run's 163 exclusive holds last 49.3 cycles on average:
-38.0 in the structural engine (a split whose parent has room takes 35, a
-cascade more), 3 for the tree read, 3.3 for the part of the descent that is
-read again, 3 for the reservation, one waiting for the engine and one to
-release. In the first few hundred commands nearly every insert splits, and
-from the first split to 4,600 cycles into the mix the exclusive latch is
-held 82% of the time, so up to about 15 inserts wait for it (the README's
-known issues give the worst figures). Meeting the target needs splits under
-different parents to run beside each other and the engine to work on more
-than one change at a time.
+seed 1 and not kept in the testbench, gave the length of the exclusive holds.
+The run's 166 exclusive holds last 41.6 cycles on average, of which about 29
+are spent in the structural engine (a split whose parent has room takes 27
+with its token cycle, a cascade more). The rest goes to the tree read, the
+part of the descent that is read again, the reservation, the wait for the
+engine and the release. In the first few hundred commands nearly every
+insert splits, so the inserts queue for the one exclusive latch of the tree
+(the README's known issues give the worst figures). Meeting the target needs
+splits under different parents to run beside each other and the engine to
+work on more than one change at a time.
 
 Verification
 ------------

@@ -96,6 +96,14 @@ anywhere but in the datapath's edited node register.
    * - ``dp_ctrl_result_valid``, ``ctrl_dp_result_ready``
      - ``fx_update_result_t``
      - One result per command. It stays valid and unchanged until taken.
+   * - ``dp_ctrl_result_next``
+     - none
+     - High in the cycle before ``dp_ctrl_result_valid`` rises, and only then
+   * - ``dp_ctrl_first_final``
+     - none
+     - High from the cycle after the handshake until the result is taken
+       when image 0 is a leaf. Image 0 of the result view does not change
+       while it is high.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +134,10 @@ The result is a view. The split, borrow, merge, new root and parent edit are
 formed without registers from the edited node and the held command, and the
 counts come from the registers of cycle 7. The result is therefore valid eight
 cycles after the handshake and stays valid while the controller writes the
-images one by one.
+images one by one. The count of a leaf image is its fill, so image 0 of a
+leaf (the new right leaf of a split, for example) takes its count from its
+own header and is final from cycle 1, which ``dp_ctrl_first_final`` shows.
+The structural engine writes it then, while the sums run.
 
 .. list-table::
    :header-rows: 1
@@ -162,8 +173,11 @@ meets it with 64.2 ps.
 
 A level of a structural change costs the engine's reads (one cache round trip
 each: one for an edit of the node alone, two for a split that updates the
-parent, three for a borrow or merge), eight cycles in the datapath, one cycle
-for each image written and each tree table step, and the frees. A split
+parent, three for a borrow or merge), seven cycles in the datapath before the
+first write, a cycle for each image written and each tree table step, and
+the frees. The node cache takes a node write about every four cycles, so
+most images wait for it, and the new right leaf of a leaf split is written
+during the seven cycles. A split
 cascade runs its command once more on the way down for every level it went
 up, to write the shrunken left nodes last. A merge cascade reads the parent
 and sibling of every level it will reach before its first write, and then
