@@ -21,8 +21,8 @@ leaf_two_prove: depth 4
 smtbmc yices
 
 [script]
-tree_prove: read_slang fx_pkg.sv fx_update_tree_latch.sv fx_update_tree_latch_formal.sv --top fx_update_tree_latch_formal -G Slots=4 -G TreeWidth=1
-tree_cover: read_slang fx_pkg.sv fx_update_tree_latch.sv fx_update_tree_latch_formal.sv --top fx_update_tree_latch_formal -G Slots=4 -G TreeWidth=1
+tree_prove: read_slang fx_pkg.sv fx_update_tree_latch.sv fx_update_tree_latch_formal.sv --top fx_update_tree_latch_formal -G Slots=4 -G TreeWidth=1 -G ParentWidth=2
+tree_cover: read_slang fx_pkg.sv fx_update_tree_latch.sv fx_update_tree_latch_formal.sv --top fx_update_tree_latch_formal -G Slots=4 -G TreeWidth=1 -G ParentWidth=2
 tree_prove: prep -top fx_update_tree_latch_formal
 tree_cover: prep -top fx_update_tree_latch_formal
 leaf_one_prove: read_slang fx_pkg.sv fx_update_latch.sv fx_update_latch_formal.sv --top fx_update_latch_formal -G Slots=4 -G Entries=1 -G LatchKeyWidth=3

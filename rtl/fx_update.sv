@@ -1,6 +1,7 @@
 // Update engine for INSERT and DELETE after their first pass. Each op takes
 // one of eight slots and asks for its tree's latch, shared for an edit inside
-// one leaf and exclusive for a structural change. A leaf edit latches only its
+// one leaf, local on the parent for a split whose parent has room and
+// exclusive for any other structural change. A leaf edit latches only its
 // leaf and adds its count delta to the ancestors from its saved path. Descents
 // of all slots interleave on shared ports, edits inside one leaf overlap in
 // fx_update_edit, and structural changes run one slot at a time in
@@ -162,12 +163,16 @@ module fx_update
   // Tree latches
   logic              [        Slots-1:0]                                       tlatch_request;
   logic              [        Slots-1:0]                                       tlatch_exclusive;
+  logic              [        Slots-1:0]                                       tlatch_local;
+  logic              [        Slots-1:0][  NodeIdWidth-1:0]                    tlatch_parent;
   logic              [        Slots-1:0]                                       tlatch_release;
   logic              [        Slots-1:0]                                       tlatch_reask;
   logic              [        Slots-1:0]                                       tlatch_grant;
   logic              [        Slots-1:0]                                       tlatch_held;
   logic              [        Slots-1:0]                                       tlatch_held_exclusive;
+  logic              [        Slots-1:0]                                       tlatch_held_local;
   logic              [        Slots-1:0][  TreeIdWidth-1:0]                    tlatch_tree;
+  logic              [        Slots-1:0][  NodeIdWidth-1:0]                    tlatch_held_parent;
 
   // Node visits
   logic                                                                        visit_valid_s1;
@@ -317,6 +322,8 @@ module fx_update
         .tlatch_slot_held             (tlatch_held[s]),
         .slot_tlatch_request_valid    (tlatch_request[s]),
         .slot_tlatch_request_exclusive(tlatch_exclusive[s]),
+        .slot_tlatch_request_local    (tlatch_local[s]),
+        .slot_tlatch_request_parent   (tlatch_parent[s]),
         .slot_tlatch_release          (tlatch_release[s]),
         .slot_tlatch_reask            (tlatch_reask[s]),
         .latch_slot_try_granted       (try_granted),
@@ -487,20 +494,24 @@ module fx_update
       .upd_fe_tree_fault            (upd_fe_tree_fault)
   );
 
-  // Tree latches in two modes
+  // Tree latches in three modes
   fx_update_tree_latch u_tree_latch (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .slot_tlatch_request_valid    (tlatch_request),
       .slot_tlatch_request_exclusive(tlatch_exclusive),
+      .slot_tlatch_request_local    (tlatch_local),
       .slot_tlatch_request_tree     (tree),
+      .slot_tlatch_request_parent   (tlatch_parent),
       .slot_tlatch_release          (tlatch_release),
       .slot_tlatch_reask            (tlatch_reask),
       .slot_tlatch_older            (older),
       .tlatch_slot_grant            (tlatch_grant),
       .tlatch_slot_held             (tlatch_held),
       .tlatch_slot_exclusive        (tlatch_held_exclusive),
-      .tlatch_slot_tree             (tlatch_tree)
+      .tlatch_slot_local            (tlatch_held_local),
+      .tlatch_slot_tree             (tlatch_tree),
+      .tlatch_slot_parent           (tlatch_held_parent)
   );
 
   // One leaf latch per slot
@@ -654,7 +665,8 @@ module fx_update
 
   logic unused_tree_read;
   assign unused_tree_read = ^{cache_upd_tree_read.path, cache_upd_tree_read.tree.pin,
-                              tlatch_held_exclusive, tlatch_tree, count_left};
+                              tlatch_held_exclusive, tlatch_held_local, tlatch_tree,
+                              tlatch_held_parent, count_left};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,8 +3,11 @@
 // latches the leaf and hands the leaf read to the edit unit. A leaf that the
 // edit would overflow or drain sends the op back, holding nothing, to ask for
 // the tree latch in exclusive mode, where it reserves its exact need and runs
-// the structural engine. Count-adds from the saved path are issued at the
-// end, and the tree latch is released only once every one has been applied.
+// the structural engine. A split whose parent has room and is not the root
+// asks for the local mode on that parent instead, and falls back to the
+// exclusive mode if its path shows another parent or a full one. Count-adds
+// from the saved path are issued at the end, and the tree latch is released
+// only once every one has been applied.
 module fx_update_slot
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -50,6 +53,8 @@ module fx_update_slot
     input  logic tlatch_slot_held,
     output logic slot_tlatch_request_valid,
     output logic slot_tlatch_request_exclusive,
+    output logic slot_tlatch_request_local,
+    output logic [NodeIdWidth-1:0] slot_tlatch_request_parent,
     output logic slot_tlatch_release,
     output logic slot_tlatch_reask,
 
@@ -162,6 +167,7 @@ module fx_update_slot
   logic                  [    HeightWidth-1:0] limbo_held_q;
   logic                                        no_space_q;
   logic                                        exclusive_q;
+  logic                                        local_q;
   logic                                        plain_q;
   logic                  [      MaxHeight-1:0] count_q;
   logic                                        pass_q;
@@ -197,6 +203,9 @@ module fx_update_slot
   logic                  [    NodeIdWidth-1:0] resume_id;
   logic                  [      MaxHeight-1:0] below_level;
   logic                                        rest_skip;
+  logic                                        local_fit;
+  logic                                        local_stray;
+  logic                                        local_full;
 
   // Path record and decisions. A shared attempt that finds its leaf unsafe
   // records the leaf too, for the exclusive attempt that follows.
@@ -308,8 +317,10 @@ module fx_update_slot
       slot_path_id[LevelWidth'(height_q - HeightWidth'(1))] : next_id_q;
 
   // The slot's own path serves an exclusive attempt if the root and height
-  // are those of its descent and no change is in progress
-  assign path_reuse = path_valid_q && !cache_slot_tree_busy && !path_busy_q &&
+  // are those of its descent and no change is in progress. Under the local
+  // latch a change in progress belongs to a split under another parent, which
+  // writes no node of this path, so only the descent's own tree read counts.
+  assign path_reuse = path_valid_q && (!cache_slot_tree_busy || local_q) && !path_busy_q &&
       (cache_slot_tree_height == height_q) && (cache_slot_tree_root == path_root);
 
   // An exclusive delete on a tree that grew since its limbo reservation
@@ -341,6 +352,19 @@ module fx_update_slot
 
   assign limit_next = (restarts_q == RestartCountWidth'(RestartLimit - 1));
 
+  // Local mode: an insert that found a full leaf under a level-1 parent that
+  // is not the root, and that has room by the slot's own descent. Pass one's
+  // path gives the parent but not its fill, which the local attempt reads.
+  assign local_fit = (kind_q == UpdateInsert) && (height_q > HeightWidth'(2)) &&
+      (!path_valid_q || (slot_path_fill[1] < FillWidth'(NodeEntries)));
+
+  // A local descent that reaches another parent, or a parent that filled up,
+  // lets go and asks for the exclusive mode
+  assign local_stray = local_q && (level_q == LevelWidth'(2)) &&
+      (visit_slot_child_s1 != slot_path_id[1]);
+  assign local_full = local_q && (level_q == LevelWidth'(1)) &&
+      (visit_slot_fill_s1 >= FillWidth'(NodeEntries));
+
   // Ancestors of the leaf, one count-add each
   always_comb begin
     for (int l = 0; l < MaxHeight; l++) begin
@@ -368,6 +392,7 @@ module fx_update_slot
       limbo_held_q <= '0;
       no_space_q <= '0;
       exclusive_q <= '0;
+      local_q <= '0;
       restarts_q <= '0;
       plain_q <= '0;
       count_q <= '0;
@@ -393,6 +418,7 @@ module fx_update_slot
             limbo_target_q <= '0;
             no_space_q <= 1'b0;
             exclusive_q <= 1'b0;
+            local_q <= 1'b0;
             restarts_q <= '0;
             path_valid_q <= 1'b0;
             state_q <= SlotLatchAsk;
@@ -423,6 +449,13 @@ module fx_update_slot
               plain_q <= 1'b0;
               count_q <= '0;
               after_q <= SlotLimbo;
+              state_q <= SlotRelease;
+            end else if (local_q && !own_reuse && (cache_slot_tree_height <= HeightWidth'(2))) begin
+              // The parent would be the root now
+              local_q <= 1'b0;
+              plain_q <= 1'b0;
+              count_q <= '0;
+              after_q <= SlotLatchAsk;
               state_q <= SlotRelease;
             end else if (cache_slot_tree_height == '0) begin
               level_q <= '0;
@@ -466,12 +499,19 @@ module fx_update_slot
                 if (!visit_slot_ok_s1) begin
                   // The failure that reaches the restart limit gives up with MEM_ERROR
                   restarts_q <= restarts_q + RestartCountWidth'(1);
+                  local_q <= 1'b0;
                   plain_q <= 1'b0;
                   count_q <= '0;
                   after_q <= limit_next ? SlotUnreserve : SlotLatchAsk;
                   state_q <= SlotRelease;
                 end else if (level_q == '0) begin
                   state_q <= SlotLeaf;
+                end else if (local_stray || local_full) begin
+                  local_q <= 1'b0;
+                  plain_q <= 1'b0;
+                  count_q <= '0;
+                  after_q <= SlotLatchAsk;
+                  state_q <= SlotRelease;
                 end else begin
                   next_id_q <= visit_slot_child_s1;
                   level_q <= level_q - LevelWidth'(1);
@@ -553,6 +593,7 @@ module fx_update_slot
           if (mod_slot_done) begin
             if (mod_slot_done_fault) begin
               restarts_q <= restarts_q + RestartCountWidth'(1);
+              local_q <= 1'b0;
               plain_q <= 1'b0;
               count_q <= '0;
               after_q <= limit_next ? SlotUnreserve : SlotLatchAsk;
@@ -590,6 +631,7 @@ module fx_update_slot
                 end else if (!visit_slot_ok_s1 || edit_slot_presence_bad ||
                              (exclusive_q && !visit_leaf_only)) begin
                   restarts_q <= restarts_q + RestartCountWidth'(1);
+                  local_q <= 1'b0;
                   plain_q <= latch_slot_held;
                   count_q <= '0;
                   after_q <= limit_next ? SlotUnreserve : SlotLatchAsk;
@@ -597,6 +639,7 @@ module fx_update_slot
                 end else if (!visit_leaf_only) begin
                   // Another edit filled or drained the leaf since pass one
                   exclusive_q <= 1'b1;
+                  local_q <= local_fit;
                   plain_q <= latch_slot_held;
                   count_q <= '0;
                   limbo_target_q <= height_q + HeightWidth'(LimboSpare);
@@ -678,7 +721,9 @@ module fx_update_slot
 
   // Tree latch
   assign slot_tlatch_request_valid = (state_q == SlotLatchAsk);
-  assign slot_tlatch_request_exclusive = exclusive_q;
+  assign slot_tlatch_request_exclusive = exclusive_q && !local_q;
+  assign slot_tlatch_request_local = local_q;
+  assign slot_tlatch_request_parent = slot_path_id[1];
   assign slot_tlatch_release = release_done && tlatch_slot_held;
   assign slot_tlatch_reask = (after_q == SlotLatchAsk);
 

@@ -61,7 +61,9 @@ module fx_update_checker
 
     input logic [NumUpdateSlots-1:0]     tlatch_held,
     input logic [NumUpdateSlots-1:0]     tlatch_held_exclusive,
+    input logic [NumUpdateSlots-1:0]     tlatch_held_local,
     input logic [NumUpdateSlots-1:0][TreeIdWidth-1:0] tlatch_tree,
+    input logic [NumUpdateSlots-1:0][NodeIdWidth-1:0] tlatch_parent,
     input logic [NumUpdateSlots-1:0]     tlatch_release,
     input logic [NumUpdateSlots-1:0][TreeIdWidth-1:0] slot_tree,
     input logic                          leaf_write,
@@ -104,9 +106,20 @@ module fx_update_checker
   localparam logic [2:0] PlanRootCollapse = 3'd2;
   localparam logic [2:0] PlanRootEmpty = 3'd3;
 
-  // A leaf latch has one holder, and an exclusive tree latch holder is alone on its tree
+  // A leaf latch has one holder, an exclusive tree latch holder is alone on its
+  // tree, a local holder meets no shared one, and two local holders of one tree
+  // name different parents
   logic leaf_alone;
   logic tree_alone;
+  logic [NumUpdateSlots-1:0] tlatch_shared;
+  logic [NumUpdateSlots-1:0] tlatch_structural;
+
+  always_comb begin
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      tlatch_shared[s] = tlatch_held[s] && !tlatch_held_exclusive[s] && !tlatch_held_local[s];
+      tlatch_structural[s] = tlatch_held[s] && (tlatch_held_exclusive[s] || tlatch_held_local[s]);
+    end
+  end
 
   always_comb begin
     leaf_alone = 1'b1;
@@ -117,7 +130,9 @@ module fx_update_checker
           leaf_alone = 1'b0;
         end
         if (s != t && tlatch_held[s] && tlatch_held[t] && tlatch_tree[s] == tlatch_tree[t] &&
-            (tlatch_held_exclusive[s] || tlatch_held_exclusive[t])) begin
+            (tlatch_held_exclusive[s] || tlatch_held_exclusive[t] ||
+             (tlatch_held_local[s] != tlatch_held_local[t]) ||
+             (tlatch_held_local[s] && tlatch_parent[s] == tlatch_parent[t]))) begin
           tree_alone = 1'b0;
         end
       end
@@ -198,7 +213,7 @@ module fx_update_checker
       release_valid |-> leaf_held[release_slot]);
   a_try_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      try_valid |-> !leaf_held[try_slot] && tlatch_held[try_slot] && !tlatch_held_exclusive[try_slot]);
+      try_valid |-> !leaf_held[try_slot] && tlatch_shared[try_slot]);
   a_tree_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tlatch_release & ~tlatch_held) == '0);
@@ -209,7 +224,7 @@ module fx_update_checker
 
   always_comb begin
     for (int s = 0; s < NumUpdateSlots; s++) begin
-      leaf_outside[s] = leaf_held[s] && (!tlatch_held[s] || tlatch_held_exclusive[s]);
+      leaf_outside[s] = leaf_held[s] && !tlatch_shared[s];
       tree_mismatch[s] = tlatch_held[s] && (tlatch_tree[s] != slot_tree[s]);
     end
   end
@@ -245,13 +260,44 @@ module fx_update_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       leaf_write && cache_upd_write_ready |->
       (leaf_held[leaf_write_slot] && leaf_key[leaf_write_slot] == upd_cache_write.id) ||
-      tlatch_held_exclusive[leaf_write_slot]);
+      tlatch_structural[leaf_write_slot]);
   a_structure_write_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mod_write_valid |-> tlatch_held_exclusive[token_slot]);
+      mod_write_valid |-> tlatch_structural[token_slot]);
   a_tree_update_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      upd_cache_tree_update_valid |-> mod_busy && tlatch_held_exclusive[token_slot]);
+      upd_cache_tree_update_valid |-> mod_busy && tlatch_structural[token_slot]);
+
+  // Under a local latch the engine changes only the parent it names and the
+  // leaves below it: no new root, no node above level 1, and no level-1 node
+  // other than the parent
+  a_local_no_root :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_tree_update_valid && tlatch_held_local[token_slot] |->
+      !upd_cache_tree_update.set_root);
+  a_local_write_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mod_write_valid && tlatch_held_local[token_slot] |->
+      (mod_write.node.header.level == '0) ||
+      (mod_write.node.header.level == LevelWidth'(1) && mod_write.id == tlatch_parent[token_slot]));
+
+  // No count-add goes to the parent that another slot holds locally, whose
+  // image the engine may be rebuilding
+  logic count_on_local;
+
+  always_comb begin
+    count_on_local = 1'b0;
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      if (3'(s) != count_slot_q && tlatch_held[s] && tlatch_held_local[s] &&
+          tlatch_parent[s] == upd_cache_count_add.id) begin
+        count_on_local = 1'b1;
+      end
+    end
+  end
+
+  a_count_local_parent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_cache_count_add_valid |-> !count_on_local);
 
   // Results
   a_no_space_payload :
@@ -436,7 +482,7 @@ module fx_update_checker
         (cache_upd_tree_read.tree.busy == '0));
     a_reuse_shared :
     assert property (@(posedge clk) disable iff (!rst_n)
-        reused_q[s] |-> !(tlatch_held[s] && tlatch_held_exclusive[s]));
+        reused_q[s] |-> !tlatch_structural[s]);
     a_reuse_no_change :
     assert property (@(posedge clk) disable iff (!rst_n) !change_met[s]);
     c_reuse :
@@ -510,8 +556,8 @@ module fx_update_checker
       resume_pending_q <= '0;
     end else begin
       for (int s = 0; s < NumUpdateSlots; s++) begin
-        shared_before_q[s] <= tlatch_held[s] && !tlatch_held_exclusive[s];
-        if (tlatch_held[s] && !tlatch_held_exclusive[s] && !shared_before_q[s]) begin
+        shared_before_q[s] <= tlatch_shared[s];
+        if (tlatch_shared[s] && !shared_before_q[s]) begin
           seen_count_q[s] <= '0;
           seen_written_q[s] <= '0;
         end else begin
@@ -522,7 +568,7 @@ module fx_update_checker
             end
           end
           // A write in the cycle of the request counts as after it
-          if (own_request[s] && tlatch_held[s] && !tlatch_held_exclusive[s] &&
+          if (own_request[s] && tlatch_shared[s] &&
               (int'(seen_count_q[s]) < SeenNodes)) begin
             seen_id_q[s][seen_count_q[s]] <= upd_cache_req.id;
             seen_written_q[s][seen_count_q[s]] <= write_fire &&
@@ -624,7 +670,9 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .count_held_q               (u_ports.count_held_q),
     .tlatch_held                (tlatch_held),
     .tlatch_held_exclusive      (tlatch_held_exclusive),
+    .tlatch_held_local          (tlatch_held_local),
     .tlatch_tree                (tlatch_tree),
+    .tlatch_parent              (tlatch_held_parent),
     .tlatch_release             (tlatch_release),
     .slot_tree                  (tree),
     .leaf_write                 (u_edit.leaf_port),

@@ -166,42 +166,76 @@ bind fx_update_latch fx_update_latch_checker #(
 module fx_update_tree_latch_checker
   import fx_pkg::*;
 #(
-    parameter int unsigned Slots     = NumUpdateSlots,
-    parameter int unsigned TreeWidth = TreeIdWidth
+    parameter int unsigned Slots       = NumUpdateSlots,
+    parameter int unsigned TreeWidth   = TreeIdWidth,
+    parameter int unsigned ParentWidth = NodeIdWidth
 ) (
     input logic                                clk,
     input logic                                rst_n,
     input logic [Slots-1:0]                    slot_tlatch_request_valid,
     input logic [Slots-1:0]                    slot_tlatch_request_exclusive,
+    input logic [Slots-1:0]                    slot_tlatch_request_local,
     input logic [Slots-1:0][    TreeWidth-1:0] slot_tlatch_request_tree,
+    input logic [Slots-1:0][  ParentWidth-1:0] slot_tlatch_request_parent,
     input logic [Slots-1:0]                    slot_tlatch_release,
     input logic [Slots-1:0]                    slot_tlatch_reask,
     input logic [Slots-1:0][        Slots-1:0] slot_tlatch_older,
     input logic [Slots-1:0]                    tlatch_slot_grant,
     input logic [Slots-1:0]                    tlatch_slot_held,
     input logic [Slots-1:0]                    tlatch_slot_exclusive,
-    input logic [Slots-1:0][    TreeWidth-1:0] tlatch_slot_tree
+    input logic [Slots-1:0]                    tlatch_slot_local,
+    input logic [Slots-1:0][    TreeWidth-1:0] tlatch_slot_tree,
+    input logic [Slots-1:0][  ParentWidth-1:0] tlatch_slot_parent
 );
 
   // Latches as the grants and releases report them
   logic [Slots-1:0] model_held_q;
+  logic [Slots-1:0] model_exclusive_q;
+  logic [Slots-1:0] model_local_q;
+  logic [Slots-1:0][ParentWidth-1:0] model_parent_q;
   logic [Slots-1:0] waited_q;
   logic [Slots-1:0] waited_exclusive_q;
+  logic [Slots-1:0] waited_local_q;
   logic [Slots-1:0][TreeWidth-1:0] waited_tree_q;
+  logic [Slots-1:0][ParentWidth-1:0] waited_parent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_held_q <= '0;
+      model_exclusive_q <= '0;
+      model_local_q <= '0;
+      model_parent_q <= '0;
       waited_q <= '0;
       waited_exclusive_q <= '0;
+      waited_local_q <= '0;
       waited_tree_q <= '0;
+      waited_parent_q <= '0;
     end else begin
       model_held_q <= (model_held_q | tlatch_slot_grant) & ~slot_tlatch_release;
+      for (int s = 0; s < Slots; s++) begin
+        if (tlatch_slot_grant[s]) begin
+          model_exclusive_q[s] <= slot_tlatch_request_exclusive[s];
+          model_local_q[s] <= slot_tlatch_request_local[s];
+          model_parent_q[s] <= slot_tlatch_request_parent[s];
+        end
+      end
       waited_q <= slot_tlatch_request_valid & ~tlatch_slot_grant;
       waited_exclusive_q <= slot_tlatch_request_exclusive;
+      waited_local_q <= slot_tlatch_request_local;
       waited_tree_q <= slot_tlatch_request_tree;
+      waited_parent_q <= slot_tlatch_request_parent;
     end
   end
+
+  // Modes that cannot share a tree: anything beside an exclusive latch, shared
+  // beside local, and two local latches on one parent
+  function automatic logic conflict(input logic exclusive_a, input logic local_a,
+                                    input logic [ParentWidth-1:0] parent_a,
+                                    input logic exclusive_b, input logic local_b,
+                                    input logic [ParentWidth-1:0] parent_b);
+    return exclusive_a || exclusive_b || (local_a != local_b) ||
+        (local_a && (parent_a == parent_b));
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -222,30 +256,39 @@ module fx_update_tree_latch_checker
         if (t != s) begin
           if (tlatch_slot_held[t] && tlatch_slot_held[s] &&
               (tlatch_slot_tree[t] == tlatch_slot_tree[s]) &&
-              (tlatch_slot_exclusive[t] || tlatch_slot_exclusive[s])) begin
+              conflict(tlatch_slot_exclusive[t], tlatch_slot_local[t], tlatch_slot_parent[t],
+                       tlatch_slot_exclusive[s], tlatch_slot_local[s], tlatch_slot_parent[s])) begin
             alone = 1'b0;
           end
           if (tlatch_slot_held[t] && !slot_tlatch_release[t] &&
               (tlatch_slot_tree[t] == slot_tlatch_request_tree[s]) &&
-              (tlatch_slot_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
+              conflict(tlatch_slot_exclusive[t], tlatch_slot_local[t], tlatch_slot_parent[t],
+                       slot_tlatch_request_exclusive[s], slot_tlatch_request_local[s],
+                       slot_tlatch_request_parent[s])) begin
             conflict_held = 1'b1;
           end
           if ((slot_tlatch_request_valid[t] && !tlatch_slot_held[t] ||
                slot_tlatch_release[t] && slot_tlatch_reask[t]) && slot_tlatch_older[t][s] &&
               (slot_tlatch_request_tree[t] == slot_tlatch_request_tree[s]) &&
-              (slot_tlatch_request_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
+              conflict(slot_tlatch_request_exclusive[t], slot_tlatch_request_local[t],
+                       slot_tlatch_request_parent[t], slot_tlatch_request_exclusive[s],
+                       slot_tlatch_request_local[s], slot_tlatch_request_parent[s])) begin
             conflict_older = 1'b1;
           end
           if (tlatch_slot_grant[t] && tlatch_slot_grant[s] &&
               (slot_tlatch_request_tree[t] == slot_tlatch_request_tree[s]) &&
-              (slot_tlatch_request_exclusive[t] || slot_tlatch_request_exclusive[s])) begin
+              conflict(slot_tlatch_request_exclusive[t], slot_tlatch_request_local[t],
+                       slot_tlatch_request_parent[t], slot_tlatch_request_exclusive[s],
+                       slot_tlatch_request_local[s], slot_tlatch_request_parent[s])) begin
             together = 1'b0;
           end
         end
       end
     end
 
-    // An exclusive holder is alone on its tree, and shared holders meet no exclusive one
+    // An exclusive holder is alone on its tree, shared holders meet no
+    // exclusive or local one, and local holders of one tree name different
+    // parents
     a_exclusive_alone :
     assert property (alone);
 
@@ -262,9 +305,14 @@ module fx_update_tree_latch_checker
     assert property (slot_tlatch_request_valid[s] && !tlatch_slot_held[s] && !conflict_held &&
                      !conflict_older |-> tlatch_slot_grant[s]);
 
-    // Every grant is held until its one release, and no longer
+    // Every grant is held until its one release, and no longer, in its mode
     a_held_agrees :
     assert property (tlatch_slot_held[s] == model_held_q[s]);
+    a_mode_agrees :
+    assert property (tlatch_slot_held[s] |->
+                     tlatch_slot_exclusive[s] == model_exclusive_q[s] &&
+                     tlatch_slot_local[s] == model_local_q[s] &&
+                     (!model_local_q[s] || tlatch_slot_parent[s] == model_parent_q[s]));
 
     // A well-behaved slot asks only while it holds nothing, keeps its request
     // until the grant, and releases only what it holds
@@ -273,7 +321,12 @@ module fx_update_tree_latch_checker
     a_request_stable :
     assert property (waited_q[s] |-> slot_tlatch_request_valid[s] &&
                      slot_tlatch_request_exclusive[s] == waited_exclusive_q[s] &&
-                     slot_tlatch_request_tree[s] == waited_tree_q[s]);
+                     slot_tlatch_request_local[s] == waited_local_q[s] &&
+                     slot_tlatch_request_tree[s] == waited_tree_q[s] &&
+                     (!waited_local_q[s] || slot_tlatch_request_parent[s] == waited_parent_q[s]));
+    a_request_one_mode :
+    assert property (slot_tlatch_request_valid[s] |->
+                     !(slot_tlatch_request_exclusive[s] && slot_tlatch_request_local[s]));
     a_release_held :
     assert property (slot_tlatch_release[s] |-> model_held_q[s]);
 
@@ -292,6 +345,7 @@ module fx_update_tree_latch_checker
 endmodule
 
 bind fx_update_tree_latch fx_update_tree_latch_checker #(
-    .Slots    (Slots),
-    .TreeWidth(TreeWidth)
+    .Slots      (Slots),
+    .TreeWidth  (TreeWidth),
+    .ParentWidth(ParentWidth)
 ) u_fx_update_tree_latch_checker (.*);

@@ -2,14 +2,17 @@
 module fx_update_tree_latch_formal
   import fx_pkg::*;
 #(
-    parameter  int unsigned Slots     = 4,
-    parameter  int unsigned TreeWidth = 1,
-    localparam int unsigned SlotWidth = (Slots > 1) ? $clog2(Slots) : 1
+    parameter  int unsigned Slots       = 4,
+    parameter  int unsigned TreeWidth   = 1,
+    parameter  int unsigned ParentWidth = 1,
+    localparam int unsigned SlotWidth   = (Slots > 1) ? $clog2(Slots) : 1
 ) (
-    input logic                                clk,
-    input logic [    Slots-1:0]                request_valid,
-    input logic [    Slots-1:0]                request_exclusive,
-    input logic [    Slots-1:0][TreeWidth-1:0] request_tree,
+    input logic                                  clk,
+    input logic [    Slots-1:0]                  request_valid,
+    input logic [    Slots-1:0]                  request_exclusive,
+    input logic [    Slots-1:0]                  request_local,
+    input logic [    Slots-1:0][  TreeWidth-1:0] request_tree,
+    input logic [    Slots-1:0][ParentWidth-1:0] request_parent,
     input logic [    Slots-1:0]                release_valid,
     input logic [    Slots-1:0]                reask_valid,
     input logic                                start_valid,
@@ -25,28 +28,35 @@ module fx_update_tree_latch_formal
     rst_n <= 1'b1;
   end
 
-  logic [Slots-1:0]                grant;
-  logic [Slots-1:0]                held;
-  logic [Slots-1:0]                exclusive;
-  logic [Slots-1:0][TreeWidth-1:0] tree;
-  logic [Slots-1:0][    Slots-1:0] older_q;
+  logic [Slots-1:0]                  grant;
+  logic [Slots-1:0]                  held;
+  logic [Slots-1:0]                  exclusive;
+  logic [Slots-1:0]                  held_local;
+  logic [Slots-1:0][  TreeWidth-1:0] tree;
+  logic [Slots-1:0][ParentWidth-1:0] parent;
+  logic [Slots-1:0][      Slots-1:0] older_q;
 
   fx_update_tree_latch #(
-      .Slots    (Slots),
-      .TreeWidth(TreeWidth)
+      .Slots      (Slots),
+      .TreeWidth  (TreeWidth),
+      .ParentWidth(ParentWidth)
   ) u_dut (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .slot_tlatch_request_valid    (request_valid),
       .slot_tlatch_request_exclusive(request_exclusive),
+      .slot_tlatch_request_local    (request_local),
       .slot_tlatch_request_tree     (request_tree),
+      .slot_tlatch_request_parent   (request_parent),
       .slot_tlatch_release          (release_valid),
       .slot_tlatch_reask            (reask_valid),
       .slot_tlatch_older            (older_q),
       .tlatch_slot_grant            (grant),
       .tlatch_slot_held             (held),
       .tlatch_slot_exclusive        (exclusive),
-      .tlatch_slot_tree             (tree)
+      .tlatch_slot_local            (held_local),
+      .tlatch_slot_tree             (tree),
+      .tlatch_slot_parent           (parent)
   );
 
   // Slots in use and their age order, kept as the update engine keeps them
@@ -71,27 +81,37 @@ module fx_update_tree_latch_formal
   end
 
   // Latches as the grants and releases report them, and last cycle's requests
-  logic [Slots-1:0]                model_held_q;
-  logic [Slots-1:0]                model_exclusive_q;
-  logic [Slots-1:0][TreeWidth-1:0] model_tree_q;
-  logic [Slots-1:0]                waited_q;
-  logic [Slots-1:0]                waited_exclusive_q;
-  logic [Slots-1:0][TreeWidth-1:0] waited_tree_q;
+  logic [Slots-1:0]                  model_held_q;
+  logic [Slots-1:0]                  model_exclusive_q;
+  logic [Slots-1:0]                  model_local_q;
+  logic [Slots-1:0][  TreeWidth-1:0] model_tree_q;
+  logic [Slots-1:0][ParentWidth-1:0] model_parent_q;
+  logic [Slots-1:0]                  waited_q;
+  logic [Slots-1:0]                  waited_exclusive_q;
+  logic [Slots-1:0]                  waited_local_q;
+  logic [Slots-1:0][  TreeWidth-1:0] waited_tree_q;
+  logic [Slots-1:0][ParentWidth-1:0] waited_parent_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       model_held_q <= '0;
       model_exclusive_q <= '0;
+      model_local_q <= '0;
       model_tree_q <= '0;
+      model_parent_q <= '0;
       waited_q <= '0;
       waited_exclusive_q <= '0;
+      waited_local_q <= '0;
       waited_tree_q <= '0;
+      waited_parent_q <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
         if (grant[s]) begin
           model_held_q[s] <= 1'b1;
           model_exclusive_q[s] <= request_exclusive[s];
+          model_local_q[s] <= request_local[s];
           model_tree_q[s] <= request_tree[s];
+          model_parent_q[s] <= request_parent[s];
         end
         if (release_valid[s]) begin
           model_held_q[s] <= 1'b0;
@@ -99,24 +119,39 @@ module fx_update_tree_latch_formal
       end
       waited_q <= (request_valid & ~grant) | (release_valid & reask_valid);
       waited_exclusive_q <= request_exclusive;
+      waited_local_q <= request_local;
       waited_tree_q <= request_tree;
+      waited_parent_q <= request_parent;
     end
   end
 
-  // A well-behaved slot: it requests only while busy and holding nothing, it
-  // keeps its request unchanged until the grant, it releases only what it
-  // holds and never while requesting, and it ends holding and asking nothing.
-  // A slot that releases to ask again asks in the next cycle, in the mode and
-  // on the tree it showed while releasing.
+  // Modes that cannot share a tree: anything beside an exclusive latch, shared
+  // beside local, and two local latches on one parent
+  function automatic logic mode_conflict(input logic exclusive_a, input logic local_a,
+                                         input logic [ParentWidth-1:0] parent_a,
+                                         input logic exclusive_b, input logic local_b,
+                                         input logic [ParentWidth-1:0] parent_b);
+    return exclusive_a || exclusive_b || (local_a != local_b) ||
+        (local_a && (parent_a == parent_b));
+  endfunction
+
+  // A well-behaved slot: it requests only while busy and holding nothing, in
+  // one mode, it keeps its request unchanged until the grant, it releases only
+  // what it holds and never while requesting, and it ends holding and asking
+  // nothing. A slot that releases to ask again asks in the next cycle, in the
+  // mode, on the tree and parent it showed while releasing.
   always_comb begin
     if (rst_n) begin
       for (int s = 0; s < Slots; s++) begin
+        assume (!(request_exclusive[s] && request_local[s]));
         if (request_valid[s]) begin
           assume (busy_q[s] && !model_held_q[s] && !release_valid[s]);
         end
         if (waited_q[s]) begin
           assume (request_valid[s] && (request_exclusive[s] == waited_exclusive_q[s]) &&
-                  (request_tree[s] == waited_tree_q[s]));
+                  (request_local[s] == waited_local_q[s]) &&
+                  (request_tree[s] == waited_tree_q[s]) &&
+                  (request_parent[s] == waited_parent_q[s]));
         end
         if (release_valid[s]) begin
           assume (model_held_q[s]);
@@ -140,18 +175,24 @@ module fx_update_tree_latch_formal
   function automatic logic holder_conflict(input int s, input int t);
     return (t != s) && model_held_q[t] && !release_valid[t] &&
         (model_tree_q[t] == request_tree[s]) &&
-        (model_exclusive_q[t] || request_exclusive[s]);
+        mode_conflict(model_exclusive_q[t], model_local_q[t], model_parent_q[t],
+                      request_exclusive[s], request_local[s], request_parent[s]);
+  endfunction
+
+  function automatic logic request_conflict(input int s, input int t);
+    return (request_tree[t] == request_tree[s]) &&
+        mode_conflict(request_exclusive[t], request_local[t], request_parent[t],
+                      request_exclusive[s], request_local[s], request_parent[s]);
   endfunction
 
   function automatic logic waiter_conflict(input int s, input int t);
     return (t != s) && (request_valid[t] && !model_held_q[t] || release_valid[t] && reask_valid[t]) &&
-        older_q[t][s] &&
-        (request_tree[t] == request_tree[s]) && (request_exclusive[t] || request_exclusive[s]);
+        older_q[t][s] && request_conflict(s, t);
   endfunction
 
   function automatic logic reask_conflict(input int s, input int t);
     return (t != s) && release_valid[t] && reask_valid[t] && older_q[t][s] &&
-        (request_tree[t] == request_tree[s]) && (request_exclusive[t] || request_exclusive[s]);
+        request_conflict(s, t);
   endfunction
 
   // Properties
@@ -172,11 +213,12 @@ module fx_update_tree_latch_formal
         if (holder_conflict(s, t)) conflict_held = 1'b1;
         if (waiter_conflict(s, t)) conflict_older = 1'b1;
         if (reask_conflict(s, t)) conflict_reask = 1'b1;
-        if ((t != s) && held[t] && (tree[t] == tree[s]) && (exclusive[t] || exclusive[s])) begin
+        if ((t != s) && held[t] && (tree[t] == tree[s]) &&
+            mode_conflict(exclusive[t], held_local[t], parent[t], exclusive[s], held_local[s],
+                          parent[s])) begin
           alone = 1'b0;
         end
-        if ((t != s) && grant[t] && (request_tree[t] == request_tree[s]) &&
-            (request_exclusive[t] || request_exclusive[s])) begin
+        if ((t != s) && grant[t] && request_conflict(s, t)) begin
           together = 1'b0;
         end
       end
@@ -184,8 +226,9 @@ module fx_update_tree_latch_formal
 
     always_comb begin
       if (rst_n) begin
-        // An exclusive holder is alone on its tree, and shared holders meet
-        // no exclusive one
+        // An exclusive holder is alone on its tree, shared holders meet no
+        // exclusive or local one, and local holders of one tree name
+        // different parents
         if (held[s]) begin
           exclusive_alone : assert (alone);
         end
@@ -207,7 +250,9 @@ module fx_update_tree_latch_formal
         // Every grant is held until its one release, and no longer
         held_agrees : assert (held[s] == model_held_q[s]);
         if (held[s]) begin
-          mode_agrees : assert (exclusive[s] == model_exclusive_q[s] && tree[s] == model_tree_q[s]);
+          mode_agrees :
+          assert (exclusive[s] == model_exclusive_q[s] && held_local[s] == model_local_q[s] &&
+                  tree[s] == model_tree_q[s] && (!held_local[s] || parent[s] == model_parent_q[s]));
         end
 
         slot_state : assert (busy_q[s] || (!model_held_q[s] && !waited_q[s]));
@@ -253,9 +298,24 @@ module fx_update_tree_latch_formal
   // Reachability of the interesting grants
   logic [Slots-1:0] shared_grant;
   logic [Slots-1:0] exclusive_grant;
+  logic [Slots-1:0] local_grant;
+  logic             locals_together;
 
-  assign shared_grant    = grant & ~request_exclusive;
+  assign shared_grant    = grant & ~request_exclusive & ~request_local;
   assign exclusive_grant = grant & request_exclusive;
+  assign local_grant     = grant & request_local;
+
+  always_comb begin
+    locals_together = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      for (int t = 0; t < Slots; t++) begin
+        if ((t != s) && held[s] && held[t] && held_local[s] && held_local[t] &&
+            (tree[s] == tree[t])) begin
+          locals_together = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -267,6 +327,10 @@ module fx_update_tree_latch_formal
       cover ((exclusive_grant != '0) && ((release_valid & held) != '0));
       younger_shared_held_back : cover ((request_valid & ~held & ~grant & ~request_exclusive) != '0
                                         && (held & exclusive) == '0);
+      two_local_one_tree : cover (locals_together);
+      local_beside_local : cover ((local_grant != '0) && ((held & held_local) != '0));
+      local_at_shared_release :
+      cover ((local_grant != '0) && ((release_valid & held & ~exclusive & ~held_local) != '0));
     end
   end
 
