@@ -25,5 +25,6 @@ package fx_tb_pkg;
   `include "fx_tests_timing.sv"
   `include "fx_tests_nospace.sv"
   `include "fx_tests_pool.sv"
+  `include "fx_tests_split.sv"
   `include "fx_test_list.sv"
 endpackage

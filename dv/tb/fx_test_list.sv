@@ -101,6 +101,10 @@ class fx_tests;
       "pool_set_then_inserts": begin fx_test_pool_set_then_inserts t = new(env); test = t; end
       "pool_set_limbo": begin fx_test_pool_set_limbo t = new(env); test = t; end
       "pool_threshold": begin fx_test_pool_threshold t = new(env); test = t; end
+      "split_storm_parents": begin fx_test_split_storm_parents t = new(env); test = t; end
+      "split_storm_neighbours": begin fx_test_split_storm_neighbours t = new(env); test = t; end
+      "split_storm_cascade": begin fx_test_split_storm_cascade t = new(env); test = t; end
+      "split_storm_short_pool": begin fx_test_split_storm_short_pool t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
