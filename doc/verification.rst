@@ -993,6 +993,53 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        order. Fails unless the serial order runs out in the second burst,
        when an INSERT completes NO_SPACE ahead of one that took a node in
        its ring or by CSN on its tree, and as ``pool_delete_before``.
+   * - ``split_storm_parents``
+     - Three rounds, each on four fresh trees of height 3 whose leaves all
+       hold 30 keys, under four to eight level-1 nodes that are full, hold
+       29, or hold 15 to 28 entries. Each round posts 192 INSERTs of new
+       keys into leaves drawn at random over every level-1 node, some with
+       a second new key for the same leaf, with SEARCH, PRED, SUCC and
+       COUNT around each leaf's middle and the new key, and COUNTs over a
+       level-1 node or the whole tree. Each ring keeps at most four commands
+       posted, so 32 are in flight, and every node answers after its own
+       latency of 4 to 160 cycles. The tree checker and the pool balance run
+       after each round, and each tree must have grown by at least one node
+       per full leaf that took a new key. Then 600 lookups over every tree.
+   * - ``split_storm_neighbours``
+     - Three rounds on five fresh trees of the same kind. At every boundary
+       between two level-1 nodes, INSERTs go into the last leaf of the left
+       one and the first leaf of the right one, both full, with keys between
+       the last key and the high fence or between the low fence and the
+       first key where there is room. Some boundaries also take a key in the
+       leaf before the left one. PRED, SUCC, SEARCH, COUNT and a SCAN across
+       the boundary run during the splits, and PRED and SUCC of the fence,
+       the boundary keys and the new keys, COUNTs and three SCANs across it
+       after they retired. Load, latencies and checks as
+       ``split_storm_parents``.
+   * - ``split_storm_cascade``
+     - Two rounds on four fresh trees. Tree A has height 2, a full root and
+       leaves of 30, 20 to 27 and 15 keys, where a leaf of 15 only sits
+       between leaves of 20 to 27, so its DELETE can only borrow, and its
+       first split must split the root. Tree B has height 3, a full root,
+       every sixth level-1 node full over full leaves and the others at 16
+       to 18, and takes no DELETE, so its first cascade must split the root.
+       Trees C and D have level-1 nodes that are full, hold 29, hold 15 or
+       lie between, over leaves of every fill. One burst of INSERTs into
+       full leaves, DELETEs in leaves of 15, INSERTs into leaves with room,
+       overwrites and lookups in random order, 32 in flight. Trees A and B
+       must then be one level higher. A second wave of 500 commands, 35%
+       INSERT and 45% DELETE, follows on the same trees.
+   * - ``split_storm_short_pool``
+     - Twelve trees as in ``split_storm_parents``, with the model following
+       every split in exact-pool mode and the replay in retirement order.
+       Every INSERT goes to its own full leaf. A level-1 node with ``r``
+       free entries takes one to ``r + 1`` of them (at most six), all in one
+       of two bursts, so only the last one on it in retirement order
+       cascades and no root fills. The first burst starts with ``AVAILABLE``
+       at its need plus 5, and the replay must give every INSERT OK and
+       leave exactly 5 nodes. The second, on the other level-1 nodes, starts
+       1 to 8 nodes short of its need and must run out. Lookups around the
+       split points go with both. Fails also as ``pool_delete_before``.
    * - ``root_change_lookups``
      - Four trees of one root leaf move between 29 and 31 keys, so every
        second INSERT splits the root and every second DELETE leaves one
@@ -1228,13 +1275,16 @@ Limits
 ------
 
 NO_SPACE is predicted exactly only in ``no_space``, in the first part of
-``protocol_cases``, in the three ``no_space_*_order`` tests and in the five
-``pool_*`` tests. Elsewhere, near pool exhaustion with commands in flight,
+``protocol_cases``, in the three ``no_space_*_order`` tests, in the five
+``pool_*`` tests and in ``split_storm_short_pool``. Elsewhere, near pool exhaustion with commands in flight,
 the testbench accepts either outcome and checks only that a failed command
 left no trace, through the replay, the tree checker and the pool balance.
 The ``no_space_*_order`` tests and ``pool_threshold`` free no node, and
 every command that takes nodes in them needs exactly one, which is where the
-replay in retirement order is exact across rings. The other ``pool_*``
+replay in retirement order is exact across rings. ``split_storm_short_pool`` frees no
+node either, and its INSERTs need one or two. Taking a command that fits
+early only leaves less for those that fail, so the replay is exact there
+too. The other ``pool_*``
 tests free nodes, and they keep every command that takes or frees nodes on
 one ring, so ring order is the retirement order. Across rings and trees the
 ports show no retirement order, so there a wrong NO_SPACE is seen only when
