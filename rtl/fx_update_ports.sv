@@ -1,9 +1,9 @@
 // Shared ports of the update slots. Each port goes to the oldest slot that
 // wants it, by an age matrix written when a slot starts, and node reads go to
-// exclusive tree latch holders first. The ports with a ready (node requests,
-// count-adds, results) go through registers, so a request never changes while
-// it waits, and so do the leaf latch tries and releases. A count-add stays
-// charged to its slot until the node cache reports it applied.
+// local and exclusive tree latch holders first. The ports with a ready (node
+// requests, count-adds, results) go through registers, so a request never
+// changes while it waits, and so do the leaf latch tries and releases. A
+// count-add stays charged to its slot until the node cache reports it applied.
 module fx_update_ports
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -226,7 +226,7 @@ module fx_update_ports
   assign try_pick = fx_oldest(slot_ports_want_try & ~try_asked, older_q);
   assign ports_slot_grant_try = try_asked;
   assign ports_slot_grant_tree = fx_oldest(slot_ports_want_tree, older_q);
-  // Exclusive holders read first, so a structural change never queues behind leaf edits
+  // Local and exclusive holders read first, so a structural change never queues behind edits
   assign read_exclusive = slot_ports_want_read & slot_ports_exclusive;
   assign ports_slot_grant_read = (req_load && !mod_ports_req_valid) ? fx_oldest(
       (read_exclusive != '0) ? read_exclusive : slot_ports_want_read, older_q

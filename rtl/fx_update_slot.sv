@@ -731,6 +731,7 @@ module fx_update_slot
   assign slot_top_free = (state_q == SlotFree);
   assign slot_top_pass = pass_q;
   assign slot_top_wake_error = wake_error;
+  // Local and exclusive holders alike
   assign slot_top_exclusive = exclusive_q && tlatch_slot_held;
   assign slot_ctx = ctx_q;
   assign slot_kind = kind_q;
