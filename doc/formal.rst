@@ -157,21 +157,24 @@ choose.
 Tree latch
 ----------
 
-The harness drives ``fx_update_tree_latch`` at four slots and two trees
-(``TreeWidth`` of 1) and keeps its own record of the latches from the ports:
-a grant sets a slot's latch with the mode and tree of its request, and a
-release clears it. Slots start and end freely, and the harness keeps their
+The harness drives ``fx_update_tree_latch`` at four slots, two trees
+(``TreeWidth`` of 1) and four parents (``ParentWidth`` of 2) and keeps its
+own record of the latches from the ports: a grant sets a slot's latch with
+the mode, tree and parent of its request, and a release clears it. Two
+latches of one tree conflict when either is exclusive, when one is shared
+and the other local, and when both are local on the same parent. Slots start and end freely, and the harness keeps their
 age order as ``fx_update`` does, so a starting slot is younger than every
 busy one. The inputs are those of a well-behaved slot, written as
 assumptions:
 
 - a slot asks only while it is busy and holds no tree latch, and never in
   the cycle of its own release,
-- a request that is not granted stays in the next cycle with the same mode
-  and tree,
+- a request is never exclusive and local at once,
+- a request that is not granted stays in the next cycle with the same mode,
+  tree and parent,
 - a slot releases only the latch it holds,
 - a slot that releases only to ask again (``reask``) asks in the next cycle
-  with the mode and tree it showed while releasing,
+  with the mode, tree and parent it showed while releasing,
 - a slot ends only when it holds and asks for nothing.
 
 A holder that releases in a cycle no longer conflicts in that cycle, so its
@@ -185,12 +188,13 @@ overtake it at the release.
    * - Assertion
      - Property
    * - ``exclusive_alone``
-     - An exclusive holder is the only holder of its tree, so a shared holder
-       never meets an exclusive one.
+     - No two holders of one tree conflict: an exclusive holder is the only
+       holder of its tree, a shared holder never meets a local one, and two
+       local holders name different parents.
    * - ``grant_age_order``
      - No slot is granted while an older waiter of its tree waits in a
-       conflicting mode (either of them exclusive), a re-asking slot in the
-       cycle of its release included.
+       conflicting mode, a re-asking slot in the cycle of its release
+       included.
    * - ``grant_no_holder``, ``grant_together``
      - No slot is granted beside a conflicting holder, and no two
        conflicting slots are granted in one cycle.
@@ -201,13 +205,17 @@ overtake it at the release.
        granted in its cycle, so the rule is exact as well as safe.
    * - ``held_agrees``, ``mode_agrees``
      - The table holds a latch exactly from its grant to its release, with
-       the mode and tree of the grant, so every latch is released exactly
-       once.
+       the mode, tree and (for a local latch) parent of the grant, so every
+       latch is released exactly once.
 
 The induction also needs ``slot_state`` (only busy slots hold or wait) and
 the order invariants ``order_irreflexive``, ``order_total`` and
 ``order_transitive``. Two trees are enough because the table compares tree
 ids only for equality, and any two slots are either on one tree or not.
+Parents are compared only for equality too, and four values give each slot
+a parent of its own. The cover task also reaches two local holders on one
+tree, a local grant beside a local holder and a local grant in the cycle a
+shared holder releases.
 
 Leaf latch
 ----------
@@ -319,6 +327,9 @@ mapping, and each failed at the same cycle as before.
      - ``grant_no_holder`` at cycle 3
    * - Tree latch that waits for younger waiters instead of older ones
      - ``grant_age_order``, ``grant_not_held_back`` at cycle 3
+   * - Tree latch whose local requests never conflict with each other, even
+       on one parent
+     - ``grant_age_order`` at cycle 3
    * - Leaf latch hand-off to the youngest waiter, one entry per slot
      - ``try_handoff_oldest`` at cycle 4
    * - Leaf latch try granted on a matching release even when an older slot

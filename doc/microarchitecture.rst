@@ -194,11 +194,14 @@ indexed by context, and ``fx_update`` reads it when a slot starts. A slot
 that finds the tree's version unchanged under its shared latch edits the
 leaf of that path without descending again. A slot that finds its leaf full
 or drained under the shared latch keeps the path of its own descent for the
-exclusive attempt that follows, and ``fx_update`` watches its own node
+structural attempt that follows, and ``fx_update`` watches its own node
 writes to tell which levels of that path another structural change has
-rewritten in between. The exclusive attempt reads again from the highest
+rewritten in between. The structural attempt reads again from the highest
 rewritten level down, and stops at the first node that leads to the child
-it recorded when nothing below that child was rewritten.
+it recorded when nothing below that child was rewritten. A split whose
+parent has room and is not the root holds the tree latch in a local mode
+that names the parent, so splits under different parents of one tree hold
+their latches together. Every other structural change holds it exclusively.
 SCAN and the set operations go from the dispatcher to ``fx_scanset``. Both
 engines read nodes through ports of their own into the cache pipeline. The
 cache serves the update, scan and search ports in round robin, and a port

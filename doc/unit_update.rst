@@ -3,16 +3,19 @@ Update engine
 
 ``fx_update`` runs the second pass of INSERT and DELETE. Each op that the
 dispatcher hands over takes one of eight slots and asks for its tree's latch,
-which has a shared and an exclusive mode. Under the shared latch the slot
+which has a shared, a local and an exclusive mode. Under the shared latch the slot
 descends without node latches, latches only the leaf and edits it in
 ``fx_update_edit``, where edits of different slots overlap one per cycle.
 Where pass one's own path is still good, the slot skips the descent and
 latches the leaf that pass one found. The count delta then goes to every
 ancestor as a count-add from the saved path. A leaf that the edit would
-overflow or drain sends the op to the
-exclusive mode, where it reserves its exact need and runs in
-``fx_update_modify``, one slot at a time across all trees. The rules of the
-protocol model are followed as they stand there.
+overflow or drain sends the op to a structural mode, where it reserves its
+exact need and runs in ``fx_update_modify``, one slot at a time across all
+trees. A split whose parent has room takes the local mode, which names the
+parent, so splits under different parents of one tree wait for the engine
+side by side. Every other structural change takes the exclusive mode. The
+rules of the protocol model are followed as they stand there, and the model
+has no local mode yet.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +39,7 @@ protocol model are followed as they stand there.
        node request, count-add and result registers, the leaf latch try and
        release registers, reservations and the structural engine token
    * - ``fx_update_tree_latch.sv``
-     - Tree latches in shared and exclusive mode, one grant decision per
+     - Tree latches in shared, local and exclusive mode, one grant decision per
        cycle
    * - ``fx_update_latch.sv``
      - Leaf latch table, one entry per slot, with parking and hand-off
@@ -78,9 +81,10 @@ not hand its leaf's fill to the engine. A slot moves through these states.
        exclusive mode. Under the exclusive latch a delete whose limbo
        reservation is below the height plus one lets go and reserves more.
        A slot whose pass one path is still valid goes straight to its leaf.
-       An exclusive attempt whose own path is still valid goes straight to
+       A structural attempt whose own path is still valid goes straight to
        the reservation, or resumes its descent below the root (see Path
-       reuse).
+       reuse). A local attempt whose path does not serve descends from the
+       root, or asks for the exclusive mode if the tree is down to height 2.
    * - read
      - Read the next node of the descent, without a latch
    * - leaf try
@@ -89,7 +93,7 @@ not hand its leaf's fill to the engine. A slot moves through these states.
      - Read the leaf, check it, offer the edit to the datapath and wait for
        its write
    * - leaf
-     - Exclusive mode: reserve the exact need, then edit the leaf or start
+     - Local or exclusive mode: reserve the exact need, then edit the leaf or start
        the modification. A failed reservation decides NO_SPACE, or lets go
        of the latch to wait for a quiet pool.
    * - limbo, quiet
@@ -104,14 +108,14 @@ not hand its leaf's fill to the engine. A slot moves through these states.
      - Return what is left of both reservations, then report
 
 Every exit from a latched phase goes through the release state, a restart
-and a switch to the exclusive mode included. That is the one place where the
+and a switch to another mode included. That is the one place where the
 tree latch is released, and the slot leaves it only when its leaf latch is
 gone, its count-add mask is empty and the node cache has applied its last
 count-add.
 
 Descents of all slots interleave. Each shared port is given to the oldest
 slot that wants it, using an age matrix written when a slot starts, and node
-reads go to exclusive holders first. The ports that have a ready (node
+reads go to local and exclusive holders first. The ports that have a ready (node
 requests, count-adds, results) go through registers, so a request never
 changes while it waits.
 
@@ -119,23 +123,80 @@ Tree latches
 ------------
 
 ``fx_update_tree_latch`` keeps, per slot, whether it holds a tree latch, in
-which mode and on which tree. Each slot in the latch ask state has a standing
-request, and all grants of a cycle are decided together from the registered
-holders and the slots' age. A shared request is granted when its tree has no
-exclusive holder and no older slot waits for it exclusively. An exclusive
-request is granted when its tree has no holder and no older waiter of either
-mode. A holder that releases in the cycle no longer counts as a holder, so
-its waiter is granted on the same edge. A slot whose release leads straight
-back to the latch ask state (a switch to the exclusive mode or a restart)
-counts as a waiter in its next mode in that cycle, so a younger waiter
-cannot overtake it there. So every shared waiter older than the oldest
-exclusive waiter is granted together, two grants of one cycle never include
-an exclusive one on the same tree, and a wait is bounded by the slots ahead
-of it.
+which mode, on which tree and, for the local mode, on which parent. A local
+latch names a level-1 node that is not the root. Two latches of one tree
+conflict when either is exclusive, when one is shared and the other local,
+and when both are local and name the same parent. Shared latches never
+conflict with each other, and neither do local latches on different parents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Granted when its tree has
+   * - shared
+     - no local or exclusive holder, and no older local or exclusive waiter
+   * - local on parent P
+     - no shared or exclusive holder, no local holder on P, and no older
+       waiter that is shared, exclusive or local on P
+   * - exclusive
+     - no holder and no older waiter of any mode
+
+Each slot in the latch ask state has a standing request, and all grants of a
+cycle are decided together from the registered holders and the slots' age.
+A holder that releases in the cycle no longer counts as a holder, so its
+waiter is granted on the same edge. A slot whose release leads straight back
+to the latch ask state (a switch of mode or a restart) counts as a waiter in
+its next mode in that cycle, so a younger waiter cannot overtake it there.
+So every waiter that conflicts with no older one and no holder is granted in
+its cycle, two grants of one cycle never conflict, and a wait is bounded by
+the slots ahead of it. The parent takes 32 bits per slot in the table, and
+the grant decision adds one 32-bit compare per pair of slots beside the tree
+compare.
 
 A slot asks for the exclusive mode for an insert into an empty tree and
-after it has found its leaf unsafe under the shared latch. It keeps that
-mode through restarts and quiet-pool waits of the same op.
+after it has found its leaf unsafe under the shared latch, unless the local
+mode fits. It keeps that mode through restarts and quiet-pool waits of the
+same op.
+
+An INSERT of a new key whose leaf holds 30 entries asks for the local mode
+when the tree's height is at least 3 (so the leaf's parent is not the root)
+and the parent has fewer than 30 entries by the slot's own descent. A slot
+that took pass one's path knows the parent's id but not its fill, and asks
+for the local mode all the same. The split then writes the leaf, a fresh
+right node and the parent, and adds its count to levels 2 and up. Two local
+changes on parents P1 and P2 therefore touch disjoint nodes: each parent has
+its own leaves, the new nodes come from the pool, and the levels that
+receive count-adds are never written by a local change. The leaf keeps its
+id, so a neighbour's right link stays good. Shared holders are kept out,
+because their count-adds reach level 1 and their leaf edits could meet the
+split's leaf.
+
+Under the local latch the slot checks its path as under the exclusive latch
+(see Path reuse), with one difference: a change in progress on the tree at
+its tree read belongs to a local change under another parent, which writes
+no node of the slot's path, so only the change flag of its own descent
+counts. Nodes at level 2 and up are not written while the slot holds its
+latch, and its parent and the parent's leaves are written by nobody else. A
+slot whose own path does not serve, and a slot that took pass one's path,
+descends from the root instead. The attempt gives up the local mode, lets go
+and asks for the exclusive mode when:
+
+- the descent's level-2 node leads to a level-1 node other than the named
+  parent (the parent split or merged since the slot's descent),
+- the parent, read again, holds 30 entries, so the split would cascade,
+- the tree is down to height 2, or a node check fails.
+
+A leaf that is no longer full is edited under the local latch, as under the
+exclusive one, and its count-adds reach the parent, which only this slot
+changes. For example, two inserts into one full leaf under parent P both ask
+for the local mode on P. The older one splits the leaf. The younger one is
+granted after it, rereads P (written by the split), finds its key's leaf
+with 16 or 15 entries and edits it without a split. Inserts into full leaves
+under P and Q are granted together and queue for the structural engine.
+
+Local holders wait only for the structural engine, the node cache and the
+pool, never for a latch, so the latches stay free of deadlock.
 
 Leaf latches
 ------------
@@ -189,9 +250,11 @@ internal node is taken without a compare, as in the search pipeline, because
 a leftmost node handed in by software may hold any key there (for example the
 tree's first key, with smaller keys inserted later). The sibling
 is the left neighbour, or the right one when the entry is the first, which
-is the node that a borrow or merge at the level below takes. Under either
-mode of the tree latch no structural change can run on the tree, so the
-check never fails on a well-formed tree. We keep it because a tree handed in
+is the node that a borrow or merge at the level below takes. Under the shared
+and exclusive latches no structural change can run on the tree, and under
+the local latch only changes under other parents run, which write no node
+that the slot reads before it gives up the local mode. So the check never
+fails on a well-formed tree. We keep it because a tree handed in
 against the rules can still fail it. A failure releases everything and
 starts again from the latch ask state, and the 64th failure of one op ends
 it, as described under Tree faults below.
@@ -201,8 +264,8 @@ slot's wake bit. A wake with ``error`` is handled under Read errors below.
 
 Every update read carries the latched kind, and the node cache serves it
 ahead of search and scan reads, as its own document describes. Inside the
-engine, reads of the structural engine go first, then reads of exclusive
-holders, then the oldest slot.
+engine, reads of the structural engine go first, then reads of local and
+exclusive holders, then the oldest slot.
 
 Leaf edits
 ----------
@@ -223,8 +286,8 @@ A leaf that another edit has filled or drained since pass one is no longer
 safe. The slot then releases its leaf latch and its shared latch and asks for
 the exclusive latch, after a limbo reservation if the op is a delete. An
 edit that finds the image register taken is dropped, and the slot reads the
-leaf again. Under the exclusive latch the same edit path is used without a
-leaf latch, for a leaf that turned out safe after all.
+leaf again. Under the local and exclusive latches the same edit path is used
+without a leaf latch, for a leaf that turned out safe after all.
 
 The datapath carries the slot number through its six stages, and a mask of
 slots with an edit inside tells an edit result from a result of the
@@ -252,7 +315,7 @@ path that the change did not rewrite. A delete that cascades owes none until
 its last level. An insert takes that mask from the structural engine in the
 first write cycle of its last level, when every read of the change has been
 made and checked, and its count-adds are applied while the images are
-written rather than after the change, under the same exclusive latch. A
+written rather than after the change, under the same latch. A
 delete takes its mask when the change ends.
 
 Path reuse
@@ -295,8 +358,8 @@ fills, so the structural change does not use its path.
 
 A slot that reached its leaf by its own descent under the shared latch and
 found it unsafe keeps that path, with the leaf's fill from its edit read, for
-the exclusive attempt. Under split load the tree's version almost always
-moves before the exclusive grant, so the engine tells which levels moved
+the local or exclusive attempt. Under split load the tree's version almost always
+moves before that grant, so the engine tells which levels moved
 instead. Every node write of the engine (leaf edits and structural writes)
 is registered for one cycle and compared with the path of every slot, the
 leaf by its id and the levels above by the ids below the height. A match
@@ -308,9 +371,10 @@ and a structural change of a child always writes its parent: a split adds an
 entry, a borrow changes a separator and a merge removes an entry. A root
 split, a collapse and an emptied root write the old root, and a node is
 written dead before it is freed. So a level whose parent was not written
-still leads to the same node. At the exclusive tree read the slot checks
-that the root and height are those of its descent and that no change is in
-progress, and then:
+still leads to the same node. At the tree read of a local or exclusive
+attempt the slot checks that the root and height are those of its descent
+and that no change is in progress (under the local latch, none at its
+descent), and then:
 
 - with no level written, it goes straight to the reservation with the
   recorded fills and reads no node;
@@ -329,7 +393,12 @@ and is read again. A write of the root sends it back to the root. Pass one's
 path keeps the version rule, because it was read without a latch. A writer
 releases its latch only after its last write has been accepted, and a new
 holder's tree read answers at least three cycles after its grant, so the
-one-cycle delay of the compare is covered. The marks are read only at that
+one-cycle delay of the compare is covered. Under the local latch, local
+changes under other parents go on while the slot checks its path, so their
+writes can land after its tree read. None of them can meet a path that was
+still good at the grant, because they write other level-1 nodes, the leaves
+under those nodes and fresh nodes, and the slot's leaf has only its own
+parent above it. The marks are read only at that
 tree read and in the descent that follows it, before the slot owns the
 structural engine, so the path record of the slot that runs a structural
 change, which its count-adds use, is never cleared by its own writes.
@@ -575,35 +644,41 @@ synthesized with the sweep.
 What is serialized
 ------------------
 
-Only structural changes are serialized, per tree by the exclusive latch and
-across all trees by the structural engine. Descents, leaf latch waits,
-reservations, count-adds and leaf edits of all slots run together, and every
-leaf edit of a tree runs beside the others under the shared latch. A split
-waits for the shared holders ahead of it to drain and then holds the
-exclusive latch for the tree read, any part of the descent that another
-change has invalidated, the reservation and the structural engine's reads
-and writes. Edits of one leaf serialize on its latch. Count-adds pass
-through the node cache one at a time.
-
-The splits of one tree therefore run one at a time, and a tree whose
-inserts mostly split limits the rate of all its updates. Most of a split's
-exclusive hold is the structural engine's own reads, datapath pass and
-writes. Before each split the shared holders ahead of it drain, and most of
-that time goes to their own count-adds, which the node cache takes one at a
+Structural changes of one tree are serialized by the tree latch, except that
+splits under different parents hold their local latches together, and all
+structural changes of all trees are serialized by the structural engine.
+Descents, leaf latch waits, reservations, count-adds and leaf edits of all
+slots run together, and every leaf edit of a tree runs beside the others
+under the shared latch. A split waits for the shared holders ahead of it to
+drain and then holds its latch for the tree read, any part of the descent
+that another change has invalidated, the reservation, the wait for the
+structural engine and the engine's reads and writes. Edits of one leaf
+serialize on their latch. Count-adds pass through the node cache one at a
 time.
 
 A probe on the slots, run once in ``make top-latency_mix_full_leaves`` on
-seed 1 and not kept in the testbench, gave the make-up of a split's
-exclusive hold. The run's 163 exclusive holds last 49.3 cycles on average:
-38.0 in the structural engine (a split whose parent has room takes 35, a
-cascade more), 3 for the tree read, 3.3 for the part of the descent that is
-read again, 3 for the reservation, one waiting for the engine and one to
-release. In the first few hundred commands nearly every insert splits, and
-from the first split to 4,600 cycles into the mix the exclusive latch is
-held 82% of the time, so up to about 15 inserts wait for it (the README's
-known issues give the worst figures). Meeting the target needs splits under
-different parents to run beside each other and the engine to work on more
-than one change at a time.
+seed 1 before the local mode and not kept in the testbench, gave the make-up
+of a split's exclusive hold. The run's 163 exclusive holds last 49.3 cycles
+on average: 38.0 in the structural engine (a split whose parent has room
+takes 35, a cascade more), 3 for the tree read, 3.3 for the part of the
+descent that is read again, 3 for the reservation, one waiting for the
+engine and one to release. In the first few hundred commands nearly every
+insert splits, and the exclusive latch was held 82% of the time from the
+first split to 4,600 cycles into the mix.
+
+With the local mode the same run takes 158 local and 8 exclusive grants.
+The local holders of the tree now queue for the one structural engine, which
+is busy 38% of the mix, and while any of them holds or waits older, the
+tree's shared requests wait too, because a leaf edit's count-adds reach
+level 1. The same probe counted 34,762 slot cycles of shared waiting, 8,598
+of local waiting and 6,442 of waiting for the engine's token. The worst
+commands go down from 837 to 715 cycles on seed 1 and from 859 to 712 on
+seed 2 (``make top-latency_mix_full_leaves``), which is still above the
+600-cycle target. On four trees the engine is shared by the trees, and
+``make top-latency_mix_full_leaves_four_trees`` gives 595 and 673 (591 and
+672 before). Meeting the target needs the engine to work on more than one
+change at a time, and shared holders that can run beside a split under
+another parent.
 
 Verification
 ------------
@@ -696,15 +771,20 @@ of the leaf is not injected on its own. The bound checker asserts stable
 handshakes, the count-add deltas and the NO_SPACE and MEM_ERROR payloads,
 and these rules of the latches, the count-adds and the structural engine:
 
-- A leaf latch has one holder, and an exclusive tree latch holder is alone on
-  its tree. A tree latch is held on the slot's own tree. Grants follow the
-  age order, with a slot that releases to ask again counted as a waiter.
+- A leaf latch has one holder, and no two tree latch holders of one tree
+  conflict (an exclusive holder is alone, a local one meets no shared one,
+  and two local ones name different parents). A tree latch is held on the
+  slot's own tree, in the mode and on the parent of its grant. Grants follow
+  the age order, with a slot that releases to ask again counted as a waiter.
 - A leaf latch is held only under its slot's shared tree latch, a try comes
   only from a shared holder, and a release names a held latch.
 - Every node read of the engine comes from a slot that holds a tree latch. A
-  leaf write comes from the holder of that leaf's latch or from an exclusive
-  holder, and every structural write and tree table change from the
-  exclusive holder that owns the structural engine.
+  leaf write comes from the holder of that leaf's latch or from a local or
+  exclusive holder, and every structural write and tree table change from
+  the local or exclusive holder that owns the structural engine.
+- Under a local latch the structural engine writes only leaves and the
+  named parent and sets no root, and no count-add goes to a parent that
+  another slot holds locally.
 - A count-add is issued under its slot's tree latch, the cache reports a
   count-add done only while one is held, and no tree latch is released while
   its slot still owes or waits for a count-add.
