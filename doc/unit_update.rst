@@ -641,6 +641,17 @@ where the same run on the RTL before the sweep gave 26,814 registers and
 the engine's state, has 326.6 ps to spare. The whole design has not been
 synthesized with the sweep.
 
+The local mode adds a local bit and a 32-bit parent to each entry of the
+tree latch table and a local bit to each slot. ``make synth-update`` of the
+unit alone gives 27,932 registers and a worst setup slack of +85.5 ps at
+400 MHz, on a path inside the update datapath from ``lane_edited_q`` to
+``sum_low_q``. The same run on the RTL just before the local mode gave
+27,660 registers and +105.8 ps, on a path from the ports' token slot into
+the datapath. ``u_tree_latch`` grows from 64 to 328 registers, and its worst
+path, from a slot's path record through the parent compare into the table,
+has 898.5 ps to spare. The whole design has not been synthesized with the
+local mode.
+
 What is serialized
 ------------------
 
@@ -763,7 +774,9 @@ emptied tree, a split at level 2, leaf edits under both latch modes, an
 exclusive request after a leaf found unsafe, and an exclusive attempt that
 read no node of its path, one that resumed at its leaf, one that resumed
 above it and one whose resumed descent ended early were reached, and unless
-every merge race collapsed its root. Each read error must give exactly one
+every merge race collapsed its root. The local mode has no requirement of
+its own there, and a probe run once on seed 1, not kept in the testbench,
+counted 3,103 local and 3,222 exclusive grants. Each read error must give exactly one
 ``modify_read_error`` pulse, and in the 2,000 cycles after it the engine,
 with only the halted ops in flight, must show no node write, tree table
 change, count-add, allocation, free or result. The halt after an edit read
