@@ -31,10 +31,11 @@ every result matches a serial execution in commit-sequence order.
   a register still owed by an older command of the same ring.
 - Ordering by per-tree and per-key hazards over 32 contexts, retirement in
   ring order and a commit sequence number per tree.
-- One node pool for all trees, seen in retirement order. INSERT, DELETE and
-  the set operations run alone among themselves while fewer than 288 nodes
-  are available or a set operation is in flight, so every NO_SPACE and OK
-  matches the serial execution.
+- One node pool for all trees, seen in retirement order. Every INSERT
+  earmarks nine nodes for its second pass and every DELETE nine until it
+  retires, an INSERT's second pass waits only while the free nodes do not
+  cover every earmark, and set operations run alone, so every NO_SPACE and
+  OK matches the serial execution.
 - A 256 KiB node cache of eight banks read together, with pinning of the top
   two levels, 32 misses in flight, a per-tree cached path and count-adds.
 - Inserts and deletes with splits, borrows, merges, root split and collapse
@@ -190,15 +191,14 @@ Each item is a line and its reason.
   2. Meeting the target needs splits under different parents to run beside
   each other and the structural engine to work on more than one change at
   a time, which is a new latch protocol.
-- While fewer than 288 nodes are available, each INSERT, DELETE and set
-  operation runs alone, its lookup included, and the commands of its ring
-  behind it wait for it to retire. A set operation in flight holds back every
-  INSERT and DELETE taken after it whatever the pool size. `make
-  top-pool_threshold` shows a burst of 40 INSERTs on a short pool taking
-  10,351 cycles. The latency and throughput targets are measured on a large pool. An INSERT
-  that overwrites takes no node but still counts as a consumer. After a
+- On a short pool an INSERT's second pass waits while the free nodes do not
+  cover nine for it and nine for every earmark held, and the second passes
+  of the INSERTs and DELETEs behind it wait with it. While fewer than nine
+  nodes are free every INSERT runs alone. A set operation in flight holds
+  back every INSERT and DELETE taken after it whatever the pool size. An
+  INSERT that overwrites takes no node but still earmarks nine. After a
   fatal halt, a command that runs alone and never finishes holds back the
-  INSERTs, DELETEs and set operations of every ring taken after it.
+  second passes of the INSERTs and DELETEs of every ring taken after it.
 - The NO_SPACE tests see only the ports, so across rings and trees a wrong
   outcome is caught only where it breaks ring order, a tree's CSN order or
   the counts of OK and NO_SPACE. Their reference model follows a pool
