@@ -59,8 +59,8 @@ FAULTS = [
         "no_row_write_bypass",
         "fx_dispatch_pipe",
         [(
-            "    if write_stage.valid then\n      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then",
-            "    if false then\n      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then",
+            "    if write_stage.valid then\n      if key_conflicts(compare_stage.ctx, write_stage.ctx)",
+            "    if false then\n      if key_conflicts(compare_stage.ctx, write_stage.ctx)",
         )],
         'invariant "every older conflict is recorded" failed',
     ),
@@ -196,6 +196,61 @@ FAULTS = [
             "",
         )],
         "a reused path names a freed node",
+    ),
+    (
+        "let_go_youngest_first",
+        "fx_dispatch_pipe_pool",
+        [(
+            "    if ctx_gate[g] & forall d: ctx_t do !(ctx_gate[d] & older[g][d]) endforall",
+            "    if ctx_gate[g] & forall d: ctx_t do !(ctx_gate[d] & older[d][g]) endforall",
+        )],
+        'invariant "second passes let go in the order taken" failed',
+    ),
+    (
+        "earmark_not_counted",
+        "fx_dispatch_pipe_pool",
+        [(
+            "pool_free_q >= EarmarkNodes * (marks() + 1) + DeleteNodes",
+            "pool_free_q >= EarmarkNodes + DeleteNodes",
+        )],
+        'invariant "free nodes cover the open earmarks" failed',
+    ),
+    (
+        "earmark_dropped_at_reserve",
+        "fx_dispatch_pipe_pool",
+        [(
+            "        ctx_outcome[c] := Ok;\n        pool_avail := pool_avail - ctx_need[c];\n",
+            "        ctx_outcome[c] := Ok;\n        pool_avail := pool_avail - ctx_need[c];\n"
+            "        ctx_mark[c] := false;\n",
+        )],
+        'invariant "free nodes cover the open earmarks" failed',
+    ),
+    (
+        "alone_beside_older_pool_user",
+        "fx_dispatch_pipe_pool",
+        [(
+            "      elsif !exists d: ctx_t do ctx_hold[d] & ctx_pool[d] != NoPool & older[g][d] endexists then",
+            "      elsif true then",
+        )],
+        'invariant "an op that runs alone has the pool to itself" failed',
+    ),
+    (
+        "delete_past_waiting_insert",
+        "fx_dispatch_pipe_pool",
+        [(
+            "    if ctx_gate[g] & forall d: ctx_t do !(ctx_gate[d] & older[g][d]) endforall",
+            "    if ctx_gate[g] & (ctx_pool[g] = Delete | forall d: ctx_t do !(ctx_gate[d] & older[g][d]) endforall)",
+        )],
+        'invariant "second passes let go in the order taken" failed',
+    ),
+    (
+        "deletes_not_counted",
+        "fx_dispatch_pipe_pool",
+        [(
+            "pool_free_q >= EarmarkNodes * (marks() + 1) + DeleteNodes * deletes_let_go()",
+            "pool_free_q >= EarmarkNodes * (marks() + 1)",
+        )],
+        "pool outcome differs from a serial execution in retirement order",
     ),
 ]
 

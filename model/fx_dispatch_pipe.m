@@ -1,13 +1,24 @@
 -- Cycle-level model of the dispatcher pipeline: hazard compare, matrix row write, release and replay
 
 -- Sizes of the run. make model runs this file as it stands, with three
--- contexts and two keys, and with two keys and no tree ops.
+-- contexts and two keys, with two keys and no tree ops, and with the pool
+-- order.
 const
   NumContexts: 4;
   NumRings: 2;
   NumKeys: 1;
   -- Tree ops taken from the front end, 1 or 0
   TreeOps: 1;
+  -- INSERT, DELETE and set operations with the pool order in place of the
+  -- other ops, 1 or 0
+  PoolOrder: 0;
+  -- Nodes of the pool, the earmark of an INSERT (its worst need) and the
+  -- saturation of the free count that the dispatcher sees
+  PoolNodes: 2;
+  EarmarkNodes: 1;
+  PoolFreeMax: 3;
+  -- Nodes that one DELETE can free
+  DeleteNodes: 1;
 
 type
   ctx_t: scalarset(NumContexts);
@@ -17,7 +28,13 @@ type
   count_t: 0..NumContexts;
   rank_t: 0..NumRings-1;
   ring_count_t: 0..NumRings;
-  class_t: enum { PointRead, PointWrite, TreeRead, TreeWrite };
+  class_t: enum { PointRead, PointWrite, TreeRead, TreeWrite, PoolOnly };
+  pool_t: enum { NoPool, Insert, Delete, SetPool };
+  outcome_t: enum { Ok, NoSpace };
+  need_t: 0..1;
+  nodes_t: 0..PoolNodes;
+  pool_free_t: 0..PoolFreeMax;
+  serial_t: 0..PoolNodes+NumContexts;
   ctx_set_t: array [ctx_t] of boolean;
 
   stage_t: record
@@ -45,6 +62,30 @@ var
   ctx_hold: ctx_set_t;
   ctx_started: ctx_set_t;
   ctx_done: ctx_set_t;
+
+  -- Pool order: the op, its need, and the flags of the dispatcher's rule.
+  -- Matrix-scarce ops conflict with every other pool user in the matrix,
+  -- the others wait in the gate until they are let go.
+  ctx_pool: array [ctx_t] of pool_t;
+  ctx_need: array [ctx_t] of need_t;
+  ctx_scarce: ctx_set_t;
+  ctx_gate: ctx_set_t;
+  ctx_mark: ctx_set_t;
+  ctx_alone: ctx_set_t;
+  -- Second pass: the reservation or free has been made, and its outcome
+  ctx_stepped: ctx_set_t;
+  ctx_outcome: array [ctx_t] of outcome_t;
+  ctx_freed: array [ctx_t] of need_t;
+
+  -- Allocator: free nodes and freed nodes in limbo, with the registered
+  -- free count and pool-quiet bit of the previous cycle
+  pool_avail: nodes_t;
+  pool_limbo: nodes_t;
+  pool_free_q: pool_free_t;
+  pool_quiet_q: boolean;
+
+  -- Free nodes of a serial execution in retirement order
+  serial_free: serial_t;
 
   -- older[i][j]: context j was taken before context i
   older: array [ctx_t] of ctx_set_t;
@@ -74,14 +115,25 @@ var
   in_select_rank: rank_t;
   in_retire_ready: boolean;
   in_start_ready: boolean;
+  in_op_pool: pool_t;
+  in_op_need: need_t;
 
 function is_key_class(c: class_t): boolean;
 begin
   return c = PointRead | c = PointWrite;
 end;
 
-function ctx_conflicts(a: ctx_t; b: ctx_t): boolean;
+-- Pool users conflict when either is matrix-scarce
+function pool_conflicts(a: ctx_t; a_scarce: boolean; b: ctx_t): boolean;
 begin
+  return ctx_pool[a] != NoPool & ctx_pool[b] != NoPool & (a_scarce | ctx_scarce[b]);
+end;
+
+function key_conflicts(a: ctx_t; b: ctx_t): boolean;
+begin
+  if ctx_class[a] = PoolOnly | ctx_class[b] = PoolOnly then
+    return false;
+  endif;
   if ctx_class[a] = TreeWrite | ctx_class[b] = TreeWrite then
     return true;
   endif;
@@ -92,6 +144,11 @@ begin
     return ctx_class[a] = PointWrite;
   endif;
   return ctx_key[a] = ctx_key[b] & (ctx_class[a] = PointWrite | ctx_class[b] = PointWrite);
+end;
+
+function ctx_conflicts(a: ctx_t; b: ctx_t): boolean;
+begin
+  return key_conflicts(a, b) | pool_conflicts(a, ctx_scarce[a], b);
 end;
 
 function free_context(): boolean;
@@ -107,6 +164,72 @@ end;
 function running(c: ctx_t): boolean;
 begin
   return ctx_valid[c] & ctx_started[c] & !ctx_done[c];
+end;
+
+function pool_user(c: ctx_t): boolean;
+begin
+  return ctx_valid[c] & ctx_pool[c] != NoPool;
+end;
+
+function marks(): count_t;
+var
+  count: count_t;
+begin
+  count := 0;
+  for c: ctx_t do
+    if ctx_mark[c] then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+function used_nodes(): nodes_t;
+begin
+  return PoolNodes - pool_avail - pool_limbo;
+end;
+
+-- DELETEs let go and not retired, whose freed nodes can be in the free
+-- count although a serial execution does not have them yet
+function deletes_let_go(): count_t;
+var
+  count: count_t;
+begin
+  count := 0;
+  for c: ctx_t do
+    if ctx_hold[c] & ctx_pool[c] = Delete & !ctx_gate[c] then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- Nodes still to be taken by earmarked INSERTs
+function open_earmark_need(): count_t;
+var
+  count: count_t;
+begin
+  count := 0;
+  for c: ctx_t do
+    if ctx_mark[c] & !ctx_stepped[c] & ctx_pool[c] = Insert then
+      count := count + ctx_need[c];
+    endif;
+  endfor;
+  return count;
+end;
+
+-- The second pass of c can take its step: a DELETE frees, an INSERT or a
+-- set operation reserves. An INSERT refused while limbo holds nodes waits
+-- and tries again, so it has no step until either changes.
+function can_step(c: ctx_t): boolean;
+begin
+  if !(running(c) & ctx_pool[c] != NoPool & !ctx_stepped[c]) then
+    return false;
+  endif;
+  if ctx_pool[c] = Insert then
+    return ctx_need[c] <= pool_avail | pool_limbo = 0 | ctx_mark[c];
+  endif;
+  return true;
 end;
 
 -- The oldest op of ring r has finished and the select stage can take it
@@ -175,6 +298,14 @@ var
   select_ring: ring_t;
   output_free: boolean;
   head: ctx_t;
+  compare_scarce: boolean;
+  compare_gate: boolean;
+  letgo: boolean;
+  letgo_ctx: ctx_t;
+  letgo_mark: boolean;
+  letgo_alone: boolean;
+  gate_next: boolean;
+  quiet_next: boolean;
 begin
   -- Lowest free context
   accept := in_op_valid;
@@ -194,17 +325,65 @@ begin
     release_ctx := output_stage.ctx;
   endif;
 
-  -- Compare stage against held hazards and the op one stage ahead
+  -- Compare stage against held hazards and the op one stage ahead. A
+  -- consumer is matrix-scarce when it is a set operation or a set operation
+  -- holds hazards or is in the row write stage. Other pool users enter the
+  -- gate.
   if compare_stage.valid then
+    compare_scarce := ctx_pool[compare_stage.ctx] = SetPool
+      | (ctx_pool[compare_stage.ctx] = Insert
+        & ((exists d: ctx_t do ctx_hold[d] & ctx_pool[d] = SetPool endexists)
+          | (write_stage.valid & ctx_pool[write_stage.ctx] = SetPool)));
+    compare_gate := ctx_pool[compare_stage.ctx] != NoPool & !compare_scarce;
     for c: ctx_t do
-      compare_conflict[c] := ctx_hold[c] & ctx_conflicts(compare_stage.ctx, c);
+      compare_conflict[c] := ctx_hold[c]
+        & (key_conflicts(compare_stage.ctx, c) | pool_conflicts(compare_stage.ctx, compare_scarce, c));
     endfor;
     if write_stage.valid then
-      if ctx_conflicts(compare_stage.ctx, write_stage.ctx) then
+      if key_conflicts(compare_stage.ctx, write_stage.ctx)
+        | pool_conflicts(compare_stage.ctx, compare_scarce, write_stage.ctx) then
         compare_conflict[write_stage.ctx] := true;
       endif;
     endif;
   endif;
+
+  -- Let-go from registers: the oldest gated op, unless an older
+  -- matrix-scarce op or an op that runs alone is unretired. A DELETE goes,
+  -- an INSERT goes with an earmark while the free count covers it, every
+  -- earmark held and the nodes that the DELETEs let go may have freed, and
+  -- otherwise alone once no older pool user is left.
+  letgo := false;
+  letgo_mark := false;
+  letgo_alone := false;
+  for g: ctx_t do
+    if ctx_gate[g] & forall d: ctx_t do !(ctx_gate[d] & older[g][d]) endforall
+      & !exists d: ctx_t do
+        ctx_valid[d] & (ctx_alone[d] | (ctx_scarce[d] & older[g][d]))
+      endexists then
+      if ctx_pool[g] = Delete then
+        letgo := true;
+      elsif pool_free_q >= EarmarkNodes * (marks() + 1) + DeleteNodes * deletes_let_go() then
+        letgo := true;
+        letgo_mark := true;
+      elsif !exists d: ctx_t do ctx_hold[d] & ctx_pool[d] != NoPool & older[g][d] endexists then
+        letgo := true;
+        letgo_alone := true;
+      endif;
+      if letgo then
+        letgo_ctx := g;
+      endif;
+    endif;
+  endfor;
+  cover "INSERT let go with an earmark" PoolOrder = 0 | letgo_mark;
+  cover "INSERT let go alone" PoolOrder = 0 | letgo_alone;
+  cover "earmarked INSERT has reserved its node" PoolOrder = 0
+    | exists c: ctx_t do ctx_mark[c] & ctx_stepped[c] & ctx_need[c] = 1 endexists;
+  cover "INSERT completes NO_SPACE" PoolOrder = 0
+    | exists c: ctx_t do ctx_valid[c] & ctx_pool[c] = Insert & ctx_stepped[c]
+      & ctx_outcome[c] = NoSpace endexists;
+  cover "let-go waits for the pool" PoolOrder = 0
+    | (!letgo & exists g: ctx_t do ctx_gate[g] & ctx_pool[g] = Insert
+      & !exists d: ctx_t do ctx_valid[d] & (ctx_alone[d] | ctx_scarce[d]) endexists endexists);
 
   -- Row write stage
   if write_stage.valid then
@@ -218,6 +397,8 @@ begin
   if start_fire then
     assert ctx_valid[offer.ctx] "offer of a free context";
     assert !ctx_started[offer.ctx] "context started twice";
+    assert !ctx_gate[offer.ctx] "second pass started before its let-go";
+    assert ctx_pool[offer.ctx] != SetPool | pool_quiet_q "set operation started on a pool that is not quiet";
     for d: ctx_t do
       assert !(ctx_valid[d] & older[offer.ctx][d] & ctx_conflicts(offer.ctx, d))
         "op started before an older conflicting op retired";
@@ -226,6 +407,9 @@ begin
 
   -- Candidates of the next cycle. A row that holds only the retiring context
   -- empties at the retire handshake, and the row written now is the new row.
+  -- A gated op waits for its let-go, and a set operation for the
+  -- registered pool-quiet bit.
+  quiet_next := pool_limbo = 0;
   for c: ctx_t do
     hold_next[c] := (ctx_hold[c] | (write_stage.valid & write_stage.ctx = c))
       & !(release & release_ctx = c);
@@ -235,13 +419,16 @@ begin
     else
       row_empty_next := forall d: ctx_t do !row[c][d] | (release & release_ctx = d) endforall;
     endif;
-    candidate[c] := hold_next[c] & !started_next & row_empty_next;
+    gate_next := ctx_gate[c] & !(letgo & letgo_ctx = c);
+    candidate[c] := hold_next[c] & !started_next & row_empty_next & !gate_next
+      & (ctx_pool[c] != SetPool | quiet_next);
   endfor;
 
   -- The op in the compare stage, if it enters the row write stage ready
   bypass := false;
   if compare_stage.valid then
-    bypass := forall c: ctx_t do !(compare_conflict[c] & hold_next[c]) endforall;
+    bypass := forall c: ctx_t do !(compare_conflict[c] & hold_next[c]) endforall
+      & !compare_gate & (ctx_pool[compare_stage.ctx] != SetPool | quiet_next);
   endif;
 
   -- Next offer: the held one, else the oldest candidate, else the bypass
@@ -285,6 +472,21 @@ begin
     endfor;
   endif;
 
+  -- Serial execution in retirement order
+  if release then
+    if ctx_pool[release_ctx] != NoPool then
+      if ctx_pool[release_ctx] = Delete then
+        serial_free := serial_free + ctx_freed[release_ctx];
+      else
+        assert (ctx_outcome[release_ctx] = Ok) = (ctx_need[release_ctx] <= serial_free)
+          "pool outcome differs from a serial execution in retirement order";
+        if ctx_outcome[release_ctx] = Ok then
+          serial_free := serial_free - ctx_need[release_ctx];
+        endif;
+      endif;
+    endif;
+  endif;
+
   -- State update
 
   if start_fire then
@@ -301,6 +503,21 @@ begin
 
   if in_result_valid then
     ctx_done[in_result_ctx] := true;
+    -- the earmark ends at the update result
+    if ctx_pool[in_result_ctx] != NoPool then
+      ctx_mark[in_result_ctx] := false;
+    endif;
+  endif;
+
+  -- The allocator's registers take the values of this cycle
+  pool_free_q := pool_avail < PoolFreeMax ? pool_avail : PoolFreeMax;
+  pool_quiet_q := pool_limbo = 0;
+
+  -- Let-go
+  if letgo then
+    ctx_gate[letgo_ctx] := false;
+    ctx_mark[letgo_ctx] := letgo_mark;
+    ctx_alone[letgo_ctx] := letgo_alone;
   endif;
 
   -- Row write of the op one stage ahead wins over the column clear
@@ -344,6 +561,15 @@ begin
     ctx_hold[release_ctx] := false;
     ctx_started[release_ctx] := false;
     ctx_done[release_ctx] := false;
+    ctx_scarce[release_ctx] := false;
+    ctx_gate[release_ctx] := false;
+    ctx_mark[release_ctx] := false;
+    ctx_alone[release_ctx] := false;
+    ctx_stepped[release_ctx] := false;
+    undefine ctx_pool[release_ctx];
+    undefine ctx_need[release_ctx];
+    undefine ctx_outcome[release_ctx];
+    undefine ctx_freed[release_ctx];
     undefine ctx_class[release_ctx];
     undefine ctx_key[release_ctx];
     undefine ctx_ring[release_ctx];
@@ -356,6 +582,8 @@ begin
 
   -- Dispatch pipeline advance
   if compare_stage.valid then
+    ctx_scarce[compare_stage.ctx] := compare_scarce;
+    ctx_gate[compare_stage.ctx] := compare_gate;
     write_stage.valid := true;
     write_stage.ctx := compare_stage.ctx;
     write_stage.conflict := compare_conflict;
@@ -372,6 +600,10 @@ begin
       ctx_key[alloc] := in_op_key;
     endif;
     ctx_ring[alloc] := in_op_ring;
+    ctx_pool[alloc] := in_op_pool;
+    if in_op_pool = Insert | in_op_pool = SetPool then
+      ctx_need[alloc] := in_op_need;
+    endif;
     for d: ctx_t do
       older[alloc][d] := ctx_valid[d] & !(release & release_ctx = d);
       older[d][alloc] := false;
@@ -397,8 +629,12 @@ begin
   undefine in_select_rank;
   undefine in_retire_ready;
   undefine in_start_ready;
+  undefine in_op_pool;
+  undefine in_op_need;
 end;
 
+-- Every number of free nodes at the start, the others in use
+ruleset free: nodes_t do
 startstate
 begin
   for c: ctx_t do
@@ -413,6 +649,15 @@ begin
     undefine ctx_class[c];
     undefine ctx_key[c];
     undefine ctx_ring[c];
+    ctx_scarce[c] := false;
+    ctx_gate[c] := false;
+    ctx_mark[c] := false;
+    ctx_alone[c] := false;
+    ctx_stepped[c] := false;
+    undefine ctx_pool[c];
+    undefine ctx_need[c];
+    undefine ctx_outcome[c];
+    undefine ctx_freed[c];
   endfor;
   compare_stage.valid := false;
   undefine compare_stage.ctx;
@@ -429,7 +674,13 @@ begin
   undefine select_stage.ctx;
   output_stage.valid := false;
   undefine output_stage.ctx;
+  pool_avail := PoolOrder = 1 ? free : 0;
+  pool_limbo := 0;
+  pool_free_q := pool_avail;
+  pool_quiet_q := true;
+  serial_free := pool_avail;
   clear_inputs();
+end;
 end;
 
 -- Inputs of one cycle
@@ -439,6 +690,7 @@ begin
   in_op_class := write ? PointWrite : PointRead;
   in_op_key := key;
   in_op_ring := ring;
+  in_op_pool := NoPool;
 end;
 
 procedure tree_op(write: boolean; ring: ring_t);
@@ -446,7 +698,23 @@ begin
   in_op_valid := true;
   in_op_class := write ? TreeWrite : TreeRead;
   in_op_ring := ring;
+  in_op_pool := NoPool;
 end;
+
+-- Pool users of the pool order runs stand for INSERTs and DELETEs of
+-- different keys or trees and set operations with trees of their own, so
+-- only the pool rule orders them
+procedure pool_op(kind: pool_t; ring: ring_t; need: need_t);
+begin
+  in_op_valid := true;
+  in_op_class := PoolOnly;
+  in_op_pool := kind;
+  in_op_ring := ring;
+  if kind != Delete then
+    in_op_need := need;
+  endif;
+end;
+
 
 procedure no_op();
 begin
@@ -481,7 +749,8 @@ ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
   ruleset write: boolean; key: key_t; ring: ring_t do
     ruleset c: ctx_t do
       rule "point op and result"
-        inputs_distinct(retire_ready, start_ready, rank) & free_context() & running(c)
+        PoolOrder = 0 & inputs_distinct(retire_ready, start_ready, rank) & free_context()
+          & running(c)
       ==>
       begin
         point_op(write, key, ring);
@@ -491,7 +760,7 @@ ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
     end;
 
     rule "point op"
-      inputs_distinct(retire_ready, start_ready, rank) & free_context()
+      PoolOrder = 0 & inputs_distinct(retire_ready, start_ready, rank) & free_context()
     ==>
     begin
       point_op(write, key, ring);
@@ -503,8 +772,8 @@ ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
   ruleset write: boolean; ring: ring_t do
     ruleset c: ctx_t do
       rule "tree op and result"
-        TreeOps = 1 & inputs_distinct(retire_ready, start_ready, rank) & free_context()
-          & running(c)
+        PoolOrder = 0 & TreeOps = 1 & inputs_distinct(retire_ready, start_ready, rank)
+          & free_context() & running(c)
       ==>
       begin
         tree_op(write, ring);
@@ -514,7 +783,8 @@ ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
     end;
 
     rule "tree op"
-      TreeOps = 1 & inputs_distinct(retire_ready, start_ready, rank) & free_context()
+      PoolOrder = 0 & TreeOps = 1 & inputs_distinct(retire_ready, start_ready, rank)
+        & free_context()
     ==>
     begin
       tree_op(write, ring);
@@ -525,7 +795,7 @@ ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
 
   ruleset c: ctx_t do
     rule "result"
-      inputs_distinct(retire_ready, start_ready, rank) & running(c)
+      PoolOrder = 0 & inputs_distinct(retire_ready, start_ready, rank) & running(c)
     ==>
     begin
       no_op();
@@ -535,13 +805,111 @@ ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
   end;
 
   rule "idle"
-    inputs_distinct(retire_ready, start_ready, rank)
+    PoolOrder = 0 & inputs_distinct(retire_ready, start_ready, rank)
   ==>
   begin
     no_op();
     no_result();
     cycle(retire_ready, start_ready, rank);
   end;
+end;
+
+-- Pool order runs: INSERT, DELETE and set operations. The engine's
+-- reservation or free and a node leaving limbo are steps of their own
+-- between two cycles, which stands for the end of the cycle before, after
+-- the allocator's registers have taken their values.
+function pool_op_distinct(kind: pool_t; need: need_t): boolean;
+begin
+  return kind != NoPool & (kind != Delete | need = 0);
+end;
+
+-- The update result of a second pass comes after its step
+function pool_result(c: ctx_t): boolean;
+begin
+  return running(c) & ctx_stepped[c];
+end;
+
+ruleset retire_ready: boolean; start_ready: boolean; rank: rank_t do
+
+  ruleset kind: pool_t; need: need_t; ring: ring_t do
+    rule "pool op"
+      PoolOrder = 1 & pool_op_distinct(kind, need) & free_context()
+        & inputs_distinct(retire_ready, start_ready, rank)
+    ==>
+    begin
+      pool_op(kind, ring, need);
+      no_result();
+      cycle(retire_ready, start_ready, rank);
+    end;
+
+    ruleset c: ctx_t do
+      rule "pool op and result"
+        PoolOrder = 1 & pool_op_distinct(kind, need) & pool_result(c) & free_context()
+          & inputs_distinct(retire_ready, start_ready, rank)
+      ==>
+      begin
+        pool_op(kind, ring, need);
+        result(c);
+        cycle(retire_ready, start_ready, rank);
+      end;
+    end;
+  end;
+
+  ruleset c: ctx_t do
+    rule "pool result"
+      PoolOrder = 1 & pool_result(c) & inputs_distinct(retire_ready, start_ready, rank)
+    ==>
+    begin
+      no_op();
+      result(c);
+      cycle(retire_ready, start_ready, rank);
+    end;
+  end;
+
+  rule "pool idle"
+    PoolOrder = 1 & inputs_distinct(retire_ready, start_ready, rank)
+  ==>
+  begin
+    no_op();
+    no_result();
+    cycle(retire_ready, start_ready, rank);
+  end;
+end;
+
+-- The second pass reserves its need, or a DELETE frees 0 or 1 nodes
+ruleset c: ctx_t; free: need_t do
+  rule "pool step"
+    PoolOrder = 1 & can_step(c) & (free = 0 | (ctx_pool[c] = Delete & used_nodes() > 0))
+  ==>
+  var
+    take: boolean;
+  begin
+    ctx_stepped[c] := true;
+    if ctx_pool[c] = Delete then
+      ctx_outcome[c] := Ok;
+      ctx_freed[c] := free;
+      pool_limbo := pool_limbo + free;
+    else
+      take := ctx_need[c] <= pool_avail;
+      if ctx_pool[c] = Insert & ctx_mark[c] then
+        assert take "earmarked INSERT refused";
+      endif;
+      if take then
+        ctx_outcome[c] := Ok;
+        pool_avail := pool_avail - ctx_need[c];
+      else
+        ctx_outcome[c] := NoSpace;
+      endif;
+    endif;
+  end;
+end;
+
+rule "node leaves limbo"
+  PoolOrder = 1 & pool_limbo > 0
+==>
+begin
+  pool_limbo := pool_limbo - 1;
+  pool_avail := pool_avail + 1;
 end;
 
 -- Every context in use is owned exactly once by a ring queue or a retire stage
@@ -554,7 +922,7 @@ invariant "context accounting"
         | (output_stage.valid & output_stage.ctx = c)))
     &
     (!ctx_valid[c] ->
-      (!ctx_hold[c]
+      (!ctx_hold[c] & !ctx_scarce[c] & !ctx_gate[c] & !ctx_mark[c] & !ctx_alone[c]
         & !(select_stage.valid & select_stage.ctx = c)
         & !(output_stage.valid & output_stage.ctx = c)
         & !(compare_stage.valid & compare_stage.ctx = c)
@@ -579,12 +947,14 @@ invariant "conflicting ops never run together"
   endforall endforall;
 
 -- The oldest op that waits is never held back by its row, and some op is
--- offered to the engine
+-- offered to the engine unless that op waits for its let-go or is a set
+-- operation that waits for a quiet pool
 invariant "oldest op can proceed"
   forall i: ctx_t do
     (ctx_hold[i] & !ctx_started[i]
       & forall d: ctx_t do !(ctx_valid[d] & older[i][d]) endforall)
-      -> (row_empty(i) & offer.valid)
+      -> (row_empty(i)
+        & (offer.valid | ctx_gate[i] | (ctx_pool[i] = SetPool & !pool_quiet_q)))
   endforall;
 
 -- A waiting op knows every older conflicting op that still holds hazards
@@ -597,6 +967,33 @@ invariant "every older conflict is recorded"
 -- A held offer names an op that has not started and still has an empty row
 invariant "offer stays startable"
   offer.valid ->
-    (!ctx_started[offer.ctx]
+    (!ctx_started[offer.ctx] & !ctx_gate[offer.ctx]
       & ((ctx_hold[offer.ctx] & row_empty(offer.ctx))
         | (write_stage.valid & write_stage.ctx = offer.ctx)))
+
+-- Pool order
+
+invariant "second passes let go in the order taken"
+  forall i: ctx_t do forall j: ctx_t do
+    !(ctx_hold[i] & ctx_pool[i] != NoPool & !ctx_scarce[i] & !ctx_gate[i]
+      & ctx_gate[j] & older[i][j])
+  endforall endforall;
+
+-- Beside an op that runs alone, or a matrix-scarce op that has started, no
+-- older pool user is unretired and no younger one is let go or started
+invariant "an op that runs alone has the pool to itself"
+  forall a: ctx_t do
+    (ctx_alone[a] | (ctx_scarce[a] & ctx_started[a])) ->
+      forall d: ctx_t do
+        (d = a | !pool_user(d))
+        | (older[d][a] & !ctx_started[d]
+          & !(ctx_hold[d] & !ctx_scarce[d] & !ctx_gate[d]))
+      endforall
+  endforall;
+
+-- The free nodes cover every earmarked INSERT that has not reserved
+invariant "free nodes cover the open earmarks"
+  PoolOrder = 0 | pool_avail >= open_earmark_need();
+
+invariant "serial pool equals the pool once every pool user has retired"
+  (exists c: ctx_t do pool_user(c) endexists) | serial_free = pool_avail + pool_limbo;

@@ -17,6 +17,8 @@ RUNS = [
     ("fx_dispatch_pipe", "model/fx_dispatch_pipe.m", {}),
     ("fx_dispatch_pipe_keys", "model/fx_dispatch_pipe.m", {"NumContexts": 3, "NumKeys": 2}),
     ("fx_dispatch_pipe_points", "model/fx_dispatch_pipe.m", {"NumKeys": 2, "TreeOps": 0}),
+    ("fx_dispatch_pipe_pool", "model/fx_dispatch_pipe.m",
+     {"NumContexts": 3, "TreeOps": 0, "PoolOrder": 1}),
 ]
 
 CFLAGS = ["-O2", "-mcx16"]
