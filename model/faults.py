@@ -198,6 +198,67 @@ FAULTS = [
         "a reused path names a freed node",
     ),
     (
+        "local_beside_local_same_parent",
+        "fx_local_latch",
+        [(
+            "      ((Holds(d) & (ctx[d].hold = Shared | ctx[d].hold = Exclusive\n"
+            "         | (ctx[d].hold = Local & ctx[d].hold_parent = p)))",
+            "      ((Holds(d) & (ctx[d].hold = Shared | ctx[d].hold = Exclusive))",
+        ), (
+            "  if m = Local & n = Local then return p = q; endif;",
+            "  if m = Local & n = Local then return false; endif;",
+        )],
+        "two changes write one node at once",
+    ),
+    (
+        "local_beside_shared",
+        "fx_local_latch",
+        [(
+            "      ((Holds(d) & (ctx[d].hold = Shared | ctx[d].hold = Exclusive\n",
+            "      ((Holds(d) & (ctx[d].hold = Exclusive\n",
+        ), (
+            "  if m = Shared & n = Shared then return false; endif;",
+            "  if m != Exclusive & n != Exclusive & (m != Local | n != Local) then return false; endif;",
+        )],
+        'invariant "tree exact once every command has retired" failed',
+    ),
+    (
+        "local_path_write_unseen",
+        "fx_local_latch",
+        [(
+            "      if n = root | ctx[d].parent = n then ctx[d].parent_written := true; endif;",
+            "      if false then ctx[d].parent_written := true; endif;",
+        )],
+        "read of undefined value",
+    ),
+    (
+        "local_past_older_exclusive",
+        "fx_local_latch",
+        [(
+            "       | (Waits(d) & Older(d, c) & (ctx[d].want = Shared | ctx[d].want = Exclusive\n",
+            "       | (Waits(d) & Older(d, c) & (ctx[d].want = Shared\n",
+        )],
+        'invariant "tree latch holders compatible" failed',
+    ),
+    (
+        "shared_past_older_local",
+        "fx_local_latch",
+        [(
+            "       | (Waits(d) & Older(d, c) & (ctx[d].want = Exclusive | ctx[d].want = Local)))",
+            "       | (Waits(d) & Older(d, c) & ctx[d].want = Exclusive))",
+        )],
+        'invariant "tree latch holders compatible" failed',
+    ),
+    (
+        "local_waits_for_younger",
+        "fx_local_latch",
+        [(
+            "       | (Waits(d) & Older(d, c) & (ctx[d].want = Shared | ctx[d].want = Exclusive\n",
+            "       | (Waits(d) & (ctx[d].want = Shared | ctx[d].want = Exclusive\n",
+        )],
+        "deadlock",
+    ),
+    (
         "let_go_youngest_first",
         "fx_dispatch_pipe_pool",
         [(

@@ -19,6 +19,7 @@ RUNS = [
     ("fx_dispatch_pipe_points", "model/fx_dispatch_pipe.m", {"NumKeys": 2, "TreeOps": 0}),
     ("fx_dispatch_pipe_pool", "model/fx_dispatch_pipe.m",
      {"NumContexts": 3, "TreeOps": 0, "PoolOrder": 1}),
+    ("fx_local_latch", "model/fx_local_latch.m", {}),
 ]
 
 CFLAGS = ["-O2", "-mcx16"]
