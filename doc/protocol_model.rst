@@ -27,7 +27,10 @@ with ``-O2 -mcx16``::
 constants of its run and prints the states, wall time, peak memory and result
 of each run. ``make model-NAME`` runs one of them (``make
 model-fx_protocol_three_slots``, for example), and ``MODEL_THREADS`` sets the
-thread count. A run is meant to finish within five minutes.
+thread count. A run is meant to finish within five minutes. The local mode
+of the tree latch has a model of its own, ``model/fx_local_latch.m``, and the
+dispatcher's pipeline with its pool order is modelled in
+``model/fx_dispatch_pipe.m``, both described below.
 
 Size of the model
 -----------------
@@ -121,7 +124,11 @@ What the model leaves out
 - Splits below the root and trees of three levels. With three keys and a
   minimum fill of one, no leaf of a two-level tree is full with a key of its
   range missing. A split below the root has the write order of the root
-  split (new right node, then parent, then the shrunken left node).
+  split (new right node, then parent, then the shrunken left node). Splits
+  below the root under the local latch are checked in the local model
+  below, which has three levels but no pass one, allocator or limbo.
+- The local mode of the tree latch, which this model's grant rule does not
+  have.
 - More than one tree. The grant decision of one tree never looks at another
   tree's latches, and limbo masks per tree have nothing to separate.
 - The path cache. Pass one always starts at the root. A pass one that
@@ -288,11 +295,12 @@ Path reused after a change
 Results
 -------
 
-Both runs start from all seven trees. The figures of the two runs below are
-from one run of ``time make model`` on the model with the rule of the slot's
-own path, on two threads of a lightly loaded machine of eight cores. The
-whole target, with the three runs of the dispatcher model and the generation
-and compilation of every verifier, took 4 min 6 s.
+Both runs start from all seven trees. The figures of every run in this
+document are from one run of ``time make model`` on two threads of a machine
+of eight cores that other jobs kept at a load of about 45. The whole target,
+with the generation and compilation of every verifier, took 15 min 34 s. On
+the loaded machine every run stayed within five minutes, the longest being
+``fx_dispatch_pipe_pool`` at 207 s.
 
 .. list-table::
    :header-rows: 1
@@ -306,13 +314,13 @@ and compilation of every verifier, took 4 min 6 s.
    * - ``fx_protocol``
      - 2 slots, 3 commands with at most one SEARCH or COUNT
      - 947,061
-     - 28 s
+     - 38 s
      - 178 MB
      - no error
    * - ``fx_protocol_three_slots``
      - 3 slots, 3 updates
      - 597,019
-     - 18 s
+     - 46 s
      - 111 MB
      - no error
 
@@ -323,12 +331,11 @@ count is that explored when the error was found. ``python3 model/faults.py
 --only NAME`` plants one fault.
 
 Every fault was reported by the check it was planted for in one run of
-``time make model-faults``, which with the nine faults of the dispatcher's
-pipeline model took 11 min 45 s, most of it in compiling the nine copies of
-the protocol model. The two faults of the slot's own path and
-``path_reused_after_change`` were run again on the model with that rule,
-each with ``python3 model/faults.py --only NAME``, and their rows give those
-runs. The states are those explored when the error was found.
+``time make model-faults``, made before the local model and the pool run
+were added. With the nine faults of the dispatcher's pipeline model it took
+57 min 2 s on a machine of eight cores shared with other jobs, most of it in
+compiling and running the eleven copies of the protocol model, which has not
+changed since. The states are those explored when the error was found.
 
 .. list-table::
    :header-rows: 1
@@ -342,58 +349,234 @@ runs. The states are those explored when the error was found.
      - An exclusive request waits only for older exclusive waiters (finding L1).
      - invariant "tree latch exclusive per mode"
      - 177,118
-     - 9 s
+     - 13 s
    * - ``exclusive_waits_for_younger``
      - An exclusive request waits for every waiter, older or younger.
      - deadlock
      - 136,699
-     - 7 s
+     - 11 s
    * - ``release_before_count_add``
      - The shared latch is released, and the command retires, while its count-add is on its way (finding L4).
      - invariant "tree equals the serial map once every update has retired"
      - 193,624
-     - 9 s
+     - 35 s
    * - ``leaf_latch_released_at_read``
      - The leaf latch is released when the leaf is read, not when it is written.
      - invariant "tree equals the serial map once every update has retired"
-     - 573,334
-     - 29 s
+     - 573,610
+     - 115 s
    * - ``lookup_ignores_high_fence``
      - A lookup never follows a right link.
      - "lookup misses a committed key"
      - 365,083
-     - 18 s
+     - 41 s
    * - ``mark_before_reserve``
      - A structural change marks the tree before it reserves, and NO_SPACE does not unmark it (finding L3).
      - "NO_SPACE left the tree changed"
      - 73,962
-     - 4 s
+     - 23 s
    * - ``no_space_without_retry``
      - A failed reservation completes NO_SPACE at once, with nodes in limbo.
      - "NO_SPACE while the pool could hold the insert"
      - 70,341
-     - 3 s
+     - 6 s
    * - ``leaf_fill_not_checked``
      - The leaf edit does not check the leaf's fill again under its latch.
      - "leaf overflow"
-     - 410,509
-     - 21 s
+     - 410,521
+     - 118 s
    * - ``path_reused_after_change``
      - Pass one's path is reused without comparing the structure version.
      - "a reused path names a freed node"
      - 461,701
-     - 27 s
+     - 94 s
    * - ``own_parent_write_unseen``
      - A write of the parent leaves the slot's own path in use.
      - "a reused path names a freed node"
      - 946,970
-     - 74 s
+     - 237 s
    * - ``own_leaf_write_unseen``
      - A write of the leaf leaves the fill that the shared attempt read in
        use.
      - "tree equals the serial map once every update has retired" failed
      - 946,461
-     - 125 s
+     - 169 s
+
+Local mode of the tree latch
+----------------------------
+
+The local mode lets leaf splits under different parents of one tree run side
+by side. A slot whose shared descent found its leaf full for an INSERT of a
+new key, under a parent of level 1 that is not the root and has room, asks
+for the tree latch in local mode and names that parent. A local request is
+granted when no shared or exclusive latch is held, no local latch naming the
+same parent is held, and no older waiter is shared, exclusive or local with
+the same parent. Shared requests now also wait for local holders and older
+local waiters, and exclusive requests for every holder and older waiter as
+before.
+
+``model/fx_local_latch.m`` checks the mode on its own, at message level like
+``fx_protocol.m``. It has a tree of three levels, so that two parents exist,
+and leaves the allocator, limbo and pass one out. Every grant decision,
+shared descent, leaf latch step, leaf read and write, count-add, path check,
+planned change and node write is one step, and steps of the three commands
+interleave freely.
+
+Start tree and commands
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The root has the parents P0 (keys below 7) and P1. P0 holds the leaves A
+(``[1]``, keys below 4) and C (``[4 5]``, keys 4 to 6), and P1 holds B
+(``[7 8]``). A leaf holds two keys and a parent four entries. Three of these
+five commands run, taken in every order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - INSERT 2
+     - A leaf edit of A under the shared latch, with count-adds to P0 and the
+       root.
+   * - INSERT 6
+     - Finds C full and splits it under the local latch of C's parent (P0,
+       or P1 once C has moved).
+   * - INSERT 9
+     - Finds B full and splits it under the local latch of P1.
+   * - Move
+     - Stands for a DELETE whose leaf edit turned structural. After a shared
+       attempt it takes the exclusive latch and moves the last leaf of P0 to
+       the front of P1, which rewrites P1, P0 and the root's separator in
+       that order.
+   * - Lookup
+     - A latch-free lookup of a key of the start tree, with fence checks,
+       right links and restarts from the root.
+
+A local split writes the new right node, the parent with its new entry and
+the shrunken leaf, in that order, and then issues one count-add to the
+parent's entry in the root. The latch is released once that count-add has
+reached its line. The slot reserves its node when the latch is granted.
+
+Under the local latch the slot checks its path as under the exclusive latch.
+When no write has met its parent or leaf since its shared descent (a write of
+the root counts for every slot), it reads no node. Otherwise it reads the
+parent and the leaf again and checks that the parent is still the leaf's
+parent and covers the key, that it has room and that the leaf is still full.
+When the check fails, the slot releases the local latch and starts again with
+a shared descent. The proposal allows it to ask straight away for the mode
+the new path calls for, which the model does not take as a separate case.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - How it is checked
+   * - Two changes never write one node at once
+     - A node write claims the node for its slot until the slot releases its
+       latch. A claim by another slot is an error.
+   * - Latch modes held together are compatible
+     - Invariant over all holders: exclusive alone, no local beside shared,
+       no two local holders of one parent.
+   * - Grants keep the age order
+     - At every grant, no older waiter that is left waiting has a request
+       that clashes with the granted one.
+   * - No count-add is lost across a parent rewrite
+     - Invariant. With no command in flight, every leaf, parent and root
+       count and every entry count is exact, and keys, fences and right
+       links match the serial map.
+   * - Every lookup finds its key
+     - A lookup that ends at a leaf without its key is an error.
+   * - No deadlock
+     - rumur's deadlock check.
+
+Cover points report a local grant, two local latches granted in one
+decision, a leaf edit under the shared latch, a local attempt that reads no
+node, one that reads its path again, one whose path has changed (a move of C
+to P1 between the shared descent of INSERT 6 and its local grant), a local
+split, the move and a lookup that follows a right link. Every point is
+reached.
+
+What the local model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A parent that is the root. The model's tree never changes height, so the
+  rule that the parent is not the root is not exercised, and no planted fault
+  covers it. Under the grant rule above a root of level 1 is the parent of
+  every leaf, so every local request names it and they queue as exclusive
+  ones would.
+- A full parent. The parent always has room, so the exclusive cascade and the
+  path check's "no room" case are not reached. A full parent under the local
+  latch is an error in the model.
+- Reservations, NO_SPACE, limbo and the structural engine's one change at a
+  time. A local split always finds a free node.
+- Pass one's path and the version rule. Every update makes its own shared
+  descent.
+- Deletes other than the move, and more than one split of one leaf.
+
+Results
+~~~~~~~
+
+The proposal holds at this size: no run reports an error, and every cover
+point is reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``fx_local_latch``
+     - 327,258
+     - 17 s
+     - 99 MB
+     - no error
+
+Each fault below was planted in a copy by ``make model-faults`` and run on one
+thread. A fault that changes a grant rule changes the clash rule of the
+compatibility invariant with it, so that the deeper property has to find it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Change in the copy
+     - Reported
+     - States
+   * - ``local_beside_local_same_parent``
+     - A local request is granted beside a local holder of the same parent.
+     - "two changes write one node at once"
+     - 326,115
+   * - ``local_beside_shared``
+     - A local request is granted beside a shared holder.
+     - invariant "tree exact once every command has retired"
+     - 459,995
+   * - ``local_path_write_unseen``
+     - A write of a slot's parent or of the root does not mark its path.
+     - read of an undefined entry by a lookup, in the parent that the stale
+       split wrote
+     - 271,363
+   * - ``local_past_older_exclusive``
+     - A local request passes an older exclusive waiter.
+     - invariant "tree latch holders compatible"
+     - 34,448
+   * - ``shared_past_older_local``
+     - A shared request passes an older local waiter.
+     - invariant "tree latch holders compatible"
+     - 17,964
+   * - ``local_waits_for_younger``
+     - A local request waits for younger waiters as well.
+     - deadlock
+     - 30,297
+
+In ``local_beside_shared`` INSERT 2's count-add to P0 lands after INSERT 6
+has read P0 for its split, and the split's write of P0 loses it. In
+``local_path_write_unseen`` INSERT 6 splits C under P0 after the move has put
+C under P1, and writes an entry into P0 for a leaf it no longer has.
 
 Dispatcher pipeline model
 -------------------------
@@ -467,8 +650,9 @@ to 539,627 states in 244 s on two threads of the loaded machine. That run was
 made by hand with the options that ``make model`` gives, and it is too close
 to the limit.
 
-Second, the model runs three times at smaller sizes. ``make model``
-generates each run from the same file, setting the constants at the top.
+Second, the model runs three times at smaller sizes, and a fourth run adds
+the pool order. ``make model`` generates each run from the same file,
+setting the constants at the top.
 
 .. list-table::
    :header-rows: 1
@@ -493,6 +677,11 @@ generates each run from the same file, setting the constants at the top.
      - 2
      - 2
      - point read and point write
+   * - ``fx_dispatch_pipe_pool``
+     - 3
+     - 2
+     - none
+     - INSERT, DELETE and set operation with the pool order
 
 Requests collide in every run. With one key every point write conflicts with
 every point op, so four contexts give chains of waiters, rows with two or
@@ -519,8 +708,8 @@ What the cut-down runs leave out
   the table of deliberate faults.
 
 The model also leaves out what its description with the dispatcher's design
-lists: one start port, no INVALID ops, no second pass, no CSNs and results
-without data.
+lists: one start port, no INVALID ops, no CSNs and results without data.
+Outside the pool run it has no second pass.
 
 Results
 ~~~~~~~
@@ -538,18 +727,23 @@ protocol model's.
      - Result
    * - ``fx_dispatch_pipe``
      - 124,689
-     - 22 s
+     - 57 s
      - 14 MB
      - no error
    * - ``fx_dispatch_pipe_keys``
      - 23,906
-     - 3 s
+     - 12 s
      - 14 MB
      - no error
    * - ``fx_dispatch_pipe_points``
      - 177,883
-     - 36 s
-     - 15 MB
+     - 131 s
+     - 17 MB
+     - no error
+   * - ``fx_dispatch_pipe_pool``
+     - 479,642
+     - 207 s
+     - 40 MB
      - no error
 
 Deliberate faults
@@ -559,8 +753,8 @@ Each fault below was planted in a copy of the model by ``make model-faults``,
 which changes the model text in the build folder and checks that rumur
 reports the expected error. The copies have the sizes of the
 ``fx_dispatch_pipe`` run and run on one thread, so the search is breadth
-first and the report is the same every time. The same target plants the nine
-faults of the protocol model, which are given with its results.
+first and the report is the same every time. The same target plants the
+faults of the other models, which are given with their results.
 
 .. list-table::
    :header-rows: 1
@@ -610,7 +804,9 @@ faults of the protocol model, which are given with its results.
      - 9,357
 
 Every fault is reported, each by the check it was planted for. The states
-are those explored when the error was found, and no run took more than 15 s.
+are those explored when the error was found. These nine were run again with
+``python3 model/faults.py --only NAME`` on the model with the pool order and
+gave the same reports and states, none taking more than 39 s.
 
 A first try at ``context_taken_twice`` took the lowest context without hazards
 instead of the last one, and rumur found no error. Under the context symmetry
@@ -628,3 +824,150 @@ ring, the first starts and finishes, and an INSERT of the key follows. The
 first SEARCH retires in the cycle of the INSERT's row write, and the unmasked
 write sets its bit again after the column clear, so the INSERT's row names a
 free context.
+
+Pool order
+~~~~~~~~~~
+
+The ``fx_dispatch_pipe_pool`` run adds the pool order of the interface
+specification to the same pipeline. Its ops are INSERTs, DELETEs and set
+operations only, and they carry no key or tree hazard, so only the pool rule
+orders them. They stand for commands on different keys or trees, where the
+order matters most.
+
+Each context holds the flags of the dispatcher's rule. A set operation, and
+an INSERT compared while a set operation holds hazards or is in the row write
+stage, is matrix-scarce and conflicts in the matrix with every other pool
+user. Every other INSERT and DELETE enters the gate at its compare and is no
+start candidate until it is let go. The let-go is decided in each cycle from
+registers, at most one per cycle, for the oldest gated op while no older
+matrix-scarce op and no op that runs alone is unretired:
+
+- a DELETE is let go,
+- an INSERT is let go with an earmark when the registered free count covers
+  an earmark for it and for every earmark held, and the nodes that the
+  DELETEs let go and not retired can have freed (see the finding below),
+- an INSERT is let go alone when no older pool user is unretired,
+- otherwise the op waits, and every younger gated op with it.
+
+An earmark ends at the op's update result, and every flag at retirement. A
+set operation is a start candidate only while the registered pool-quiet bit
+is high.
+
+The engine's side is reduced to one step per second pass, taken between two
+cycles at any time after the start and before the result. An INSERT or set
+operation takes its need (0 or 1 node, fixed when the op is taken) or is
+refused. A refused INSERT waits while limbo holds nodes and completes
+NO_SPACE otherwise, and a set operation completes NO_SPACE at once. A DELETE
+frees 0 or 1 node into limbo, and a node leaves limbo at any step. The pool
+has two nodes, and every start state from none free to both free is
+checked. The free count register holds the free nodes of the cycle before,
+and the quiet bit whether limbo was empty then.
+
+At retirement the outcome is compared with a serial execution in retirement
+order, which starts from the same free nodes, gives each INSERT and set
+operation OK when its need fits and adds the nodes a DELETE freed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Meaning
+   * - assertion "pool outcome differs from a serial execution in retirement order"
+     - Every INSERT and set operation completes OK or NO_SPACE exactly as in
+       the serial execution.
+   * - assertion "earmarked INSERT refused"
+     - An INSERT with an earmark always gets its nodes.
+   * - invariant "free nodes cover the open earmarks"
+     - The free nodes cover the need of every earmarked INSERT that has not
+       reserved yet.
+   * - invariant "second passes let go in the order taken"
+     - No gated op is older than an INSERT or DELETE already let go.
+   * - invariant "an op that runs alone has the pool to itself"
+     - Beside an INSERT that runs alone, or a matrix-scarce op that has
+       started, no older pool user is unretired and no younger one is let go
+       or started.
+   * - invariant "serial pool equals the pool once every pool user has retired"
+     - The serial execution and the allocator agree on the free nodes.
+   * - assertions at the start
+     - No second pass starts before its let-go, and no set operation starts
+       while the pool is not quiet.
+
+The earmark in the model is one node, the largest need of an INSERT of the
+model, and a DELETE frees at most one node. In the design an INSERT needs at
+most nine nodes (a split on each of eight levels and a new root), so the
+earmark is nine, and a DELETE frees at most one node per level. Every rule
+of the model scales with these two figures. The free count register
+saturates at three, above the two nodes of the pool, so it never saturates
+in the run.
+
+Cover points report an INSERT let go with an earmark, one let go alone, a
+let-go that waits for the pool, an earmarked INSERT that has reserved its
+node and an INSERT that completes NO_SPACE. Every point is reached.
+
+Finding: nodes freed by DELETEs that have not retired
+  The rule as the interface specification writes it compares the free
+  count with nine nodes for the INSERT and for every earmark held. The free
+  count also holds nodes that a DELETE freed before it retired, and a serial
+  execution in retirement order does not have those nodes for an INSERT
+  that retires first. The shortest trace: the pool has no free node. Ring 1
+  takes a DELETE, ring 0 an INSERT that needs one node, and ring 1 an
+  INSERT that needs none. The DELETE is let go, frees a node and the node
+  leaves limbo. The free count shows one node, so the INSERT of ring 0 is
+  let go with an earmark, takes the node and reports OK before the DELETE
+  reports, and ring 0 retires it first. In retirement order the INSERT
+  finds no free node, so its outcome should have been NO_SPACE. In the
+  design the same happens with eight free nodes and an INSERT that splits
+  on every level.
+
+  The model therefore also counts, for an earmark, the nodes that every
+  DELETE let go and not retired can free (one per DELETE in the model, one
+  per level in the design). Those nodes are then never what an earmarked
+  INSERT relies on. With that rule the run passes. The rule as written is
+  kept as the planted fault ``deletes_not_counted``, which must report the
+  wrong outcome. Holding a freed node in limbo until its DELETE retires
+  would be another fix.
+
+What the pool run leaves out
+  A lookup that ends an op before its second pass (MEM_ERROR), so an
+  earmark that ends at retirement is not modelled. Needs that depend on the
+  order of commands on one leaf, since each need is fixed when the op is
+  taken. A result and a step in one cycle, and more than three contexts.
+  Key and tree hazards among pool users, and other ops beside them.
+
+Each fault below was planted in a copy of this run by ``make model-faults``,
+on one thread.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Change in the copy
+     - Reported
+     - States
+   * - ``let_go_youngest_first``
+     - The let-go takes the youngest gated op.
+     - invariant "second passes let go in the order taken"
+     - 11,917
+   * - ``earmark_not_counted``
+     - The let-go compares the free count with one earmark, not counting the
+       earmarks held.
+     - invariant "free nodes cover the open earmarks"
+     - 6,054
+   * - ``earmark_dropped_at_reserve``
+     - The earmark ends when its INSERT reserves, not at the update result.
+       The registered free count does not yet show the taken node.
+     - invariant "free nodes cover the open earmarks"
+     - 27,832
+   * - ``alone_beside_older_pool_user``
+     - An INSERT is let go alone while an older pool user is unretired.
+     - invariant "an op that runs alone has the pool to itself"
+     - 3,806
+   * - ``delete_past_waiting_insert``
+     - A DELETE is let go while an older INSERT waits in the gate.
+     - invariant "second passes let go in the order taken"
+     - 11,921
+   * - ``deletes_not_counted``
+     - The earmark check of the interface specification, without the nodes
+       of DELETEs let go.
+     - "pool outcome differs from a serial execution in retirement order"
+     - 338,914
