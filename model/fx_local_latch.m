@@ -15,13 +15,12 @@ type
   entry_t: 0..PARENT_MAX-1;
   fill_t: 0..PARENT_MAX;
   count_t: 0..KEYS;
-  delta_t: 0..1;
   level_t: 0..2;
   add_t: 0..1;
 
   cmd_t: enum { Insert2, Insert6, Insert9, Rebalance, Lookup };
   mode_t: enum { Shared, Exclusive, Local };
-  phase_t: enum { Idle, LatchWait, Granted, LeafWait, LeafHeld, LeafEdited, AddWait,
+  phase_t: enum { LatchWait, Granted, LeafWait, LeafHeld, LeafEdited, AddWait,
                   LocalPlan, LocalWrite, ExclusiveWrite, Look, Done };
   step_t: 0..3;
 
