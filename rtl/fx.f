@@ -10,6 +10,8 @@ rtl/fx_frontend.sv
 rtl/fx_dispatch_pkg.sv
 rtl/fx_dispatch_start.sv
 rtl/fx_dispatch_retire.sv
+rtl/fx_dispatch_result.sv
+rtl/fx_dispatch_pool.sv
 rtl/fx_dispatch.sv
 rtl/fx_search_pkg.sv
 rtl/fx_search_arbiter.sv

@@ -7,9 +7,10 @@
 // comes from RAMs a cycle after the read, and the scan port registers its
 // record once more before the port. Results retire in ring order through
 // fx_dispatch_retire, which assigns commit sequence numbers and releases the
-// context's hazards. INSERTs, DELETEs and set operations also wait for one
-// another around every set operation and while the memory unit's plenty bit
-// is low, so that the node pool is handed out in retirement order.
+// context's hazards. INSERTs, DELETEs and set operations wait for one another
+// around every set operation, and the second passes of the other INSERTs and
+// DELETEs go through the pool gate of fx_dispatch_pool, so that the node pool
+// is handed out in retirement order.
 module fx_dispatch
   import fx_pkg::*;
   import fx_dispatch_pkg::*;
@@ -19,41 +20,42 @@ module fx_dispatch
     localparam int unsigned CtxWidth  = (Contexts > 1) ? $clog2(Contexts) : 1,
     localparam int unsigned RingWidth = (Rings > 1) ? $clog2(Rings) : 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            fe_disp_op_valid,
-    input  fx_op_t                          fe_disp_op,
-    output logic                            disp_fe_op_ready,
-    output logic                            disp_fe_retire_valid,
-    output fx_retire_t                      disp_fe_retire,
-    input  logic                            fe_disp_retire_ready,
-    input  logic                            fe_disp_halt,
-    output logic                            disp_fe_idle,
-    input  logic          [TreeIdWidth-1:0] fe_disp_csn_tree,
-    output logic          [   CsnWidth-1:0] disp_fe_csn,
-    output logic                            disp_search_start_valid,
-    output fx_start_t                       disp_search_start,
-    input  logic                            search_disp_start_ready,
-    input  logic                            search_disp_result_valid,
-    input  fx_result_t                      search_disp_result,
-    output logic                            disp_search_result_ready,
-    output logic                            disp_upd_start_valid,
-    output fx_upd_start_t                   disp_upd_start,
-    input  logic                            upd_disp_start_ready,
-    input  logic                            upd_disp_result_valid,
-    input  fx_result_t                      upd_disp_result,
-    output logic                            disp_upd_result_ready,
-    output logic                            disp_scan_start_valid,
-    output fx_start_t                       disp_scan_start,
-    input  logic                            scan_disp_start_ready,
-    input  logic                            scan_disp_result_valid,
-    input  fx_result_t                      scan_disp_result,
-    output logic                            disp_scan_result_ready,
-    input  logic                            mem_disp_pool_plenty,
-    input  logic                            mem_disp_pool_quiet
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              fe_disp_op_valid,
+    input  fx_op_t                            fe_disp_op,
+    output logic                              disp_fe_op_ready,
+    output logic                              disp_fe_retire_valid,
+    output fx_retire_t                        disp_fe_retire,
+    input  logic                              fe_disp_retire_ready,
+    input  logic                              fe_disp_halt,
+    output logic                              disp_fe_idle,
+    input  logic          [  TreeIdWidth-1:0] fe_disp_csn_tree,
+    output logic          [     CsnWidth-1:0] disp_fe_csn,
+    output logic                              disp_search_start_valid,
+    output fx_start_t                         disp_search_start,
+    input  logic                              search_disp_start_ready,
+    input  logic                              search_disp_result_valid,
+    input  fx_result_t                        search_disp_result,
+    output logic                              disp_search_result_ready,
+    output logic                              disp_upd_start_valid,
+    output fx_upd_start_t                     disp_upd_start,
+    input  logic                              upd_disp_start_ready,
+    input  logic                              upd_disp_result_valid,
+    input  fx_result_t                        upd_disp_result,
+    output logic                              disp_upd_result_ready,
+    output logic                              disp_scan_start_valid,
+    output fx_start_t                         disp_scan_start,
+    input  logic                              scan_disp_start_ready,
+    input  logic                              scan_disp_result_valid,
+    input  fx_result_t                        scan_disp_result,
+    output logic                              disp_scan_result_ready,
+    input  logic          [PoolFreeWidth-1:0] mem_disp_pool_free,
+    input  logic                              mem_disp_pool_quiet
 );
 
   localparam int unsigned RingCountWidth = CtxWidth + 1;
+  localparam int unsigned MarkNeedWidth = $clog2(EarmarkNodes * (Contexts + 1) + 1);
 
   typedef logic [Contexts-1:0] ctx_mask_t;
   typedef logic [CtxWidth-1:0] ctx_id_t;
@@ -104,18 +106,6 @@ module fx_dispatch
     end
     return index;
   endfunction
-
-  function automatic fx_result_entry_t entry_of(input fx_result_t result);
-    return
-    '{
-        status: result.status,
-        changed: result.changed,
-        replaced: result.replaced,
-        key: result.key,
-        value: result.value
-    }
-    ;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Context state
@@ -131,6 +121,7 @@ module fx_dispatch
   ctx_mask_t ctx_pool_q;
   ctx_mask_t ctx_set_q;
   ctx_mask_t ctx_scarce_q;
+  ctx_mask_t ctx_gate_q;
   ctx_mask_t older[Contexts];
   ctx_mask_t row_q[Contexts];
   fx_op_info_t info_table_q[Contexts];
@@ -259,16 +250,15 @@ module fx_dispatch
 
   assign compare_scope_s1 = ctx_hold_q | (s2_valid_q ? (ctx_mask_t'(1) << s2_ctx_q) : '0);
 
-  // Pool order. A consumer is scarce when the plenty bit is low, when it is a
-  // set operation, whose need has no bound, or when a set operation is still
-  // in flight, because that one may leave the pool short for every consumer
-  // that waits on it. Two pool users conflict when either is a scarce
-  // consumer, so a scarce one runs with no other INSERT, set operation or
-  // DELETE unretired.
+  // Pool order. A consumer is scarce when it is a set operation, whose need
+  // has no bound, or when a set operation is still in flight, because that
+  // one may leave the pool short for every consumer that waits on it. Two
+  // pool users conflict when either is a scarce consumer, so a scarce one
+  // runs with no other INSERT, set operation or DELETE unretired. Every other
+  // INSERT and DELETE enters the pool gate.
   logic scarce_s1;
 
-  assign scarce_s1 = s1_consumer_q &&
-      (s1_set_q || !mem_disp_pool_plenty || (|(compare_scope_s1 & ctx_set_q)));
+  assign scarce_s1 = s1_consumer_q && (s1_set_q || (|(compare_scope_s1 & ctx_set_q)));
 
   always_comb begin
     for (int i = 0; i < Contexts; i++) begin
@@ -360,7 +350,7 @@ module fx_dispatch
   assign first_ready_next = hold_next & ~started_next & row_empty_next;
   assign search_candidate_next = first_ready_next & ~ctx_scan_q;
   assign scan_candidate_next = first_ready_next & ctx_scan_q & ~set_hold;
-  assign upd_candidate_next = (ctx_upd_wait_q | upd_wait_set) & ~upd_start_onehot &
+  assign upd_candidate_next = (ctx_upd_wait_q | upd_wait_set) & ~ctx_gate_q & ~upd_start_onehot &
       ~release_onehot_s3;
 
   // The op in the compare stage, if it will enter the row write stage ready
@@ -555,76 +545,58 @@ module fx_dispatch
   assign upd_wait_set = pass_one_update ? search_result_onehot : '0;
   assign search_done = pass_one_update ? '0 : search_result_onehot;
 
-  // Result RAMs, one per engine because all three can answer in one cycle.
-  // Retirement reads the three when it selects a context and takes the one of
-  // the engine that finished it.
+  // Result RAMs, read when retirement selects a context
   logic result_read;
   ctx_id_t result_read_ctx;
-  fx_result_entry_t search_result_rdata;
-  fx_result_entry_t upd_result_rdata;
-  fx_result_entry_t scan_result_rdata;
-  logic result_from_scan_q;
-  logic result_from_upd_q;
   fx_result_entry_t retire_result;
 
-  fx_ram_1r1w #(
-      .Depth(Contexts),
-      .Width($bits(fx_result_entry_t))
-  ) u_search_result (
-      .clk  (clk),
-      .re   (result_read),
-      .raddr(result_read_ctx),
-      .rdata(search_result_rdata),
-      .we   (search_disp_result_valid),
-      .waddr(search_result_ctx),
-      .wdata(entry_of(search_disp_result))
+  fx_dispatch_result #(
+      .Contexts(Contexts)
+  ) u_result (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .search_disp_result_valid(search_disp_result_valid),
+      .search_disp_result      (search_disp_result),
+      .upd_disp_result_valid   (upd_disp_result_valid),
+      .upd_disp_result         (upd_disp_result),
+      .scan_disp_result_valid  (scan_disp_result_valid),
+      .scan_disp_result        (scan_disp_result),
+      .ctx_scan                (ctx_scan_q),
+      .ctx_upd_run             (ctx_upd_run_q),
+      .result_read             (result_read),
+      .result_read_ctx         (result_read_ctx),
+      .retire_result           (retire_result)
   );
 
-  fx_ram_1r1w #(
-      .Depth(Contexts),
-      .Width($bits(fx_result_entry_t))
-  ) u_upd_result (
-      .clk  (clk),
-      .re   (result_read),
-      .raddr(result_read_ctx),
-      .rdata(upd_result_rdata),
-      .we   (upd_disp_result_valid),
-      .waddr(upd_result_ctx),
-      .wdata(entry_of(upd_disp_result))
+  // Pool gate, with the earmark state that the checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_mask_t ctx_mark_q;
+  ctx_mask_t ctx_alone_q;
+  logic [CtxWidth:0] mark_count_q;
+  logic [MarkNeedWidth-1:0] mark_need_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fx_dispatch_pool #(
+      .Contexts(Contexts)
+  ) u_pool (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .older             (older),
+      .ctx_hold          (ctx_hold_q),
+      .ctx_pool          (ctx_pool_q),
+      .ctx_delete        (ctx_delete_q),
+      .ctx_scarce        (ctx_scarce_q),
+      .gate_enter_s1     (s1_valid_q && s1_pool_q && !scarce_s1),
+      .gate_ctx_s1       (s1_ctx_q),
+      .upd_result_onehot (upd_result_onehot),
+      .release_onehot_s3 (release_onehot_s3),
+      .mem_disp_pool_free(mem_disp_pool_free),
+      .ctx_gate_q        (ctx_gate_q),
+      .ctx_mark_q        (ctx_mark_q),
+      .ctx_alone_q       (ctx_alone_q),
+      .mark_count_q      (mark_count_q),
+      .mark_need_q       (mark_need_q)
   );
-
-  fx_ram_1r1w #(
-      .Depth(Contexts),
-      .Width($bits(fx_result_entry_t))
-  ) u_scan_result (
-      .clk  (clk),
-      .re   (result_read),
-      .raddr(result_read_ctx),
-      .rdata(scan_result_rdata),
-      .we   (scan_disp_result_valid),
-      .waddr(scan_result_ctx),
-      .wdata(entry_of(scan_disp_result))
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_from_scan_q <= 1'b0;
-      result_from_upd_q  <= 1'b0;
-    end else if (result_read) begin
-      result_from_scan_q <= ctx_scan_q[result_read_ctx];
-      result_from_upd_q  <= ctx_upd_run_q[result_read_ctx];
-    end
-  end
-
-  always_comb begin
-    if (result_from_scan_q) begin
-      retire_result = scan_result_rdata;
-    end else if (result_from_upd_q) begin
-      retire_result = upd_result_rdata;
-    end else begin
-      retire_result = search_result_rdata;
-    end
-  end
 
   // Context flags
   always_ff @(posedge clk or negedge rst_n) begin

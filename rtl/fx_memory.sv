@@ -104,7 +104,7 @@ module fx_memory
     input  logic             [             6:0] upd_mem_limbo_unreserve_count,
     output logic                                mem_upd_pool_quiet,
     // Dispatcher
-    output logic                                mem_disp_pool_plenty,
+    output logic             [PoolFreeWidth-1:0] mem_disp_pool_free,
     output logic                                mem_disp_pool_quiet,
     // Scan and set engine
     input  logic                                scan_mem_out_valid,
@@ -378,7 +378,7 @@ module fx_memory
       .mem_scan_alloc_ready    (mem_scan_alloc_ready),
       .mem_scan_alloc_id       (mem_scan_alloc_id),
       .alloc_reserve_none      (alloc_reserve_none),
-      .mem_disp_pool_plenty    (mem_disp_pool_plenty),
+      .mem_disp_pool_free      (mem_disp_pool_free),
       .stack_alloc_pop_ready   (stack_alloc_pop_ready),
       .stack_alloc_pop_id      (stack_alloc_pop_id),
       .alloc_stack_pop         (alloc_stack_pop),

@@ -5,50 +5,49 @@
 // reach the counters a cycle after the decision, and every decision uses the
 // counters corrected by those pending changes. A bump or depth write or a pool
 // size change recomputes the available count in the following cycle, during
-// which reserves are refused. A registered plenty bit tells the dispatcher
-// whether the available count covers the worst case of every context.
+// which reserves are refused. The dispatcher gets the available count from a
+// register, saturated at the width of its port.
 module fx_memory_alloc
   import fx_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic             [NodeIdWidth-1:0] cfg_pool_size,
-    input  logic                               fe_mem_bump_write_valid,
-    input  logic             [NodeIdWidth-1:0] fe_mem_bump_write,
-    input  logic                               fe_mem_stack_write_valid,
-    output fx_alloc_status_t                   mem_fe_alloc_status,
-    input  logic                               upd_mem_reserve_valid,
-    input  logic             [NodeIdWidth-1:0] upd_mem_reserve_count,
-    output logic                               mem_upd_reserve_ok,
-    input  logic                               upd_mem_unreserve_valid,
-    input  logic             [NodeIdWidth-1:0] upd_mem_unreserve_count,
-    input  logic                               upd_mem_alloc_valid,
-    output logic                               mem_upd_alloc_ready,
-    output logic             [NodeIdWidth-1:0] mem_upd_alloc_id,
-    input  logic                               scan_mem_reserve_valid,
-    input  logic             [NodeIdWidth-1:0] scan_mem_reserve_count,
-    output logic                               mem_scan_reserve_ok,
-    input  logic                               scan_mem_unreserve_valid,
-    input  logic             [NodeIdWidth-1:0] scan_mem_unreserve_count,
-    input  logic                               scan_mem_alloc_valid,
-    output logic                               mem_scan_alloc_ready,
-    output logic             [NodeIdWidth-1:0] mem_scan_alloc_id,
-    output logic                               alloc_reserve_none,
-    output logic                               mem_disp_pool_plenty,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic             [  NodeIdWidth-1:0] cfg_pool_size,
+    input  logic                                 fe_mem_bump_write_valid,
+    input  logic             [  NodeIdWidth-1:0] fe_mem_bump_write,
+    input  logic                                 fe_mem_stack_write_valid,
+    output fx_alloc_status_t                     mem_fe_alloc_status,
+    input  logic                                 upd_mem_reserve_valid,
+    input  logic             [  NodeIdWidth-1:0] upd_mem_reserve_count,
+    output logic                                 mem_upd_reserve_ok,
+    input  logic                                 upd_mem_unreserve_valid,
+    input  logic             [  NodeIdWidth-1:0] upd_mem_unreserve_count,
+    input  logic                                 upd_mem_alloc_valid,
+    output logic                                 mem_upd_alloc_ready,
+    output logic             [  NodeIdWidth-1:0] mem_upd_alloc_id,
+    input  logic                                 scan_mem_reserve_valid,
+    input  logic             [  NodeIdWidth-1:0] scan_mem_reserve_count,
+    output logic                                 mem_scan_reserve_ok,
+    input  logic                                 scan_mem_unreserve_valid,
+    input  logic             [  NodeIdWidth-1:0] scan_mem_unreserve_count,
+    input  logic                                 scan_mem_alloc_valid,
+    output logic                                 mem_scan_alloc_ready,
+    output logic             [  NodeIdWidth-1:0] mem_scan_alloc_id,
+    output logic                                 alloc_reserve_none,
+    output logic             [PoolFreeWidth-1:0] mem_disp_pool_free,
     // Free stack and limbo
-    input  logic                               stack_alloc_pop_ready,
-    input  logic             [NodeIdWidth-1:0] stack_alloc_pop_id,
-    output logic                               alloc_stack_pop,
-    input  logic                               stack_push,
-    input  logic             [NodeIdWidth-1:0] stack_depth,
-    input  logic             [            6:0] limbo_count
+    input  logic                                 stack_alloc_pop_ready,
+    input  logic             [  NodeIdWidth-1:0] stack_alloc_pop_id,
+    output logic                                 alloc_stack_pop,
+    input  logic                                 stack_push,
+    input  logic             [  NodeIdWidth-1:0] stack_depth,
+    input  logic             [              6:0] limbo_count
 );
 
   // Signed, wide enough for the available count less both reserve counts
   localparam int unsigned WideWidth = NodeIdWidth + 4;
 
-  // Nine nodes per context, a split on every level and a new root
-  localparam int unsigned PlentyNodes = NumContexts * (MaxHeight + 1);
+  localparam int unsigned PoolFreeMax = (1 << PoolFreeWidth) - 1;
 
   logic [NodeIdWidth-1:0] pool_size_q;
   logic [NodeIdWidth-1:0] bump_q;
@@ -385,18 +384,19 @@ module fx_memory_alloc
     end
   end
 
-  // Pool plenty
-  logic pool_plenty_q;
+  // Free count for the dispatcher
+  logic [PoolFreeWidth-1:0] pool_free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_plenty_q <= 1'b0;
+      pool_free_q <= '0;
     end else begin
-      pool_plenty_q <= available >= NodeIdWidth'(PlentyNodes);
+      pool_free_q <= (available > NodeIdWidth'(PoolFreeMax)) ? PoolFreeWidth'(PoolFreeMax) :
+          available[PoolFreeWidth-1:0];
     end
   end
 
-  assign mem_disp_pool_plenty = pool_plenty_q;
+  assign mem_disp_pool_free = pool_free_q;
 
   assign mem_fe_alloc_status.bump = bump_q;
   assign mem_fe_alloc_status.available = available;

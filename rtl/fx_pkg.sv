@@ -21,6 +21,10 @@ package fx_pkg;
   localparam int unsigned HeightWidth = 4;
   localparam int unsigned LevelWidth = 3;
   localparam int unsigned NumUpdateSlots = 8;
+  // Nodes an INSERT can take, a split on every level and a new root
+  localparam int unsigned EarmarkNodes = MaxHeight + 1;
+  // Free-node figure of the memory unit for the dispatcher, saturated
+  localparam int unsigned PoolFreeWidth = 9;
   localparam int unsigned BusyWidth = 4;
   // Failed node checks in one descent pass before the command gives up
   localparam int unsigned RestartLimit = 64;

@@ -120,7 +120,7 @@ module fx_top
   logic                   mem_scan_alloc_ready;
   logic [NodeIdWidth-1:0] mem_scan_alloc_id;
   logic                   mem_upd_pool_quiet;
-  logic                   mem_disp_pool_plenty;
+  logic [PoolFreeWidth-1:0] mem_disp_pool_free;
   logic                   mem_disp_pool_quiet;
 
   // Search pipeline and node cache
@@ -364,7 +364,7 @@ module fx_top
     .scan_disp_result_valid  (scan_disp_result_valid),
     .scan_disp_result        (scan_disp_result),
     .disp_scan_result_ready  (disp_scan_result_ready),
-    .mem_disp_pool_plenty    (mem_disp_pool_plenty),
+    .mem_disp_pool_free      (mem_disp_pool_free),
     .mem_disp_pool_quiet     (mem_disp_pool_quiet)
   );
 
@@ -665,7 +665,7 @@ module fx_top
     .mem_scan_alloc_ready   (mem_scan_alloc_ready),
     .mem_scan_alloc_id      (mem_scan_alloc_id),
     .mem_upd_pool_quiet     (mem_upd_pool_quiet),
-    .mem_disp_pool_plenty   (mem_disp_pool_plenty),
+    .mem_disp_pool_free     (mem_disp_pool_free),
     .mem_disp_pool_quiet    (mem_disp_pool_quiet)
   );
 
