@@ -1,6 +1,7 @@
 dv/checkers/fx_frontend_checker.sv
 dv/formal/fx_order_pkg.sv
 dv/checkers/fx_dispatch_checker.sv
+dv/checkers/fx_dispatch_pool_checker.sv
 dv/checkers/fx_search_checker.sv
 dv/checkers/fx_nodecache_checker.sv
 dv/checkers/fx_nodecache_bind.sv

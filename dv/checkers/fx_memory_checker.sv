@@ -4,7 +4,7 @@ module fx_memory_checker
 (
     input logic                                clk,
     input logic                                rst_n,
-    input logic                                mem_disp_pool_plenty,
+    input logic             [PoolFreeWidth-1:0] mem_disp_pool_free,
     input logic                                mem_disp_pool_quiet,
     input logic                                mem_upd_pool_quiet,
     input logic                                m_axi_awvalid,
@@ -606,11 +606,12 @@ module fx_memory_checker
   assert_available :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_fe_alloc_status.available <= NodeIdWidth'(MaxPoolSize));
-  // The plenty bit follows the available count of the cycle before
-  assert_pool_plenty :
+  // The dispatcher's free count is the available count of the cycle before, saturated
+  assert_pool_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_disp_pool_plenty ==
-      $past(mem_fe_alloc_status.available >= NodeIdWidth'(NumContexts * (MaxHeight + 1))));
+      NodeIdWidth'(mem_disp_pool_free) ==
+      $past((mem_fe_alloc_status.available > NodeIdWidth'((1 << PoolFreeWidth) - 1)) ?
+            NodeIdWidth'((1 << PoolFreeWidth) - 1) : mem_fe_alloc_status.available));
   assert_pool_quiet_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_disp_pool_quiet == $past(mem_upd_pool_quiet));
@@ -624,7 +625,7 @@ endmodule
 bind fx_memory fx_memory_checker u_checker (
     .clk                          (clk),
     .rst_n                        (rst_n),
-    .mem_disp_pool_plenty         (mem_disp_pool_plenty),
+    .mem_disp_pool_free           (mem_disp_pool_free),
     .mem_disp_pool_quiet          (mem_disp_pool_quiet),
     .mem_upd_pool_quiet           (mem_upd_pool_quiet),
     .m_axi_awvalid                (m_axi_awvalid),

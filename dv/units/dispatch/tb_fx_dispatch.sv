@@ -36,7 +36,7 @@ module tb_fx_dispatch;
   logic scan_disp_result_valid;
   fx_result_t scan_disp_result;
   logic disp_scan_result_ready;
-  logic mem_disp_pool_plenty;
+  logic [PoolFreeWidth-1:0] mem_disp_pool_free;
   logic mem_disp_pool_quiet;
 
   fx_dispatch u_dut (
@@ -70,7 +70,7 @@ module tb_fx_dispatch;
       .scan_disp_result_valid  (scan_disp_result_valid),
       .scan_disp_result        (scan_disp_result),
       .disp_scan_result_ready  (disp_scan_result_ready),
-      .mem_disp_pool_plenty    (mem_disp_pool_plenty),
+      .mem_disp_pool_free      (mem_disp_pool_free),
       .mem_disp_pool_quiet     (mem_disp_pool_quiet)
   );
 
@@ -96,8 +96,9 @@ module tb_fx_dispatch;
   int search_ready_force;
   int scan_ready_force;
   int upd_ready_force;
-  int plenty_force;
-  int unsigned plenty_flip_percent;
+  int free_force;
+  int unsigned free_change_percent;
+  bit upd_result_hold;
   int quiet_force;
   int unsigned quiet_flip_percent;
   bit [15:0] scan_ready_pattern;
@@ -120,6 +121,7 @@ module tb_fx_dispatch;
   int unsigned scan_wait_cycles;
   int unsigned scan_refill_cycles;
   longint unsigned start_cycle_of[int unsigned];
+  longint unsigned upd_start_of[int unsigned];
   longint unsigned retire_cycle_of[int unsigned];
   longint unsigned accept_cycle_of[int unsigned];
   longint unsigned quiet_high_cycle[3];
@@ -216,7 +218,22 @@ module tb_fx_dispatch;
       csn_expected = scoreboard.csn[fe_disp_csn_tree];
       csn_check = 1;
 
-      scoreboard.on_compare(mem_disp_pool_plenty);
+      // Pool gate, ahead of this cycle's events
+      begin
+        bit gate_now[NumContexts];
+        bit mark_now[NumContexts];
+        bit alone_now[NumContexts];
+        foreach (gate_now[c]) begin
+          gate_now[c]  = u_dut.ctx_gate_q[c];
+          mark_now[c]  = u_dut.ctx_mark_q[c];
+          alone_now[c] = u_dut.ctx_alone_q[c];
+        end
+        scoreboard.check_let_go(gate_now);
+        scoreboard.check_gate_flags(gate_now, mark_now, alone_now);
+        scoreboard.keep_decision(mem_disp_pool_free);
+      end
+
+      scoreboard.on_compare();
       if (disp_fe_idle != (scoreboard.in_flight() == 0)) begin
         scoreboard.fail("idle does not match the ops in flight");
       end
@@ -240,7 +257,7 @@ module tb_fx_dispatch;
       end
       if (fe_disp_op_valid && disp_fe_op_ready) begin
         accept_cycle_of[fe_disp_op.max_count] = cycle;
-        scoreboard.on_accept(fe_disp_op);
+        scoreboard.on_accept(fe_disp_op, u_dut.alloc_ctx_s0);
         last_accept_cycle = cycle;
         last_accept_seq   = fe_disp_op.max_count;
       end
@@ -264,6 +281,7 @@ module tb_fx_dispatch;
       end
       if (disp_upd_start_valid && upd_disp_start_ready) begin
         scoreboard.on_upd_start(disp_upd_start);
+        upd_start_of[disp_upd_start.op.max_count] = cycle;
         last_upd_start_cycle = cycle;
       end
       if (upd_disp_result_valid && disp_upd_result_ready) begin
@@ -360,7 +378,9 @@ module tb_fx_dispatch;
         search_disp_result_valid <= search_engine.pop_due(cycle, answer);
         search_disp_result <= answer;
       end
-      if (!upd_disp_result_valid || disp_upd_result_ready) begin
+      if (upd_result_hold) begin
+        upd_disp_result_valid <= 1'b0;
+      end else if (!upd_disp_result_valid || disp_upd_result_ready) begin
         upd_disp_result_valid <= upd_engine.pop_due(cycle, answer);
         upd_disp_result <= answer;
       end
@@ -371,14 +391,28 @@ module tb_fx_dispatch;
     end
   end
 
-  // Plenty bit of the memory unit
+  // Free count of the memory unit. Unforced, it moves now and then, mostly
+  // to the edges of the need of one and two more earmarks, or to saturation,
+  // a handful of nodes or anywhere.
+  function automatic int unsigned free_pick();
+    int unsigned pick;
+    int unsigned need;
+    pick = $urandom_range(99);
+    need = EarmarkNodes * (scoreboard.marks + 1);
+    if (pick < 30) return need - 1 + $urandom_range(2);
+    if (pick < 45) return need + EarmarkNodes - 1 + $urandom_range(2);
+    if (pick < 70) return $urandom_range(EarmarkNodes - 1);
+    if (pick < 80) return (1 << PoolFreeWidth) - 1;
+    return $urandom_range((1 << PoolFreeWidth) - 1);
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mem_disp_pool_plenty <= 1'b0;
-    end else if (plenty_force >= 0) begin
-      mem_disp_pool_plenty <= plenty_force[0];
-    end else if ($urandom_range(99) < plenty_flip_percent) begin
-      mem_disp_pool_plenty <= !mem_disp_pool_plenty;
+      mem_disp_pool_free <= '0;
+    end else if (free_force >= 0) begin
+      mem_disp_pool_free <= PoolFreeWidth'(free_force);
+    end else if ($urandom_range(99) < free_change_percent) begin
+      mem_disp_pool_free <= PoolFreeWidth'(free_pick());
     end
   end
 
@@ -419,8 +453,9 @@ module tb_fx_dispatch;
     scan_ready_force = -1;
     upd_ready_force = -1;
     scan_pattern_period = 0;
-    plenty_force = 1;
-    plenty_flip_percent = 0;
+    free_force = (1 << PoolFreeWidth) - 1;
+    free_change_percent = 0;
+    upd_result_hold = 0;
     quiet_force = 1;
     quiet_flip_percent = 0;
   endtask
@@ -813,10 +848,12 @@ module tb_fx_dispatch;
     $display("halt: intake held for 50 cycles");
   endtask
 
-  // Pool order. Each case holds the retire port, sends ops on distinct trees
-  // and keys of distinct rings, waits and looks at which of them started,
-  // then lets the port go and checks that each op that had to wait started
-  // only after the op it waited for retired.
+  // Pool order. Each case holds the retire port, and in the gate cases the
+  // update results too, sends ops on distinct trees and keys of distinct
+  // rings with the free count given for each, waits and looks at which of
+  // them started their lookup and their second pass. It then lets the ports
+  // go and checks that each op that had to wait started only after the op it
+  // waited for retired.
   function automatic fx_op_t pool_op(int unsigned ring, logic [7:0] opcode, int unsigned tree);
     fx_op_t op;
     op = source.make(ring, opcode, 64'(500 + tree));
@@ -827,35 +864,63 @@ module tb_fx_dispatch;
     return op;
   endfunction
 
-  task automatic pool_case(string name, fx_op_t ops[$], bit plenty[$], bit expect_start[$],
-                           int waits_for[$]);
+  typedef struct {
+    int free;
+    bit start;
+    int upd_start;
+    int waits_for;
+    int upd_waits_for;
+  } pool_expect_t;
+
+  // An update start of -1 is not looked at, for ops without a second pass
+  function automatic pool_expect_t pool_want(int free, bit start, int upd_start = -1,
+                                          int waits_for = -1, int upd_waits_for = -1);
+    return '{free, start, upd_start, waits_for, upd_waits_for};
+  endfunction
+
+  task automatic pool_case(string name, fx_op_t ops[$], pool_expect_t want[$], bit hold_results);
     quiet_knobs();
-    pass_one_force = 0;
+    pass_one_force = 1;
     latency_max = 2;
     retire_force = 0;
+    upd_result_hold = hold_results;
     foreach (ops[i]) begin
-      plenty_force = plenty[i];
+      free_force = want[i].free;
       directed_q.push_back(ops[i]);
       while (last_accept_seq != ops[i].max_count) @(posedge clk);
       wait_cycles(3);
     end
     wait_cycles(60);
     foreach (ops[i]) begin
-      if (start_cycle_of.exists(ops[i].max_count) != expect_start[i]) begin
+      if (start_cycle_of.exists(ops[i].max_count) != want[i].start) begin
         scoreboard.fail($sformatf("pool order %s: op %0d (opcode %0h) started %0b with the retire port held, expected %0b",
                                   name, i, ops[i].opcode, start_cycle_of.exists(ops[i].max_count),
-                                  expect_start[i]));
+                                  want[i].start));
+      end
+      if (want[i].upd_start >= 0 && upd_start_of.exists(ops[i].max_count) != want[i].upd_start) begin
+        scoreboard.fail($sformatf("pool order %s: op %0d (opcode %0h) second pass started %0b with the retire port held, expected %0b",
+                                  name, i, ops[i].opcode, upd_start_of.exists(ops[i].max_count),
+                                  want[i].upd_start));
       end
     end
+    upd_result_hold = 0;
     retire_force = 1;
     drain("pool order");
     foreach (ops[i]) begin
-      if (waits_for[i] >= 0) begin
-        fx_op_t first = ops[waits_for[i]];
+      if (want[i].waits_for >= 0) begin
+        fx_op_t first = ops[want[i].waits_for];
         if (!start_cycle_of.exists(ops[i].max_count) || !retire_cycle_of.exists(first.tag) ||
             start_cycle_of[ops[i].max_count] <= retire_cycle_of[first.tag]) begin
           scoreboard.fail($sformatf("pool order %s: op %0d did not wait for op %0d to retire", name, i,
-                                    waits_for[i]));
+                                    want[i].waits_for));
+        end
+      end
+      if (want[i].upd_waits_for >= 0) begin
+        fx_op_t first = ops[want[i].upd_waits_for];
+        if (!upd_start_of.exists(ops[i].max_count) || !retire_cycle_of.exists(first.tag) ||
+            upd_start_of[ops[i].max_count] <= retire_cycle_of[first.tag]) begin
+          scoreboard.fail($sformatf("pool order %s: second pass of op %0d did not wait for op %0d to retire",
+                                    name, i, want[i].upd_waits_for));
         end
       end
     end
@@ -866,58 +931,109 @@ module tb_fx_dispatch;
   // elements of an array literal in any order and each make takes the next
   // sequence number, which the scoreboard reads as age.
   task automatic test_pool_order();
+    localparam int Full = (1 << PoolFreeWidth) - 1;
     fx_op_t ops[$];
-    // Plenty: INSERTs overlap, and so do DELETEs beside them
+    pool_expect_t want[$];
+    // A full pool: every second pass is let go with an earmark
     ops.delete();
+    want.delete();
     ops.push_back(pool_op(0, OpInsert, 0));
+    want.push_back(pool_want(Full, 1, 1));
     ops.push_back(pool_op(1, OpInsert, 3));
+    want.push_back(pool_want(Full, 1, 1));
     ops.push_back(pool_op(2, OpDelete, 6));
+    want.push_back(pool_want(Full, 1, 1));
     ops.push_back(pool_op(3, OpInsert, 9));
-    pool_case("INSERTs and a DELETE with the plenty bit high", ops, '{1, 1, 1, 1}, '{1, 1, 1, 1},
-              '{-1, -1, -1, -1});
-    // Short: the second INSERT and the DELETE wait for the first INSERT
+    want.push_back(pool_want(Full, 1, 1));
+    pool_case("INSERTs and a DELETE on a full pool", ops, want, 1);
+    // 18 free nodes cover two earmarks, and the third INSERT and the DELETE behind it wait
     ops.delete();
+    want.delete();
     ops.push_back(pool_op(0, OpInsert, 0));
+    want.push_back(pool_want(18, 1, 1));
     ops.push_back(pool_op(1, OpInsert, 3));
-    ops.push_back(pool_op(2, OpDelete, 6));
-    pool_case("INSERTs and a DELETE with the plenty bit low", ops, '{0, 0, 0}, '{1, 0, 0},
-              '{-1, 0, 0});
-    // A scarce INSERT waits for an older INSERT and an older DELETE of plenty
+    want.push_back(pool_want(18, 1, 1));
+    ops.push_back(pool_op(2, OpInsert, 6));
+    want.push_back(pool_want(18, 1, 0));
+    ops.push_back(pool_op(3, OpDelete, 9));
+    want.push_back(pool_want(18, 1, 0));
+    pool_case("a third INSERT and a DELETE behind two earmarks of 18 nodes", ops, want, 1);
+    // 26 is one short of three earmarks
     ops.delete();
+    want.delete();
     ops.push_back(pool_op(0, OpInsert, 0));
+    want.push_back(pool_want(26, 1, 1));
+    ops.push_back(pool_op(1, OpInsert, 3));
+    want.push_back(pool_want(26, 1, 1));
+    ops.push_back(pool_op(2, OpInsert, 6));
+    want.push_back(pool_want(26, 1, 0));
+    pool_case("a third INSERT with 26 free nodes", ops, want, 1);
+    // A DELETE ahead of a waiting INSERT is let go
+    ops.delete();
+    want.delete();
+    ops.push_back(pool_op(0, OpInsert, 0));
+    want.push_back(pool_want(9, 1, 1));
     ops.push_back(pool_op(1, OpDelete, 3));
+    want.push_back(pool_want(9, 1, 1));
     ops.push_back(pool_op(2, OpInsert, 6));
-    pool_case("a scarce INSERT behind an INSERT and a DELETE", ops, '{1, 1, 0}, '{1, 1, 0},
-              '{-1, -1, 0});
-    // A younger INSERT waits for a scarce one even when the bit is back high
+    want.push_back(pool_want(9, 1, 0));
+    pool_case("a DELETE between INSERTs with 9 free nodes", ops, want, 1);
+    // Short of nine nodes: the first INSERT runs alone and the pool users behind it wait for it
     ops.delete();
+    want.delete();
     ops.push_back(pool_op(0, OpInsert, 0));
+    want.push_back(pool_want(8, 1, 1));
     ops.push_back(pool_op(1, OpInsert, 3));
+    want.push_back(pool_want(8, 1, 0, -1, 0));
     ops.push_back(pool_op(2, OpDelete, 6));
-    pool_case("plenty ops behind a scarce INSERT", ops, '{0, 1, 1}, '{1, 0, 0}, '{-1, 0, 0});
-    // A set operation is scarce with the bit high, and an INSERT behind it is scarce too
+    want.push_back(pool_want(8, 1, 0, -1, 1));
+    pool_case("INSERTs and a DELETE with 8 free nodes", ops, want, 1);
+    // An INSERT that does not fit beside an earmark waits for the older INSERT to retire
     ops.delete();
+    want.delete();
     ops.push_back(pool_op(0, OpInsert, 0));
+    want.push_back(pool_want(Full, 1, 1));
+    ops.push_back(pool_op(1, OpInsert, 3));
+    want.push_back(pool_want(5, 1, 0, -1, 0));
+    ops.push_back(pool_op(2, OpDelete, 6));
+    want.push_back(pool_want(5, 1, 0, -1, 1));
+    pool_case("an INSERT that runs alone behind an earmarked one", ops, want, 1);
+    // A set operation is scarce on a full pool, and an INSERT behind it is scarce too
+    ops.delete();
+    want.delete();
+    ops.push_back(pool_op(0, OpInsert, 0));
+    want.push_back(pool_want(Full, 1));
     ops.push_back(pool_op(1, OpUnion, 3));
+    want.push_back(pool_want(Full, 0, -1, 0));
     ops.push_back(pool_op(2, OpInsert, 6));
+    want.push_back(pool_want(Full, 0, -1, 1));
     ops.push_back(pool_op(3, OpInsert, 9));
-    pool_case("a set operation with the plenty bit high", ops, '{1, 1, 1, 1}, '{1, 0, 0, 0},
-              '{-1, 0, 1, 2});
+    want.push_back(pool_want(Full, 0, -1, 2));
+    pool_case("a set operation on a full pool", ops, want, 0);
     // A DELETE behind a set operation waits for it
     ops.delete();
+    want.delete();
     ops.push_back(pool_op(0, OpDifference, 0));
+    want.push_back(pool_want(Full, 1));
     ops.push_back(pool_op(1, OpDelete, 3));
-    pool_case("a DELETE behind a set operation", ops, '{1, 1}, '{1, 0}, '{-1, 0});
-    // Lookups, scans and tree readers pass a scarce INSERT
+    want.push_back(pool_want(Full, 0, -1, 0));
+    pool_case("a DELETE behind a set operation", ops, want, 0);
+    // Lookups, scans, tree readers and the lookup of a gated INSERT pass an INSERT that runs alone
     ops.delete();
+    want.delete();
     ops.push_back(pool_op(0, OpInsert, 0));
+    want.push_back(pool_want(0, 1, 1));
     ops.push_back(pool_op(1, OpSearch, 3));
+    want.push_back(pool_want(0, 1));
     ops.push_back(pool_op(2, OpScan, 6));
+    want.push_back(pool_want(0, 1));
     ops.push_back(pool_op(3, OpPred, 9));
+    want.push_back(pool_want(0, 1));
     ops.push_back(pool_op(4, OpCount, 12));
+    want.push_back(pool_want(0, 1));
     ops.push_back(pool_op(5, OpInsert, 15));
-    pool_case("non-consumers beside a scarce INSERT", ops, '{0, 0, 0, 0, 0, 0},
-              '{1, 1, 1, 1, 1, 0}, '{-1, -1, -1, -1, -1, 0});
+    want.push_back(pool_want(0, 1, 0, -1, 0));
+    pool_case("other ops beside an INSERT that runs alone", ops, want, 1);
     // A set operation waits for a quiet pool, and the INSERT behind it waits with it
     quiet_knobs();
     quiet_force = 0;
@@ -937,10 +1053,13 @@ module tb_fx_dispatch;
     $display("pool order: a set operation held until the pool is quiet");
     // Invalid ops are no pool users
     ops.delete();
+    want.delete();
     ops.push_back(pool_op(0, OpUnion, 0));
+    want.push_back(pool_want(0, 0));
     ops.push_back(pool_op(1, OpInsert, 3));
+    want.push_back(pool_want(0, 1, 1));
     ops[0].invalid = 1'b1;
-    pool_case("an invalid set operation", ops, '{0, 0}, '{0, 1}, '{-1, -1});
+    pool_case("an invalid set operation", ops, want, 0);
   endtask
 
   task automatic test_random(int unsigned ops, int unsigned rings, int unsigned keys,
@@ -965,15 +1084,19 @@ module tb_fx_dispatch;
         ops, rings, keys, trees, start_ready_percent, latency_max, retire_percent);
   endtask
 
-  // Random ops with the plenty bit held high, held low and flipping, many
+  // Random ops with the free count held full, held at zero and moving, many
   // INSERTs and DELETEs on many keys so that the pool rule decides most waits
   task automatic test_random_pool(int unsigned ops);
-    int unsigned modes[3] = '{1, 0, 2};
+    int modes[3] = '{(1 << PoolFreeWidth) - 1, 0, -1};
     foreach (modes[m]) begin
       int unsigned overlaps_before;
-      int unsigned scarce_before;
-      int unsigned plenty_before;
+      int unsigned marked_before;
+      int unsigned alone_before;
+      int unsigned waits_before;
+      int unsigned fits_before;
+      int unsigned short_before;
       int unsigned target;
+      string mode_name;
       quiet_knobs();
       source.num_keys = 64;
       source.num_trees = 8;
@@ -983,30 +1106,42 @@ module tb_fx_dispatch;
       start_ready_percent = 80;
       latency_max = 20;
       retire_percent = 70;
-      plenty_force = (modes[m] == 2) ? -1 : int'(modes[m]);
-      plenty_flip_percent = 3;
-      quiet_force = (modes[m] == 2) ? -1 : 1;
+      free_force = modes[m];
+      free_change_percent = 2;
+      quiet_force = (modes[m] < 0) ? -1 : 1;
       quiet_flip_percent = 5;
       source.set_op_percent = 2;
-      overlaps_before = scoreboard.consumer_overlaps;
-      scarce_before = scoreboard.scarce_compares;
-      plenty_before = scoreboard.plenty_compares;
+      overlaps_before = scoreboard.upd_overlaps;
+      marked_before = scoreboard.let_go_marked;
+      alone_before = scoreboard.let_go_alone;
+      waits_before = scoreboard.gate_waits;
+      fits_before = scoreboard.fits_at_edge;
+      short_before = scoreboard.short_at_edge;
       target = scoreboard.accepted + ops;
       while (scoreboard.accepted < target) @(posedge clk);
       drain("random pool");
-      $display("random pool, plenty %s: %0d ops, %0d scarce and %0d plenty consumers, %0d consumer overlaps",
-               (modes[m] == 2) ? "flipping" : ((modes[m] == 1) ? "high" : "low"), ops,
-               scoreboard.scarce_compares - scarce_before, scoreboard.plenty_compares - plenty_before,
-               scoreboard.consumer_overlaps - overlaps_before);
-      if (modes[m] == 1 && scoreboard.consumer_overlaps == overlaps_before) begin
-        scoreboard.fail("random pool: no consumers overlapped with the plenty bit high");
+      mode_name = (modes[m] < 0) ? "moving" : ((modes[m] == 0) ? "zero" : "full");
+      $display("random pool, free count %s: %0d ops, %0d earmarked and %0d alone INSERTs, %0d cycles waiting, %0d overlapping INSERT second passes",
+               mode_name, ops, scoreboard.let_go_marked - marked_before,
+               scoreboard.let_go_alone - alone_before, scoreboard.gate_waits - waits_before,
+               scoreboard.upd_overlaps - overlaps_before);
+      $display("random pool, free count %s: %0d earmarks given with the count exactly at the need, %0d waits one node short",
+               mode_name, scoreboard.fits_at_edge - fits_before,
+               scoreboard.short_at_edge - short_before);
+      if (modes[m] > 0 && (scoreboard.upd_overlaps == overlaps_before ||
+                           scoreboard.let_go_alone != alone_before)) begin
+        scoreboard.fail("random pool: second passes did not overlap, or an INSERT ran alone, on a full pool");
       end
-      if (modes[m] == 0 && scoreboard.consumer_overlaps != overlaps_before) begin
-        scoreboard.fail("random pool: consumers overlapped with the plenty bit low");
+      if (modes[m] == 0 && (scoreboard.let_go_marked != marked_before ||
+                            scoreboard.let_go_alone == alone_before)) begin
+        scoreboard.fail("random pool: an earmark was given, or no INSERT ran alone, with no free node");
       end
-      if (modes[m] == 2 && (scoreboard.scarce_compares == scarce_before ||
-                            scoreboard.plenty_compares == plenty_before)) begin
-        scoreboard.fail("random pool: the flipping bit did not give both kinds of consumers");
+      if (modes[m] < 0 && (scoreboard.let_go_marked == marked_before ||
+                           scoreboard.let_go_alone == alone_before ||
+                           scoreboard.gate_waits == waits_before ||
+                           scoreboard.fits_at_edge == fits_before ||
+                           scoreboard.short_at_edge == short_before)) begin
+        scoreboard.fail("random pool: the moving count did not give earmarks, alone INSERTs, waits and both sides of the need");
       end
     end
     source.set_op_percent = 8;

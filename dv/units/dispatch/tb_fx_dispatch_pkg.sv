@@ -22,6 +22,14 @@ package tb_fx_dispatch_pkg;
     fx_result_t result;
     bit compared;
     bit scarce;
+    // Pool gate: entered at the compare, left at the let-go
+    bit gated;
+    bit let_go;
+    bit marked;
+    bit mark_held;
+    bit alone;
+    int unsigned ctx;
+    int unsigned missed_let_go;
 
     function new(fx_op_t op, int unsigned seq);
       this.op  = op;
@@ -45,7 +53,8 @@ package tb_fx_dispatch_pkg;
       return is_consumer() || (!op.invalid && op.opcode == OpDelete);
     endfunction
 
-    // Two pool users wait for each other when either is a scarce consumer
+    // Two pool users wait for each other when either is a scarce consumer,
+    // which is a set operation or a consumer taken while one is in flight
     function bit pool_conflicts(ref_op other);
       return is_pool_user() && other.is_pool_user() && (scarce || other.scarce);
     endfunction
@@ -178,8 +187,34 @@ package tb_fx_dispatch_pkg;
     int unsigned compare_seq;
     bit compare_due;
     int unsigned scarce_compares;
-    int unsigned plenty_compares;
+    int unsigned gated_compares;
     int unsigned consumer_overlaps;
+
+    // Pool gate. A let-go decided in one cycle shows in the dispatcher's gate
+    // flags in the next, so each edge first checks the let-go of the cycle
+    // before against the state kept at the edge before, and then keeps the
+    // state of the cycle that ends.
+    int unsigned seq_of_ctx[NumContexts];
+    bit gate_before[NumContexts];
+    int unsigned marks;
+    bit decision_known;
+    bit decision_any;
+    int unsigned decision_seq;
+    bit decision_eligible;
+    bit decision_fits;
+    bit decision_older_pool;
+    bit decision_older_scarce;
+    bit decision_alone_held;
+    int unsigned decision_free;
+    int unsigned decision_marks;
+    int unsigned let_go_marked;
+    int unsigned let_go_alone;
+    int unsigned let_go_delete;
+    int unsigned gate_waits;
+    int unsigned fits_at_edge;
+    int unsigned short_at_edge;
+    int unsigned upd_overlaps;
+    int unsigned missed_limit = 0;
 
     function new();
       foreach (csn[t]) csn[t] = '0;
@@ -194,9 +229,11 @@ package tb_fx_dispatch_pkg;
       return by_seq.num();
     endfunction
 
-    function void on_accept(fx_op_t op);
+    function void on_accept(fx_op_t op, int unsigned ctx);
       ref_op entry;
       entry = new(op, op.max_count);
+      entry.ctx = ctx;
+      seq_of_ctx[ctx] = entry.seq;
       by_seq[entry.seq] = entry;
       ring_order[op.ring].push_back(entry.seq);
       accepted++;
@@ -204,10 +241,11 @@ package tb_fx_dispatch_pkg;
       compare_due = 1;
     endfunction
 
-    // The hazard compare runs in the cycle after the accept, with the plenty
-    // bit of that cycle and the set operations not retired before it. Called
-    // at the edge that ends that cycle, ahead of its retirement.
-    function void on_compare(bit plenty);
+    // The hazard compare runs in the cycle after the accept, with the set
+    // operations not retired before it. Called at the edge that ends that
+    // cycle, ahead of its retirement. Every INSERT and DELETE that is not
+    // scarce enters the pool gate there.
+    function void on_compare();
       ref_op entry;
       bit set_before;
       if (!compare_due) return;
@@ -219,10 +257,129 @@ package tb_fx_dispatch_pkg;
           set_before = 1;
         end
       end
-      entry.scarce = entry.is_consumer() && (entry.is_set_op() || !plenty || set_before);
+      entry.scarce = entry.is_consumer() && (entry.is_set_op() || set_before);
+      entry.gated = entry.is_pool_user() && !entry.scarce;
       entry.compared = 1;
       if (entry.scarce) scarce_compares++;
-      else if (entry.is_consumer()) plenty_compares++;
+      if (entry.gated) gated_compares++;
+    endfunction
+
+    function bit unretired(int unsigned seq);
+      return by_seq.exists(seq);
+    endfunction
+
+    // Let-go of the cycle before, seen as a gate flag that fell without a
+    // retirement, against the decision kept for that cycle
+    function void check_let_go(bit gate_now[NumContexts]);
+      int unsigned seen[$];
+      foreach (gate_now[c]) begin
+        if (gate_before[c] && !gate_now[c] && unretired(seq_of_ctx[c])) begin
+          seen.push_back(seq_of_ctx[c]);
+        end
+      end
+      if (seen.size() > 1) fail($sformatf("%0d contexts let go in one cycle", seen.size()));
+      foreach (seen[i]) begin
+        ref_op entry = by_seq[seen[i]];
+        if (!entry.gated || entry.let_go) begin
+          fail($sformatf("op %0d let go without being gated", entry.seq));
+          continue;
+        end
+        if (!decision_known || !decision_any || decision_seq != entry.seq) begin
+          fail($sformatf("op %0d let go ahead of older gated op %0d", entry.seq, decision_seq));
+        end else if (!decision_eligible) begin
+          fail($sformatf(
+               "op %0d let go with %0d free and %0d earmarks, older scarce %0b, alone held %0b, older pool user %0b",
+               entry.seq, decision_free, decision_marks, decision_older_scarce,
+               decision_alone_held, decision_older_pool));
+        end
+        entry.let_go = 1;
+        if (entry.op.opcode == OpDelete) begin
+          let_go_delete++;
+        end else if (decision_fits) begin
+          if (decision_free == EarmarkNodes * (decision_marks + 1)) fits_at_edge++;
+          entry.marked = 1;
+          entry.mark_held = 1;
+          marks++;
+          let_go_marked++;
+        end else begin
+          entry.alone = 1;
+          let_go_alone++;
+        end
+      end
+      // A let-go that the rule allows is not held back
+      if (decision_known && decision_any && decision_eligible && seen.size() == 0 &&
+          unretired(decision_seq)) begin
+        ref_op entry = by_seq[decision_seq];
+        entry.missed_let_go++;
+        if (entry.missed_let_go > missed_limit) begin
+          fail($sformatf("op %0d not let go for %0d cycles with %0d free and %0d earmarks",
+                         entry.seq, entry.missed_let_go, decision_free, decision_marks));
+        end
+      end else if (decision_known && decision_any && !decision_eligible && seen.size() == 0) begin
+        gate_waits++;
+        if (decision_free + 1 == EarmarkNodes * (decision_marks + 1)) short_at_edge++;
+      end
+    endfunction
+
+    // Gate flags of the dispatcher against the reference, after the let-go
+    function void check_gate_flags(bit gate_now[NumContexts], bit mark_now[NumContexts],
+                                   bit alone_now[NumContexts]);
+      foreach (gate_now[c]) begin
+        bit want_gate;
+        bit want_mark;
+        bit want_alone;
+        want_gate  = 0;
+        want_mark  = 0;
+        want_alone = 0;
+        if (unretired(seq_of_ctx[c])) begin
+          ref_op entry = by_seq[seq_of_ctx[c]];
+          want_gate  = entry.gated && !entry.let_go;
+          want_mark  = entry.mark_held;
+          want_alone = entry.alone;
+        end
+        if (gate_now[c] != want_gate || mark_now[c] != want_mark || alone_now[c] != want_alone) begin
+          fail($sformatf("context %0d gate %0b earmark %0b alone %0b, expected %0b %0b %0b", c,
+                         gate_now[c], mark_now[c], alone_now[c], want_gate, want_mark, want_alone));
+        end
+        gate_before[c] = gate_now[c];
+      end
+    endfunction
+
+    // The rule for the oldest gated op in the cycle that ends, from the state
+    // as it stands before that cycle's results, compares and retirements
+    function void keep_decision(int unsigned free);
+      ref_op oldest;
+      oldest = null;
+      foreach (by_seq[seq]) begin
+        if (by_seq[seq].gated && !by_seq[seq].let_go) begin
+          oldest = by_seq[seq];
+          break;
+        end
+      end
+      decision_known = 1;
+      decision_any = (oldest != null);
+      decision_free = free;
+      decision_marks = marks;
+      if (oldest == null) return;
+      decision_seq = oldest.seq;
+      decision_older_pool = 0;
+      decision_older_scarce = 0;
+      decision_alone_held = 0;
+      foreach (by_seq[seq]) begin
+        if (by_seq[seq].alone) decision_alone_held = 1;
+        if (seq < oldest.seq && by_seq[seq].is_pool_user()) decision_older_pool = 1;
+        if (seq < oldest.seq && by_seq[seq].scarce) decision_older_scarce = 1;
+      end
+      decision_fits = free >= EarmarkNodes * (marks + 1);
+      decision_eligible = !decision_older_scarce && !decision_alone_held &&
+          (oldest.op.opcode == OpDelete || decision_fits || !decision_older_pool);
+    endfunction
+
+    function void drop_mark(ref_op entry);
+      if (entry.mark_held) begin
+        entry.mark_held = 0;
+        marks--;
+      end
     endfunction
 
     function ref_op lookup(int unsigned seq, string what);
@@ -314,6 +471,18 @@ package tb_fx_dispatch_pkg;
         fail($sformatf("op %0d opcode %0h started on the update port", entry.seq, entry.op.opcode));
         return;
       end
+      if (entry.gated && !entry.let_go) begin
+        fail($sformatf("op %0d started its second pass while gated", entry.seq));
+      end
+      foreach (by_seq[other]) begin
+        ref_op running = by_seq[other];
+        if (other == entry.seq || !running.upd_started || running.result_seen) continue;
+        if (running.alone || entry.alone) begin
+          fail($sformatf("second pass of op %0d overlaps op %0d, one of them alone", entry.seq,
+                         other));
+        end
+        if (running.op.opcode == OpInsert && entry.op.opcode == OpInsert) upd_overlaps++;
+      end
       if (payload_differs(entry, start.op)) begin
         fail($sformatf("update start payload of op %0d differs", entry.seq));
       end
@@ -344,6 +513,7 @@ package tb_fx_dispatch_pkg;
       end
       entry.result = result;
       entry.result_seen = 1;
+      if (!scan_port) drop_mark(entry);
     endfunction
 
     function void on_retire(fx_retire_t record);
@@ -358,6 +528,7 @@ package tb_fx_dispatch_pkg;
       end
       seq   = ring_order[record.ring].pop_front();
       entry = by_seq[seq];
+      drop_mark(entry);
       by_seq.delete(seq);
       retired++;
       if (record.tag != TagWidth'(seq)) begin

@@ -89,7 +89,7 @@ interface fx_memory_if (
   logic [ NodeIdWidth-1:0] mem_cache_inval_id;
   logic                    cache_mem_inval_ready;
   logic                    mem_upd_pool_quiet;
-  logic                    mem_disp_pool_plenty;
+  logic [PoolFreeWidth-1:0] mem_disp_pool_free;
   logic                    mem_disp_pool_quiet;
   logic                    scan_mem_out_valid;
   fx_scan_write_t          scan_mem_out;

@@ -982,15 +982,15 @@ package fx_memory_tb_pkg;
     bit limbo_answer_open;
     bit limbo_answer_expect;
 
-    // Plenty bit of the next cycle, from the available count of this one
-    bit plenty_known;
-    bit plenty_expect;
+    // Dispatcher's free count of the next cycle, from the available count of this one
+    bit free_known;
+    longint free_expect;
     bit quiet_known;
     bit quiet_expect;
-    int unsigned plenty_high_cycles;
-    int unsigned plenty_low_cycles;
-    int unsigned plenty_at_edge;
-    int unsigned plenty_below_edge;
+    int unsigned free_saturated_cycles;
+    int unsigned free_exact_cycles;
+    int unsigned free_at_edge;
+    int unsigned free_below_edge;
 
     // Traffic mix
     int unsigned reserve_pct;
@@ -1067,9 +1067,9 @@ package fx_memory_tb_pkg;
       return (value < 0) ? 0 : value;
     endfunction
 
-    // Every context's worst INSERT, a split at each level and a new root
-    function longint plenty_nodes();
-      return longint'(NumContexts) * (MaxHeight + 1);
+    // Largest free count the dispatcher's port carries
+    function longint free_max();
+      return (longint'(1) << PoolFreeWidth) - 1;
     endfunction
 
     function longint limbo_room();
@@ -1091,7 +1091,7 @@ package fx_memory_tb_pkg;
       upd_answer_open = 0;
       scan_answer_open = 0;
       limbo_answer_open = 0;
-      plenty_known = 0;
+      free_known = 0;
       quiet_known = 0;
       bump_request = -1;
       depth_request = -1;
@@ -1284,19 +1284,19 @@ package fx_memory_tb_pkg;
       scan_answer_count = scan_count;
       limbo_answer_open = limbo_valid;
 
-      // Plenty bit of the count of the last cycle
-      if (plenty_known) begin
-        if (vif.mem_disp_pool_plenty != plenty_expect) begin
-          tb_log::fail($sformatf("plenty bit %0d, expected %0d", vif.mem_disp_pool_plenty,
-                                 plenty_expect));
+      // Free count of the last cycle, saturated
+      if (free_known) begin
+        if (longint'(vif.mem_disp_pool_free) != free_expect) begin
+          tb_log::fail($sformatf("dispatcher's free count %0d, expected %0d",
+                                 vif.mem_disp_pool_free, free_expect));
         end
-        if (plenty_expect) plenty_high_cycles++;
-        else plenty_low_cycles++;
+        if (free_expect == free_max()) free_saturated_cycles++;
+        else free_exact_cycles++;
       end
-      plenty_known = (quiet == 0);
-      plenty_expect = available() >= plenty_nodes();
-      if (quiet == 0 && available() == plenty_nodes()) plenty_at_edge++;
-      if (quiet == 0 && available() == plenty_nodes() - 1) plenty_below_edge++;
+      free_known = (quiet == 0);
+      free_expect = (available() > free_max()) ? free_max() : available();
+      if (quiet == 0 && available() == free_max()) free_at_edge++;
+      if (quiet == 0 && available() == free_max() - 1) free_below_edge++;
 
       // Status and decisions, skipped while a recount settles
       if (quiet == 0) begin

@@ -132,7 +132,7 @@ module tb_fx_memory;
     .upd_mem_limbo_unreserve_valid (bus.upd_mem_limbo_unreserve_valid),
     .upd_mem_limbo_unreserve_count (bus.upd_mem_limbo_unreserve_count),
     .mem_upd_pool_quiet            (bus.mem_upd_pool_quiet),
-    .mem_disp_pool_plenty          (bus.mem_disp_pool_plenty),
+    .mem_disp_pool_free            (bus.mem_disp_pool_free),
     .mem_disp_pool_quiet           (bus.mem_disp_pool_quiet),
     .scan_mem_out_valid            (bus.scan_mem_out_valid),
     .scan_mem_out                  (bus.scan_mem_out),
@@ -554,42 +554,48 @@ module tb_fx_memory;
     if (alloc.reserved != 0 || alloc.scan_reserved != 0) tb_log::fail("reservations left over");
   endtask
 
-  // The plenty bit as the available count steps across the threshold one node
-  // at a time, down by reserves and up by returns. The model checks the bit
-  // in every cycle, and the counts show that both sides of the edge were seen.
-  task automatic plenty_directed();
-    longint threshold = alloc.plenty_nodes();
-    int unsigned at_before = alloc.plenty_at_edge;
-    int unsigned below_before = alloc.plenty_below_edge;
+  // The free count as the available count steps one node at a time across
+  // the saturation point, and then across 27, the need of three INSERTs, down
+  // by reserves and up by returns. The model checks the count in every cycle.
+  task automatic free_directed();
+    longint edges[2] = '{alloc.free_max(), 27};
+    int unsigned at_before = alloc.free_at_edge;
+    int unsigned below_before = alloc.free_below_edge;
     alloc.enable = 0;
     run(6);
-    if (alloc.available() < threshold + 3) tb_log::fail("plenty: pool too small for the threshold");
-    alloc.upd_reserve_request = alloc.available() - (threshold + 2);
-    run(3);
-    repeat (5) begin
-      alloc.upd_reserve_request = 1;
+    foreach (edges[e]) begin
+      if (alloc.available() < edges[e] + 3) tb_log::fail("free count: pool too small");
+      alloc.upd_reserve_request = alloc.available() - (edges[e] + 2);
+      run(3);
+      repeat (5) begin
+        alloc.upd_reserve_request = 1;
+        run(3);
+      end
+      if (alloc.available() != edges[e] - 3 ||
+          longint'(bus.mem_disp_pool_free) != edges[e] - 3) begin
+        tb_log::fail($sformatf("free count: %0d with %0d available", bus.mem_disp_pool_free,
+                               alloc.available()));
+      end
+      repeat (5) begin
+        alloc.upd_unreserve_request = 1;
+        run(3);
+      end
+      if (longint'(bus.mem_disp_pool_free) != edges[e] + 2 && e != 0) begin
+        tb_log::fail($sformatf("free count: %0d after the returns", bus.mem_disp_pool_free));
+      end
+      if (e == 0 && longint'(bus.mem_disp_pool_free) != alloc.free_max()) begin
+        tb_log::fail($sformatf("free count: %0d after the returns, not saturated",
+                               bus.mem_disp_pool_free));
+      end
+      alloc.upd_unreserve_request = alloc.reserved;
       run(3);
     end
-    if (alloc.available() != threshold - 3 || bus.mem_disp_pool_plenty) begin
-      tb_log::fail($sformatf("plenty: bit %0d with %0d available", bus.mem_disp_pool_plenty,
-                             alloc.available()));
+    if (alloc.free_at_edge == at_before || alloc.free_below_edge == below_before) begin
+      tb_log::fail("free count: the count never stood at or just below saturation");
     end
-    repeat (5) begin
-      alloc.upd_unreserve_request = 1;
-      run(3);
-    end
-    if (!bus.mem_disp_pool_plenty) tb_log::fail("plenty: bit low after the returns");
-    alloc.upd_reserve_request = 3;
-    run(1);
-    alloc.upd_unreserve_request = 3;
-    run(3);
-    alloc.upd_unreserve_request = alloc.reserved;
-    run(3);
-    if (alloc.plenty_at_edge == at_before || alloc.plenty_below_edge == below_before) begin
-      tb_log::fail("plenty: the count never stood at or just below the threshold");
-    end
-    $display("plenty: threshold %0d, %0d cycles at it and %0d just below", threshold,
-             alloc.plenty_at_edge - at_before, alloc.plenty_below_edge - below_before);
+    $display("free count: saturates at %0d, %0d cycles at it and %0d just below",
+             alloc.free_max(), alloc.free_at_edge - at_before,
+             alloc.free_below_edge - below_before);
     alloc.enable = 1;
   endtask
 
@@ -680,7 +686,7 @@ module tb_fx_memory;
 
     apply_reset(5);
     alloc_directed();
-    plenty_directed();
+    free_directed();
     two_engines_directed();
 
     // Refill held back by an unanswered spill, with cache traffic around it
@@ -782,10 +788,10 @@ module tb_fx_memory;
              alloc.both_reserves_ok, alloc.scan_allocs);
     $display("cycles with both allocating %0d, pool quiet %0d of %0d cycles", alloc.both_alloc_cycles,
              alloc.quiet_cycles, alloc.quiet_checks);
-    $display("plenty bit high %0d and low %0d cycles", alloc.plenty_high_cycles,
-             alloc.plenty_low_cycles);
-    if (alloc.plenty_high_cycles == 0 || alloc.plenty_low_cycles == 0) begin
-      tb_log::fail("the plenty bit never changed");
+    $display("free count saturated %0d and below saturation %0d cycles",
+             alloc.free_saturated_cycles, alloc.free_exact_cycles);
+    if (alloc.free_saturated_cycles == 0 || alloc.free_exact_cycles == 0) begin
+      tb_log::fail("the free count never crossed saturation");
     end
     if (scan.beats < MinScanBeats || scan.done + scan.lost != scan.beats || scan.partial_beats == 0 ||
         scan.errors == 0 || memory.scan_write_errors != scan.errors ||
