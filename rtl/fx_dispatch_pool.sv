@@ -53,19 +53,24 @@ module fx_dispatch_pool
     end
   end
 
-  // Let-go of the oldest gated context
+  // Let-go of the oldest gated context. The free count comes from the
+  // memory unit's border, so it only selects between terms that the
+  // registers have already decided.
   logic mark_fits;
   logic alone_held;
+  ctx_mask_t head;
+  logic head_insert;
   ctx_mask_t let_go;
   ctx_mask_t mark_set;
   ctx_mask_t alone_set;
 
   assign mark_fits = CompareWidth'(mem_disp_pool_free) >= CompareWidth'(mark_need_q);
   assign alone_held = |ctx_alone_q;
-  assign let_go = alone_held ? '0 : (ctx_gate_q & ~older_gated & ~older_scarce &
-      (ctx_delete | (mark_fits ? '1 : ~older_pool)));
-  assign mark_set = mark_fits ? (let_go & ~ctx_delete & ~release_onehot_s3) : '0;
-  assign alone_set = mark_fits ? '0 : (let_go & ~ctx_delete);
+  assign head = alone_held ? '0 : (ctx_gate_q & ~older_gated & ~older_scarce);
+  assign head_insert = |(head & ~ctx_delete & ~release_onehot_s3);
+  assign let_go = head & (ctx_delete | (mark_fits ? '1 : ~older_pool));
+  assign mark_set = mark_fits ? (head & ~ctx_delete & ~release_onehot_s3) : '0;
+  assign alone_set = mark_fits ? '0 : (head & ~ctx_delete & ~older_pool);
 
   // Gate state
   ctx_mask_t gate_enter_onehot;
@@ -93,22 +98,46 @@ module fx_dispatch_pool
   logic drop_result;
   logic drop_release;
   logic mark_step;
+  logic [1:0] drops;
+  logic [MarkCountWidth-1:0] count_dropped;
+  logic [NeedWidth-1:0] need_dropped;
+  logic [MarkCountWidth-1:0] count_next;
+  logic [NeedWidth-1:0] need_next;
 
-  assign mark_add = |mark_set;
+  assign mark_add = mark_fits && head_insert;
   assign drop_result = |(ctx_mark_q & upd_result_onehot);
   assign drop_release = |(ctx_mark_q & release_onehot_s3 & ~upd_result_onehot);
-  assign mark_step = mark_add || drop_result || drop_release;
+  assign drops = 2'(drop_result) + 2'(drop_release);
+  assign mark_step = mark_add || (drops != '0);
+
+  // Drops first from the registers, then the add by the free count
+  always_comb begin
+    case (drops)
+      2'd1: begin
+        count_dropped = mark_count_q - MarkCountWidth'(1);
+        need_dropped  = mark_need_q - NeedWidth'(EarmarkNodes);
+      end
+      2'd2: begin
+        count_dropped = mark_count_q - MarkCountWidth'(2);
+        need_dropped  = mark_need_q - NeedWidth'(2 * EarmarkNodes);
+      end
+      default: begin
+        count_dropped = mark_count_q;
+        need_dropped  = mark_need_q;
+      end
+    endcase
+  end
+
+  assign count_next = mark_add ? (count_dropped + MarkCountWidth'(1)) : count_dropped;
+  assign need_next  = mark_add ? (need_dropped + NeedWidth'(EarmarkNodes)) : need_dropped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_count_q <= '0;
       mark_need_q  <= NeedWidth'(EarmarkNodes);
     end else if (mark_step) begin
-      mark_count_q <= mark_count_q + MarkCountWidth'(mark_add) - MarkCountWidth'(drop_result) -
-          MarkCountWidth'(drop_release);
-      mark_need_q <= mark_need_q + (mark_add ? NeedWidth'(EarmarkNodes) : '0) -
-          (drop_result ? NeedWidth'(EarmarkNodes) : '0) -
-          (drop_release ? NeedWidth'(EarmarkNodes) : '0);
+      mark_count_q <= count_next;
+      mark_need_q  <= need_next;
     end
   end
 
