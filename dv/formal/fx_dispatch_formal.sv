@@ -25,7 +25,7 @@ module fx_dispatch_formal
     input logic                         scan_disp_start_ready,
     input logic                         scan_disp_result_valid,
     input fx_result_t                   scan_disp_result,
-    input logic                         mem_disp_pool_plenty,
+    input logic     [PoolFreeWidth-1:0] mem_disp_pool_free,
     input logic                         mem_disp_pool_quiet,
     input logic                         pick_older,
     input logic                         pick_younger
@@ -91,7 +91,7 @@ module fx_dispatch_formal
       .scan_disp_result_valid  (scan_disp_result_valid),
       .scan_disp_result        (scan_disp_result),
       .disp_scan_result_ready  (disp_scan_result_ready),
-      .mem_disp_pool_plenty    (mem_disp_pool_plenty),
+      .mem_disp_pool_free      (mem_disp_pool_free),
       .mem_disp_pool_quiet     (mem_disp_pool_quiet)
   );
 
@@ -254,9 +254,8 @@ module fx_dispatch_formal
 
   // Pool order of the two tracked ops. INSERTs and set operations consume
   // nodes and DELETEs free them. A consumer is scarce when it is a set
-  // operation, when the plenty bit is low in the cycle after its accept, or
-  // when a set operation is in use then. Two pool users wait for each other
-  // when either is scarce.
+  // operation or when a set operation is in use in the cycle after its
+  // accept. Two pool users wait for each other when either is scarce.
   ctx_mask_t set_in_use_q;
   logic older_pool_q;
   logic older_consumer_q;
@@ -276,8 +275,7 @@ module fx_dispatch_formal
 
   function automatic logic scarce_now(input logic consumer, input logic set_op,
                                       input ctx_id_t ctx);
-    return consumer &&
-        (set_op || !mem_disp_pool_plenty || ((set_in_use_q & ~(ctx_mask_t'(1) << ctx)) != '0));
+    return consumer && (set_op || ((set_in_use_q & ~(ctx_mask_t'(1) << ctx)) != '0));
   endfunction
 
   assign accept_set = !fe_disp_op.invalid && fx_is_set_op(fe_disp_op.opcode);
@@ -325,6 +323,138 @@ module fx_dispatch_formal
   assign younger_pool_conflict = younger_valid_q && younger_compared_q && older_valid_q &&
       older_pool_q && younger_pool_q && (older_scarce_q || younger_scarce_q);
 
+  // Pool gate of every context. An INSERT or DELETE that is not scarce
+  // enters the gate at its compare and may start its second pass only once
+  // the dispatcher lets it go. The harness keeps the kind, age and
+  // scarceness of each context from the ports, and checks each change of the
+  // gate, earmark and alone flags against the rule one cycle later.
+  ctx_mask_t insert_q;
+  ctx_mask_t delete_q;
+  ctx_mask_t pool_user_q;
+  ctx_mask_t scarce_q;
+  ctx_mask_t ahead_q[Contexts];
+  logic compare_valid_q;
+  ctx_id_t compare_ctx_q;
+  ctx_mask_t compare_onehot;
+  logic compare_scarce;
+  ctx_mask_t gate_entry;
+  ctx_mask_t gate_flags;
+  ctx_mask_t mark_flags;
+  ctx_mask_t alone_flags;
+  ctx_mask_t upd_result_fire_onehot;
+  ctx_mask_t unretired;
+  int unsigned marks_held;
+  logic earmark_fits;
+  logic alone_held;
+  ctx_mask_t older_gated;
+  ctx_mask_t older_scarce;
+  ctx_mask_t older_pool_user;
+  ctx_mask_t may_let_go;
+
+  assign gate_flags = u_dut.ctx_gate_q;
+  assign mark_flags = u_dut.ctx_mark_q;
+  assign alone_flags = u_dut.ctx_alone_q;
+  assign upd_result_fire_onehot = disp_upd_result_ready ? upd_result_onehot : '0;
+  assign compare_onehot = compare_valid_q ? (ctx_mask_t'(1) << compare_ctx_q) : '0;
+  assign compare_scarce = compare_valid_q && (set_in_use_q[compare_ctx_q] ||
+      (insert_q[compare_ctx_q] && ((set_in_use_q & ~compare_onehot) != '0)));
+  assign gate_entry = (compare_valid_q && pool_user_q[compare_ctx_q] && !compare_scarce) ?
+      compare_onehot : '0;
+
+  // A context that retires in a cycle counts as retired for a let-go in
+  // that cycle, because the let-go takes effect at the same clock edge.
+  assign unretired = in_use_q & ~release_onehot;
+  assign marks_held = 32'($countones(mark_flags));
+  assign earmark_fits = 32'(mem_disp_pool_free) >= EarmarkNodes * (marks_held + 1);
+  assign alone_held = (alone_flags & unretired) != '0;
+
+  always_comb begin
+    for (int i = 0; i < Contexts; i++) begin
+      older_gated[i] = (gate_flags & ahead_q[i]) != '0;
+      older_scarce[i] = (scarce_q & unretired & ahead_q[i]) != '0;
+      older_pool_user[i] = (pool_user_q & unretired & ahead_q[i]) != '0;
+      may_let_go[i] = gate_flags[i] && !release_onehot[i] && !older_gated[i] &&
+          ((scarce_q & in_use_q & ahead_q[i]) == '0) && ((alone_flags & in_use_q) == '0) &&
+          (delete_q[i] || earmark_fits || ((pool_user_q & in_use_q & ahead_q[i]) == '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      insert_q <= '0;
+      delete_q <= '0;
+      pool_user_q <= '0;
+      scarce_q <= '0;
+      compare_valid_q <= 1'b0;
+      compare_ctx_q <= '0;
+      for (int i = 0; i < Contexts; i++) begin
+        ahead_q[i] <= '0;
+      end
+    end else begin
+      compare_valid_q <= accept;
+      if (accept) begin
+        compare_ctx_q <= alloc_ctx;
+        insert_q[alloc_ctx] <= !fe_disp_op.invalid && (fe_disp_op.opcode == OpInsert);
+        delete_q[alloc_ctx] <= !fe_disp_op.invalid && (fe_disp_op.opcode == OpDelete);
+        pool_user_q[alloc_ctx] <= accept_pool;
+      end
+      if (compare_valid_q) begin
+        scarce_q[compare_ctx_q] <= compare_scarce;
+      end
+      for (int i = 0; i < Contexts; i++) begin
+        ahead_q[i] <= alloc_onehot[i] ? unretired : (ahead_q[i] & ~release_onehot);
+      end
+    end
+  end
+
+  // State of the last cycle
+  ctx_mask_t gate_last_q;
+  ctx_mask_t mark_last_q;
+  ctx_mask_t alone_last_q;
+  ctx_mask_t release_last_q;
+  ctx_mask_t upd_result_last_q;
+  ctx_mask_t gate_entry_last_q;
+  ctx_mask_t older_gated_last_q;
+  ctx_mask_t older_scarce_last_q;
+  ctx_mask_t older_pool_user_last_q;
+  ctx_mask_t may_let_go_last_q;
+  logic earmark_fits_last_q;
+  logic alone_held_last_q;
+  ctx_mask_t let_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_last_q <= '0;
+      mark_last_q <= '0;
+      alone_last_q <= '0;
+      release_last_q <= '0;
+      upd_result_last_q <= '0;
+      gate_entry_last_q <= '0;
+      older_gated_last_q <= '0;
+      older_scarce_last_q <= '0;
+      older_pool_user_last_q <= '0;
+      may_let_go_last_q <= '0;
+      earmark_fits_last_q <= 1'b0;
+      alone_held_last_q <= 1'b0;
+    end else begin
+      gate_last_q <= gate_flags;
+      mark_last_q <= mark_flags;
+      alone_last_q <= alone_flags;
+      release_last_q <= release_onehot;
+      upd_result_last_q <= upd_result_fire_onehot;
+      gate_entry_last_q <= gate_entry;
+      older_gated_last_q <= older_gated;
+      older_scarce_last_q <= older_scarce;
+      older_pool_user_last_q <= older_pool_user;
+      may_let_go_last_q <= may_let_go;
+      earmark_fits_last_q <= earmark_fits;
+      alone_held_last_q <= alone_held;
+    end
+  end
+
+  // A gate that opens without a retirement is a let-go of the last cycle
+  assign let_go = gate_last_q & ~gate_flags & ~release_last_q;
+
   // Properties
   logic younger_starts;
 
@@ -347,6 +477,44 @@ module fx_dispatch_formal
       if (u_dut.scan_offer_read && set_in_use_q[u_dut.scan_offer_ctx_next]) begin
         set_quiet : assert (mem_disp_pool_quiet);
       end
+
+      // The pool gate. Every INSERT or DELETE that is not scarce enters it at
+      // its compare, and no gated op starts its second pass.
+      gate_entry_rule : assert ((gate_flags & ~gate_last_q) == gate_entry_last_q);
+      gate_flags_in_use : assert (((gate_flags | mark_flags | alone_flags) & ~in_use_q) == '0);
+      if (upd_start_fire) begin
+        gate_blocks_update : assert (!gate_flags[disp_upd_start.op.ctx]);
+      end
+
+      // Let-go of the oldest gated op, one a cycle, never past an older
+      // scarce op or beside an op that runs alone
+      let_go_one : assert ($countones(let_go) <= 1);
+      let_go_oldest : assert ((let_go & older_gated_last_q) == '0);
+      let_go_after_scarce : assert ((let_go & older_scarce_last_q) == '0);
+      let_go_not_beside_alone : assert ((let_go == '0) || !alone_held_last_q);
+
+      // An INSERT is let go with an earmark when the free count of that cycle
+      // covers nine nodes for it and for every earmark held, and otherwise
+      // alone, only once every older pool user has retired. A DELETE takes
+      // neither. Earmarks end at the update result or at retirement.
+      mark_rule :
+      assert (mark_flags == ((mark_last_q & ~upd_result_last_q & ~release_last_q) |
+                             (earmark_fits_last_q ? (let_go & insert_q) : '0)));
+      alone_rule :
+      assert (alone_flags == ((alone_last_q & ~release_last_q) |
+                              (earmark_fits_last_q ? '0 : (let_go & insert_q))));
+      alone_serial :
+      assert (earmark_fits_last_q || ((let_go & older_pool_user_last_q) & insert_q) == '0);
+      if (upd_start_fire && alone_flags[disp_upd_start.op.ctx]) begin
+        alone_start_serial : assert (!older_pool_user[disp_upd_start.op.ctx]);
+      end
+
+      // Count of the earmarks held, and the free count that the next one needs
+      mark_count : assert (32'(u_dut.mark_count_q) == marks_held);
+      mark_need : assert (32'(u_dut.mark_need_q) == EarmarkNodes * (marks_held + 1));
+
+      // The oldest gated op is let go as soon as the rule allows
+      let_go_prompt : assert ((may_let_go_last_q & ~let_go) == '0);
 
       // Each context is freed exactly once per allocation
       if (accept) begin
@@ -398,6 +566,15 @@ module fx_dispatch_formal
       cover (younger_valid_q && younger_conflict_q && !older_valid_q && younger_starts);
       all_in_use : cover (in_use_q == '1 && retire_fire);
       pool_tracked : cover (younger_pool_conflict && !younger_conflict_q && older_retires);
+      let_go_marked : cover ((let_go & insert_q & mark_flags) != '0 && marks_held > 1);
+      let_go_alone : cover ((let_go & alone_flags) != '0 && $countones(in_use_q) > 1);
+      let_go_delete : cover ((let_go & delete_q) != '0 && (gate_flags != '0));
+      insert_waits :
+      cover (!earmark_fits_last_q && !alone_held_last_q &&
+             ((gate_last_q & gate_flags & insert_q & ~release_last_q & ~older_gated_last_q &
+               ~older_scarce_last_q & older_pool_user_last_q) != '0));
+      marked_update : cover (upd_start_fire && mark_flags[disp_upd_start.op.ctx]);
+      alone_update : cover (upd_start_fire && alone_flags[disp_upd_start.op.ctx]);
     end
   end
 
