@@ -3,9 +3,10 @@ module fx_dispatch_checker
   import fx_pkg::*;
   import fx_order_pkg::*;
 #(
-    parameter  int unsigned Contexts = NumContexts,
-    parameter  int unsigned Rings    = NumRings,
-    localparam int unsigned CtxWidth = (Contexts > 1) ? $clog2(Contexts) : 1
+    parameter  int unsigned Contexts      = NumContexts,
+    parameter  int unsigned Rings         = NumRings,
+    localparam int unsigned CtxWidth      = (Contexts > 1) ? $clog2(Contexts) : 1,
+    localparam int unsigned MarkNeedWidth = $clog2(EarmarkNodes * (Contexts + 1) + 1)
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -35,7 +36,7 @@ module fx_dispatch_checker
     input logic                         scan_disp_result_valid,
     input fx_result_t                   scan_disp_result,
     input logic                         disp_scan_result_ready,
-    input logic                         mem_disp_pool_plenty,
+    input logic     [PoolFreeWidth-1:0] mem_disp_pool_free,
     input logic                         mem_disp_pool_quiet,
     input logic                         scan_offer_read,
     input logic          [CtxWidth-1:0] scan_offer_ctx_next,
@@ -48,6 +49,11 @@ module fx_dispatch_checker
     input logic          [Contexts-1:0] ctx_scan_q,
     input logic          [Contexts-1:0] ctx_writer_q,
     input logic          [Contexts-1:0] ctx_delete_q,
+    input logic          [Contexts-1:0] ctx_gate_q,
+    input logic          [Contexts-1:0] ctx_mark_q,
+    input logic          [Contexts-1:0] ctx_alone_q,
+    input logic          [  CtxWidth:0] mark_count_q,
+    input logic     [MarkNeedWidth-1:0] mark_need_q,
     input logic          [Contexts-1:0] row_q                   [Contexts],
     input logic          [Contexts-1:0] older                   [Contexts],
     input fx_dispatch_pkg::fx_hazard_t  hazard_table_q          [Contexts],
@@ -336,16 +342,19 @@ module fx_dispatch_checker
   a_flags_in_use :
   assert property (ctx_valid_q == in_use_q);
 
-  // Pool order, from the plenty bit in the cycle after the accept. INSERTs and
-  // set operations consume nodes and DELETEs free them. A consumer is scarce
-  // when it is a set operation, when the bit is low or when an older set
-  // operation is in use. A scarce consumer waits for every older pool user,
-  // and every pool user waits for each older scarce consumer.
+  // Pool order. INSERTs and set operations consume nodes and DELETEs free
+  // them. A consumer is scarce when it is a set operation or when an older
+  // set operation is in use in the cycle after its accept. A scarce consumer
+  // waits for every older pool user, and every pool user waits for each
+  // older scarce consumer.
   logic [Contexts-1:0] pool_user_q;
   logic [Contexts-1:0] consumer_q;
   logic [Contexts-1:0] set_user_q;
+  logic [Contexts-1:0] insert_q;
+  logic [Contexts-1:0] delete_q;
   logic [Contexts-1:0] scarce_q;
   logic [Contexts-1:0] pool_waits_q[Contexts];
+  logic [Contexts-1:0] ahead_q[Contexts];
   logic compare_valid_q;
   logic [CtxWidth-1:0] compare_ctx_q;
   logic [Contexts-1:0] compare_onehot;
@@ -355,7 +364,7 @@ module fx_dispatch_checker
   assign compare_onehot = compare_valid_q ? (Contexts'(1) << compare_ctx_q) : '0;
   assign older_in_use = in_use_q & ~compare_onehot;
   assign compare_scarce = consumer_q[compare_ctx_q] &&
-      (set_user_q[compare_ctx_q] || !mem_disp_pool_plenty || ((older_in_use & set_user_q) != '0));
+      (set_user_q[compare_ctx_q] || ((older_in_use & set_user_q) != '0));
 
   always_ff @(posedge clk) begin
     if (op_fire) begin
@@ -364,6 +373,8 @@ module fx_dispatch_checker
       consumer_q[alloc_ctx_s0] <= !fe_disp_op.invalid &&
           (fe_disp_op.opcode inside {OpInsert, OpUnion, OpIntersect, OpDifference});
       set_user_q[alloc_ctx_s0] <= !fe_disp_op.invalid && fx_is_set_op(fe_disp_op.opcode);
+      insert_q[alloc_ctx_s0] <= !fe_disp_op.invalid && (fe_disp_op.opcode == OpInsert);
+      delete_q[alloc_ctx_s0] <= !fe_disp_op.invalid && (fe_disp_op.opcode == OpDelete);
     end
     if (compare_valid_q) begin
       scarce_q[compare_ctx_q] <= compare_scarce;
@@ -376,6 +387,7 @@ module fx_dispatch_checker
       compare_ctx_q <= '0;
       for (int i = 0; i < Contexts; i++) begin
         pool_waits_q[i] <= '0;
+        ahead_q[i] <= '0;
       end
     end else begin
       compare_valid_q <= op_fire;
@@ -389,6 +401,8 @@ module fx_dispatch_checker
         end else begin
           pool_waits_q[i] <= pool_waits_q[i] & ~release_onehot;
         end
+        ahead_q[i] <= alloc_onehot[i] ? (in_use_q & ~release_onehot) :
+            (ahead_q[i] & ~release_onehot);
       end
     end
   end
@@ -401,6 +415,138 @@ module fx_dispatch_checker
   assert property (search_start_fire |-> pool_waits_q[CtxWidth'(disp_search_start.ctx)] == '0);
   a_pool_order_scan :
   assert property (scan_start_fire |-> pool_waits_q[CtxWidth'(disp_scan_start.ctx)] == '0);
+
+  // Pool gate. An INSERT or DELETE that is not scarce enters the gate at its
+  // compare, and its second pass starts only after a let-go. The rule is
+  // checked at each change of the gate, earmark and alone flags, from the
+  // state of the cycle before. A context that retires in a cycle counts as
+  // retired for a let-go in that cycle, since both take effect at one edge.
+  logic [Contexts-1:0] upd_result_onehot;
+  logic [Contexts-1:0] unretired;
+  logic [Contexts-1:0] gate_entry;
+  logic [Contexts-1:0] older_gated;
+  logic [Contexts-1:0] older_scarce;
+  logic [Contexts-1:0] older_pool_user;
+  logic [Contexts-1:0] may_let_go;
+  logic [CtxWidth-1:0] upd_start_ctx;
+  int unsigned marks_held;
+  logic earmark_fits;
+  logic alone_held;
+
+  assign upd_result_onehot = upd_result_fire ? (Contexts'(1) << upd_disp_result.ctx) : '0;
+  assign unretired = in_use_q & ~release_onehot;
+  assign gate_entry = (compare_valid_q && pool_user_q[compare_ctx_q] && !compare_scarce) ?
+      compare_onehot : '0;
+  assign upd_start_ctx = CtxWidth'(disp_upd_start.op.ctx);
+  assign marks_held = 32'($countones(ctx_mark_q));
+  assign earmark_fits = 32'(mem_disp_pool_free) >= EarmarkNodes * (marks_held + 1);
+  assign alone_held = (ctx_alone_q & unretired) != '0;
+
+  always_comb begin
+    for (int i = 0; i < Contexts; i++) begin
+      older_gated[i] = (ctx_gate_q & ahead_q[i]) != '0;
+      older_scarce[i] = (scarce_q & unretired & ahead_q[i]) != '0;
+      older_pool_user[i] = (pool_user_q & unretired & ahead_q[i]) != '0;
+      may_let_go[i] = ctx_gate_q[i] && !release_onehot[i] && !older_gated[i] &&
+          ((scarce_q & in_use_q & ahead_q[i]) == '0) && ((ctx_alone_q & in_use_q) == '0) &&
+          (delete_q[i] || earmark_fits || ((pool_user_q & in_use_q & ahead_q[i]) == '0));
+    end
+  end
+
+  logic [Contexts-1:0] gate_last_q;
+  logic [Contexts-1:0] mark_last_q;
+  logic [Contexts-1:0] alone_last_q;
+  logic [Contexts-1:0] release_last_q;
+  logic [Contexts-1:0] upd_result_last_q;
+  logic [Contexts-1:0] gate_entry_last_q;
+  logic [Contexts-1:0] older_gated_last_q;
+  logic [Contexts-1:0] older_scarce_last_q;
+  logic [Contexts-1:0] older_pool_user_last_q;
+  logic [Contexts-1:0] may_let_go_last_q;
+  logic earmark_fits_last_q;
+  logic alone_held_last_q;
+  logic [Contexts-1:0] let_go;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_last_q <= '0;
+      mark_last_q <= '0;
+      alone_last_q <= '0;
+      release_last_q <= '0;
+      upd_result_last_q <= '0;
+      gate_entry_last_q <= '0;
+      older_gated_last_q <= '0;
+      older_scarce_last_q <= '0;
+      older_pool_user_last_q <= '0;
+      may_let_go_last_q <= '0;
+      earmark_fits_last_q <= 1'b0;
+      alone_held_last_q <= 1'b0;
+    end else begin
+      gate_last_q <= ctx_gate_q;
+      mark_last_q <= ctx_mark_q;
+      alone_last_q <= ctx_alone_q;
+      release_last_q <= release_onehot;
+      upd_result_last_q <= upd_result_onehot;
+      gate_entry_last_q <= gate_entry;
+      older_gated_last_q <= older_gated;
+      older_scarce_last_q <= older_scarce;
+      older_pool_user_last_q <= older_pool_user;
+      may_let_go_last_q <= may_let_go;
+      earmark_fits_last_q <= earmark_fits;
+      alone_held_last_q <= alone_held;
+    end
+  end
+
+  // A gate that opens without a retirement is a let-go of the last cycle
+  assign let_go = gate_last_q & ~ctx_gate_q & ~release_last_q;
+
+  a_gate_entry :
+  assert property ((ctx_gate_q & ~gate_last_q) == gate_entry_last_q);
+  a_gate_in_use :
+  assert property (((ctx_gate_q | ctx_mark_q | ctx_alone_q) & ~in_use_q) == '0);
+  a_gate_blocks_update :
+  assert property (upd_start_fire |-> !ctx_gate_q[upd_start_ctx]);
+
+  // Let-go of the oldest gated op, one a cycle, never past an older scarce
+  // op or beside an op that runs alone
+  a_let_go_one :
+  assert property ($countones(let_go) <= 1);
+  a_let_go_oldest :
+  assert property ((let_go & older_gated_last_q) == '0);
+  a_let_go_after_scarce :
+  assert property ((let_go & older_scarce_last_q) == '0);
+  a_let_go_not_beside_alone :
+  assert property ((let_go == '0) || !alone_held_last_q);
+
+  // An INSERT is let go with an earmark when the free count covers nine
+  // nodes for it and for each earmark held, and otherwise alone once every
+  // older pool user has retired. A DELETE takes neither. An earmark ends at
+  // the update result or at retirement, and the alone flag at retirement.
+  a_mark_rule :
+  assert property (ctx_mark_q == ((mark_last_q & ~upd_result_last_q & ~release_last_q) |
+                                  (earmark_fits_last_q ? (let_go & insert_q) : '0)));
+  a_alone_rule :
+  assert property (ctx_alone_q == ((alone_last_q & ~release_last_q) |
+                                   (earmark_fits_last_q ? '0 : (let_go & insert_q))));
+  a_alone_serial :
+  assert property (earmark_fits_last_q || ((let_go & insert_q & older_pool_user_last_q) == '0));
+  a_alone_start_serial :
+  assert property (upd_start_fire && ctx_alone_q[upd_start_ctx] |->
+                   !older_pool_user[upd_start_ctx]);
+  a_insert_start_let_go :
+  assert property (upd_start_fire && insert_q[upd_start_ctx] |->
+                   scarce_q[upd_start_ctx] || ctx_mark_q[upd_start_ctx] ||
+                   ctx_alone_q[upd_start_ctx]);
+
+  // Count of the earmarks held, and the free count that the next earmark needs
+  a_mark_count :
+  assert property (32'(mark_count_q) == marks_held);
+  a_mark_need :
+  assert property (32'(mark_need_q) == EarmarkNodes * (marks_held + 1));
+
+  // The oldest gated op is let go as soon as the rule allows
+  a_let_go_prompt :
+  assert property ((may_let_go_last_q & ~let_go) == '0);
 
   // Retirement in ring order, with the record of the op that retires
   a_retire_ring_order :
