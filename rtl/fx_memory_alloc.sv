@@ -384,15 +384,21 @@ module fx_memory_alloc
     end
   end
 
-  // Free count for the dispatcher
+  // Free count for the dispatcher. It is taken from the sum beside the clamp,
+  // because another load on the clamped count slows its path back into the
+  // count register.
   logic [PoolFreeWidth-1:0] pool_free_q;
+  logic [PoolFreeWidth-1:0] pool_free_next;
+
+  assign pool_free_next = available_sum[WideWidth-1] ? '0 :
+      ((|available_sum[NodeIdWidth-1:PoolFreeWidth]) ? PoolFreeWidth'(PoolFreeMax) :
+       available_sum[PoolFreeWidth-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_free_q <= '0;
     end else begin
-      pool_free_q <= (available > NodeIdWidth'(PoolFreeMax)) ? PoolFreeWidth'(PoolFreeMax) :
-          available[PoolFreeWidth-1:0];
+      pool_free_q <= pool_free_next;
     end
   end
 
