@@ -283,11 +283,12 @@ so every port with a valid request is served within 36 cycles.
    * - ``mem_upd_pool_quiet``
      - level
      - No node reservation is held by any engine and limbo is empty.
-   * - ``mem_disp_pool_plenty``
-     - level
-     - From a flop. The available count was at least 288 in the cycle
-       before, enough for 32 INSERTs of nine nodes each. While it is low
-       the dispatcher runs each INSERT alone among the pool users.
+   * - ``mem_disp_pool_free``
+     - count
+     - From a flop. The available count of the cycle before, saturated at
+       511. The dispatcher lets the second pass of an INSERT go with an
+       earmark of nine nodes while the count covers it and every earmark
+       held.
    * - ``mem_disp_pool_quiet``
      - level
      - ``mem_upd_pool_quiet`` of the cycle before, from a flop. The

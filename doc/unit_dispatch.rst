@@ -19,8 +19,14 @@ one-read one-write RAMs (``fx_ram_1r1w``), which the wrapper builds from
    * - ``fx_dispatch_pkg.sv``
      - Hazard entry, result entry and the conflict functions
    * - ``fx_dispatch.sv``
-     - Contexts, hazard compare with the pool order, dependency and age
+     - Contexts, hazard compare with the scarce consumers, dependency and age
        matrices, routing, the scan output register and results
+   * - ``fx_dispatch_pool.sv``
+     - Pool gate: gate, earmark and alone flags, the let-go and the earmark
+       count
+   * - ``fx_dispatch_result.sv``
+     - Result RAMs of the three engines and the retire select's choice
+       among them
    * - ``fx_dispatch_start.sv``
      - One start port: oldest candidate, row write bypass, the offer register
        and the port's RAM of op data, used three times
@@ -113,7 +119,8 @@ and ``old_value`` 9.
 The hazards of an INSERT or DELETE are held from the row write to
 retirement, across both passes, so no conflicting op can start between the
 lookup and the update. Starts are oldest first on each port, and an update
-start is offered one cycle after its lookup result.
+start is offered one cycle after its lookup result, or one cycle after the
+pool gate lets the context go if that comes later.
 
 The lookup's path does not travel with the update start. The search pipeline
 keeps it in a side table of its own, indexed by context, and the update
@@ -146,10 +153,10 @@ before its op retires, so nothing overwrites the rows in between.
    * - ``scan_disp_result_valid``, ``disp_scan_result_ready``
      - ``fx_result_t``
      - Ready is always high.
-   * - ``mem_disp_pool_plenty``
-     - level
-     - From a flop of the memory unit. High while the available count was
-       at least 288 in the cycle before.
+   * - ``mem_disp_pool_free``
+     - 9 bits
+     - From a flop of the memory unit. The available count of the cycle
+       before, saturated at 511.
    * - ``mem_disp_pool_quiet``
      - level
      - From a flop of the memory unit. ``mem_upd_pool_quiet`` of the cycle
@@ -307,21 +314,24 @@ Pool order
 
 The node pool is shared by every tree, so whether an INSERT fits depends on
 commands of other trees and rings too. Retirement is the linearization
-point, and whenever the pool can run short we hand it out in an order that
-retirement follows. The rule is a third kind of conflict in the compare,
-next to the tree and key conflicts, and goes through the same dependency
-matrix.
+point, and we hand the pool out in an order that retirement follows. Two
+mechanisms do it. Set operations, and the consumers taken while one is in
+flight, go through the dependency matrix as a third kind of conflict next to
+the tree and key conflicts. Every other INSERT and DELETE runs its lookup at
+once and waits only before its second pass, at the pool gate in
+``fx_dispatch_pool``.
 
 INSERTs and set operations are consumers. A DELETE frees nodes through
 merges and a root collapse. Together they are the pool users, and every
-other op, an INVALID one included, has no part in the rule. Three flags per
-context record it.
+other op, an INVALID one included, has no part in the rule. Six flags per
+context record it. The first three are written for each op, and the last
+three are cleared when the context retires.
 
 .. list-table::
    :header-rows: 1
 
    * - Flag
-     - Written
+     - Set
      - Meaning
    * - ``ctx_pool_q``
      - accept
@@ -331,28 +341,30 @@ context record it.
      - set operation
    * - ``ctx_scarce_q``
      - end of compare
-     - scarce consumer
+     - scarce consumer, ordered by the matrix
+   * - ``ctx_gate_q``
+     - end of compare
+     - INSERT or DELETE whose second pass has not been let go
+   * - ``ctx_mark_q``
+     - let-go
+     - holds an earmark of nine nodes, dropped at the update result
+   * - ``ctx_alone_q``
+     - let-go
+     - INSERT that runs alone
 
-A consumer is scarce when it is a set operation, when
-``mem_disp_pool_plenty`` is low in its compare cycle, or when a set operation
-is in the compare scope (holding hazards or in the row write stage). Two pool
-users conflict when either of them is a scarce consumer. A scarce consumer
-therefore starts only after every older pool user has retired, and no pool
-user taken after it starts before it retires. DELETEs conflict neither with
-each other nor with consumers that are not scarce.
+Scarce consumers
+~~~~~~~~~~~~~~~~
 
-The plenty bit is high while the available count is at least 288, which is
-32 contexts times nine nodes. An INSERT takes at most nine (a split on each
-of eight levels and a new root) and a DELETE frees at most one node per
-level. At the compare of a consumer that is not scarce, the count thus
-covers the remaining need of every INSERT in flight plus every node freed by
-a DELETE in flight, and later takes and frees move both sides alike until
-they retire. No such INSERT is refused. The serial order, which lacks the
-nodes of DELETEs that retire after the INSERT, still leaves it at least nine
-free nodes at its retirement, so its OK is the serial outcome. A set operation
-can take any number of nodes, so it is always scarce, and a consumer compared
-while one is in flight is scarce as well. Otherwise the consumers queued
-behind it would start together after it, on whatever it left.
+A consumer is scarce when it is a set operation or when a set operation is
+in the compare scope (holding hazards or in the row write stage). Two pool
+users conflict when either of them is a scarce consumer, lookups included. A
+scarce consumer therefore starts only after every older pool user has
+retired, and no pool user taken after it starts before it retires. A set
+operation can take any number of nodes, so it is always scarce, and a
+consumer compared while one is in flight is scarce as well. Otherwise the
+consumers queued behind it would start together after it, on whatever it
+left. A DELETE taken while a set operation is in flight is not scarce, but it
+conflicts with the set operation and so starts after it.
 
 A scarce consumer runs with no other pool user unretired. When its reserve
 is refused with no reservation held and limbo empty, the free nodes are
@@ -362,30 +374,94 @@ engine decides a set operation's NO_SPACE on its first refused reserve. The
 scan port therefore offers a set operation only while
 ``mem_disp_pool_quiet`` is high. Between its start and its reserve no other
 pool user runs, so the pool stays quiet, and its reserve sees the serial
-pool.
+pool. A set operation's row empties at the retirement of the last older pool
+user, several cycles after that user's last free and its return of
+reservations, and by then the quiet copy, which lags a cycle, has seen them.
 
-For example, ring 0 posts INSERT X into leaf A and then INSERT Y into leaf B
-of one tree, with one node available. X is scarce and starts, and Y waits
-for it. X reads A late, takes the node and retires OK with CSN 1. Y then
-starts, is refused on a quiet pool and retires NO_SPACE with CSN 1. Without
-the rule Y could split B first, and X completed NO_SPACE with CSN 0.
+The gate
+~~~~~~~~
 
-Both bits lag. The plenty bit comes from the count of the cycle before,
-which does not yet hold the grants decided in that cycle. Only pool users in
-flight take nodes in that window, and a context freed at retirement is
-compared again two cycles later at the earliest, several cycles after its
-op's last reserve, so the sum above still holds. A set operation's row empties at the
-retirement of the last older pool user, several cycles after that user's
-last free and its return of reservations, and by then the quiet copy has
-seen them.
+Every INSERT and DELETE that is not scarce sets its gate flag at the end of
+its compare. Its lookup starts as soon as its hazards allow, but the update
+port does not take it as a candidate while the flag is set. The gate lets at
+most one context go per cycle, decided from registers, as follows.
 
-The cost falls on short pools and set operations. While the count is below
-288 every INSERT runs its lookup and update alone and the ops behind it on
-its ring retire after it. A set operation holds back every INSERT and DELETE
-taken while it is in flight, whatever the pool size. The 70/30 and
-throughput runs use large pools and no set operations, and ``make
-top-latency_mix_one_tree`` and ``make top-throughput_eight_rings`` give the
-same figures as before.
+- The candidate is the oldest gated context. It is let go only while no
+  older scarce consumer and no alone context is in flight.
+- A DELETE is let go at once.
+- An INSERT is let go with an earmark while ``mem_disp_pool_free`` is at
+  least nine times the number of earmarks held plus one.
+- An INSERT that does not fit is let go alone when no older pool user is in
+  flight. Otherwise it waits.
+
+While the candidate waits, so does every younger gated context, and second
+passes are therefore let go in the order the commands were taken. An alone
+context blocks every let-go until it retires. An earmark is dropped at the
+context's update result, or at its retirement when a lookup that ends the op
+(a MEM_ERROR, for example) comes first.
+
+The earmark count is kept in ``mark_count_q`` and the need of one more
+earmark, nine times the count plus one, in ``mark_need_q``. Both step by one
+earmark at a let-go and back at each drop, and up to two drops (an update
+result and a retirement) can fall in one cycle. The oldest-gated choice and
+the three "older than" terms are AND-OR reductions of the flags over the age
+matrix. The free count comes straight from a flop of the memory unit, and in
+the dispatcher it only selects between terms that the registers have already
+decided, so its path is one 9-bit compare and a few gates long.
+
+For example, three INSERTs X, Y and Z from different rings are compared with
+20 nodes free. X is let go with an earmark because 20 covers 9, and Y next
+because 20 covers 18. Z needs 27 and waits, and a DELETE taken after Z waits
+behind it. When X's second pass ends, its earmark is dropped, Z needs 18 and
+is let go, and the DELETE follows in the next cycle. With 5 nodes free, X runs
+alone, and Y and Z are let go, alone as well, one at a time after the op ahead
+of them retires.
+
+Why it is exact
+~~~~~~~~~~~~~~~
+
+An earmarked INSERT is never refused. Set operations and alone INSERTs run
+only while no earmark is held and nothing is let go behind them, and DELETEs
+only give nodes back, so every node taken from the pool between a let-go and
+the end of the last earmarked pass goes to an earmarked INSERT. Each of those
+takes at most nine nodes, a split on each of eight levels and a new root. At
+every let-go the free count covered nine nodes for each earmark held and for
+the new one, so the pool always holds what the earmarked INSERTs can still
+take, and a refused reserve would need more than that. None of them
+completes NO_SPACE. The serial execution in retirement order gives it OK as
+well. At its turn there, the older INSERTs have taken at most the nine nodes
+of each earmark beyond what the count at its let-go already showed, the
+older DELETEs have only given nodes back and no younger pool user has taken
+any, so at least nine nodes are left for it.
+
+An alone INSERT sees exactly the serial pool, because every older pool user
+has retired and no younger one has started its second pass. Its NO_SPACE
+follows the rule of the scarce consumers above.
+
+The free count is a few cycles old. ``mem_disp_pool_free`` in cycle t holds
+the available count of cycle t-1, which contains every reserve decided up to
+cycle t-2. Every node taken since then went to an earmarked INSERT, whose
+earmark is already in the count, and every node returned since then makes
+the count low, so the compare errs only on the safe side. This needs one
+bound. An earmark dropped at an update result in cycle u first counts in the
+let-go of cycle u+1, which sees the reserves decided up to cycle u-1, so the
+INSERT's last reserve must come at least two cycles before its update
+result. The update engine gets the answer to a reserve from a register in
+the cycle after the request and sends its result from a register once the
+pass has written its nodes, far later. No assertion checks this bound yet.
+
+Cost
+~~~~
+
+The order costs time only on a short pool or beside a set operation. With 32
+commands in flight an INSERT never waits for the pool while the free count
+is 288 or more, and with n earmarks held it waits only while the count is
+below 9(n + 1). The count saturates at 511, above the largest need of 297.
+The second passes taken behind a waiting INSERT wait with it, and the
+commands of their rings wait behind them to retire in ring order. While
+fewer than nine nodes are free every INSERT runs alone, and a set operation
+holds back every INSERT and DELETE taken while it is in flight, whatever the
+pool size.
 
 Pipeline model
 --------------
@@ -464,13 +540,18 @@ Synthesis
 ---------
 
 ``make synth-dispatch`` with ``SYNTH_THREADS=2``, with the half age matrix,
-the single scan output register and the pool order, gives 10,825 registers
-and a worst slack of 261.7 ps against the 2,500 ps clock at the slow corner.
-The budget is 11,000 registers. The worst path runs from
-``fe_disp_retire_ready`` through the scan port's candidates into its offer
-register (``u_scan_start/offer_ctx_q``), and no path from
-``mem_disp_pool_plenty`` or ``mem_disp_pool_quiet`` is among the 1,000 worst
-endpoints. Without the pool order the same run setup gave 10,726 registers.
+the single scan output register and the pool gate, gives 10,930 registers
+and a worst slack of 229.1 ps against the 2,500 ps clock at the slow corner.
+The budget is 11,000 registers. The worst path runs through the CSN stage of
+``fx_dispatch_retire`` (``u_retire/out_csn_value_q``), and the layout
+estimate of the same run puts the latest path from ``fe_disp_retire_ready``
+into the scan port's offer register, with 130 ps to spare. The pool gate's
+worst path, from ``fe_disp_retire_ready`` to the need register, has 714 ps
+of slack, and the paths from ``mem_disp_pool_free`` have 951 ps or more with
+the 500 ps input delay of the unit constraints. No path from
+``mem_disp_pool_quiet`` is among the 1,000 worst endpoints. With the plenty
+bit in place of the gate the same run setup gave 10,825 registers, and
+without any pool order 10,726.
 On an earlier tree the full age matrix gave 11,073 registers, and the scan
 output stage with a skid entry gave 11,030.
 
@@ -526,36 +607,68 @@ offers taken against the starts, which must equal the port's valid, and each
 scan start must carry the whole record of the last offer taken, at most once
 per context and allocation.
 
-The pool order has its own parts. The testbench drives the plenty and quiet
-bits, and the scoreboard decides each consumer's scarcity with the plenty
-bit of its compare cycle and the set operations not yet retired, then checks
-at every first start that no older pool user it conflicts with by the rule
-is still in flight. Directed cases hold the retire port and send INSERTs,
-DELETEs, set operations, lookups and tree readers on distinct trees and
-rings. They check that with the bit high the INSERTs and a DELETE all start,
-that with it low only the first pool user starts, that an INSERT and a
-DELETE compared with the bit high still wait for an older scarce INSERT,
-that a set operation is scarce with the bit high and makes the INSERT
-behind it scarce, that lookups, SCAN, PRED and COUNT pass a scarce INSERT,
-that an INVALID set operation holds back nothing, and that a set operation
-and the INSERT behind it wait while the quiet bit is low while a SCAN
-starts. Each op that had to wait must start after the op it waited for
-retired. Random runs of INSERTs, DELETEs and other ops over 64 keys and
-eight trees follow with the plenty bit high, low and flipping, the last with
-the quiet bit flipping too. Consumers must overlap in the run with the bit
-high, never in the run with it low, and both kinds of consumer must occur
-in the flipping run. A set operation must have seen the quiet bit high
-between its accept and two cycles before its start.
+The pool order has its own parts. The testbench drives the free count and
+the quiet bit. The scoreboard decides each consumer's scarcity from the set
+operations not yet retired at its compare and checks at every first start
+that no older pool user it conflicts with by that rule is still in flight. It
+also keeps its own gate. Every INSERT and DELETE that is not scarce enters it
+at its compare, and at every clock edge the scoreboard takes the state of the
+cycle that ends (the oldest gated op, the older scarce consumers, pool users
+and alone INSERTs in flight, the free count and its own earmark count) and
+decides from the rule whether that op may be let go and how. A let-go shows
+as a gate flag of the dispatcher that falls without a retirement. In the
+next cycle the scoreboard checks that at most one op was let go, that it was
+the oldest gated op and allowed by the rule, that an op the rule lets go was
+not held back, and that the dispatcher's gate, earmark and alone flags of
+every context equal its own. An update start of a gated op, and a second
+pass that overlaps an alone INSERT's, fail the run.
 
-The checker keeps its own scarce flags from the plenty bit in the cycle
-after each accept and asserts at every start on the search and scan ports
-that no older pool user of the rule is left, and that a set operation is
-offered only with the quiet bit high. Removing the rule, the set operation
-term of scarcity, the older op's scarce flag in the compare or the quiet
-gate each fail the testbench. The bounded formal proof (``make formal``)
-takes both bits as free inputs and asserts the same two rules for its pair
-of tracked ops, with a cover of a younger pool user that waits only by the
-pool rule and sees the older op retire.
+Directed cases hold the retire port, and in the gate cases the update
+results too, and send INSERTs, DELETEs, set operations, lookups and tree
+readers on distinct trees and rings with a free count for each. They check
+that on a full pool every second pass starts, that with 18 free nodes two
+INSERTs start theirs and a third INSERT and the DELETE behind it wait, that
+26 nodes cover only two earmarks, that a DELETE between two INSERTs with 9
+nodes is let go while the second INSERT waits, that with 8 nodes the first
+INSERT runs alone and the INSERT and DELETE behind it start their second
+pass only after the op ahead retires, and that an INSERT that does not fit
+beside an earmark runs alone after the earmarked INSERT retires. The set
+operation cases are the same as for the matrix alone. A set operation makes
+the INSERTs behind it scarce, a DELETE behind one waits for it, an INVALID
+set operation holds back nothing, and a set operation and the INSERT behind
+it wait while the quiet bit is low while a SCAN starts. Lookups, SCAN, PRED
+and COUNT, and the lookup of a gated INSERT, pass an INSERT that runs alone.
+Each op that had to wait must start after the op it waited for retired.
+
+Random runs of INSERTs, DELETEs and other ops over 64 keys and eight trees
+follow with the free count held at 511, held at 0 and moving. The moving
+count changes in about one cycle in fifty, mostly to the need of one or two
+more earmarks and one node either side of it, to fewer than nine nodes, or
+to saturation. Second passes of INSERTs must overlap and none may run alone
+at 511, no earmark may be given and some INSERT must run alone at 0, and the
+moving run must give earmarks, alone INSERTs, cycles in which the oldest
+gated op waits, an earmark with the count exactly at the need and a wait one
+node short of it. A set operation must have seen the quiet bit high between
+its accept and two cycles before its start.
+
+The pool checker, bound to ``fx_dispatch_pool``, asserts that the earmark
+count equals the earmark flags and the need nine times the count plus one,
+that a context holds at most one of the gate, earmark and alone flags, that
+at most one context is let go a cycle and none while an alone context is in
+flight, that at most one context runs alone, that an earmark is given only
+when the free count covers it and every earmark held, that retirement clears
+the flags and that earmarked and alone contexts hold hazards. Planted faults
+in copies of the RTL, each run with seed 1, fail the testbench: no gate mask
+on the update candidates, a strict compare of the free count, letting an
+INSERT run alone with older pool users in flight, no oldest-first choice,
+no block by an alone context, no block by an older scarce consumer, no
+earmark drop at the update result and a wrong step of the need register.
+
+The dispatcher's bound checker keeps its own scarce flags and asserts at
+every start on the search and scan ports that no older pool user of that
+rule is left, and that a set operation is offered only with the quiet bit
+high. The bounded formal proof (``make formal``) asserts the same rules for
+its pair of tracked ops.
 
 Removing the row write mask from the RTL trips the row assertion and the
 watchdog, removing the bypass trips the scoreboard's ordering check, and

@@ -365,15 +365,32 @@ keeps the count from wrapping. The recount is stored unclamped and the clamp
 is applied to the corrected count, so a scan engine unreserve in the cycle of
 the recount still counts as it did before the change.
 
-The dispatcher gets two bits from flops. ``mem_disp_pool_plenty`` is high
-while the available count of the cycle before is at least 288, which is 32
-contexts times the nine nodes of an INSERT that splits all eight levels and
-adds a root. The compare with the constant sits after the available sum and
-before the flop, so the bit lags the count by one cycle and misses the
-grants decided in that cycle. ``mem_disp_pool_quiet`` is
-``mem_upd_pool_quiet`` of the cycle before, and it resets high because
-nothing is reserved or in limbo in reset. The dispatcher document explains
-how the two order the pool users.
+The dispatcher gets a free count and a bit, both from flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Value
+     - Reset
+   * - ``mem_disp_pool_free``
+     - 9 (``PoolFreeWidth``)
+     - the available count of the cycle before, saturated at 511
+     - 0
+   * - ``mem_disp_pool_quiet``
+     - 1
+     - ``mem_upd_pool_quiet`` of the cycle before
+     - 1
+
+The saturation sits after the available sum and before the flop, so the free
+count lags the available count by one cycle. A reserve decided in cycle t
+reaches the available count in cycle t+1, through the pending grant, and the
+free count in cycle t+2. Returns are late as well, which only makes the count
+low. The dispatcher needs at most 297 nodes for its earmarks (nine for
+each of 32 contexts and one more), so the saturation never changes a
+let-go. The quiet bit resets high because nothing is reserved or in limbo in
+reset. The dispatcher document explains how the two order the pool users.
 
 Limbo
 -----
@@ -499,7 +516,7 @@ can be open, so at most 65 reads and 59 writes can be open.
 and limbo is empty. Limbo reservations do not count. It is built from
 registers only, through the sums of the pending grants and unreserves, with
 no path from an input. The dispatcher's copy, ``mem_disp_pool_quiet``, and
-``mem_disp_pool_plenty`` leave flops.
+``mem_disp_pool_free`` leave flops.
 
 Reset clears the limbo, the on-chip stack and every allocator counter. To keep
 the free stack across a reset, software flushes first and then writes
@@ -540,11 +557,15 @@ added after these runs. Its outputs to the cache are a two-way select after
 flops, and the write-back drop answers the cache from a flop.
 
 On the current unit, with the registered reserve answers, the invalidation
-queue and the dispatcher's two flops, ``make synth-memory`` with
-``SYNTH_THREADS=2`` gives 16,195 registers and meets the clock with 311.9 ps
-of worst setup slack, on the path from a pending update grant to the
-available count. The plenty flop is not among its 1,000 worst endpoints.
-``make synth`` of the whole design has not been run on it.
+queue and the dispatcher's free count and quiet flops, ``make synth-memory``
+with ``SYNTH_THREADS=2`` gives 16,203 registers and meets the clock with
+209.2 ps of worst setup slack, on the path from a pending update grant to
+the available count. With the plenty flop in place of the free count the
+same run setup gave 16,195 registers and 311.9 ps on that path. The free
+count is taken from the sum beside the clamp, so that it adds no load to the
+clamped count on that path. No free count flop is among the 1,000 worst
+endpoints. ``make synth`` of the whole design has
+not been run on it.
 
 Verification
 ------------
@@ -581,9 +602,9 @@ reservations already in the register, which excludes a grant still being
 answered. At every grant of a nonzero count, the reservations of both
 engines, pending ones included, plus the counts granted must not exceed the
 never-used ids below the pool size plus ``STACK_DEPTH``. A limbo grant must
-leave reservations plus occupancy at 64 or below. ``mem_disp_pool_plenty``
-must equal the compare of the available count of the cycle before with 288,
-and ``mem_disp_pool_quiet`` must equal ``mem_upd_pool_quiet`` of the cycle
+leave reservations plus occupancy at 64 or below. ``mem_disp_pool_free``
+must equal the available count of the cycle before, saturated at 511, and
+``mem_disp_pool_quiet`` must equal ``mem_upd_pool_quiet`` of the cycle
 before.
 
 For the set engine's invalidations the checker keeps its own count of every
@@ -657,13 +678,15 @@ scan reserve in the cycle of an update unreserve (refused, since the return
 counts from the next cycle) and again after it, and each engine take the
 last node one cycle before the other asks for one.
 
-A plenty sequence brings the available count to two nodes above the
-threshold with one reserve, lowers it one node at a time by reserves to three
-below, raises it again by returns one at a time, and reserves and returns
-three at once. The count must have stood at the threshold and one below it,
-and the bit must be low at three below and high after the returns.
+A free count sequence brings the available count to two nodes above 511
+with one reserve, lowers it one node at a time by reserves to three below,
+and raises it again by returns one at a time. It then does the same around
+27, the need of three earmarks. The model checks the free count in every
+cycle, the count must have stood at 511 and at 510, and it must read three
+below each edge after the reserves, 511 after the first returns and 29 after
+the second.
 
-The run covers a directed allocator sequence, the plenty sequence, the two-engine sequence, a refill held back for 300
+The run covers a directed allocator sequence, the free count sequence, the two-engine sequence, a refill held back for 300
 cycles by a spill response that the memory model delays, 25,000 cycles in
 which free-heavy and allocation-heavy turns alternate so the stack crosses
 both thresholds many times and the pool runs out and recovers, a flush whose
@@ -676,6 +699,6 @@ every seed tried. A run fails if any class of reclaim event never happened, and 
 scan beats (with errors and partial strobes), forwarded scan nodes, scan
 reserves refused because of the update engine's share, cycles in which both
 engines reserved successfully or asked to allocate, pool quiet both high
-and low, and the plenty bit both high and low.
+and low, and the free count both saturated and below saturation.
 The error flag on fill words other than the last is not checked, and no
 error is injected on the free-list region.
