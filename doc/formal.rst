@@ -36,13 +36,13 @@ Runs
      - abc bmc3
      - bounded, 20 cycles after reset
      - pass
-     - 79 s
+     - 750 s
    * - ``formal/dispatch_order.sby``, task ``cover``
      - the same
      - smtbmc yices
      - reachability, up to 16 cycles
      - every cover reached
-     - 4 s
+     - 18 s
    * - ``formal/update_latch.sby``, task ``tree_prove``
      - ``fx_update_tree_latch_formal``, 4 slots, 2 trees
      - smtbmc yices
@@ -74,10 +74,12 @@ Runs
      - full proof
      - 35 s
 
-Times are the processor time that SymbiYosys reports for one ``make
-formal``, about two minutes for all seven. That run took 4 min 57 s of
-wall-clock time on a machine shared at a load average of about 17 to 33 on
-eight cores. The work directories go to
+Times are the processor time that SymbiYosys reports. The two dispatcher
+tasks are from ``make formal FORMAL_SPECS=formal/dispatch_order.sby``, which
+took 21 min 39 s of wall-clock time on a machine shared at a load average of
+about 50 to 85 on eight cores. The latch tables' times are from an earlier
+``make formal``, in which all seven tasks took about two minutes of processor
+time. The work directories go to
 ``build/formal``. A run passes only when SymbiYosys ends with ``DONE (PASS``,
 so an undecided induction counts as a failure.
 
@@ -92,8 +94,10 @@ The harness takes a reset in the first cycle and then leaves every input of
   not answered yet, one result per start, at least one cycle after the start.
 
 Retire readiness, halt, the engine start readies and every result field
-(status, ``changed``) are free in every cycle. The update and scan engines
-are not modelled, so any order and latency of results is covered.
+(status, ``changed``) are free in every cycle, and so are the memory unit's
+free-node count ``mem_disp_pool_free`` (any of its 512 values) and quiet bit
+``mem_disp_pool_quiet``. The update and scan engines are not modelled, so
+any order and latency of results is covered.
 
 Two ops are tracked. An oracle input marks one accepted op as the older one,
 and another marks a later op, accepted while the older one is in flight, as
@@ -128,6 +132,64 @@ are free, the proof covers every pair of ops.
        and every wait can be woken.
    * - ``full_blocks``
      - No op is taken while every context is in use.
+   * - ``pool_order``
+     - When either of the tracked ops is a scarce pool user (a set
+       operation, or an INSERT compared while a set operation is in use), a
+       younger INSERT, DELETE or set operation starts on no port before the
+       older one retires.
+   * - ``set_quiet``
+     - A set operation is offered to the scan engine only while
+       ``mem_disp_pool_quiet`` is high.
+
+The pool gate is checked for every context, not only for the tracked pair.
+The harness records each op's kind at its accept, the contexts in use ahead
+of it, and whether it is scarce at its compare, in the cycle after the
+accept. In every cycle it saves the dispatcher's gate, earmark and alone
+flags (``ctx_gate_q``, ``ctx_mark_q``, ``ctx_alone_q``) together with its own
+reading of the let-go rule, and checks the flags of the next cycle against
+them. A gate flag that falls without a retirement is a let-go, and the free
+count and earmarks of the cycle before it are the ones that decided it. A
+context that retires in a cycle counts as retired for a let-go in that
+cycle, because both take effect at the same clock edge. For example, an
+INSERT let go while two earmarks are held must see a free count of at least
+27 in the cycle before its earmark flag rises, or else it must be the only
+pool user left in flight and take the alone flag instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``gate_entry_rule``, ``gate_flags_in_use``
+     - An INSERT or DELETE that is not scarce enters the gate in the cycle
+       after its compare, and no other op does. Gate, earmark and alone flags
+       are set only on contexts in use.
+   * - ``gate_blocks_update``
+     - A gated op never starts on the update port.
+   * - ``let_go_one``, ``let_go_oldest``
+     - At most one op is let go in a cycle, and never one with an older op
+       still gated, so second passes are let go in the order the ops were
+       taken.
+   * - ``let_go_after_scarce``, ``let_go_not_beside_alone``
+     - No op is let go while an older scarce op or an op let go alone is in
+       flight.
+   * - ``mark_rule``
+     - An INSERT is let go with an earmark exactly when the free count is at
+       least nine times one more than the earmarks held. An earmark ends
+       exactly at the update result of its op or at its retirement. The
+       flags start at zero, so the earmarks held are always the INSERTs let
+       go with one and not yet answered.
+   * - ``alone_rule``, ``alone_serial``, ``alone_start_serial``
+     - An INSERT that the free count does not cover is let go alone, and
+       only with no older pool user in flight, and the flag stays until it
+       retires. No older pool user is in flight at its update start either.
+   * - ``mark_count``, ``mark_need``
+     - The dispatcher's earmark count (``mark_count_q``) equals the number of
+       earmark flags, and its need register (``mark_need_q``) is nine times
+       one more than that.
+   * - ``let_go_prompt``
+     - The oldest gated op is let go in the cycle that the rule first allows
+       it, so the gate never holds an op back longer than the rule does.
 
 The harness also asserts the helper invariants that we wrote for an
 induction proof: the owed results against the context flags, the pipeline
@@ -274,6 +336,14 @@ entries at most six held keys and one tried key (seven of sixteen).
 Checkers
 --------
 
+``dv/checkers/fx_dispatch_checker.sv`` asserts the pool gate rules of the
+dispatcher's proof at the full size of 32 contexts, from its own record of
+each context's kind, age and scarceness (``a_gate_entry``,
+``a_gate_blocks_update``, ``a_let_go_oldest``, ``a_mark_rule``,
+``a_alone_rule``, ``a_let_go_prompt`` and the others). It also asserts that
+an INSERT starts on the update port only when it is scarce, earmarked or
+alone (``a_insert_start_let_go``).
+
 ``dv/checkers/fx_update_latch_checker.sv`` holds both checkers, bound to the
 module types ``fx_update_tree_latch`` and ``fx_update_latch`` so that they
 follow every instance. Each proved property is a concurrent assertion there
@@ -325,6 +395,35 @@ mapping, and each failed at the same cycle as before.
        waits, one entry per slot
      - ``try_handoff_oldest``, ``handoff_alone`` at cycle 4
 
+The faults of the pool gate were run with the ``bmc`` task on the RTL with
+the gate. Each changes one connection of ``fx_dispatch_pool`` in
+``fx_dispatch``, or drops the gate term from the update start candidates. The
+four dispatcher faults above were last run before the gate came in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - First failing assertions
+   * - Update start candidates without the gate
+     - ``gate_blocks_update`` at cycle 6
+   * - Gate that sees the free count nine nodes high
+     - ``mark_rule``, ``alone_rule`` at cycle 4
+   * - Gate that takes every pool user for a DELETE
+     - ``alone_rule`` at cycle 4
+   * - Earmarks not dropped at the update result
+     - ``mark_rule`` at cycle 7
+   * - Gate that sees no scarce context
+     - ``let_go_after_scarce`` at cycle 5
+   * - Gate that sees no context holding hazards
+     - ``alone_serial`` at cycle 5
+   * - No op enters the gate
+     - ``gate_entry_rule`` at cycle 3
+   * - Gate that never sees a retirement
+     - ``gate_flags_in_use``, ``alone_rule`` at cycle 8
+   * - Gate with the age matrix transposed, so the youngest goes first
+     - ``alone_serial`` at cycle 5
+
 In simulation, the same compare-bypass and youngest-waiter faults trip
 ``a_order_search`` and ``a_handoff_oldest`` of the bound checkers. The tree
 latch was not yet part of ``fx_update`` when these faults were run, so its
@@ -334,6 +433,13 @@ tripped ``a_grant_together``, ``a_grant_age_order`` and
 ``a_exclusive_alone``. The checker is now bound in every update unit and
 top-level simulation, and the tree latch faults have not been run again
 there.
+
+Three of the gate faults were also run in the dispatcher's unit testbench
+with seed 1. Without the gate term in the update start, the checker trips
+``a_gate_blocks_update`` and ``a_insert_start_let_go``. With the free count
+nine nodes high it trips ``a_mark_rule``, ``a_alone_rule``, ``a_alone_serial``
+and ``a_let_go_prompt``, and with no earmark drop at the update result it
+trips ``a_mark_rule``.
 
 What is not proved
 ------------------
@@ -354,7 +460,16 @@ What is not proved
 - Progress is not proved beyond what the invariants give. There is no
   liveness property that every op retires, because the engines and the retire
   port may stall forever in the harness. ``row_older`` shows that the oldest
-  holder never waits, and the unit testbench's watchdog covers the rest.
+  holder never waits, and ``let_go_prompt`` that the oldest gated op is let
+  go in the first cycle that the rule allows. The unit testbench's watchdog
+  covers the rest.
+- The pool gate is proved against the free count that the dispatcher is
+  given, whatever its value. That the count can only err low, because every
+  node taken since it was sampled belongs to an earmarked INSERT and an
+  earmark ends only after its reservation has reached the count, rests on
+  the memory unit and the update engine and is not proved here. So is the
+  result that no earmarked INSERT completes NO_SPACE. The top-level pool and
+  NO_SPACE tests check both in simulation.
 - Commit sequence numbers, the result payloads and the op data in the RAMs
   are not checked. The unit testbench's scoreboard covers them.
 - The sizes are four contexts and two rings, four slots on two trees for
