@@ -461,7 +461,11 @@ The second passes taken behind a waiting INSERT wait with it, and the
 commands of their rings wait behind them to retire in ring order. While
 fewer than nine nodes are free every INSERT runs alone, and a set operation
 holds back every INSERT and DELETE taken while it is in flight, whatever the
-pool size.
+pool size. The 70/30 and throughput runs use large pools and no set
+operations, and with the gate ``make top-latency_mix_one_tree`` gives worst
+latencies of 501 and 391 cycles on seeds 1 and 2 and ``make
+top-throughput_eight_rings`` one completion per 3.00 cycles, as with the
+plenty bit before.
 
 Pipeline model
 --------------
