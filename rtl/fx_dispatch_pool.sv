@@ -1,9 +1,10 @@
 // Pool gate of the dispatcher. An INSERT or DELETE that no set operation
 // holds back enters the gate at its compare, and its second pass may start
 // only once the gate lets it go. The oldest gated context is let go, one a
-// cycle: a DELETE at once, an INSERT with an earmark of nine nodes while the
-// memory unit's free count covers it and every earmark held, or else alone
-// once every older pool user has retired.
+// cycle: a DELETE at once with an earmark held until it retires, an INSERT
+// with an earmark of nine nodes while the memory unit's free count covers it
+// and every earmark held, or else alone once every older pool user has
+// retired. An INSERT's earmark ends at its update result or retirement.
 module fx_dispatch_pool
   import fx_pkg::*;
 #(
@@ -55,29 +56,35 @@ module fx_dispatch_pool
 
   // Let-go of the oldest gated context. The free count comes from the
   // memory unit's border, so it only selects between terms that the
-  // registers have already decided.
+  // registers have already decided. A context that retires in this cycle is
+  // never let go, because its flags clear at the same edge and an earmark
+  // given to it would stay counted.
   logic mark_fits;
   logic alone_held;
   ctx_mask_t head;
   logic head_insert;
+  logic head_delete;
   ctx_mask_t let_go;
   ctx_mask_t mark_set;
   ctx_mask_t alone_set;
 
   assign mark_fits = CompareWidth'(mem_disp_pool_free) >= CompareWidth'(mark_need_q);
   assign alone_held = |ctx_alone_q;
-  assign head = alone_held ? '0 : (ctx_gate_q & ~older_gated & ~older_scarce);
-  assign head_insert = |(head & ~ctx_delete & ~release_onehot_s3);
+  assign head = alone_held ? '0 : (ctx_gate_q & ~older_gated & ~older_scarce & ~release_onehot_s3);
+  assign head_insert = |(head & ~ctx_delete);
+  assign head_delete = |(head & ctx_delete);
   assign let_go = head & (ctx_delete | (mark_fits ? '1 : ~older_pool));
-  assign mark_set = mark_fits ? (head & ~ctx_delete & ~release_onehot_s3) : '0;
+  assign mark_set = head & (ctx_delete | {Contexts{mark_fits}});
   assign alone_set = mark_fits ? '0 : (head & ~ctx_delete & ~older_pool);
 
   // Gate state
   ctx_mask_t gate_enter_onehot;
+  ctx_mask_t result_drop;
   ctx_mask_t mark_drop;
 
   assign gate_enter_onehot = gate_enter_s1 ? (ctx_mask_t'(1) << gate_ctx_s1) : '0;
-  assign mark_drop = ctx_mark_q & (upd_result_onehot | release_onehot_s3);
+  assign result_drop = upd_result_onehot & ~ctx_delete;
+  assign mark_drop = ctx_mark_q & (result_drop | release_onehot_s3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,9 +98,10 @@ module fx_dispatch_pool
     end
   end
 
-  // Earmark count and the nodes it needs for one more. A context drops its
-  // earmark once, so a release in the cycle of its update result is not
-  // counted again.
+  // Earmark count and the nodes it needs for one more. An INSERT's update
+  // result and another context's release can both drop an earmark in one
+  // cycle. A context drops its earmark once, so a release in the cycle of
+  // its own update result is not counted again.
   logic mark_add;
   logic drop_result;
   logic drop_release;
@@ -104,9 +112,9 @@ module fx_dispatch_pool
   logic [MarkCountWidth-1:0] count_next;
   logic [NeedWidth-1:0] need_next;
 
-  assign mark_add = mark_fits && head_insert;
-  assign drop_result = |(ctx_mark_q & upd_result_onehot);
-  assign drop_release = |(ctx_mark_q & release_onehot_s3 & ~upd_result_onehot);
+  assign mark_add = head_delete || (mark_fits && head_insert);
+  assign drop_result = |(ctx_mark_q & result_drop);
+  assign drop_release = |(ctx_mark_q & release_onehot_s3 & ~result_drop);
   assign drops = 2'(drop_result) + 2'(drop_release);
   assign mark_step = mark_add || (drops != '0);
 

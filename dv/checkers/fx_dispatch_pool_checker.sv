@@ -10,6 +10,8 @@ module fx_dispatch_pool_checker
     input logic                      clk,
     input logic                      rst_n,
     input logic [      Contexts-1:0] ctx_hold,
+    input logic [      Contexts-1:0] ctx_delete,
+    input logic [      Contexts-1:0] upd_result_onehot,
     input logic [      Contexts-1:0] release_onehot_s3,
     input logic [ PoolFreeWidth-1:0] mem_disp_pool_free,
     input logic [      Contexts-1:0] ctx_gate_q,
@@ -42,10 +44,10 @@ module fx_dispatch_pool_checker
   a_one_alone :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(ctx_alone_q) <= 1);
 
-  // An earmark is given only where the free count covers every earmark
+  // An INSERT's earmark is given only where the free count covers every earmark
   a_mark_covered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mark_set != '0) |->
+      ((mark_set & ~ctx_delete) != '0) |->
       32'(mem_disp_pool_free) >= EarmarkNodes * ($countones(
       ctx_mark_q
   ) + 1));
@@ -55,6 +57,24 @@ module fx_dispatch_pool_checker
   assert property (@(posedge clk) disable iff (!rst_n) (release_onehot_s3 != '0) |=> (($past(
       release_onehot_s3
   ) & (ctx_gate_q | ctx_mark_q | ctx_alone_q)) == '0));
+
+  // No let-go lands on a context in the cycle it retires
+  a_let_go_not_retiring :
+  assert property (@(posedge clk) disable iff (!rst_n) (let_go & release_onehot_s3) == '0);
+
+  // A DELETE let go holds an earmark until it retires, and an INSERT's ends
+  // at its update result
+  for (genvar c = 0; c < Contexts; c++) begin : g_mark
+    a_delete_mark_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        let_go[c] && ctx_delete[c] |=> ctx_mark_q[c]);
+    a_delete_mark_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_mark_q[c] && ctx_delete[c] && !release_onehot_s3[c] |=> ctx_mark_q[c]);
+    a_insert_mark_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_mark_q[c] && !ctx_delete[c] && upd_result_onehot[c] |=> !ctx_mark_q[c]);
+  end
 
   // Earmarked and alone contexts are in flight
   a_flags_held :
