@@ -978,6 +978,27 @@ module tb_fx_dispatch;
     ops.push_back(pool_op(2, OpInsert, 6));
     want.push_back(pool_want(9, 1, 0));
     pool_case("a DELETE between INSERTs with 9 free nodes", ops, want, 1);
+    // Two DELETEs let go hold 18 of 9 free nodes past their update results, so the
+    // INSERT behind them waits until both have retired
+    ops.delete();
+    want.delete();
+    ops.push_back(pool_op(0, OpDelete, 0));
+    want.push_back(pool_want(9, 1, 1));
+    ops.push_back(pool_op(0, OpDelete, 3));
+    want.push_back(pool_want(9, 1, 1));
+    ops.push_back(pool_op(1, OpInsert, 6));
+    want.push_back(pool_want(9, 1, 0, -1, 1));
+    pool_case("an INSERT behind two DELETEs with 9 free nodes", ops, want, 0);
+    // 27 free nodes cover the two DELETEs' earmarks and the INSERT's
+    ops.delete();
+    want.delete();
+    ops.push_back(pool_op(0, OpDelete, 0));
+    want.push_back(pool_want(27, 1, 1));
+    ops.push_back(pool_op(1, OpDelete, 3));
+    want.push_back(pool_want(27, 1, 1));
+    ops.push_back(pool_op(2, OpInsert, 6));
+    want.push_back(pool_want(27, 1, 1));
+    pool_case("an INSERT behind two DELETEs with 27 free nodes", ops, want, 1);
     // Short of nine nodes: the first INSERT runs alone and the pool users behind it wait for it
     ops.delete();
     want.delete();

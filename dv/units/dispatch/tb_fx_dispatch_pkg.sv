@@ -294,6 +294,8 @@ package tb_fx_dispatch_pkg;
         end
         entry.let_go = 1;
         if (entry.op.opcode == OpDelete) begin
+          entry.mark_held = 1;
+          marks++;
           let_go_delete++;
         end else if (decision_fits) begin
           if (decision_free == EarmarkNodes * (decision_marks + 1)) fits_at_edge++;
@@ -513,7 +515,8 @@ package tb_fx_dispatch_pkg;
       end
       entry.result = result;
       entry.result_seen = 1;
-      if (!scan_port) drop_mark(entry);
+      // A DELETE keeps its earmark until it retires
+      if (!scan_port && entry.op.opcode != OpDelete) drop_mark(entry);
     endfunction
 
     function void on_retire(fx_retire_t record);
