@@ -520,10 +520,12 @@ module fx_dispatch_checker
 
   // An INSERT is let go with an earmark when the free count covers nine
   // nodes for it and for each earmark held, and otherwise alone once every
-  // older pool user has retired. A DELETE takes neither. An earmark ends at
-  // the update result or at retirement, and the alone flag at retirement.
+  // older pool user has retired. A DELETE always takes an earmark. An
+  // INSERT's earmark ends at its update result, a DELETE's at retirement,
+  // and the alone flag at retirement.
   a_mark_rule :
-  assert property (ctx_mark_q == ((mark_last_q & ~upd_result_last_q & ~release_last_q) |
+  assert property (ctx_mark_q == ((mark_last_q & ~(upd_result_last_q & insert_q) &
+                                   ~release_last_q) | (let_go & delete_q) |
                                   (earmark_fits_last_q ? (let_go & insert_q) : '0)));
   a_alone_rule :
   assert property (ctx_alone_q == ((alone_last_q & ~release_last_q) |

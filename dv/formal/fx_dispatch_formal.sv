@@ -495,10 +495,12 @@ module fx_dispatch_formal
 
       // An INSERT is let go with an earmark when the free count of that cycle
       // covers nine nodes for it and for every earmark held, and otherwise
-      // alone, only once every older pool user has retired. A DELETE takes
-      // neither. Earmarks end at the update result or at retirement.
+      // alone, only once every older pool user has retired. A DELETE always
+      // takes an earmark. An INSERT's earmark ends at its update result, a
+      // DELETE's at retirement, and either ends at retirement.
       mark_rule :
-      assert (mark_flags == ((mark_last_q & ~upd_result_last_q & ~release_last_q) |
+      assert (mark_flags == ((mark_last_q & ~(upd_result_last_q & insert_q) & ~release_last_q) |
+                             (let_go & delete_q) |
                              (earmark_fits_last_q ? (let_go & insert_q) : '0)));
       alone_rule :
       assert (alone_flags == ((alone_last_q & ~release_last_q) |
