@@ -36,13 +36,13 @@ Runs
      - abc bmc3
      - bounded, 20 cycles after reset
      - pass
-     - 750 s
+     - 740 s
    * - ``formal/dispatch_order.sby``, task ``cover``
      - the same
      - smtbmc yices
      - reachability, up to 16 cycles
      - every cover reached
-     - 18 s
+     - 19 s
    * - ``formal/update_latch.sby``, task ``tree_prove``
      - ``fx_update_tree_latch_formal``, 4 slots, 2 trees
      - smtbmc yices
@@ -76,8 +76,8 @@ Runs
 
 Times are the processor time that SymbiYosys reports. The two dispatcher
 tasks are from ``make formal FORMAL_SPECS=formal/dispatch_order.sby``, which
-took 21 min 39 s of wall-clock time on a machine shared at a load average of
-about 50 to 85 on eight cores. The latch tables' times are from an earlier
+took 17 min 35 s of wall-clock time on a machine shared at a load average of
+about 20 to 50 on eight cores. The latch tables' times are from an earlier
 ``make formal``, in which all seven tasks took about two minutes of processor
 time. The work directories go to
 ``build/formal``. A run passes only when SymbiYosys ends with ``DONE (PASS``,
@@ -175,10 +175,12 @@ pool user left in flight and take the alone flag instead.
        flight.
    * - ``mark_rule``
      - An INSERT is let go with an earmark exactly when the free count is at
-       least nine times one more than the earmarks held. An earmark ends
-       exactly at the update result of its op or at its retirement. The
+       least nine times one more than the earmarks held, and a DELETE is
+       always let go with one. An INSERT's earmark ends exactly at its update
+       result or at its retirement, and a DELETE's at its retirement. The
        flags start at zero, so the earmarks held are always the INSERTs let
-       go with one and not yet answered.
+       go with one and not yet answered and the DELETEs let go and not yet
+       retired.
    * - ``alone_rule``, ``alone_serial``, ``alone_start_serial``
      - An INSERT that the free count does not cover is let go alone, and
        only with no older pool user in flight, and the flag stays until it
@@ -397,8 +399,10 @@ mapping, and each failed at the same cycle as before.
 
 The faults of the pool gate were run with the ``bmc`` task on the RTL with
 the gate. Each changes one connection of ``fx_dispatch_pool`` in
-``fx_dispatch``, or drops the gate term from the update start candidates. The
-four dispatcher faults above were last run before the gate came in.
+``fx_dispatch``, or drops the gate term from the update start candidates,
+except the last, which is the earlier version of ``fx_dispatch_pool`` that let
+a DELETE go without an earmark. The four dispatcher faults above were last
+run before the gate came in.
 
 .. list-table::
    :header-rows: 1
@@ -410,7 +414,9 @@ four dispatcher faults above were last run before the gate came in.
    * - Gate that sees the free count nine nodes high
      - ``mark_rule``, ``alone_rule`` at cycle 4
    * - Gate that takes every pool user for a DELETE
-     - ``alone_rule`` at cycle 4
+     - ``mark_rule``, ``alone_rule`` at cycle 4
+   * - Gate that takes every DELETE for an INSERT
+     - ``mark_rule``, ``alone_rule`` at cycle 4
    * - Earmarks not dropped at the update result
      - ``mark_rule`` at cycle 7
    * - Gate that sees no scarce context
@@ -423,6 +429,8 @@ four dispatcher faults above were last run before the gate came in.
      - ``gate_flags_in_use``, ``alone_rule`` at cycle 8
    * - Gate with the age matrix transposed, so the youngest goes first
      - ``alone_serial`` at cycle 5
+   * - The gate as it was before a DELETE took an earmark
+     - ``mark_rule`` at cycle 4
 
 In simulation, the same compare-bypass and youngest-waiter faults trip
 ``a_order_search`` and ``a_handoff_oldest`` of the bound checkers. The tree
@@ -464,12 +472,13 @@ What is not proved
   go in the first cycle that the rule allows. The unit testbench's watchdog
   covers the rest.
 - The pool gate is proved against the free count that the dispatcher is
-  given, whatever its value. That the count can only err low, because every
-  node taken since it was sampled belongs to an earmarked INSERT and an
-  earmark ends only after its reservation has reached the count, rests on
-  the memory unit and the update engine and is not proved here. So is the
-  result that no earmarked INSERT completes NO_SPACE. The top-level pool and
-  NO_SPACE tests check both in simulation.
+  given, whatever its value. The argument that the earmarks make this count
+  safe, because every node taken since it was sampled belongs to an
+  earmarked INSERT and an INSERT's earmark ends only after its reservation
+  has reached the count, rests on the memory unit and the update engine and
+  is not proved here. Neither is the result that no earmarked INSERT
+  completes NO_SPACE. The top-level pool and NO_SPACE tests check both in
+  simulation.
 - Commit sequence numbers, the result payloads and the op data in the RAMs
   are not checked. The unit testbench's scoreboard covers them.
 - The sizes are four contexts and two rings, four slots on two trees for
