@@ -347,7 +347,7 @@ three are cleared when the context retires.
      - INSERT or DELETE whose second pass has not been let go
    * - ``ctx_mark_q``
      - let-go
-     - holds an earmark of nine nodes, dropped at the update result
+     - holds an earmark of nine nodes, an INSERT's up to its update result
    * - ``ctx_alone_q``
      - let-go
      - INSERT that runs alone
@@ -388,7 +388,8 @@ most one context go per cycle, decided from registers, as follows.
 
 - The candidate is the oldest gated context. It is let go only while no
   older scarce consumer and no alone context is in flight.
-- A DELETE is let go at once.
+- A DELETE is let go at once, with an earmark that it holds until it
+  retires.
 - An INSERT is let go with an earmark while ``mem_disp_pool_free`` is at
   least nine times the number of earmarks held plus one.
 - An INSERT that does not fit is let go alone when no older pool user is in
@@ -396,24 +397,33 @@ most one context go per cycle, decided from registers, as follows.
 
 While the candidate waits, so does every younger gated context, and second
 passes are therefore let go in the order the commands were taken. An alone
-context blocks every let-go until it retires. An earmark is dropped at the
-context's update result, or at its retirement when a lookup that ends the op
-(a MEM_ERROR, for example) comes first.
+context blocks every let-go until it retires. An INSERT's earmark is dropped
+at its update result, or at its retirement when a lookup that ends the op (a
+MEM_ERROR, for example) comes first. A DELETE's earmark is dropped only at its
+retirement, because the limbo can return the nodes it frees to the pool
+before its place in retirement order.
 
 The earmark count is kept in ``mark_count_q`` and the need of one more
-earmark, nine times the count plus one, in ``mark_need_q``. Both step by one
-earmark at a let-go and back at each drop, and up to two drops (an update
-result and a retirement) can fall in one cycle. The oldest-gated choice and
-the three "older than" terms are AND-OR reductions of the flags over the age
-matrix. The free count comes straight from a flop of the memory unit, and in
-the dispatcher it only selects between terms that the registers have already
-decided, so its path is one 9-bit compare and a few gates long.
+earmark, nine times the count plus one, in ``mark_need_q``. In one cycle the
+count can gain one earmark at a let-go and lose one at an INSERT's update
+result and one at a retirement, so it steps by -2, -1, 0 or +1 and the need by
+-18, -9, 0 or +9. A context that retires in the cycle of its own update result
+drops its earmark once. A context that retires in a cycle is never the let-go
+candidate of that cycle, because its flags clear at the same edge and an
+earmark given there would outlive the op and keep nine nodes out of every
+later compare. The gated contexts behind it then wait one cycle. The
+oldest-gated choice and the three "older than" terms are AND-OR reductions of
+the flags over the age matrix. The free count comes straight from a flop of
+the memory unit, and in the dispatcher it only selects between terms that the
+registers have already decided, so its path is one 9-bit compare and a few
+gates long.
 
 For example, three INSERTs X, Y and Z from different rings are compared with
 20 nodes free. X is let go with an earmark because 20 covers 9, and Y next
 because 20 covers 18. Z needs 27 and waits, and a DELETE taken after Z waits
 behind it. When X's second pass ends, its earmark is dropped, Z needs 18 and
-is let go, and the DELETE follows in the next cycle. With 5 nodes free, X runs
+is let go, and the DELETE follows in the next cycle with an earmark of its
+own, so an INSERT taken after it needs 36. With 5 nodes free, X runs
 alone, and Y and Z are let go, alone as well, one at a time after the op ahead
 of them retires.
 
@@ -428,11 +438,28 @@ takes at most nine nodes, a split on each of eight levels and a new root. At
 every let-go the free count covered nine nodes for each earmark held and for
 the new one, so the pool always holds what the earmarked INSERTs can still
 take, and a refused reserve would need more than that. None of them
-completes NO_SPACE. The serial execution in retirement order gives it OK as
-well. At its turn there, the older INSERTs have taken at most the nine nodes
-of each earmark beyond what the count at its let-go already showed, the
-older DELETEs have only given nodes back and no younger pool user has taken
-any, so at least nine nodes are left for it.
+completes NO_SPACE.
+
+The serial execution in retirement order must give each of them OK as well,
+and there the DELETEs need care. The limbo returns a freed node to the stack
+once no traversal can reach it, which can be long before the DELETE that freed
+it retires, so the free count can hold nodes that are not yet free in
+retirement order. For example, five DELETEs that each free two nodes can wait
+to retire behind a long SCAN on their ring while the count shows their ten
+nodes, and an INSERT on another ring, let go on them, would retire OK ahead of
+them where the serial order gives NO_SPACE. Each DELETE that is let go
+therefore holds an earmark until it retires. A DELETE frees at most one node
+on each of eight levels, so its earmark covers every node it can give back,
+and the compare never credits a node freed by an unretired DELETE. Take the
+free count at an INSERT's let-go and remove from it every node that an
+unretired DELETE gave back. What is left still covers nine nodes for every
+earmarked INSERT, the new one included, at once. Earmarked INSERTs can then
+retire in any order against each other, and the one at its turn in the serial
+execution finds at least nine nodes left. DELETEs that retire before it only
+add to that. A DELETE is still let go without a compare, and an INSERT behind
+unretired DELETEs that the count cannot cover waits for them, and runs alone
+after they have retired if the pool is still short, so no new wait cycle
+appears.
 
 An alone INSERT sees exactly the serial pool, because every older pool user
 has retired and no younger one has started its second pass. Its NO_SPACE
@@ -441,8 +468,11 @@ follows the rule of the scarce consumers above.
 The free count is a few cycles old. ``mem_disp_pool_free`` in cycle t holds
 the available count of cycle t-1, which contains every reserve decided up to
 cycle t-2. Every node taken since then went to an earmarked INSERT, whose
-earmark is already in the count, and every node returned since then makes
-the count low, so the compare errs only on the safe side. This needs one
+earmark is already in the count. A node returned since then either makes
+the count low or was freed by an unretired DELETE, whose earmark covers it,
+so the compare errs only on the safe side. A DELETE's earmark needs no
+bound, since it is dropped only at retirement, and from then on the nodes it
+gave back are free in retirement order too. An INSERT's earmark needs one
 bound. An earmark dropped at an update result in cycle u first counts in the
 let-go of cycle u+1, which sees the reserves decided up to cycle u-1, so the
 INSERT's last reserve must come at least two cycles before its update
@@ -454,18 +484,18 @@ Cost
 ~~~~
 
 The order costs time only on a short pool or beside a set operation. With 32
-commands in flight an INSERT never waits for the pool while the free count
-is 288 or more, and with n earmarks held it waits only while the count is
-below 9(n + 1). The count saturates at 511, above the largest need of 297.
-The second passes taken behind a waiting INSERT wait with it, and the
-commands of their rings wait behind them to retire in ring order. While
-fewer than nine nodes are free every INSERT runs alone, and a set operation
-holds back every INSERT and DELETE taken while it is in flight, whatever the
-pool size. The 70/30 and throughput runs use large pools and no set
-operations, and with the gate ``make top-latency_mix_one_tree`` gives worst
-latencies of 501 and 391 cycles on seeds 1 and 2 and ``make
-top-throughput_eight_rings`` one completion per 3.00 cycles, as with the
-plenty bit before.
+commands in flight an INSERT never waits for the pool while the free count is
+288 or more, and with n earmarks held (INSERTs in their second pass and
+DELETEs let go and not yet retired) it waits only while the count is below
+9(n + 1). The count saturates at 511, above the largest need of 297. The second
+passes taken behind a waiting INSERT wait with it, and the commands of their
+rings wait behind them to retire in ring order. While fewer than nine nodes
+are free every INSERT runs alone, and a set operation holds back every INSERT
+and DELETE taken while it is in flight, whatever the pool size. The 70/30 and
+throughput runs use large pools and no set operations, and with the gate and
+its DELETE earmarks ``make top-latency_mix_one_tree`` gives worst latencies of
+501 and 391 cycles on seeds 1 and 2 and ``make top-throughput_eight_rings``
+one completion per 3.00 cycles, as with the plenty bit before.
 
 Pipeline model
 --------------
@@ -544,20 +574,20 @@ Synthesis
 ---------
 
 ``make synth-dispatch`` with ``SYNTH_THREADS=2``, with the half age matrix,
-the single scan output register and the pool gate, gives 10,930 registers
-and a worst slack of 229.1 ps against the 2,500 ps clock at the slow corner.
-The budget is 11,000 registers. The worst path runs through the CSN stage of
-``fx_dispatch_retire`` (``u_retire/out_csn_value_q``), and the layout
-estimate of the same run puts the latest path from ``fe_disp_retire_ready``
-into the scan port's offer register, with 130 ps to spare. The pool gate's
-worst path, from ``fe_disp_retire_ready`` to the need register, has 714 ps
-of slack, and the paths from ``mem_disp_pool_free`` have 951 ps or more with
-the 500 ps input delay of the unit constraints. No path from
-``mem_disp_pool_quiet`` is among the 1,000 worst endpoints. With the plenty
-bit in place of the gate the same run setup gave 10,825 registers, and
-without any pool order 10,726.
-On an earlier tree the full age matrix gave 11,073 registers, and the scan
-output stage with a skid entry gave 11,030.
+the single scan output register and the pool gate with the DELETE earmarks,
+gives 10,930 registers and a worst slack of 262.0 ps against the 2,500 ps
+clock at the slow corner. The budget is 11,000 registers. The worst path runs
+from ``scan_disp_start_ready`` to the read address of the scan port's op data
+RAM, and the layout estimate of the same run puts the latest path there too,
+with 125 ps to spare. The pool gate's worst path, from
+``fe_disp_retire_ready`` to the need register, has 659 ps of slack. In the
+pool gate's endpoint report the one path from ``mem_disp_pool_free`` ends at a
+gate flag with 1,208 ps of slack, with the 500 ps input delay of the unit
+constraints. No path from ``mem_disp_pool_quiet`` is among the 1,000 worst
+endpoints. With the plenty bit in place of the gate the same run setup gave
+10,825 registers, and without any pool order 10,726. On an earlier tree the
+full age matrix gave 11,073 registers, and the scan output stage with a skid
+entry gave 11,030.
 
 Verification
 ------------
@@ -627,22 +657,26 @@ not held back, and that the dispatcher's gate, earmark and alone flags of
 every context equal its own. An update start of a gated op, and a second
 pass that overlaps an alone INSERT's, fail the run.
 
-Directed cases hold the retire port, and in the gate cases the update
-results too, and send INSERTs, DELETEs, set operations, lookups and tree
-readers on distinct trees and rings with a free count for each. They check
-that on a full pool every second pass starts, that with 18 free nodes two
-INSERTs start theirs and a third INSERT and the DELETE behind it wait, that
-26 nodes cover only two earmarks, that a DELETE between two INSERTs with 9
-nodes is let go while the second INSERT waits, that with 8 nodes the first
-INSERT runs alone and the INSERT and DELETE behind it start their second
-pass only after the op ahead retires, and that an INSERT that does not fit
-beside an earmark runs alone after the earmarked INSERT retires. The set
-operation cases are the same as for the matrix alone. A set operation makes
-the INSERTs behind it scarce, a DELETE behind one waits for it, an INVALID
-set operation holds back nothing, and a set operation and the INSERT behind
-it wait while the quiet bit is low while a SCAN starts. Lookups, SCAN, PRED
-and COUNT, and the lookup of a gated INSERT, pass an INSERT that runs alone.
-Each op that had to wait must start after the op it waited for retired.
+Directed cases hold the retire port, and in the gate cases the update results
+too, and send INSERTs, DELETEs, set operations, lookups and tree readers on
+distinct trees and rings with a free count for each. They check that on a full
+pool every second pass starts, that with 18 free nodes two INSERTs start
+theirs and a third INSERT and the DELETE behind it wait, that 26 nodes cover
+only two earmarks, that a DELETE between two INSERTs with 9 nodes is let go
+while the second INSERT waits, that an INSERT behind two DELETEs on one ring
+waits with 9 nodes, while the DELETEs' update results come and their
+retirement is held, and starts its second pass only after the younger DELETE
+retires, that 27 nodes cover the two DELETEs and the INSERT behind them, that
+with 8 nodes the first INSERT runs alone and the INSERT and DELETE behind it
+start their second pass only after the op ahead retires, and that an INSERT
+that does not fit beside an earmark runs alone after the earmarked INSERT
+retires. The set operation cases are the same as for the matrix alone. A set
+operation makes the INSERTs behind it scarce, a DELETE behind one waits for
+it, an INVALID set operation holds back nothing, and a set operation and the
+INSERT behind it wait while the quiet bit is low while a SCAN starts. Lookups,
+SCAN, PRED and COUNT, and the lookup of a gated INSERT, pass an INSERT that
+runs alone. Each op that had to wait must start after the op it waited for
+retired.
 
 Random runs of INSERTs, DELETEs and other ops over 64 keys and eight trees
 follow with the free count held at 511, held at 0 and moving. The moving
@@ -657,16 +691,21 @@ its accept and two cycles before its start.
 
 The pool checker, bound to ``fx_dispatch_pool``, asserts that the earmark
 count equals the earmark flags and the need nine times the count plus one,
-that a context holds at most one of the gate, earmark and alone flags, that
-at most one context is let go a cycle and none while an alone context is in
-flight, that at most one context runs alone, that an earmark is given only
-when the free count covers it and every earmark held, that retirement clears
-the flags and that earmarked and alone contexts hold hazards. Planted faults
-in copies of the RTL, each run with seed 1, fail the testbench: no gate mask
-on the update candidates, a strict compare of the free count, letting an
-INSERT run alone with older pool users in flight, no oldest-first choice,
-no block by an alone context, no block by an older scarce consumer, no
-earmark drop at the update result and a wrong step of the need register.
+that a context holds at most one of the gate, earmark and alone flags, that at
+most one context is let go a cycle and none while an alone context is in
+flight, that at most one context runs alone, that an INSERT's earmark is given
+only when the free count covers it and every earmark held, that no context is
+let go in the cycle it retires, that a DELETE let go takes an earmark and
+keeps it until it retires, that an INSERT's earmark ends at its update result,
+that retirement clears the flags and that earmarked and alone contexts hold
+hazards. Planted faults in copies of the RTL, each run with seed 1, fail the
+testbench: no gate mask on the update candidates, a strict compare of the free
+count, letting an INSERT run alone with older pool users in flight, no
+oldest-first choice, no block by an alone context, no block by an older scarce
+consumer, no earmark drop at an INSERT's update result, a wrong step of the
+need register, no earmark for a DELETE, a DELETE's earmark dropped at its
+update result, a let-go into a context that retires in that cycle and a mark
+count with one drop term.
 
 The dispatcher's bound checker keeps its own scarce flags and asserts at
 every start on the search and scan ports that no older pool user of that
