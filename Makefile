@@ -23,10 +23,10 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	ring_restart_fetch ring_restart_waiting fence_inf_values pred_right_link update_fault_sibling_upper \
 	entry0_first_key cpl_backpressure reserve_contention root_change_lookups port_mix_saturation \
 	no_space_ring_order no_space_rings_order no_space_set_order \
-	pool_delete_before pool_delete_after pool_set_then_inserts pool_set_limbo pool_threshold
+	pool_delete_before pool_delete_after pool_set_then_inserts pool_set_limbo pool_threshold pool_delete_beside
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree latency_mix_full_leaves \
-	latency_mix_full_leaves_four_trees
+	latency_mix_full_leaves_four_trees latency_mix_short_pool latency_mix_short_pool_four_trees pool_short_burst
 # Tests that fail for a reason listed under Known issues in the README; they
 # run and report, and do not fail the build. A known issue prints its figure,
 # or else its first errors.
@@ -35,6 +35,10 @@ KNOWN_FAILING ?=
 # latency_mix_full_leaves misses 600 cycles with INSERTs into full leaves and the commands queued behind them.
 # latency_mix_full_leaves_four_trees misses 600 cycles for the same cause, on each of its four trees.
 KNOWN_FAILING += latency_mix latency_mix_full_leaves latency_mix_full_leaves_four_trees
+# pool_short_burst misses 600 cycles with AVAILABLE at 200, because INSERTs still run alone below 288.
+# latency_mix_short_pool and latency_mix_short_pool_four_trees miss 600 cycles on a pool of 200 for the same cause.
+# pool_delete_beside fails because DELETEs still run alone, their lookups included, below 288.
+KNOWN_FAILING += pool_short_burst latency_mix_short_pool latency_mix_short_pool_four_trees pool_delete_beside
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))

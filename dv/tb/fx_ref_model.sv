@@ -248,6 +248,42 @@ class fx_ref_model;
     return need + 1;
   endfunction
 
+  // Most nodes that INSERTs of the given new keys can take from a built
+  // tree, in any order and with any split points. Every node below the root
+  // keeps at least MinFill entries, so a node whose range grows past
+  // NodeEntries entries ends as at most entries / MinFill nodes, and a root
+  // that splits gets a new root above it.
+  static function longint unsigned most_nodes_taken(fx_tree_image img, key_t keys[$]);
+    longint unsigned total = 0, grown;
+    if (img.height == 0) return keys.size() ? max_nodes(keys.size()) : 0;
+    grown = range_growth(img.levels[img.height - 1][0], keys, total);
+    while (grown != 0) begin
+      longint unsigned entries = grown + 1;
+      total++;
+      grown = (entries > NodeEntries) ? entries / MinFill - 1 : 0;
+      total += grown;
+    end
+    return total;
+  endfunction
+
+  // New nodes beside n from the keys in its range, with those below it added to total
+  local static function longint unsigned range_growth(fx_node n, key_t keys[$], ref longint unsigned total);
+    longint unsigned entries = n.keys.size();
+    longint unsigned grown;
+    if (n.level == 0) begin
+      entries += keys.size();
+    end else begin
+      foreach (n.children[i]) begin
+        fx_node child = n.children[i];
+        key_t below[$] = keys.find(k) with ((child.low_inf || k >= child.low) && (child.high_inf || k < child.high));
+        entries += range_growth(child, below, total);
+      end
+    end
+    grown = (entries > NodeEntries) ? entries / MinFill - 1 : 0;
+    total += grown;
+    return grown;
+  endfunction
+
   // A new key that splits every full node from its leaf up, applied to the
   // shape. The model keeps 16 of the 31 entries on the left. The engine may
   // split one entry apart, so both halves are marked unsure. A full root

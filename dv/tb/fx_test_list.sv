@@ -38,6 +38,14 @@ class fx_tests;
         fx_test_latency_mix t = new(env, fx_test_latency_mix::MixFullLeavesFourTrees);
         test = t;
       end
+      "latency_mix_short_pool": begin
+        fx_test_latency_mix t = new(env, fx_test_latency_mix::MixShortPool);
+        test = t;
+      end
+      "latency_mix_short_pool_four_trees": begin
+        fx_test_latency_mix t = new(env, fx_test_latency_mix::MixShortPoolFourTrees);
+        test = t;
+      end
       "cache_port_saturation": begin fx_test_cache_port_saturation t = new(env); test = t; end
       "scan_set_random": begin fx_test_scan_set_random t = new(env); test = t; end
       "reclaim_long": begin fx_test_reclaim_long t = new(env); test = t; end
@@ -101,6 +109,8 @@ class fx_tests;
       "pool_set_then_inserts": begin fx_test_pool_set_then_inserts t = new(env); test = t; end
       "pool_set_limbo": begin fx_test_pool_set_limbo t = new(env); test = t; end
       "pool_threshold": begin fx_test_pool_threshold t = new(env); test = t; end
+      "pool_short_burst": begin fx_test_pool_short_burst t = new(env); test = t; end
+      "pool_delete_beside": begin fx_test_pool_delete_beside t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();

@@ -221,7 +221,17 @@ endclass
 
 // 70/30 SEARCH and INSERT with four commands posted on every ring, timed at the ports
 class fx_test_latency_mix extends fx_perf_test;
-  typedef enum int {MixFourTrees, MixOneTree, MixFullLeaves, MixFullLeavesFourTrees} mix_e;
+  typedef enum int {
+    MixFourTrees,
+    MixOneTree,
+    MixFullLeaves,
+    MixFullLeavesFourTrees,
+    MixShortPool,
+    MixShortPoolFourTrees
+  } mix_e;
+
+  // AVAILABLE at the start of the short-pool mixes
+  localparam int unsigned ShortPool = 200;
 
   mix_e mix;
   int unsigned n_cmds;
@@ -239,7 +249,11 @@ class fx_test_latency_mix extends fx_perf_test;
   int unsigned tail_cmds;
 
   // Kinds of the mix's commands in posting order, 1 for INSERT, on the full-leaf trees
+  // and the short pool
   bit insert_deck[$];
+
+  // The whole mix drawn before it starts, on the short pool
+  fx_cmd plan[$];
 
   // Load as software sees it, from the first cycle with every slot posted
   longint unsigned load_from;
@@ -255,7 +269,7 @@ class fx_test_latency_mix extends fx_perf_test;
   function new(fx_env env, mix_e mix = MixFourTrees);
     super.new(env);
     this.mix = mix;
-    n_cmds = full_leaves() ? 2000 : 4000;
+    n_cmds = (full_leaves() || short_pool()) ? 2000 : 4000;
     min_commands = n_cmds;
   endfunction
 
@@ -263,11 +277,22 @@ class fx_test_latency_mix extends fx_perf_test;
     return mix == MixFullLeaves || mix == MixFullLeavesFourTrees;
   endfunction
 
+  function bit short_pool();
+    return mix == MixShortPool || mix == MixShortPoolFourTrees;
+  endfunction
+
+  // Mixes whose trees are read once before, on 60-cycle memory
+  function bit warmed();
+    return full_leaves() || short_pool();
+  endfunction
+
   function string mix_name();
     case (mix)
       MixOneTree: return "one tree";
       MixFullLeaves: return "one tree of full leaves";
       MixFullLeavesFourTrees: return "4 trees of full leaves";
+      MixShortPool: return $sformatf("one tree of random leaves, AVAILABLE %0d", ShortPool);
+      MixShortPoolFourTrees: return $sformatf("4 trees of random leaves, AVAILABLE %0d", ShortPool);
       default: return "4 trees";
     endcase
   endfunction
@@ -300,12 +325,69 @@ class fx_test_latency_mix extends fx_perf_test;
       fx_report::error("the tree of full leaves was not built as asked");
   endtask
 
-  // The mix of the full-leaf trees takes its kinds from the deck, so exactly
-  // insert_pct of it are INSERTs. The other mixes and the commands after the
-  // mix draw each kind on its own.
+  // Exactly keys keys in leaves of uniform random fill under level-1 nodes
+  // of random fill, on ids packed from BUMP so the pool balances
+  task build_random_leaves(int unsigned tree, int unsigned keys);
+    int unsigned leaf_fills[$], fills[$];
+    int unsigned left = keys, parents;
+    while (left > MinFill + NodeEntries) begin
+      int unsigned fill = $urandom_range(NodeEntries, MinFill);
+      leaf_fills.push_back(fill);
+      left -= fill;
+    end
+    if (left > NodeEntries) begin
+      leaf_fills.push_back(MinFill);
+      left -= MinFill;
+    end
+    leaf_fills.push_back(left);
+    leaf_fills.shuffle();
+    parents = $urandom_range(leaf_fills.size() / MinFill, (leaf_fills.size() + NodeEntries - 1) / NodeEntries);
+    spread(parents, MinFill, leaf_fills.size(), fills);
+    env.builder.fill = fx_tree_builder::FillRandom;
+    env.builder.root_children_min = parents;
+    env.builder.root_children_max = parents;
+    env.builder.leaf_fills = leaf_fills;
+    env.builder.inner_fills = fills;
+    env.builder.dense_ids = 1;
+    env.build(tree, 3);
+    env.builder.dense_ids = 0;
+    $display("tree %0d: height 3, %0d level-1 nodes holding %0d leaves, %0d keys", tree, parents,
+             env.builder.images[tree].levels[0].size(), env.model.trees[tree].size());
+    if (env.builder.images[tree].levels[0].size() != leaf_fills.size() || env.model.trees[tree].size() != keys)
+      fx_report::error("the tree of random leaves was not built as asked");
+  endtask
+
+  // n fills of at least low and at most NodeEntries that add up to total
+  function void spread(int unsigned n, int unsigned low, int unsigned total, ref int unsigned fills[$]);
+    int unsigned spare = total - n * low;
+    if (total < n * low || total > n * NodeEntries) $fatal(1, "%0d entries do not fit %0d nodes", total, n);
+    fills.delete();
+    repeat (n) fills.push_back(low);
+    while (spare != 0) begin
+      int unsigned i = $urandom_range(n - 1);
+      if (fills[i] < NodeEntries) begin
+        fills[i]++;
+        spare--;
+      end
+    end
+  endfunction
+
+  // On the short pool the mix is drawn up front, so the nodes its INSERTs
+  // can take are known before it runs, and the commands after it are
+  // SEARCHes that take none
   function fx_cmd next_cmd(bit timed);
+    if (!short_pool()) return draw_cmd(timed, 1);
+    if (!timed) return draw_cmd(0, 0);
+    if (plan.size() == 0) $fatal(1, "the mix ran past its plan");
+    return plan.pop_front();
+  endfunction
+
+  // The mix of the full-leaf trees and the short pool takes its kinds from
+  // the deck, so exactly insert_pct of it are INSERTs. The other mixes and
+  // the commands after the mix draw each kind on its own.
+  function fx_cmd draw_cmd(bit timed, bit may_insert);
     int unsigned tree = trees[$urandom_range(trees.size() - 1)];
-    bit insert = $urandom_range(99) < insert_pct;
+    bit insert = may_insert && $urandom_range(99) < insert_pct;
     fx_cmd c;
     if (timed && insert_deck.size() != 0) insert = insert_deck.pop_front();
     if (insert) begin
@@ -316,7 +398,7 @@ class fx_test_latency_mix extends fx_perf_test;
       c.desc.key = key;
     end else begin
       c = env.lookup(tree, OpSearch);
-      if (full_leaves()) c.desc.key = env.key_list[tree][$urandom_range(env.key_list[tree].size() - 1)];
+      if (warmed()) c.desc.key = env.key_list[tree][$urandom_range(env.key_list[tree].size() - 1)];
     end
     return c;
   endfunction
@@ -383,7 +465,9 @@ class fx_test_latency_mix extends fx_perf_test;
     longint unsigned trace_at, node_reads, node_writes, busy_sum = 0, built_reads = 0, built_unread = 0;
     longint unsigned reads_before[bit [31:0]];
     int unsigned root_splits = 0, write_latency;
-    bit [31:0] bump_before, depth_before, bump_after, depth_after;
+    bit [31:0] bump_before, depth_before, bump_after, depth_after, available_before, available_after;
+    longint unsigned bound = 0;
+    int unsigned insert_ok = 0;
     fx_perf_rec slow[$];
 
     // Every root of the two mixes on random fill is full, so the first split below it splits the root
@@ -402,6 +486,14 @@ class fx_test_latency_mix extends fx_perf_test;
       MixFullLeavesFourTrees: begin
         trees = '{59, 60, 61, 62};
         foreach (trees[i]) build_full_leaves(trees[i], 1500);
+      end
+      MixShortPool: begin
+        trees = '{59};
+        build_random_leaves(59, 5000);
+      end
+      MixShortPoolFourTrees: begin
+        trees = '{59, 60, 61, 62};
+        foreach (trees[i]) build_random_leaves(trees[i], 1500);
       end
       default: begin
         env.builder.root_children_min = 30;
@@ -423,7 +515,7 @@ class fx_test_latency_mix extends fx_perf_test;
       over_tree[trees[i]] = 0;
     end
     env.hand_in_built();
-    if (full_leaves()) begin
+    if (warmed()) begin
       env.mem.read_latency = 60;
       env.mem.read_jitter = 0;
       env.mem.set_backpressure(100);
@@ -441,14 +533,38 @@ class fx_test_latency_mix extends fx_perf_test;
     end
     env.enable_rings(8'hff);
     void'($value$plusargs("INSERT_PCT=%d", insert_pct));
-    if (full_leaves()) begin
+    if (warmed()) begin
       repeat (n_cmds * insert_pct / 100) insert_deck.push_back(1);
       while (insert_deck.size() < n_cmds) insert_deck.push_back(0);
       insert_deck.shuffle();
     end
 
-    // Only the trees of full leaves are read before the mix, and those reads are not timed
-    if (full_leaves()) foreach (trees[i]) warm(trees[i], 0);
+    // Only the trees of full leaves and of the short pool are read before
+    // the mix, and those reads are not timed
+    if (warmed()) foreach (trees[i]) warm(trees[i], 0);
+
+    // The short pool must hold whatever the mix's INSERTs can take, so the
+    // model expects every one of them to complete OK
+    if (short_pool()) begin
+      key_t new_keys[int unsigned][$];
+      repeat (n_cmds) plan.push_back(draw_cmd(1, 1));
+      foreach (plan[i]) if (plan[i].desc.opcode == OpInsert) new_keys[plan[i].desc.tree_a].push_back(plan[i].desc.key);
+      foreach (trees[i]) bound += fx_ref_model::most_nodes_taken(env.builder.images[trees[i]], new_keys[trees[i]]);
+      $display("the mix's INSERTs can take at most %0d nodes, the pool holds %0d", bound, ShortPool);
+      if (bound > ShortPool) $fatal(1, "the mix could run the pool out, so the case is not the one meant");
+      env.wait_idle();
+      env.drv.read(fx_regs::Bump, bump_before);
+      env.drv.read(fx_regs::StackDepth, depth_before);
+      env.set_pool_size(bump_before + ShortPool - depth_before);
+      env.model.free_nodes = -1;
+      env.model.tight = 0;
+      env.balance = 1;
+      env.drv.read(fx_regs::Available, available_before);
+      $display("POOL_SIZE %0d, BUMP %0d, STACK_DEPTH %0d, AVAILABLE %0d", env.pool_size, bump_before, depth_before,
+               available_before);
+      if (available_before != ShortPool)
+        fx_report::error($sformatf("AVAILABLE reads %0d on a pool set to leave %0d", available_before, ShortPool));
+    end
 
     watch();
     for (int r = 0; r < NumRings; r++) begin
@@ -562,6 +678,23 @@ class fx_test_latency_mix extends fx_perf_test;
     env.drv.read(fx_regs::StackDepth, depth_after);
     $display("nodes taken by splits: %0d", (bump_after - bump_before) + (depth_before - depth_after));
     if ((bump_after - bump_before) + (depth_before - depth_after) == 0) fx_report::error("no node was split");
+    if (short_pool()) begin
+      longint unsigned taken = (bump_after - bump_before) + (depth_before - depth_after);
+      for (int r = 0; r < NumRings; r++)
+        for (int n = 0; n < cmds[r].size(); n++)
+          if (in_mix[r][n] && cmds[r][n].desc.opcode == OpInsert && cmds[r][n].cpl.status == StatusOk) insert_ok++;
+      env.drv.read(fx_regs::Available, available_after);
+      $display("INSERTs of the mix: %0d of %0d OK; AVAILABLE %0d before and %0d after, %0d nodes taken (at most %0d)",
+               insert_ok, inserts, available_before, available_after, taken, bound);
+      if (insert_ok != inserts)
+        fx_report::error($sformatf("%0d of %0d INSERTs on the short pool did not complete OK", inserts - insert_ok,
+                                   inserts));
+      if (taken > bound)
+        fx_report::error($sformatf("the mix took %0d nodes, new keys can take at most %0d", taken, bound));
+      if (longint'(available_after) != longint'(available_before) - longint'(taken))
+        fx_report::error($sformatf("AVAILABLE went from %0d to %0d while %0d nodes were taken", available_before,
+                                   available_after, taken));
+    end
     foreach (trees[i]) begin
       bit [31:0] info;
       env.drv.write(fx_regs::TreeSel, trees[i]);
@@ -569,8 +702,8 @@ class fx_test_latency_mix extends fx_perf_test;
       $display("tree %0d: height %0d before, %0d after", trees[i], height_before[trees[i]], info[3:0]);
       if (info[3:0] > height_before[trees[i]]) root_splits += info[3:0] - height_before[trees[i]];
     end
-    if (!full_leaves() && root_splits == 0) fx_report::error("no root split happened");
-    if (full_leaves() && inserts != n_cmds * insert_pct / 100)
+    if (!warmed() && root_splits == 0) fx_report::error("no root split happened");
+    if (warmed() && inserts != n_cmds * insert_pct / 100)
       fx_report::error($sformatf("the mix holds %0d INSERTs, expected %0d", inserts, n_cmds * insert_pct / 100));
     if (load_full < 0.9 * (load_to - load_from + 1))
       fx_report::error($sformatf("all %0d commands were posted in only %0.1f%% of the cycles, the test needs 90%%",

@@ -1,7 +1,8 @@
-// The node pool in retirement order with DELETEs that free nodes, set operations and the run-alone threshold
+// The node pool in retirement order with DELETEs that free nodes, set operations and the earmarks of INSERTs
 
 class fx_pool_test extends fx_nospace_test;
-  localparam int unsigned AloneBelow = 288;
+  // AVAILABLE from which 32 INSERTs in flight all hold their nine-node earmarks
+  localparam int unsigned EarmarksForAll = 32 * 9;
 
   function new(fx_env env);
     super.new(env);
@@ -148,10 +149,10 @@ endclass
 // Z2 into full leaves of one tree on the same ring. The specification
 // leaves the output's shape open, so a first UNION of the same inputs into
 // another empty tree measures the node count, and the pool is then set to
-// that count plus one. That is above the run-alone threshold, so only S
-// being in flight keeps Z1 and Z2 in order. Z1's leaf answers after 400
-// cycles. In retirement order S takes its nodes, Z1 the last one, and Z2
-// fails.
+// that count plus one. That is above 288, where no INSERT waits for the
+// pool, so only S being in flight and the one node it leaves keep Z1 and
+// Z2 in order. Z1's leaf answers after 400 cycles. In retirement order S
+// takes its nodes, Z1 the last one, and Z2 fails.
 class fx_test_pool_set_then_inserts extends fx_pool_test;
   localparam int unsigned InputA = 10, InputB = 11, Measured = 12, Output = 13;
 
@@ -198,9 +199,9 @@ class fx_test_pool_set_then_inserts extends fx_pool_test;
       fx_report::error($sformatf("%s: measuring UNION took %0d nodes for an output of %0d nodes and %0d keys (%0d to %0d allowed)",
                                  round, free_before - free_after, nodes, keys, fx_ref_model::min_nodes(keys),
                                  fx_ref_model::max_nodes(keys)));
-    if (nodes + 1 < AloneBelow)
+    if (nodes + 1 < EarmarksForAll)
       fx_report::error($sformatf("%s: %0d output nodes leave the pool below %0d, so the case is not the one meant",
-                                 round, nodes, AloneBelow));
+                                 round, nodes, EarmarksForAll));
     env.model.set_nodes[keys] = nodes;
 
     // Pool of the output plus one node
@@ -321,12 +322,15 @@ class fx_test_pool_set_limbo extends fx_pool_test;
 endclass
 
 // Bursts of INSERTs from eight rings with AVAILABLE just below and then
-// just above the run-alone threshold. Each INSERT adds a key to a full leaf
-// under a root with room, at most 14 a tree so no root fills, and so each
-// needs one node. Leaf latencies are random, so INSERTs of one ring find
-// their leaves out of order. The first burst of 40 fits in 287 free nodes.
-// The second starts from 289 and is larger than the pool, so it crosses
-// the threshold while INSERTs run side by side and then runs out.
+// just above 288, the level from which 32 INSERTs in flight all hold their
+// nine-node earmarks. Each INSERT adds a key to a full leaf under a root
+// with room, at most 14 a tree so no root fills, and so each needs one
+// node. Leaf latencies are random, so INSERTs of one ring find their leaves
+// out of order. The first burst of 40 fits in 287 free nodes, where an
+// INSERT may wait for earmarks to be let go. The second starts from 289 and
+// is larger than the pool, so it falls through 288 while INSERTs run side
+// by side, then below nine free nodes, where every INSERT runs alone, and
+// then runs out.
 class fx_test_pool_threshold extends fx_pool_test;
   localparam int unsigned Trees = 25;
   localparam int unsigned SplitsPerTree = NodeEntries - 16;
@@ -396,10 +400,296 @@ class fx_test_pool_threshold extends fx_pool_test;
     env.balance = 1;
     env.enable_rings();
 
-    start_pool(AloneBelow - 1);
+    start_pool(EarmarksForAll - 1);
     round("pool_threshold below", SmallBurst, 0);
-    grow_pool(AloneBelow + 1 - env.model.free_nodes);
+    grow_pool(EarmarksForAll + 1 - env.model.free_nodes);
     round("pool_threshold above", LargeBurst, 1);
+    min_commands = pushed;
+  endtask
+endclass
+
+// 32 INSERTs of new keys into leaves with room, four on each ring in one
+// doorbell a ring, on a resident tree of 320 keys under memory of 60
+// cycles. AVAILABLE reads 300 in the first round and 200 in the second.
+// No INSERT takes a node, so AVAILABLE must not move, and 200 nodes cover
+// the earmarks of 22 INSERTs at once. Every command is timed as the 70/30
+// target times it, from the last read beat of its descriptor to the first
+// cycle of its completion write. The 600-cycle limit is that requirement's
+// figure, which holds for every command at full load whatever the pool.
+class fx_test_pool_short_burst extends fx_pool_test;
+  localparam int unsigned Tree = 30;
+  localparam int unsigned Leaves = 21;
+  localparam int unsigned Keys = 320;
+  localparam int unsigned PerRing = 4;
+  localparam int unsigned Limit = 600;
+
+  fx_node leaves[$];
+  int unsigned next_leaf;
+
+  function new(fx_env env);
+    super.new(env);
+    min_commands = 2 * NumRings * PerRing;
+  endfunction
+
+  // An INSERT of a new key into the next leaf, which the model says takes no node
+  function fx_cmd room_insert();
+    fx_node leaf = leaves[next_leaf++ % leaves.size()];
+    fx_cmd c = insert_into(Tree, leaf);
+    int need = env.model.insert_need(Tree, c.desc.key);
+    if (need != 0) $fatal(1, "pool_short_burst: INSERT into leaf %0d needs %0d nodes, the test needs 0", leaf.id, need);
+    return c;
+  endfunction
+
+  // One SEARCH in every leaf, so the root and every leaf are in the cache
+  task warm();
+    foreach (leaves[i]) push(0, cmd(OpSearch, Tree, leaves[i].keys[0]));
+    env.drain();
+  endtask
+
+  task round(int unsigned available);
+    string name = $sformatf("pool_short_burst AVAILABLE %0d", available);
+    fx_cmd burst[NumRings][$];
+    int unsigned arrived[NumRings], written[NumRings];
+    longint unsigned worst = 0, sum = 0, over = 0, last_post = 0, first_cpl = '1, node_reads;
+    bit [31:0] available_start, available_end;
+
+    warm();
+    start_pool(available);
+    expect_free($sformatf("%s start", name));
+    env.read_reg(fx_regs::Available, available_start);
+    if (available_start != available) fx_report::error($sformatf("%s: AVAILABLE reads %0d", name, available_start));
+    foreach (env.agents[r]) begin
+      arrived[r] = env.mem.desc_arrival[r].size();
+      written[r] = env.mem.cpl_aw_first[r].size();
+    end
+    node_reads = env.mem.node_reads;
+    takers.delete();
+    mark();
+    for (int r = 0; r < NumRings; r++)
+      for (int p = 0; p < PerRing; p++) begin
+        fx_cmd c = room_insert();
+        burst[r].push_back(c);
+        push(r, c);
+      end
+    settle_latch();
+    node_reads = env.mem.node_reads - node_reads;
+
+    // Port latency of every command of the burst
+    for (int r = 0; r < NumRings; r++) begin
+      expect_one_doorbell($sformatf("%s ring %0d", name, r), burst[r]);
+      if (env.mem.desc_arrival[r].size() != arrived[r] + PerRing ||
+          env.mem.cpl_aw_first[r].size() != written[r] + PerRing) begin
+        fx_report::error($sformatf("%s ring %0d: %0d descriptors arrived and %0d completions written for %0d commands",
+                                   name, r, env.mem.desc_arrival[r].size() - arrived[r],
+                                   env.mem.cpl_aw_first[r].size() - written[r], PerRing));
+        continue;
+      end
+      for (int p = 0; p < PerRing; p++) begin
+        longint unsigned from = env.mem.desc_arrival[r][arrived[r] + p];
+        longint unsigned to = env.mem.cpl_aw_first[r][written[r] + p];
+        longint unsigned latency = (to > from) ? to - from : 0;
+        if (to <= from)
+          fx_report::error($sformatf("%s ring %0d command %0d: completion write at %0d, descriptor at %0d", name, r, p,
+                                     to, from));
+        sum += latency;
+        if (latency > worst) worst = latency;
+        if (latency > Limit) over++;
+        if (burst[r][p].post_cycle > last_post) last_post = burst[r][p].post_cycle;
+        if (to < first_cpl) first_cpl = to;
+      end
+    end
+    $display("LATENCY_POOL_BURST 32 INSERTs into leaves with room, AVAILABLE %0d, 4 posted on each of 8 rings, last descriptor beat to completion write: worst %0d cycles, mean %0.1f, %0d of %0d over %0d (target %0d)",
+             available, worst, real'(sum) / (NumRings * PerRing), over, NumRings * PerRing, Limit, Limit);
+    $display("%s: last command posted at cycle %0d, first completion written at %0d, %0d node reads during the burst",
+             name, last_post, first_cpl, node_reads);
+    if (last_post >= first_cpl)
+      fx_report::error($sformatf("%s: a completion was written at cycle %0d before the last command was posted at %0d",
+                                 name, first_cpl, last_post));
+    if (worst > Limit)
+      fx_report::error($sformatf("%s: %0d of %0d commands took over %0d cycles, worst %0d", name, over,
+                                 NumRings * PerRing, Limit, worst));
+
+    // Results and the pool against the model
+    check_counts(name, OpInsert);
+    expect_exact(name);
+    expect_free($sformatf("%s end", name));
+    env.read_reg(fx_regs::Available, available_end);
+    if (available_end != available_start)
+      fx_report::error($sformatf("%s: AVAILABLE went from %0d to %0d, and no INSERT needed a node", name, available_start,
+                                 available_end));
+    check_csns();
+  endtask
+
+  task body();
+    int unsigned tree[$] = '{Tree};
+    int unsigned fills[$];
+    repeat (Leaves) fills.push_back(MinFill);
+    for (int spare = Keys - Leaves * MinFill; spare > 0; spare--) fills[$urandom_range(Leaves - 1)]++;
+    build_leaves(Tree, fills);
+    hand_in();
+    leaves = env.builder.images[Tree].levels[0];
+    leaves.shuffle();
+    if (env.model.trees[Tree].size() != Keys || env.builder.images[Tree].height != 2)
+      $fatal(1, "pool_short_burst: the tree holds %0d keys", env.model.trees[Tree].size());
+    model_follows(tree);
+    env.balance = 1;
+    env.mem.read_latency = 60;
+    env.mem.read_jitter = 0;
+    env.enable_rings();
+    round(300);
+    round(200);
+    min_commands = pushed;
+  endtask
+endclass
+
+// Eight DELETEs, one on each ring, each posted with three lookups in one
+// doorbell, on a pool with about 100 nodes free and no INSERT anywhere.
+// Every DELETE's leaf is read for the first time and answers after 400
+// cycles, and every leaf the lookups need was read before. Four DELETEs
+// take a leaf of MinFill keys whose neighbours hold MinFill too, so each
+// must merge and free one node. With no INSERT waiting, a DELETE runs its
+// lookup at once and is let go behind the DELETEs taken before it, so all
+// eight leaf reads must go out before the first of them is answered. Three
+// rounds, each on two trees of its own.
+class fx_test_pool_delete_beside extends fx_pool_test;
+  localparam int unsigned Rounds = 3;
+  localparam int unsigned Free = 100;
+
+  // Merge trees: 14 leaves of MinFill, DELETEs in leaves 2, 5, 8 and 11,
+  // whose neighbours are read by the merges alone
+  localparam int unsigned MergeLeaves = 14;
+  localparam int unsigned MergeTargets[4] = '{2, 5, 8, 11};
+  localparam int unsigned MergeWarm[2] = '{0, 13};
+
+  // Plain trees: 9 leaves above MinFill, DELETEs in the odd ones
+  localparam int unsigned PlainLeaves = 9;
+  localparam int unsigned PlainTargets[4] = '{1, 3, 5, 7};
+  localparam int unsigned PlainWarm[5] = '{0, 2, 4, 6, 8};
+
+  longint unsigned worst_spread;
+
+  function new(fx_env env);
+    super.new(env);
+    min_commands = Rounds * NumRings * 4;
+  endfunction
+
+  function int unsigned merge_tree(int unsigned r);
+    return 40 + 2 * r;
+  endfunction
+
+  function int unsigned plain_tree(int unsigned r);
+    return 41 + 2 * r;
+  endfunction
+
+  // A lookup whose leaves are all in the cache
+  function fx_cmd lookup_warm(int unsigned tree, fx_node warm[$]);
+    fx_node leaf = warm[$urandom_range(warm.size() - 1)];
+    case ($urandom_range(3))
+      0: return cmd(OpSearch, tree, leaf.keys[$urandom_range(leaf.keys.size() - 1)]);
+      1: return cmd(OpSearch, tree, fresh_key(tree, leaf));
+      2: return cmd(OpCount, tree, leaf.keys[0], last_key(leaf));
+      default: return cmd(OpCount, tree, 0, '1);
+    endcase
+  endfunction
+
+  task round(int unsigned r);
+    string name = $sformatf("pool_delete_beside round %0d", r);
+    int unsigned trees[2] = '{merge_tree(r), plain_tree(r)};
+    fx_node warm[2][$];
+    fx_node targets[$];
+    int unsigned target_tree[$];
+    fx_cmd deletes[$];
+    fx_cmd groups[NumRings][$];
+    int unsigned rings[$];
+    longint unsigned first_read = '1, last_read = 0, free_before = env.model.free_nodes;
+
+    foreach (MergeTargets[i]) begin
+      targets.push_back(env.builder.images[trees[0]].levels[0][MergeTargets[i]]);
+      target_tree.push_back(trees[0]);
+    end
+    foreach (PlainTargets[i]) begin
+      targets.push_back(env.builder.images[trees[1]].levels[0][PlainTargets[i]]);
+      target_tree.push_back(trees[1]);
+    end
+    foreach (MergeWarm[i]) warm[0].push_back(env.builder.images[trees[0]].levels[0][MergeWarm[i]]);
+    foreach (PlainWarm[i]) warm[1].push_back(env.builder.images[trees[1]].levels[0][PlainWarm[i]]);
+
+    // The root and the lookups' leaves into the cache
+    foreach (warm[t, i]) push(0, cmd(OpSearch, trees[t], warm[t][i].keys[0]));
+    env.drain();
+    expect_free($sformatf("%s start", name));
+    foreach (targets[i]) slow_node(targets[i].id);
+
+    // Each ring: one DELETE among three lookups, in one doorbell
+    for (int i = 0; i < NumRings; i++) rings.push_back(i);
+    rings.shuffle();
+    takers.delete();
+    mark();
+    foreach (targets[i]) begin
+      int unsigned at = $urandom_range(3);
+      fx_node leaf = targets[i];
+      fx_cmd d = cmd(OpDelete, target_tree[i], leaf.keys[$urandom_range(leaf.keys.size() - 1)]);
+      fx_cmd group[$];
+      deletes.push_back(d);
+      for (int k = 0; k < 3; k++) begin
+        int unsigned t = $urandom_range(1);
+        group.push_back(lookup_warm(trees[t], warm[t]));
+      end
+      group.insert(at, d);
+      foreach (group[k]) push(rings[i], group[k]);
+      groups[i] = group;
+    end
+    settle_latch();
+
+    // Every DELETE's leaf read went out before the first one was answered
+    foreach (targets[i]) begin
+      show_cmd(name, $sformatf("DELETE ring %0d", deletes[i].ring), deletes[i]);
+      expect_slow_read(targets[i].id, deletes[i], name);
+      if (env.mem.node_first_read.exists(targets[i].id)) begin
+        longint unsigned at = env.mem.node_first_read[targets[i].id];
+        if (at < first_read) first_read = at;
+        if (at > last_read) last_read = at;
+      end
+    end
+    if (last_read < first_read) last_read = first_read;
+    if (last_read - first_read > worst_spread) worst_spread = last_read - first_read;
+    $display("%s: the eight DELETE leaves were first read from cycle %0d to %0d, %0d cycles apart, each answered after %0d",
+             name, first_read, last_read, last_read - first_read, SlowLatency);
+    if (last_read - first_read >= SlowLatency)
+      fx_report::error($sformatf("%s: DELETE leaf reads went out %0d cycles apart, so a DELETE waited for a read answered after %0d",
+                                 name, last_read - first_read, SlowLatency));
+    foreach (groups[i]) expect_one_doorbell($sformatf("%s ring %0d", name, rings[i]), groups[i]);
+
+    // Results and the pool against the model, with one node back per merge
+    check_counts(name, OpDelete);
+    expect_exact(name);
+    if (env.model.free_nodes != free_before + $size(MergeTargets))
+      fx_report::error($sformatf("%s: the model frees %0d nodes, the four merges free 4", name,
+                                 env.model.free_nodes - free_before));
+    expect_free($sformatf("%s end", name));
+    check_csns();
+  endtask
+
+  task body();
+    int unsigned trees[$];
+    quick_memory();
+    for (int r = 0; r < Rounds; r++) begin
+      int unsigned merge_fills[$], plain_fills[$];
+      repeat (MergeLeaves) merge_fills.push_back(MinFill);
+      repeat (PlainLeaves) plain_fills.push_back($urandom_range(NodeEntries, MinFill + 1));
+      build_leaves(merge_tree(r), merge_fills);
+      build_leaves(plain_tree(r), plain_fills);
+      trees.push_back(merge_tree(r));
+      trees.push_back(plain_tree(r));
+    end
+    hand_in();
+    model_follows(trees);
+    start_pool(Free);
+    env.balance = 1;
+    env.enable_rings();
+    for (int r = 0; r < Rounds; r++) round(r);
+    $display("DELETE_SPREAD widest spread of the eight DELETE leaf reads over %0d rounds: %0d cycles (each read answered after %0d)",
+             Rounds, worst_spread, SlowLatency);
     min_commands = pushed;
   endtask
 endclass
