@@ -37,7 +37,7 @@ KNOWN_FAILING ?=
 KNOWN_FAILING += latency_mix latency_mix_full_leaves latency_mix_full_leaves_four_trees
 # pool_short_burst misses 600 cycles with AVAILABLE at 200, because INSERTs still run alone below 288.
 # latency_mix_short_pool and latency_mix_short_pool_four_trees miss 600 cycles on a pool of 200 for the same cause.
-# pool_delete_beside fails because DELETEs still run alone, their lookups included, below 288.
+# pool_delete_beside fails because an INSERT still runs alone below 288, its lookup included, and holds back the DELETEs taken after it.
 KNOWN_FAILING += pool_short_burst latency_mix_short_pool latency_mix_short_pool_four_trees pool_delete_beside
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f

@@ -542,18 +542,21 @@ class fx_test_pool_short_burst extends fx_pool_test;
   endtask
 endclass
 
-// Eight DELETEs, one on each ring, each posted with three lookups in one
-// doorbell, on a pool with about 100 nodes free and no INSERT anywhere.
-// Every DELETE's leaf is read for the first time and answers after 400
-// cycles, and every leaf the lookups need was read before. Four DELETEs
-// take a leaf of MinFill keys whose neighbours hold MinFill too, so each
-// must merge and free one node. With no INSERT waiting, a DELETE runs its
-// lookup at once and is let go behind the DELETEs taken before it, so all
-// eight leaf reads must go out before the first of them is answered. Three
-// rounds, each on two trees of its own.
+// Eight DELETEs, one on each ring, each posted with three other commands in
+// one doorbell, on a pool with about 100 nodes free. Every DELETE's leaf is
+// read for the first time and answers after 400 cycles. Four DELETEs take a
+// leaf of MinFill keys whose neighbours hold MinFill too, so each must merge
+// and free one node. The other commands are SEARCHes of leaves read before,
+// and in every second round two rings also start with an INSERT into a cold
+// leaf with room, which answers after 400 cycles and takes no node. The pool
+// covers both earmarks, so no INSERT waits. A DELETE then runs its lookup at
+// once and is let go behind the commands taken before it, so every leaf read
+// of the round must go out before the first of them is answered. Each round
+// has two trees of its own.
 class fx_test_pool_delete_beside extends fx_pool_test;
-  localparam int unsigned Rounds = 3;
+  localparam int unsigned Rounds = 6;
   localparam int unsigned Free = 100;
+  localparam int unsigned Inserts = 2;
 
   // Merge trees: 14 leaves of MinFill, DELETEs in leaves 2, 5, 8 and 11,
   // whose neighbours are read by the merges alone
@@ -561,12 +564,14 @@ class fx_test_pool_delete_beside extends fx_pool_test;
   localparam int unsigned MergeTargets[4] = '{2, 5, 8, 11};
   localparam int unsigned MergeWarm[2] = '{0, 13};
 
-  // Plain trees: 9 leaves above MinFill, DELETEs in the odd ones
-  localparam int unsigned PlainLeaves = 9;
+  // Plain trees: 11 leaves above MinFill with room, DELETEs in the odd ones
+  // up to 7, INSERTs in 9 and 10
+  localparam int unsigned PlainLeaves = 11;
   localparam int unsigned PlainTargets[4] = '{1, 3, 5, 7};
+  localparam int unsigned PlainInserts[Inserts] = '{9, 10};
   localparam int unsigned PlainWarm[5] = '{0, 2, 4, 6, 8};
 
-  longint unsigned worst_spread;
+  longint unsigned worst_spread[2];
 
   function new(fx_env env);
     super.new(env);
@@ -581,24 +586,23 @@ class fx_test_pool_delete_beside extends fx_pool_test;
     return 41 + 2 * r;
   endfunction
 
-  // A lookup whose leaves are all in the cache
+  // A SEARCH of a present or absent key in a leaf in the cache. Tree
+  // readers such as COUNT are left out, because each conflicts with every
+  // DELETE of its tree and so may hold them in order.
   function fx_cmd lookup_warm(int unsigned tree, fx_node warm[$]);
     fx_node leaf = warm[$urandom_range(warm.size() - 1)];
-    case ($urandom_range(3))
-      0: return cmd(OpSearch, tree, leaf.keys[$urandom_range(leaf.keys.size() - 1)]);
-      1: return cmd(OpSearch, tree, fresh_key(tree, leaf));
-      2: return cmd(OpCount, tree, leaf.keys[0], last_key(leaf));
-      default: return cmd(OpCount, tree, 0, '1);
-    endcase
+    if ($urandom_range(1)) return cmd(OpSearch, tree, leaf.keys[$urandom_range(leaf.keys.size() - 1)]);
+    return cmd(OpSearch, tree, fresh_key(tree, leaf));
   endfunction
 
   task round(int unsigned r);
     string name = $sformatf("pool_delete_beside round %0d", r);
+    bit with_inserts = r % 2;
     int unsigned trees[2] = '{merge_tree(r), plain_tree(r)};
     fx_node warm[2][$];
-    fx_node targets[$];
+    fx_node targets[$], insert_leaves[$];
     int unsigned target_tree[$];
-    fx_cmd deletes[$];
+    fx_cmd deletes[$], inserts[$];
     fx_cmd groups[NumRings][$];
     int unsigned rings[$];
     longint unsigned first_read = '1, last_read = 0, free_before = env.model.free_nodes;
@@ -611,6 +615,8 @@ class fx_test_pool_delete_beside extends fx_pool_test;
       targets.push_back(env.builder.images[trees[1]].levels[0][PlainTargets[i]]);
       target_tree.push_back(trees[1]);
     end
+    if (with_inserts)
+      foreach (PlainInserts[i]) insert_leaves.push_back(env.builder.images[trees[1]].levels[0][PlainInserts[i]]);
     foreach (MergeWarm[i]) warm[0].push_back(env.builder.images[trees[0]].levels[0][MergeWarm[i]]);
     foreach (PlainWarm[i]) warm[1].push_back(env.builder.images[trees[1]].levels[0][PlainWarm[i]]);
 
@@ -619,14 +625,14 @@ class fx_test_pool_delete_beside extends fx_pool_test;
     env.drain();
     expect_free($sformatf("%s start", name));
     foreach (targets[i]) slow_node(targets[i].id);
+    foreach (insert_leaves[i]) slow_node(insert_leaves[i].id);
 
-    // Each ring: one DELETE among three lookups, in one doorbell
+    // Each ring: one DELETE among lookups, behind the INSERT on the first rings
     for (int i = 0; i < NumRings; i++) rings.push_back(i);
     rings.shuffle();
     takers.delete();
     mark();
     foreach (targets[i]) begin
-      int unsigned at = $urandom_range(3);
       fx_node leaf = targets[i];
       fx_cmd d = cmd(OpDelete, target_tree[i], leaf.keys[$urandom_range(leaf.keys.size() - 1)]);
       fx_cmd group[$];
@@ -635,33 +641,49 @@ class fx_test_pool_delete_beside extends fx_pool_test;
         int unsigned t = $urandom_range(1);
         group.push_back(lookup_warm(trees[t], warm[t]));
       end
-      group.insert(at, d);
+      if (i < insert_leaves.size()) begin
+        fx_cmd x = insert_into(trees[1], insert_leaves[i]);
+        int need = env.model.insert_need(trees[1], x.desc.key);
+        if (need != 0) $fatal(1, "%s: INSERT into leaf %0d needs %0d nodes, the test needs 0", name, insert_leaves[i].id, need);
+        inserts.push_back(x);
+        group[0] = x;
+        group.insert(1, d);
+      end else begin
+        group.insert($urandom_range(3), d);
+      end
       foreach (group[k]) push(rings[i], group[k]);
       groups[i] = group;
     end
     settle_latch();
 
-    // Every DELETE's leaf read went out before the first one was answered
+    // Every cold leaf read went out before the first one was answered
     foreach (targets[i]) begin
       show_cmd(name, $sformatf("DELETE ring %0d", deletes[i].ring), deletes[i]);
       expect_slow_read(targets[i].id, deletes[i], name);
-      if (env.mem.node_first_read.exists(targets[i].id)) begin
-        longint unsigned at = env.mem.node_first_read[targets[i].id];
+    end
+    foreach (inserts[i]) begin
+      show_cmd(name, $sformatf("INSERT ring %0d", inserts[i].ring), inserts[i]);
+      expect_slow_read(insert_leaves[i].id, inserts[i], name);
+    end
+    foreach (targets[i]) insert_leaves.push_back(targets[i]);
+    foreach (insert_leaves[i])
+      if (env.mem.node_first_read.exists(insert_leaves[i].id)) begin
+        longint unsigned at = env.mem.node_first_read[insert_leaves[i].id];
         if (at < first_read) first_read = at;
         if (at > last_read) last_read = at;
       end
-    end
     if (last_read < first_read) last_read = first_read;
-    if (last_read - first_read > worst_spread) worst_spread = last_read - first_read;
-    $display("%s: the eight DELETE leaves were first read from cycle %0d to %0d, %0d cycles apart, each answered after %0d",
-             name, first_read, last_read, last_read - first_read, SlowLatency);
+    if (last_read - first_read > worst_spread[with_inserts]) worst_spread[with_inserts] = last_read - first_read;
+    $display("%s: %0d cold leaves first read from cycle %0d to %0d, %0d cycles apart, each answered after %0d", name,
+             insert_leaves.size(), first_read, last_read, last_read - first_read, SlowLatency);
     if (last_read - first_read >= SlowLatency)
-      fx_report::error($sformatf("%s: DELETE leaf reads went out %0d cycles apart, so a DELETE waited for a read answered after %0d",
+      fx_report::error($sformatf("%s: cold leaf reads went out %0d cycles apart, so a command waited for a read answered after %0d",
                                  name, last_read - first_read, SlowLatency));
     foreach (groups[i]) expect_one_doorbell($sformatf("%s ring %0d", name, rings[i]), groups[i]);
 
     // Results and the pool against the model, with one node back per merge
     check_counts(name, OpDelete);
+    if (with_inserts) check_counts(name, OpInsert);
     expect_exact(name);
     if (env.model.free_nodes != free_before + $size(MergeTargets))
       fx_report::error($sformatf("%s: the model frees %0d nodes, the four merges free 4", name,
@@ -676,7 +698,7 @@ class fx_test_pool_delete_beside extends fx_pool_test;
     for (int r = 0; r < Rounds; r++) begin
       int unsigned merge_fills[$], plain_fills[$];
       repeat (MergeLeaves) merge_fills.push_back(MinFill);
-      repeat (PlainLeaves) plain_fills.push_back($urandom_range(NodeEntries, MinFill + 1));
+      repeat (PlainLeaves) plain_fills.push_back($urandom_range(NodeEntries - 1, MinFill + 1));
       build_leaves(merge_tree(r), merge_fills);
       build_leaves(plain_tree(r), plain_fills);
       trees.push_back(merge_tree(r));
@@ -688,8 +710,8 @@ class fx_test_pool_delete_beside extends fx_pool_test;
     env.balance = 1;
     env.enable_rings();
     for (int r = 0; r < Rounds; r++) round(r);
-    $display("DELETE_SPREAD widest spread of the eight DELETE leaf reads over %0d rounds: %0d cycles (each read answered after %0d)",
-             Rounds, worst_spread, SlowLatency);
+    $display("DELETE_SPREAD widest spread of the cold leaf reads over %0d rounds: %0d cycles with DELETEs and SEARCHes, %0d with two INSERTs too (each read answered after %0d)",
+             Rounds, worst_spread[0], worst_spread[1], SlowLatency);
     min_commands = pushed;
   endtask
 endclass
