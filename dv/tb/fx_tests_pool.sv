@@ -548,11 +548,11 @@ endclass
 // leaf of MinFill keys whose neighbours hold MinFill too, so each must merge
 // and free one node. The other commands are SEARCHes of leaves read before,
 // and in every second round two rings also start with an INSERT into a cold
-// leaf with room, which answers after 400 cycles and takes no node. The pool
-// covers both earmarks, so no INSERT waits. A DELETE then runs its lookup at
-// once and is let go behind the commands taken before it, so every leaf read
-// of the round must go out before the first of them is answered. Each round
-// has two trees of its own.
+// leaf with room, which answers after 400 cycles and takes no node. The 100
+// free nodes cover nine-node earmarks for all ten INSERTs and DELETEs, so no
+// INSERT waits. Every command then runs its lookup at once, so every cold
+// leaf read of the round must go out before the first of them is answered.
+// Each round has two trees of its own.
 class fx_test_pool_delete_beside extends fx_pool_test;
   localparam int unsigned Rounds = 6;
   localparam int unsigned Free = 100;
