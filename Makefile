@@ -23,7 +23,8 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	ring_restart_fetch ring_restart_waiting fence_inf_values pred_right_link update_fault_sibling_upper \
 	entry0_first_key cpl_backpressure reserve_contention root_change_lookups port_mix_saturation \
 	no_space_ring_order no_space_rings_order no_space_set_order \
-	pool_delete_before pool_delete_after pool_set_then_inserts pool_set_limbo pool_threshold
+	pool_delete_before pool_delete_after pool_set_then_inserts pool_set_limbo pool_threshold \
+	pool_delete_unretired pool_mark_leak
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree latency_mix_full_leaves \
 	latency_mix_full_leaves_four_trees

@@ -101,6 +101,8 @@ class fx_tests;
       "pool_set_then_inserts": begin fx_test_pool_set_then_inserts t = new(env); test = t; end
       "pool_set_limbo": begin fx_test_pool_set_limbo t = new(env); test = t; end
       "pool_threshold": begin fx_test_pool_threshold t = new(env); test = t; end
+      "pool_delete_unretired": begin fx_test_pool_delete_unretired t = new(env); test = t; end
+      "pool_mark_leak": begin fx_test_pool_mark_leak t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();

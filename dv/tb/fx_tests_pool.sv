@@ -403,3 +403,330 @@ class fx_test_pool_threshold extends fx_pool_test;
     min_commands = pushed;
   endtask
 endclass
+
+// A long SCAN on ring 1 holds back the DELETEs behind it. Each DELETE
+// merges two leaves of 15 keys and frees one node, which reaches the stack
+// long before the DELETE retires. INSERT E on ring 0 is taken once the
+// freed nodes show in AVAILABLE and needs one node of a pool that started
+// empty. E's tree also holds the first DELETE, so E's CSN places it in
+// retirement order against the DELETEs, and the model replays it there. In
+// the last round E waits on ring 0 behind a SEARCH that outlasts the SCAN,
+// so it retires after the DELETEs and must take a freed node.
+class fx_test_pool_delete_unretired extends fx_pool_test;
+  localparam int unsigned Rounds = 4;
+  localparam int unsigned Deletes = 10;
+  localparam int unsigned ScanLeaves = 22;
+  localparam int unsigned ScanFirst = 40;
+  localparam int unsigned FillerFirst = 48;
+  localparam int unsigned FillerTrees = 4;
+  localparam int unsigned FreedShown = 9;
+  localparam int unsigned HeadLatency = 20000;
+
+  fx_node fillers[$];
+  int unsigned filler_tree[$];
+
+  function new(fx_env env);
+    super.new(env);
+    min_commands = Rounds * (Deletes + 2);
+  endfunction
+
+  function int unsigned delete_tree(int unsigned round, int unsigned i);
+    return Deletes * round + i;
+  endfunction
+
+  // SCAN of 600 pairs from the first key, every leaf answering slowly
+  function fx_cmd slow_scan(int unsigned tree, int unsigned lo, int unsigned hi);
+    fx_tree_image img = env.builder.images[tree];
+    foreach (img.levels[0][i]) slow_node(img.levels[0][i].id, $urandom_range(hi, lo));
+    return scan_cmd(tree, img.levels[0][0].keys[0], '1, 600);
+  endfunction
+
+  // INSERTs into full leaves that take every node the serial order left free
+  task drain_pool(string name);
+    int unsigned n = env.model.free_nodes;
+    takers.delete();
+    mark();
+    if (fillers.size() < n) $fatal(1, "%s: %0d full leaves left for %0d free nodes", name, fillers.size(), n);
+    for (int i = 0; i < n; i++) push(2 + i % 6, split_insert(filler_tree.pop_front(), fillers.pop_front()));
+    settle_latch();
+    check_takers(name);
+    check_counts(name, OpInsert);
+    expect_exact(name);
+    expect_free($sformatf("%s end", name));
+  endtask
+
+  task round(int unsigned number, bit late);
+    string name = $sformatf("pool_delete_unretired round %0d%s", number, late ? " late" : "");
+    fx_node te_leaves[$] = env.builder.images[delete_tree(number, 0)].levels[0];
+    bit [7:0] ok_pair = fx_scoreboard::pair_of(OpInsert, StatusOk);
+    bit [7:0] fail_pair = fx_scoreboard::pair_of(OpInsert, StatusNoSpace);
+    fx_cmd scan, head, e;
+    fx_cmd deletes[$];
+    bit [31:0] available = 0;
+    longint unsigned waited = 0;
+
+    expect_free($sformatf("%s start", name));
+    takers.delete();
+    mark();
+
+    scan = slow_scan(ScanFirst + 2 * number, 250, 450);
+    push(1, scan);
+    for (int i = 0; i < Deletes; i++) begin
+      fx_cmd d = delete_in(delete_tree(number, i), env.builder.images[delete_tree(number, i)].levels[0][0]);
+      deletes.push_back(d);
+      push(1, d);
+    end
+
+    // Ring 0 holds a SEARCH whose leaf answers well after the SCAN ends, in the late round
+    if (late) begin
+      fx_node leaf = env.builder.images[ScanFirst + 2 * number + 1].levels[0][0];
+      slow_node(leaf.id, HeadLatency);
+      head = cmd(OpSearch, ScanFirst + 2 * number + 1, leaf.keys[$urandom_range(leaf.keys.size() - 1)]);
+      push(0, head);
+    end
+
+    // Freed nodes on the stack while the SCAN runs
+    while (!scan.done && waited < 4000) begin
+      env.read_reg(fx_regs::Available, available);
+      if (available >= FreedShown) break;
+      env.cycles(10);
+      waited += 10;
+    end
+    if (available < FreedShown || scan.done)
+      fx_report::error($sformatf("%s: AVAILABLE read %0d with the SCAN %s, so the case is not the one meant", name,
+                                 available, scan.done ? "done" : "still running"));
+    env.cycles($urandom_range(300));
+    slow_node(te_leaves[te_leaves.size() - 1].id, $urandom_range(200, FastLatency));
+    e = split_insert(delete_tree(number, 0), te_leaves[te_leaves.size() - 1]);
+    push(0, e);
+    settle_latch();
+
+    show_cmd(name, "SCAN", scan);
+    if (late) show_cmd(name, "ring 0 SEARCH", head);
+    show_cmd(name, "DELETE D1", deletes[0]);
+    show_cmd(name, "INSERT E", e);
+    $display("%s: AVAILABLE read %0d before E was posted, E %s D1 on tree %0d by CSN", name, available,
+             e.cpl.csn_a < deletes[0].cpl.csn_a ? "ahead of" : "behind", delete_tree(number, 0));
+    if (e.post_cycle < deletes[Deletes - 1].post_cycle)
+      fx_report::error($sformatf("%s: E was posted before the last DELETE", name));
+    if (scan.done_cycle < e.post_cycle)
+      fx_report::error($sformatf("%s: the SCAN completed before E was posted, so the case is not the one meant", name));
+    if (late) begin
+      foreach (deletes[i])
+        if (head.done_cycle < deletes[i].done_cycle)
+          fx_report::error($sformatf("%s: ring 0's SEARCH completed before DELETE %0d, so the case is not the one meant",
+                                     name, i + 1));
+      if (since_mark(env.sb.expected_pairs, expected_mark, ok_pair) != 1)
+        fx_report::error($sformatf("%s: the serial order does not give E a node, so the case is not the one meant",
+                                   name));
+    end
+    if (since_mark(env.sb.expected_pairs, expected_mark, ok_pair) +
+        since_mark(env.sb.expected_pairs, expected_mark, fail_pair) != 1)
+      fx_report::error($sformatf("%s: the model replayed no outcome for E", name));
+    check_counts(name, OpInsert);
+    check_counts(name, OpDelete);
+    expect_exact(name);
+    expect_free($sformatf("%s end", name));
+    check_csns();
+    drain_pool($sformatf("%s drain", name));
+  endtask
+
+  task body();
+    int unsigned trees[$];
+    int unsigned filler_ids[$];
+    quick_memory();
+    for (int r = 0; r < Rounds; r++)
+      for (int i = 0; i < Deletes; i++) begin
+        int unsigned t = delete_tree(r, i);
+        if (i == 0) build_leaves(t, '{MinFill, MinFill, 22, NodeEntries});
+        else build_leaves(t, '{MinFill, MinFill, 22});
+        trees.push_back(t);
+      end
+    env.builder.fill = fx_tree_builder::FillMax;
+    env.builder.root_children_min = ScanLeaves;
+    env.builder.root_children_max = ScanLeaves;
+    for (int t = ScanFirst; t < ScanFirst + 2 * Rounds; t++) env.build(t, 2);
+    for (int t = FillerFirst; t < FillerFirst + FillerTrees; t++) filler_ids.push_back(t);
+    build_full(filler_ids);
+    hand_in();
+    foreach (filler_ids[t]) begin
+      fx_node leaves[$] = env.builder.images[filler_ids[t]].levels[0];
+      for (int i = 0; i < NodeEntries - 16; i++) begin
+        fillers.push_back(leaves[i]);
+        filler_tree.push_back(filler_ids[t]);
+      end
+      trees.push_back(filler_ids[t]);
+    end
+    model_follows(trees);
+    start_pool(0);
+    env.balance = 1;
+    env.enable_rings();
+    for (int r = 0; r < Rounds; r++) round(r, r == Rounds - 1);
+    min_commands = pushed;
+  endtask
+endclass
+
+// Rounds of 32 INSERTs on a pool of about 100 free nodes, some of whose
+// lookups end MEM_ERROR at a leaf whose every read fails while the others
+// finish their second passes, then a burst of 32 INSERTs into leaves with
+// room, four on each ring. Every INSERT here takes no node, so AVAILABLE
+// stays put and covers ten earmarks at a time. The burst is the full load
+// of the 70/30 target, timed the way that target is timed, and no other
+// requirement bounds a command's latency, so its 600 cycles are the bound.
+// The same burst runs once before the errors, so a miss that shows only
+// after them points at earmarks that outlived their INSERTs.
+class fx_test_pool_mark_leak extends fx_pool_test;
+  localparam int unsigned Trees = 6;
+  localparam int unsigned BadPerTree = 2;
+  localparam int unsigned Rounds = 20;
+  localparam int unsigned FailingPerRound = 4;
+  localparam int unsigned PerRing = 4;
+  localparam int unsigned Free = 100;
+  localparam int unsigned Limit = 600;
+  localparam int unsigned MostKeys = NodeEntries - 1;
+
+  fx_node good[$];
+  int unsigned good_tree[$];
+  int unsigned good_keys[$];
+  fx_node bad[$];
+  int unsigned bad_tree[$];
+
+  function new(fx_env env);
+    super.new(env);
+    min_commands = (Rounds + 2) * NumRings * PerRing;
+  endfunction
+
+  // An INSERT of a new key into a leaf that keeps room after it
+  function fx_cmd room_insert();
+    for (int tries = 0; tries < 1000; tries++) begin
+      int unsigned i = $urandom_range(good.size() - 1);
+      fx_cmd c;
+      if (good_keys[i] >= MostKeys) continue;
+      c = insert_into(good_tree[i], good[i]);
+      if (env.model.insert_need(good_tree[i], c.desc.key) != 0)
+        $fatal(1, "%s: INSERT into leaf %0d of tree %0d needs a node", env.test_name, good[i].id, good_tree[i]);
+      good_keys[i]++;
+      return c;
+    end
+    $fatal(1, "%s: no leaf with room left", env.test_name);
+  endfunction
+
+  function fx_cmd failing_insert();
+    int unsigned i = $urandom_range(bad.size() - 1);
+    fx_cmd c = insert_into(bad_tree[i], bad[i]);
+    c.expect_error = 1;
+    return c;
+  endfunction
+
+  // 32 INSERTs into leaves with room, timed from the last beat of each
+  // descriptor to the first cycle of its completion write
+  task burst(string name);
+    longint unsigned worst = 0, sum = 0;
+    int unsigned over = 0;
+    expect_free($sformatf("%s start", name));
+    mark();
+    for (int r = 0; r < NumRings; r++) begin
+      env.mem.desc_arrival[r].delete();
+      env.mem.cpl_aw_first[r].delete();
+    end
+    for (int p = 0; p < PerRing; p++) for (int r = 0; r < NumRings; r++) push(r, room_insert());
+    settle_latch();
+    for (int r = 0; r < NumRings; r++) begin
+      if (env.mem.desc_arrival[r].size() != PerRing || env.mem.cpl_aw_first[r].size() != PerRing) begin
+        fx_report::error($sformatf("%s: ring %0d had %0d descriptors and %0d completion writes for %0d commands", name,
+                                   r, env.mem.desc_arrival[r].size(), env.mem.cpl_aw_first[r].size(), PerRing));
+        continue;
+      end
+      for (int n = 0; n < PerRing; n++) begin
+        longint unsigned arrival = env.mem.desc_arrival[r][n], issue = env.mem.cpl_aw_first[r][n];
+        longint unsigned latency = (issue > arrival) ? issue - arrival : 0;
+        if (issue <= arrival)
+          fx_report::error($sformatf("%s: ring %0d command %0d written at %0d, its descriptor at %0d", name, r, n,
+                                     issue, arrival));
+        sum += latency;
+        if (latency > worst) worst = latency;
+        if (latency > Limit) over++;
+      end
+    end
+    $display("LATENCY %s: 32 INSERTs into leaves with room, last descriptor beat to completion write: worst %0d cycles, mean %0.1f, %0d over %0d (target %0d)",
+             name, worst, real'(sum) / (NumRings * PerRing), over, Limit, Limit);
+    check_counts(name, OpInsert);
+    if (since_mark(env.sb.expected_pairs, expected_mark, fx_scoreboard::pair_of(OpInsert, StatusOk)) !=
+        NumRings * PerRing)
+      fx_report::error($sformatf("%s: the serial order does not complete every INSERT OK, so the case is not the one meant",
+                                 name));
+    if (worst > Limit)
+      fx_report::error($sformatf("%s: %0d of %0d INSERTs took over %0d cycles, worst %0d", name, over,
+                                 NumRings * PerRing, Limit, worst));
+    expect_exact(name);
+    expect_free($sformatf("%s end", name));
+  endtask
+
+  // Each ring gets four INSERTs, and the failing ones land anywhere
+  task leak_round(int unsigned number, ref int unsigned failed);
+    string name = $sformatf("pool_mark_leak round %0d", number);
+    bit fail_at[NumRings * PerRing];
+    int unsigned spots[$];
+    for (int i = 0; i < NumRings * PerRing; i++) spots.push_back(i);
+    spots.shuffle();
+    for (int i = 0; i < FailingPerRound; i++) fail_at[spots[i]] = 1;
+    foreach (good[i]) slow_node(good[i].id, $urandom_range(120, FastLatency));
+    foreach (bad[i]) slow_node(bad[i].id, $urandom_range(120, FastLatency));
+    mark();
+    for (int p = 0; p < PerRing; p++)
+      for (int r = 0; r < NumRings; r++) begin
+        fx_cmd c = fail_at[PerRing * r + p] ? failing_insert() : room_insert();
+        push(r, c);
+      end
+    env.drain();
+    planned.delete();
+    failed += since_mark(env.sb.pair_count, seen_mark, fx_scoreboard::pair_of(OpInsert, StatusMemError));
+    check_counts(name, OpInsert);
+  endtask
+
+  task body();
+    int unsigned trees[$];
+    int unsigned failed = 0;
+    quick_memory();
+    env.builder.dense_ids = 1;
+    env.builder.fill = fx_tree_builder::FillMin;
+    env.builder.root_children_min = 16;
+    env.builder.root_children_max = 16;
+    for (int t = 0; t < Trees; t++) begin
+      env.build(t, 2);
+      trees.push_back(t);
+    end
+    hand_in();
+    foreach (trees[t]) begin
+      fx_node leaves[$] = env.builder.images[t].levels[0];
+      leaves.shuffle();
+      foreach (leaves[i]) begin
+        if (i < BadPerTree) begin
+          bad.push_back(leaves[i]);
+          bad_tree.push_back(t);
+          node_error(leaves[i]);
+        end else begin
+          good.push_back(leaves[i]);
+          good_tree.push_back(t);
+          good_keys.push_back(leaves[i].keys.size());
+        end
+      end
+    end
+    model_follows(trees);
+    start_pool(Free);
+    env.balance = 1;
+    env.enable_rings();
+
+    burst("pool_mark_leak before the errors");
+    for (int r = 0; r < Rounds; r++) leak_round(r, failed);
+    env.mem.clear_block_latency();
+    settle_latch();
+    $display("pool_mark_leak: %0d INSERTs completed MEM_ERROR over %0d rounds", failed, Rounds);
+    if (failed < 60)
+      fx_report::error($sformatf("pool_mark_leak: only %0d INSERTs completed MEM_ERROR, so the case is not the one meant",
+                                 failed));
+    burst("pool_mark_leak after the errors");
+    check_csns();
+    min_commands = pushed;
+  endtask
+endclass
