@@ -573,8 +573,9 @@ endclass
 // stays put and covers ten earmarks at a time. The burst is the full load
 // of the 70/30 target, timed the way that target is timed, and no other
 // requirement bounds a command's latency, so its 600 cycles are the bound.
-// The same burst runs once before the errors, so a miss that shows only
-// after them points at earmarks that outlived their INSERTs.
+// The same burst runs once before the errors, on nodes read beforehand as
+// after them, so a miss that shows only after them points at earmarks that
+// outlived their INSERTs.
 class fx_test_pool_mark_leak extends fx_pool_test;
   localparam int unsigned Trees = 6;
   localparam int unsigned BadPerTree = 2;
@@ -593,7 +594,7 @@ class fx_test_pool_mark_leak extends fx_pool_test;
 
   function new(fx_env env);
     super.new(env);
-    min_commands = (Rounds + 2) * NumRings * PerRing;
+    min_commands = (Rounds + 2) * NumRings * PerRing + Trees * 14;
   endfunction
 
   // An INSERT of a new key into a leaf that keeps room after it
@@ -716,6 +717,10 @@ class fx_test_pool_mark_leak extends fx_pool_test;
     start_pool(Free);
     env.balance = 1;
     env.enable_rings();
+
+    // Every healthy node read once, so neither burst meets a cold tree
+    foreach (good[i]) push(i % NumRings, cmd(OpSearch, good_tree[i], good[i].keys[0]));
+    settle_latch();
 
     burst("pool_mark_leak before the errors");
     for (int r = 0; r < Rounds; r++) leak_round(r, failed);
