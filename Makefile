@@ -25,7 +25,8 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	no_space_ring_order no_space_rings_order no_space_set_order \
 	pool_delete_before pool_delete_after pool_set_then_inserts pool_set_limbo pool_threshold \
 	split_storm_parents split_storm_neighbours split_storm_cascade split_storm_short_pool \
-	pool_delete_beside
+	pool_delete_beside \
+	pool_delete_unretired pool_mark_leak
 TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_depth4_one_ring \
 	throughput_depth4_eight_rings bandwidth latency_mix latency_mix_one_tree latency_mix_full_leaves \
 	latency_mix_full_leaves_four_trees latency_mix_short_pool latency_mix_short_pool_four_trees pool_short_burst

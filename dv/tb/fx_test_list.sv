@@ -115,6 +115,8 @@ class fx_tests;
       "split_storm_short_pool": begin fx_test_split_storm_short_pool t = new(env); test = t; end
       "pool_short_burst": begin fx_test_pool_short_burst t = new(env); test = t; end
       "pool_delete_beside": begin fx_test_pool_delete_beside t = new(env); test = t; end
+      "pool_delete_unretired": begin fx_test_pool_delete_unretired t = new(env); test = t; end
+      "pool_mark_leak": begin fx_test_pool_mark_leak t = new(env); test = t; end
       default: $fatal(1, "unknown test '%s'", name);
     endcase
     env.start();
