@@ -587,9 +587,9 @@ taken after it starts before it retires. An INSERT taken while a set
 operation is in flight runs alone in the same way, and a DELETE taken then
 starts only after that set operation has retired.
 
-Every other INSERT and DELETE runs its lookup at once, and starts its second
-pass (the part that can change the tree) in the order the commands were
-taken. Each of them earmarks nine nodes from the cycle its second pass is let
+Every other INSERT and DELETE runs its lookup at once, and is let go to its
+second pass (the part that can change the tree) in the order the commands
+were taken. A second pass that is let go starts once its lookup has ended. Each of them earmarks nine nodes from the cycle its second pass is let
 go: an INSERT for a split on each of eight levels and a new root, the most it
 can take, until that pass ends, and a DELETE for the most it can give back,
 until it retires, because the nodes it frees can return to the pool before

@@ -710,8 +710,12 @@ count with one drop term.
 The dispatcher's bound checker keeps its own scarce flags and asserts at
 every start on the search and scan ports that no older pool user of that
 rule is left, and that a set operation is offered only with the quiet bit
-high. The bounded formal proof (``make formal``) asserts the same rules for
-its pair of tracked ops.
+high. It also checks every change of the gate, earmark and alone flags
+against the let-go rule a cycle later, that no gated INSERT or DELETE
+reaches the update port, and that the mark count and the need register
+follow the earmarked contexts. The bounded formal proof (``make formal``)
+proves the same rules at its small size with the free count free in every
+cycle (see ``doc/formal.rst``).
 
 Removing the row write mask from the RTL trips the row assertion and the
 watchdog, removing the bypass trips the scoreboard's ordering check, and
