@@ -688,3 +688,53 @@ document.
        the rule.
      - ``no_space_ring_order``, ``no_space_rings_order``, the pool tests,
        ``make unit-dispatch``, ``make formal``
+
+Review of the earmarked pool order and the local latch mode
+-----------------------------------------------------------
+
+Running every INSERT alone below 288 available nodes made INSERTs on a short
+pool run one at a time, and splits of one tree ran one at a time under its
+exclusive latch. The plan replaced the first with nine-node earmarks in the
+dispatcher, and the second with a local mode of the tree latch for leaf
+splits whose parent has room. A reviewer with no part in the plans worked
+the cases below through the requirements, the architecture, the interface
+specification and the plans, without the RTL. The first case changed the
+plan and the specification. The second was already handled by the RTL, and
+a checker assertion now holds it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - No node is free. Ring 1 posts a long SCAN and then DELETEs that merge
+       and collapse small trees, so they free ten nodes while they wait to
+       retire behind the SCAN. An INSERT into a full leaf, taken later on
+       ring 0, is earmarked on those ten nodes, completes OK and retires
+       first. In retirement order no node was free for it.
+     - wrong result
+     - A DELETE that is let go holds a nine-node earmark until it retires,
+       so the compare never credits a node that an unretired DELETE gave
+       back.
+     - ``pool_delete_unretired``, the pipeline model's pool run (``make
+       model``)
+   * - Two earmarks dropped in one cycle (an update result and the
+       retirement of an INSERT whose lookup failed), or a let-go of a
+       context in the cycle it retires, would leave the mark count one
+       high for good, and after enough such leaks every INSERT would run
+       alone.
+     - performance
+     - The count has a drop term for update results and one for
+       retirements, and a retiring context is never let go. The checker
+       asserts that the count equals the number of marked contexts.
+     - ``pool_mark_leak``, the dispatcher checker
+   * - The structural engine still takes one change at a time, so the local
+       mode can only shorten the time a tree spends outside the shared mode
+       from about 49 to about 38 cycles per split. The plan gives no
+       estimate that this meets 600 cycles.
+     - performance
+     - None in the plan. The measured figures are in the README.
+     - ``latency_mix_full_leaves``, ``latency_mix_full_leaves_four_trees``
