@@ -129,8 +129,8 @@ Other checks and their figures:
 | --- | --- | --- |
 | line and branch coverage of `rtl/`, target 90% | 99.1% of lines, 99.1% of branches, 81 of 81 cover-point bins | `make coverage` |
 | planted faults (32 one-line faults across the eight units) | 31 caught, 1 waived with its reason | `make mutants` |
-| formal proofs of dispatch ordering and the pool order, contexts freed once, tree latch modes and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
-| protocol models, two runs of the tree latch protocol and three of the dispatcher's pipeline | all pass, longest run 36 s on two threads | `make model` |
+| formal proofs of dispatch ordering and the pool gate, contexts freed once, tree latch modes (with the local mode) and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
+| protocol models: two runs of the tree latch protocol, four of the dispatcher's pipeline (one with the pool gate) and one of the local latch mode | all pass, longest run 207 s on two threads | `make model` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 cycles on both seeds | `make top-cache_port_saturation` |
 | synthesis at the slow corner, 400 MHz | met: worst setup slack 7.8 ps, 718,312 cells, 140,814 registers (budget 150,000), 210,956 um2 | `make synth` |
 | synthesized whole-design netlist, smoke test and reset from unknown state | both pass on that netlist | `make netlist-smoke`, `make netlist-reset` |
@@ -273,7 +273,10 @@ Each item is a line and its reason.
   on one tree of two levels, and the pipeline model's runs
   keep the free contexts in order, so they do not check which free context
   the allocator takes. No run combines four contexts, two keys and tree
-  operations, and the pipeline model has no pool order rule.
+  operations. The pool run has three contexts, a pool of two nodes and an
+  earmark of one node, and leaves out lookups that end a command, and the
+  local latch model has one root, two parents and three leaves, no full
+  parent and no allocator.
 - The search checker lets tree readers restart or step right only in tests
   whose names begin with `tree_fault` and in `pred_right_link`. The `flush_traffic` test checks that no command
   completes during a flush, but it did not bring back the hang that the
