@@ -164,6 +164,7 @@ module fx_update
   logic              [        Slots-1:0]                                       tlatch_request;
   logic              [        Slots-1:0]                                       tlatch_exclusive;
   logic              [        Slots-1:0]                                       tlatch_local;
+  logic              [        Slots-1:0]                                       tlatch_named;
   logic              [        Slots-1:0][  NodeIdWidth-1:0]                    tlatch_parent;
   logic              [        Slots-1:0]                                       tlatch_release;
   logic              [        Slots-1:0]                                       tlatch_reask;
@@ -171,6 +172,7 @@ module fx_update
   logic              [        Slots-1:0]                                       tlatch_held;
   logic              [        Slots-1:0]                                       tlatch_held_exclusive;
   logic              [        Slots-1:0]                                       tlatch_held_local;
+  logic              [        Slots-1:0]                                       tlatch_held_named;
   logic              [        Slots-1:0][  TreeIdWidth-1:0]                    tlatch_tree;
   logic              [        Slots-1:0][  NodeIdWidth-1:0]                    tlatch_held_parent;
 
@@ -325,6 +327,7 @@ module fx_update
         .slot_tlatch_request_valid    (tlatch_request[s]),
         .slot_tlatch_request_exclusive(tlatch_exclusive[s]),
         .slot_tlatch_request_local    (tlatch_local[s]),
+        .slot_tlatch_request_named    (tlatch_named[s]),
         .slot_tlatch_request_parent   (tlatch_parent[s]),
         .slot_tlatch_release          (tlatch_release[s]),
         .slot_tlatch_reask            (tlatch_reask[s]),
@@ -503,6 +506,7 @@ module fx_update
       .slot_tlatch_request_valid    (tlatch_request),
       .slot_tlatch_request_exclusive(tlatch_exclusive),
       .slot_tlatch_request_local    (tlatch_local),
+      .slot_tlatch_request_named    (tlatch_named),
       .slot_tlatch_request_tree     (tree),
       .slot_tlatch_request_parent   (tlatch_parent),
       .slot_tlatch_release          (tlatch_release),
@@ -512,6 +516,7 @@ module fx_update
       .tlatch_slot_held             (tlatch_held),
       .tlatch_slot_exclusive        (tlatch_held_exclusive),
       .tlatch_slot_local            (tlatch_held_local),
+      .tlatch_slot_named            (tlatch_held_named),
       .tlatch_slot_tree             (tlatch_tree),
       .tlatch_slot_parent           (tlatch_held_parent)
   );
@@ -671,8 +676,8 @@ module fx_update
 
   logic unused_tree_read;
   assign unused_tree_read = ^{cache_upd_tree_read.path, cache_upd_tree_read.tree.pin,
-                              tlatch_held_exclusive, tlatch_held_local, tlatch_tree,
-                              tlatch_held_parent, count_left};
+                              tlatch_held_exclusive, tlatch_held_local, tlatch_held_named,
+                              tlatch_tree, tlatch_held_parent, count_left};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

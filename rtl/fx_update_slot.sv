@@ -5,9 +5,11 @@
 // the tree latch in exclusive mode, where it reserves its exact need and runs
 // the structural engine. A split whose parent has room and is not the root
 // asks for the local mode on that parent instead, and falls back to the
-// exclusive mode if its path shows another parent or a full one. Count-adds
-// from the saved path are issued at the end, and the tree latch is released
-// only once every one has been applied.
+// exclusive mode if its path shows another parent or a full one. A first
+// shared request names pass one's level-1 node, so it can be granted beside
+// local holders under other parents, and its descent lets go when it reaches
+// another level-1 node. Count-adds from the saved path are issued at the end,
+// and the tree latch is released only once every one has been applied.
 module fx_update_slot
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -54,6 +56,7 @@ module fx_update_slot
     output logic slot_tlatch_request_valid,
     output logic slot_tlatch_request_exclusive,
     output logic slot_tlatch_request_local,
+    output logic slot_tlatch_request_named,
     output logic [NodeIdWidth-1:0] slot_tlatch_request_parent,
     output logic slot_tlatch_release,
     output logic slot_tlatch_reask,
@@ -168,6 +171,8 @@ module fx_update_slot
   logic                                        no_space_q;
   logic                                        exclusive_q;
   logic                                        local_q;
+  logic                                        named_q;
+  logic                                        name_spent_q;
   logic                                        plain_q;
   logic                  [      MaxHeight-1:0] count_q;
   logic                                        pass_q;
@@ -206,6 +211,8 @@ module fx_update_slot
   logic                                        local_fit;
   logic                                        local_stray;
   logic                                        local_full;
+  logic                                        name_fit;
+  logic                                        named_low;
 
   // Path record and decisions. A shared attempt that finds its leaf unsafe
   // records the leaf too, for the exclusive attempt that follows.
@@ -359,11 +366,21 @@ module fx_update_slot
       (!path_valid_q || (slot_path_fill[1] < FillWidth'(NodeEntries)));
 
   // A local descent that reaches another parent, or a parent that filled up,
-  // lets go and asks for the exclusive mode
-  assign local_stray = local_q && (level_q == LevelWidth'(2)) &&
+  // lets go and asks for the exclusive mode. A named shared descent that
+  // reaches another level-1 node lets go and asks again without a name.
+  assign local_stray = (local_q || named_q) && (level_q == LevelWidth'(2)) &&
       (visit_slot_child_s1 != slot_path_id[1]);
   assign local_full = local_q && (level_q == LevelWidth'(1)) &&
       (visit_slot_fill_s1 >= FillWidth'(NodeEntries));
+
+  // Named shared request: pass one's level-1 node, once the load is over. The
+  // name can appear while the slot waits, and then stays until the grant.
+  assign name_fit = !exclusive_q && !local_q && !name_spent_q && pass_slot_usable &&
+      (pass_slot_top >= LevelWidth'(2));
+
+  // A named holder on a tree of height 2 or less has no level-1 node below
+  // the root, so it lets go and asks again without a name
+  assign named_low = named_q && (cache_slot_tree_height < HeightWidth'(3));
 
   // Ancestors of the leaf, one count-add each
   always_comb begin
@@ -393,6 +410,8 @@ module fx_update_slot
       no_space_q <= '0;
       exclusive_q <= '0;
       local_q <= '0;
+      named_q <= '0;
+      name_spent_q <= '0;
       restarts_q <= '0;
       plain_q <= '0;
       count_q <= '0;
@@ -419,6 +438,8 @@ module fx_update_slot
             no_space_q <= 1'b0;
             exclusive_q <= 1'b0;
             local_q <= 1'b0;
+            named_q <= 1'b0;
+            name_spent_q <= 1'b0;
             restarts_q <= '0;
             path_valid_q <= 1'b0;
             state_q <= SlotLatchAsk;
@@ -426,7 +447,10 @@ module fx_update_slot
         end
 
         SlotLatchAsk: begin
-          if (tlatch_slot_grant) state_q <= SlotTreeRead;
+          if (tlatch_slot_grant) begin
+            named_q <= name_fit;
+            state_q <= SlotTreeRead;
+          end
         end
 
         SlotTreeRead: begin
@@ -438,6 +462,7 @@ module fx_update_slot
 
         SlotTreeWait: begin
           if (ports_slot_tree_data) begin
+            name_spent_q <= 1'b1;
             height_q <= cache_slot_tree_height;
             level_q <= LevelWidth'(cache_slot_tree_height - HeightWidth'(1));
             next_id_q <= cache_slot_tree_root;
@@ -450,7 +475,8 @@ module fx_update_slot
               count_q <= '0;
               after_q <= SlotLimbo;
               state_q <= SlotRelease;
-            end else if (local_q && !own_reuse && (cache_slot_tree_height <= HeightWidth'(2))) begin
+            end else if (named_low ||
+                         (local_q && !own_reuse && (cache_slot_tree_height <= HeightWidth'(2)))) begin
               // The parent would be the root now
               local_q <= 1'b0;
               plain_q <= 1'b0;
@@ -723,6 +749,7 @@ module fx_update_slot
   assign slot_tlatch_request_valid = (state_q == SlotLatchAsk);
   assign slot_tlatch_request_exclusive = exclusive_q && !local_q;
   assign slot_tlatch_request_local = local_q;
+  assign slot_tlatch_request_named = name_fit;
   assign slot_tlatch_request_parent = slot_path_id[1];
   assign slot_tlatch_release = release_done && tlatch_slot_held;
   assign slot_tlatch_reask = (after_q == SlotLatchAsk);

@@ -1,7 +1,8 @@
 // Tree latches of the update slots, in shared, exclusive and local mode. A
 // local latch names a level-1 node, the parent of the leaf that a split will
 // change, and two local latches of one tree conflict only when they name the
-// same parent. Every slot holds a standing request until it is granted, and
+// same parent. A shared latch may name the level-1 node of its path too, and
+// then it conflicts only with a local latch on that node. Every slot holds a standing request until it is granted, and
 // all grants of a cycle are decided together from the registered holders and
 // the waiters' age order. A request passes when its tree has no conflicting
 // holder and no older conflicting waiter, so two grants of one cycle never
@@ -21,6 +22,7 @@ module fx_update_tree_latch
     input logic [Slots-1:0]                  slot_tlatch_request_valid,
     input logic [Slots-1:0]                  slot_tlatch_request_exclusive,
     input logic [Slots-1:0]                  slot_tlatch_request_local,
+    input logic [Slots-1:0]                  slot_tlatch_request_named,
     input logic [Slots-1:0][  TreeWidth-1:0] slot_tlatch_request_tree,
     input logic [Slots-1:0][ParentWidth-1:0] slot_tlatch_request_parent,
     input logic [Slots-1:0]                  slot_tlatch_release,
@@ -33,6 +35,7 @@ module fx_update_tree_latch
     output logic [Slots-1:0]                  tlatch_slot_held,
     output logic [Slots-1:0]                  tlatch_slot_exclusive,
     output logic [Slots-1:0]                  tlatch_slot_local,
+    output logic [Slots-1:0]                  tlatch_slot_named,
     output logic [Slots-1:0][  TreeWidth-1:0] tlatch_slot_tree,
     output logic [Slots-1:0][ParentWidth-1:0] tlatch_slot_parent
 );
@@ -40,6 +43,7 @@ module fx_update_tree_latch
   logic [Slots-1:0]                  held_q;
   logic [Slots-1:0]                  exclusive_q;
   logic [Slots-1:0]                  local_q;
+  logic [Slots-1:0]                  named_q;
   logic [Slots-1:0][  TreeWidth-1:0] tree_q;
   logic [Slots-1:0][ParentWidth-1:0] parent_q;
 
@@ -48,12 +52,14 @@ module fx_update_tree_latch
   logic [Slots-1:0]                  blocked;
 
   // Modes of one tree that cannot be held together: anything beside an
-  // exclusive latch, shared beside local, and two local latches on one parent
-  function automatic logic fx_conflict(
-      input logic exclusive_a, input logic local_a, input logic [ParentWidth-1:0] parent_a,
-      input logic exclusive_b, input logic local_b, input logic [ParentWidth-1:0] parent_b);
-    return exclusive_a || exclusive_b || (local_a != local_b) ||
-        (local_a && (parent_a == parent_b));
+  // exclusive latch, a local latch beside an unnamed shared one, and a local
+  // latch beside a local or named shared one on its parent
+  function automatic logic fx_conflict(input logic exclusive_a, input logic local_a,
+                                       input logic named_a, input logic [ParentWidth-1:0] parent_a,
+                                       input logic exclusive_b, input logic local_b,
+                                       input logic named_b, input logic [ParentWidth-1:0] parent_b);
+    return exclusive_a || exclusive_b || ((local_a || local_b) &&
+        ((parent_a == parent_b) || (!local_a && !named_a) || (!local_b && !named_b)));
   endfunction
 
   // A holder that releases to ask again keeps its place among the waiters
@@ -70,9 +76,11 @@ module fx_update_tree_latch
               fx_conflict(
                   exclusive_q[t],
                   local_q[t],
+                  named_q[t],
                   parent_q[t],
                   slot_tlatch_request_exclusive[s],
                   slot_tlatch_request_local[s],
+                  slot_tlatch_request_named[s],
                   slot_tlatch_request_parent[s]
               )) begin
             blocked[s] = 1'b1;
@@ -82,9 +90,11 @@ module fx_update_tree_latch
               fx_conflict(
                   slot_tlatch_request_exclusive[t],
                   slot_tlatch_request_local[t],
+                  slot_tlatch_request_named[t],
                   slot_tlatch_request_parent[t],
                   slot_tlatch_request_exclusive[s],
                   slot_tlatch_request_local[s],
+                  slot_tlatch_request_named[s],
                   slot_tlatch_request_parent[s]
               )) begin
             blocked[s] = 1'b1;
@@ -102,6 +112,7 @@ module fx_update_tree_latch
       held_q      <= '0;
       exclusive_q <= '0;
       local_q     <= '0;
+      named_q     <= '0;
       tree_q      <= '0;
       parent_q    <= '0;
     end else begin
@@ -110,6 +121,7 @@ module fx_update_tree_latch
           held_q[s]      <= 1'b1;
           exclusive_q[s] <= slot_tlatch_request_exclusive[s];
           local_q[s]     <= slot_tlatch_request_local[s] && !slot_tlatch_request_exclusive[s];
+          named_q[s]     <= slot_tlatch_request_named[s];
           tree_q[s]      <= slot_tlatch_request_tree[s];
           parent_q[s]    <= slot_tlatch_request_parent[s];
         end else if (slot_tlatch_release[s]) begin
@@ -122,6 +134,7 @@ module fx_update_tree_latch
   assign tlatch_slot_held      = held_q;
   assign tlatch_slot_exclusive = exclusive_q;
   assign tlatch_slot_local     = local_q;
+  assign tlatch_slot_named     = named_q;
   assign tlatch_slot_tree      = tree_q;
   assign tlatch_slot_parent    = parent_q;
 
