@@ -62,6 +62,7 @@ module fx_update_checker
     input logic [NumUpdateSlots-1:0]     tlatch_held,
     input logic [NumUpdateSlots-1:0]     tlatch_held_exclusive,
     input logic [NumUpdateSlots-1:0]     tlatch_held_local,
+    input logic [NumUpdateSlots-1:0]     tlatch_held_named,
     input logic [NumUpdateSlots-1:0][TreeIdWidth-1:0] tlatch_tree,
     input logic [NumUpdateSlots-1:0][NodeIdWidth-1:0] tlatch_parent,
     input logic [NumUpdateSlots-1:0]     tlatch_release,
@@ -107,8 +108,8 @@ module fx_update_checker
   localparam logic [2:0] PlanRootEmpty = 3'd3;
 
   // A leaf latch has one holder, an exclusive tree latch holder is alone on its
-  // tree, a local holder meets no shared one, and two local holders of one tree
-  // name different parents
+  // tree, a local holder meets no unnamed shared one, and a local holder and a
+  // local or named shared one of one tree name different level-1 nodes
   logic leaf_alone;
   logic tree_alone;
   logic [NumUpdateSlots-1:0] tlatch_shared;
@@ -131,8 +132,10 @@ module fx_update_checker
         end
         if (s != t && tlatch_held[s] && tlatch_held[t] && tlatch_tree[s] == tlatch_tree[t] &&
             (tlatch_held_exclusive[s] || tlatch_held_exclusive[t] ||
-             (tlatch_held_local[s] != tlatch_held_local[t]) ||
-             (tlatch_held_local[s] && tlatch_parent[s] == tlatch_parent[t]))) begin
+             ((tlatch_held_local[s] || tlatch_held_local[t]) &&
+              ((tlatch_parent[s] == tlatch_parent[t]) ||
+               (tlatch_shared[s] && !tlatch_held_named[s]) ||
+               (tlatch_shared[t] && !tlatch_held_named[t]))))) begin
           tree_alone = 1'b0;
         end
       end
@@ -280,6 +283,23 @@ module fx_update_checker
       mod_write_valid && tlatch_held_local[token_slot] |->
       (mod_write.node.header.level == '0) ||
       (mod_write.node.header.level == LevelWidth'(1) && mod_write.id == tlatch_parent[token_slot]));
+
+  // A split under a local latch never writes a leaf that a shared holder has
+  // latched
+  logic local_on_latched;
+
+  always_comb begin
+    local_on_latched = 1'b0;
+    for (int s = 0; s < NumUpdateSlots; s++) begin
+      if (3'(s) != token_slot && leaf_held[s] && leaf_key[s] == mod_write.id) begin
+        local_on_latched = 1'b1;
+      end
+    end
+  end
+
+  a_local_leaf_unlatched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mod_write_valid && tlatch_held_local[token_slot] |-> !local_on_latched);
 
   // No count-add goes to the parent that another slot holds locally, whose
   // image the engine may be rebuilding
@@ -464,9 +484,13 @@ module fx_update_checker
     end
   end
 
+  // A local change under another level-1 node than a named holder's own may
+  // run beside its reused path
   always_comb begin
     for (int s = 0; s < NumUpdateSlots; s++) begin
       change_met[s] = reused_q[s] && upd_cache_tree_update_valid &&
+          !(tlatch_held_named[s] && tlatch_held_local[token_slot] &&
+            (tlatch_parent[token_slot] != tlatch_parent[s])) &&
           (upd_cache_tree_update.begin_change || upd_cache_tree_update.end_change ||
            upd_cache_tree_update.set_root) && (upd_cache_tree_update.tree == slot_tree[s]);
     end
@@ -671,6 +695,7 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .tlatch_held                (tlatch_held),
     .tlatch_held_exclusive      (tlatch_held_exclusive),
     .tlatch_held_local          (tlatch_held_local),
+    .tlatch_held_named          (tlatch_held_named),
     .tlatch_tree                (tlatch_tree),
     .tlatch_parent              (tlatch_held_parent),
     .tlatch_release             (tlatch_release),

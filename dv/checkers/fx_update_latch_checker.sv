@@ -175,6 +175,7 @@ module fx_update_tree_latch_checker
     input logic [Slots-1:0]                    slot_tlatch_request_valid,
     input logic [Slots-1:0]                    slot_tlatch_request_exclusive,
     input logic [Slots-1:0]                    slot_tlatch_request_local,
+    input logic [Slots-1:0]                    slot_tlatch_request_named,
     input logic [Slots-1:0][    TreeWidth-1:0] slot_tlatch_request_tree,
     input logic [Slots-1:0][  ParentWidth-1:0] slot_tlatch_request_parent,
     input logic [Slots-1:0]                    slot_tlatch_release,
@@ -184,6 +185,7 @@ module fx_update_tree_latch_checker
     input logic [Slots-1:0]                    tlatch_slot_held,
     input logic [Slots-1:0]                    tlatch_slot_exclusive,
     input logic [Slots-1:0]                    tlatch_slot_local,
+    input logic [Slots-1:0]                    tlatch_slot_named,
     input logic [Slots-1:0][    TreeWidth-1:0] tlatch_slot_tree,
     input logic [Slots-1:0][  ParentWidth-1:0] tlatch_slot_parent
 );
@@ -192,10 +194,12 @@ module fx_update_tree_latch_checker
   logic [Slots-1:0] model_held_q;
   logic [Slots-1:0] model_exclusive_q;
   logic [Slots-1:0] model_local_q;
+  logic [Slots-1:0] model_named_q;
   logic [Slots-1:0][ParentWidth-1:0] model_parent_q;
   logic [Slots-1:0] waited_q;
   logic [Slots-1:0] waited_exclusive_q;
   logic [Slots-1:0] waited_local_q;
+  logic [Slots-1:0] waited_named_q;
   logic [Slots-1:0][TreeWidth-1:0] waited_tree_q;
   logic [Slots-1:0][ParentWidth-1:0] waited_parent_q;
 
@@ -204,10 +208,12 @@ module fx_update_tree_latch_checker
       model_held_q <= '0;
       model_exclusive_q <= '0;
       model_local_q <= '0;
+      model_named_q <= '0;
       model_parent_q <= '0;
       waited_q <= '0;
       waited_exclusive_q <= '0;
       waited_local_q <= '0;
+      waited_named_q <= '0;
       waited_tree_q <= '0;
       waited_parent_q <= '0;
     end else begin
@@ -216,25 +222,31 @@ module fx_update_tree_latch_checker
         if (tlatch_slot_grant[s]) begin
           model_exclusive_q[s] <= slot_tlatch_request_exclusive[s];
           model_local_q[s] <= slot_tlatch_request_local[s];
+          model_named_q[s] <= slot_tlatch_request_named[s];
           model_parent_q[s] <= slot_tlatch_request_parent[s];
         end
       end
       waited_q <= slot_tlatch_request_valid & ~tlatch_slot_grant;
       waited_exclusive_q <= slot_tlatch_request_exclusive;
       waited_local_q <= slot_tlatch_request_local;
+      waited_named_q <= slot_tlatch_request_named;
       waited_tree_q <= slot_tlatch_request_tree;
       waited_parent_q <= slot_tlatch_request_parent;
     end
   end
 
-  // Modes that cannot share a tree: anything beside an exclusive latch, shared
-  // beside local, and two local latches on one parent
+  // Modes that cannot share a tree: anything beside an exclusive latch, an
+  // unnamed shared latch beside a local one, and a local latch beside a local
+  // or named shared latch on its own parent
   function automatic logic conflict(input logic exclusive_a, input logic local_a,
-                                    input logic [ParentWidth-1:0] parent_a,
+                                    input logic named_a, input logic [ParentWidth-1:0] parent_a,
                                     input logic exclusive_b, input logic local_b,
-                                    input logic [ParentWidth-1:0] parent_b);
-    return exclusive_a || exclusive_b || (local_a != local_b) ||
-        (local_a && (parent_a == parent_b));
+                                    input logic named_b, input logic [ParentWidth-1:0] parent_b);
+    if (exclusive_a || exclusive_b) return 1'b1;
+    if (local_a && local_b) return parent_a == parent_b;
+    if (local_a) return !named_b || (parent_a == parent_b);
+    if (local_b) return !named_a || (parent_a == parent_b);
+    return 1'b0;
   endfunction
 
   default clocking cb @(posedge clk);
@@ -256,14 +268,16 @@ module fx_update_tree_latch_checker
         if (t != s) begin
           if (tlatch_slot_held[t] && tlatch_slot_held[s] &&
               (tlatch_slot_tree[t] == tlatch_slot_tree[s]) &&
-              conflict(tlatch_slot_exclusive[t], tlatch_slot_local[t], tlatch_slot_parent[t],
-                       tlatch_slot_exclusive[s], tlatch_slot_local[s], tlatch_slot_parent[s])) begin
+              conflict(tlatch_slot_exclusive[t], tlatch_slot_local[t], tlatch_slot_named[t],
+                       tlatch_slot_parent[t], tlatch_slot_exclusive[s], tlatch_slot_local[s],
+                       tlatch_slot_named[s], tlatch_slot_parent[s])) begin
             alone = 1'b0;
           end
           if (tlatch_slot_held[t] && !slot_tlatch_release[t] &&
               (tlatch_slot_tree[t] == slot_tlatch_request_tree[s]) &&
-              conflict(tlatch_slot_exclusive[t], tlatch_slot_local[t], tlatch_slot_parent[t],
-                       slot_tlatch_request_exclusive[s], slot_tlatch_request_local[s],
+              conflict(tlatch_slot_exclusive[t], tlatch_slot_local[t], tlatch_slot_named[t],
+                       tlatch_slot_parent[t], slot_tlatch_request_exclusive[s],
+                       slot_tlatch_request_local[s], slot_tlatch_request_named[s],
                        slot_tlatch_request_parent[s])) begin
             conflict_held = 1'b1;
           end
@@ -271,24 +285,26 @@ module fx_update_tree_latch_checker
                slot_tlatch_release[t] && slot_tlatch_reask[t]) && slot_tlatch_older[t][s] &&
               (slot_tlatch_request_tree[t] == slot_tlatch_request_tree[s]) &&
               conflict(slot_tlatch_request_exclusive[t], slot_tlatch_request_local[t],
-                       slot_tlatch_request_parent[t], slot_tlatch_request_exclusive[s],
-                       slot_tlatch_request_local[s], slot_tlatch_request_parent[s])) begin
+                       slot_tlatch_request_named[t], slot_tlatch_request_parent[t],
+                       slot_tlatch_request_exclusive[s], slot_tlatch_request_local[s],
+                       slot_tlatch_request_named[s], slot_tlatch_request_parent[s])) begin
             conflict_older = 1'b1;
           end
           if (tlatch_slot_grant[t] && tlatch_slot_grant[s] &&
               (slot_tlatch_request_tree[t] == slot_tlatch_request_tree[s]) &&
               conflict(slot_tlatch_request_exclusive[t], slot_tlatch_request_local[t],
-                       slot_tlatch_request_parent[t], slot_tlatch_request_exclusive[s],
-                       slot_tlatch_request_local[s], slot_tlatch_request_parent[s])) begin
+                       slot_tlatch_request_named[t], slot_tlatch_request_parent[t],
+                       slot_tlatch_request_exclusive[s], slot_tlatch_request_local[s],
+                       slot_tlatch_request_named[s], slot_tlatch_request_parent[s])) begin
             together = 1'b0;
           end
         end
       end
     end
 
-    // An exclusive holder is alone on its tree, shared holders meet no
-    // exclusive or local one, and local holders of one tree name different
-    // parents
+    // An exclusive holder is alone on its tree, an unnamed shared holder
+    // meets no local one, and a local holder meets no local or named shared
+    // holder on its parent
     a_exclusive_alone :
     assert property (alone);
 
@@ -312,10 +328,13 @@ module fx_update_tree_latch_checker
     assert property (tlatch_slot_held[s] |->
                      tlatch_slot_exclusive[s] == model_exclusive_q[s] &&
                      tlatch_slot_local[s] == model_local_q[s] &&
-                     (!model_local_q[s] || tlatch_slot_parent[s] == model_parent_q[s]));
+                     tlatch_slot_named[s] == model_named_q[s] &&
+                     (!(model_local_q[s] || model_named_q[s]) ||
+                      tlatch_slot_parent[s] == model_parent_q[s]));
 
     // A well-behaved slot asks only while it holds nothing, keeps its request
-    // until the grant, and releases only what it holds
+    // until the grant, and releases only what it holds. A shared request may
+    // take a name while it waits, and keeps it and its parent from then on.
     a_request_unheld :
     assert property (slot_tlatch_request_valid[s] |-> !model_held_q[s] && !slot_tlatch_release[s]);
     a_request_stable :
@@ -323,10 +342,14 @@ module fx_update_tree_latch_checker
                      slot_tlatch_request_exclusive[s] == waited_exclusive_q[s] &&
                      slot_tlatch_request_local[s] == waited_local_q[s] &&
                      slot_tlatch_request_tree[s] == waited_tree_q[s] &&
-                     (!waited_local_q[s] || slot_tlatch_request_parent[s] == waited_parent_q[s]));
+                     (!waited_named_q[s] || slot_tlatch_request_named[s]) &&
+                     (!(waited_local_q[s] || waited_named_q[s]) ||
+                      slot_tlatch_request_parent[s] == waited_parent_q[s]));
     a_request_one_mode :
     assert property (slot_tlatch_request_valid[s] |->
-                     !(slot_tlatch_request_exclusive[s] && slot_tlatch_request_local[s]));
+                     !(slot_tlatch_request_exclusive[s] && slot_tlatch_request_local[s]) &&
+                     !(slot_tlatch_request_named[s] &&
+                       (slot_tlatch_request_exclusive[s] || slot_tlatch_request_local[s])));
     a_release_held :
     assert property (slot_tlatch_release[s] |-> model_held_q[s]);
 

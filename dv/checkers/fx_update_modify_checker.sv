@@ -98,6 +98,9 @@ module fx_update_tree_order_checker
     input fx_tree_update_t                      upd_cache_tree_update,
     input logic                                 upd_cache_tree_read_valid,
     input logic            [   TreeIdWidth-1:0] upd_cache_tree_read_tree,
+    input logic            [NumUpdateSlots-1:0] grant_tree,
+    input logic            [NumUpdateSlots-1:0] tlatch_held_local,
+    input logic            [NumUpdateSlots-1:0] tlatch_held_named,
     input logic                                 upd_mem_free_valid,
     input logic                                 mod_write_valid,
     input logic                                 mod_done_valid,
@@ -131,11 +134,14 @@ module fx_update_tree_order_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !change_valid |=> !upd_cache_tree_update_valid);
 
-  // A table read asked in the cycle a change is still in the register would miss it,
-  // and only the changing slot holds the latch of that tree
+  // A table read asked in the cycle a change is still in the register would miss it.
+  // Only a local or named shared holder beside a local change may read that tree
+  // then, and the local change writes no node of its path.
   a_no_tree_read_past_change :
   assert property (@(posedge clk) disable iff (!rst_n)
-      change_valid && upd_cache_tree_read_valid |-> upd_cache_tree_read_tree != change.tree);
+      change_valid && upd_cache_tree_read_valid && upd_cache_tree_read_tree == change.tree |->
+      tlatch_held_local[token_slot] && !change.set_root && !grant_tree[token_slot] &&
+      ((grant_tree & (tlatch_held_local | tlatch_held_named)) == grant_tree));
 
   // Images and frees of the change reach the node cache and the limbo no sooner than
   // the table change made before them
@@ -163,6 +169,9 @@ bind fx_update fx_update_tree_order_checker u_fx_update_tree_order_checker (
     .upd_cache_tree_update      (upd_cache_tree_update),
     .upd_cache_tree_read_valid  (upd_cache_tree_read_valid),
     .upd_cache_tree_read_tree   (upd_cache_tree_read_tree),
+    .grant_tree                 (grant_tree),
+    .tlatch_held_local          (tlatch_held_local),
+    .tlatch_held_named          (tlatch_held_named),
     .upd_mem_free_valid         (upd_mem_free_valid),
     .mod_write_valid            (mod_write_valid),
     .mod_done_valid             (mod_done_valid),

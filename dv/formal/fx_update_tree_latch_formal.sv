@@ -11,6 +11,7 @@ module fx_update_tree_latch_formal
     input logic [    Slots-1:0]                  request_valid,
     input logic [    Slots-1:0]                  request_exclusive,
     input logic [    Slots-1:0]                  request_local,
+    input logic [    Slots-1:0]                  request_named,
     input logic [    Slots-1:0][  TreeWidth-1:0] request_tree,
     input logic [    Slots-1:0][ParentWidth-1:0] request_parent,
     input logic [    Slots-1:0]                release_valid,
@@ -32,6 +33,7 @@ module fx_update_tree_latch_formal
   logic [Slots-1:0]                  held;
   logic [Slots-1:0]                  exclusive;
   logic [Slots-1:0]                  held_local;
+  logic [Slots-1:0]                  held_named;
   logic [Slots-1:0][  TreeWidth-1:0] tree;
   logic [Slots-1:0][ParentWidth-1:0] parent;
   logic [Slots-1:0][      Slots-1:0] older_q;
@@ -46,6 +48,7 @@ module fx_update_tree_latch_formal
       .slot_tlatch_request_valid    (request_valid),
       .slot_tlatch_request_exclusive(request_exclusive),
       .slot_tlatch_request_local    (request_local),
+      .slot_tlatch_request_named    (request_named),
       .slot_tlatch_request_tree     (request_tree),
       .slot_tlatch_request_parent   (request_parent),
       .slot_tlatch_release          (release_valid),
@@ -55,6 +58,7 @@ module fx_update_tree_latch_formal
       .tlatch_slot_held             (held),
       .tlatch_slot_exclusive        (exclusive),
       .tlatch_slot_local            (held_local),
+      .tlatch_slot_named            (held_named),
       .tlatch_slot_tree             (tree),
       .tlatch_slot_parent           (parent)
   );
@@ -84,11 +88,13 @@ module fx_update_tree_latch_formal
   logic [Slots-1:0]                  model_held_q;
   logic [Slots-1:0]                  model_exclusive_q;
   logic [Slots-1:0]                  model_local_q;
+  logic [Slots-1:0]                  model_named_q;
   logic [Slots-1:0][  TreeWidth-1:0] model_tree_q;
   logic [Slots-1:0][ParentWidth-1:0] model_parent_q;
   logic [Slots-1:0]                  waited_q;
   logic [Slots-1:0]                  waited_exclusive_q;
   logic [Slots-1:0]                  waited_local_q;
+  logic [Slots-1:0]                  waited_named_q;
   logic [Slots-1:0][  TreeWidth-1:0] waited_tree_q;
   logic [Slots-1:0][ParentWidth-1:0] waited_parent_q;
 
@@ -97,11 +103,13 @@ module fx_update_tree_latch_formal
       model_held_q <= '0;
       model_exclusive_q <= '0;
       model_local_q <= '0;
+      model_named_q <= '0;
       model_tree_q <= '0;
       model_parent_q <= '0;
       waited_q <= '0;
       waited_exclusive_q <= '0;
       waited_local_q <= '0;
+      waited_named_q <= '0;
       waited_tree_q <= '0;
       waited_parent_q <= '0;
     end else begin
@@ -110,6 +118,7 @@ module fx_update_tree_latch_formal
           model_held_q[s] <= 1'b1;
           model_exclusive_q[s] <= request_exclusive[s];
           model_local_q[s] <= request_local[s];
+          model_named_q[s] <= request_named[s];
           model_tree_q[s] <= request_tree[s];
           model_parent_q[s] <= request_parent[s];
         end
@@ -120,30 +129,44 @@ module fx_update_tree_latch_formal
       waited_q <= (request_valid & ~grant) | (release_valid & reask_valid);
       waited_exclusive_q <= request_exclusive;
       waited_local_q <= request_local;
+      waited_named_q <= request_named;
       waited_tree_q <= request_tree;
       waited_parent_q <= request_parent;
     end
   end
 
-  // Modes that cannot share a tree: anything beside an exclusive latch, shared
-  // beside local, and two local latches on one parent
-  function automatic logic mode_conflict(input logic exclusive_a, input logic local_a,
-                                         input logic [ParentWidth-1:0] parent_a,
-                                         input logic exclusive_b, input logic local_b,
-                                         input logic [ParentWidth-1:0] parent_b);
-    return exclusive_a || exclusive_b || (local_a != local_b) ||
-        (local_a && (parent_a == parent_b));
+  // Modes that cannot share a tree: anything beside an exclusive latch, an
+  // unnamed shared latch beside a local one, and a local latch beside a local
+  // or named shared latch on its own parent
+  function automatic logic mode_conflict(
+      input logic exclusive_a, input logic local_a, input logic named_a,
+      input logic [ParentWidth-1:0] parent_a, input logic exclusive_b, input logic local_b,
+      input logic named_b, input logic [ParentWidth-1:0] parent_b);
+    logic same_node;
+    same_node = (parent_a == parent_b);
+    unique case ({
+      exclusive_a || exclusive_b, local_a, local_b
+    })
+      3'b011:  return same_node;
+      3'b010:  return same_node || !named_b;
+      3'b001:  return same_node || !named_a;
+      3'b000:  return 1'b0;
+      default: return 1'b1;
+    endcase
   endfunction
 
   // A well-behaved slot: it requests only while busy and holding nothing, in
   // one mode, it keeps its request unchanged until the grant, it releases only
   // what it holds and never while requesting, and it ends holding and asking
   // nothing. A slot that releases to ask again asks in the next cycle, in the
-  // mode, on the tree and parent it showed while releasing.
+  // mode, on the tree and parent it showed while releasing. A waiting shared
+  // request may take a name, and keeps the name and its parent from then on,
+  // while the parent of an unnamed shared request may change freely.
   always_comb begin
     if (rst_n) begin
       for (int s = 0; s < Slots; s++) begin
         assume (!(request_exclusive[s] && request_local[s]));
+        assume (!(request_named[s] && (request_exclusive[s] || request_local[s])));
         if (request_valid[s]) begin
           assume (busy_q[s] && !model_held_q[s] && !release_valid[s]);
         end
@@ -151,7 +174,9 @@ module fx_update_tree_latch_formal
           assume (request_valid[s] && (request_exclusive[s] == waited_exclusive_q[s]) &&
                   (request_local[s] == waited_local_q[s]) &&
                   (request_tree[s] == waited_tree_q[s]) &&
-                  (request_parent[s] == waited_parent_q[s]));
+                  (!waited_named_q[s] || request_named[s]) &&
+                  (!(waited_local_q[s] || waited_named_q[s]) ||
+                   (request_parent[s] == waited_parent_q[s])));
         end
         if (release_valid[s]) begin
           assume (model_held_q[s]);
@@ -175,14 +200,29 @@ module fx_update_tree_latch_formal
   function automatic logic holder_conflict(input int s, input int t);
     return (t != s) && model_held_q[t] && !release_valid[t] &&
         (model_tree_q[t] == request_tree[s]) &&
-        mode_conflict(model_exclusive_q[t], model_local_q[t], model_parent_q[t],
-                      request_exclusive[s], request_local[s], request_parent[s]);
+        mode_conflict(
+        model_exclusive_q[t],
+        model_local_q[t],
+        model_named_q[t],
+        model_parent_q[t],
+        request_exclusive[s],
+        request_local[s],
+        request_named[s],
+        request_parent[s]
+    );
   endfunction
 
   function automatic logic request_conflict(input int s, input int t);
-    return (request_tree[t] == request_tree[s]) &&
-        mode_conflict(request_exclusive[t], request_local[t], request_parent[t],
-                      request_exclusive[s], request_local[s], request_parent[s]);
+    return (request_tree[t] == request_tree[s]) && mode_conflict(
+        request_exclusive[t],
+        request_local[t],
+        request_named[t],
+        request_parent[t],
+        request_exclusive[s],
+        request_local[s],
+        request_named[s],
+        request_parent[s]
+    );
   endfunction
 
   function automatic logic waiter_conflict(input int s, input int t);
@@ -213,9 +253,16 @@ module fx_update_tree_latch_formal
         if (holder_conflict(s, t)) conflict_held = 1'b1;
         if (waiter_conflict(s, t)) conflict_older = 1'b1;
         if (reask_conflict(s, t)) conflict_reask = 1'b1;
-        if ((t != s) && held[t] && (tree[t] == tree[s]) &&
-            mode_conflict(exclusive[t], held_local[t], parent[t], exclusive[s], held_local[s],
-                          parent[s])) begin
+        if ((t != s) && held[t] && (tree[t] == tree[s]) && mode_conflict(
+                exclusive[t],
+                held_local[t],
+                held_named[t],
+                parent[t],
+                exclusive[s],
+                held_local[s],
+                held_named[s],
+                parent[s]
+            )) begin
           alone = 1'b0;
         end
         if ((t != s) && grant[t] && request_conflict(s, t)) begin
@@ -252,7 +299,8 @@ module fx_update_tree_latch_formal
         if (held[s]) begin
           mode_agrees :
           assert (exclusive[s] == model_exclusive_q[s] && held_local[s] == model_local_q[s] &&
-                  tree[s] == model_tree_q[s] && (!held_local[s] || parent[s] == model_parent_q[s]));
+                  held_named[s] == model_named_q[s] && tree[s] == model_tree_q[s] &&
+                  (!(held_local[s] || held_named[s]) || parent[s] == model_parent_q[s]));
         end
 
         slot_state : assert (busy_q[s] || (!model_held_q[s] && !waited_q[s]));
@@ -305,6 +353,29 @@ module fx_update_tree_latch_formal
   assign exclusive_grant = grant & request_exclusive;
   assign local_grant     = grant & request_local;
 
+  // A named shared holder beside a local one of its tree, and a named shared
+  // waiter held back by a local holder on its own node
+  logic named_beside_local;
+  logic named_held_back;
+
+  always_comb begin
+    named_beside_local = 1'b0;
+    named_held_back = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      for (int t = 0; t < Slots; t++) begin
+        if ((t != s) && held[s] && held[t] && held_named[s] && held_local[t] &&
+            (tree[s] == tree[t])) begin
+          named_beside_local = 1'b1;
+        end
+        if ((t != s) && request_valid[s] && !held[s] && request_named[s] && held[t] &&
+            held_local[t] && !release_valid[t] && (tree[t] == request_tree[s]) &&
+            (parent[t] == request_parent[s])) begin
+          named_held_back = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     locals_together = 1'b0;
     for (int s = 0; s < Slots; s++) begin
@@ -329,6 +400,8 @@ module fx_update_tree_latch_formal
                                         && (held & exclusive) == '0);
       two_local_one_tree : cover (locals_together);
       local_beside_local : cover ((local_grant != '0) && ((held & held_local) != '0));
+      named_shared_beside_local : cover (named_beside_local);
+      named_shared_held_back : cover (named_held_back);
       local_at_shared_release :
       cover ((local_grant != '0) && ((release_valid & held & ~exclusive & ~held_local) != '0));
     end
