@@ -236,6 +236,7 @@ module fx_update
   // First pass paths
   logic [Slots-1:0]                   pass_loading;
   logic [Slots-1:0]                   pass_usable;
+  logic [Slots-1:0]                   pass_rooted;
   logic [Slots-1:0][VersionWidth-1:0] pass_version;
   logic [Slots-1:0][  LevelWidth-1:0] pass_top;
   logic [Slots-1:0]                   pass_write;
@@ -263,6 +264,7 @@ module fx_update
       .search_upd_pass_level     (search_upd_pass_level),
       .pass_slot_loading         (pass_loading),
       .pass_slot_usable          (pass_usable),
+      .pass_slot_rooted          (pass_rooted),
       .pass_slot_version         (pass_version),
       .pass_slot_top             (pass_top),
       .pass_slot_write           (pass_write),
@@ -350,6 +352,7 @@ module fx_update
         .cache_slot_wake_error        (cache_wake.error),
         .pass_slot_loading            (pass_loading[s]),
         .pass_slot_usable             (pass_usable[s]),
+        .pass_slot_rooted             (pass_rooted[s]),
         .pass_slot_version            (pass_version[s]),
         .pass_slot_top                (pass_top[s]),
         .pass_slot_write              (pass_write[s]),

@@ -1,7 +1,9 @@
 // Loader of first pass paths. A slot whose context finished its first pass at
 // a leaf reads that pass's levels from the search pipeline's side table, leaf
 // first, one row per cycle across all slots, into its own path record. The
-// slot holds its tree read back until the load is over.
+// slot holds its tree read back until the load is over. A pass that began at
+// the root but saw a change in progress is loaded too, because its level-1
+// node still serves as the name of a shared request, but it is not usable.
 module fx_update_pass_load
   import fx_pkg::*;
 #(
@@ -28,6 +30,7 @@ module fx_update_pass_load
     // Loaded path per slot
     output logic [        Slots-1:0]                   pass_slot_loading,
     output logic [        Slots-1:0]                   pass_slot_usable,
+    output logic [        Slots-1:0]                   pass_slot_rooted,
     output logic [        Slots-1:0][VersionWidth-1:0] pass_slot_version,
     output logic [        Slots-1:0][  LevelWidth-1:0] pass_slot_top,
     output logic [        Slots-1:0]                   pass_slot_write,
@@ -41,6 +44,7 @@ module fx_update_pass_load
   logic [     Slots-1:0]                   waiting_q;
   logic [     Slots-1:0][  LevelWidth-1:0] level_q;
   logic [     Slots-1:0]                   usable_q;
+  logic [     Slots-1:0]                   rooted_q;
   logic [     Slots-1:0][VersionWidth-1:0] version_q;
   logic [     Slots-1:0][  LevelWidth-1:0] top_q;
 
@@ -55,6 +59,7 @@ module fx_update_pass_load
   logic                                    row_leaf;
   logic [LevelWidth-1:0]                   row_top;
   logic                                    row_usable;
+  logic                                    row_rooted;
   logic                                    row_last;
 
   // Round-robin pick of one read per cycle
@@ -80,7 +85,8 @@ module fx_update_pass_load
   assign row_top = row_leaf ? search_upd_pass_level.top : top_q[read_slot_q];
   assign row_usable = row_leaf ? (search_upd_pass_level.rooted && !search_upd_pass_level.busy) :
       usable_q[read_slot_q];
-  assign row_last = !row_usable || (level_q[read_slot_q] == row_top);
+  assign row_rooted = row_leaf ? search_upd_pass_level.rooted : rooted_q[read_slot_q];
+  assign row_last = !row_rooted || (level_q[read_slot_q] == row_top);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,6 +108,7 @@ module fx_update_pass_load
       waiting_q <= '0;
       level_q <= '0;
       usable_q <= '0;
+      rooted_q <= '0;
       version_q <= '0;
       top_q <= '0;
     end else begin
@@ -111,6 +118,7 @@ module fx_update_pass_load
           waiting_q[s] <= 1'b0;
           level_q[s]   <= '0;
           usable_q[s]  <= 1'b0;
+          rooted_q[s]  <= 1'b0;
         end else begin
           if (grant_valid && (grant_slot == SlotWidth'(s))) begin
             waiting_q[s] <= 1'b1;
@@ -118,6 +126,7 @@ module fx_update_pass_load
           if (read_valid_q && (read_slot_q == SlotWidth'(s))) begin
             waiting_q[s] <= 1'b0;
             usable_q[s] <= row_usable;
+            rooted_q[s] <= row_rooted;
             top_q[s] <= row_top;
             if (row_leaf) version_q[s] <= search_upd_pass_level.version;
             if (row_last) pending_q[s] <= 1'b0;
@@ -133,7 +142,7 @@ module fx_update_pass_load
   // Record writes of the loaded levels
   always_comb begin
     pass_slot_write = '0;
-    pass_slot_write[read_slot_q] = read_valid_q && row_usable;
+    pass_slot_write[read_slot_q] = read_valid_q && row_rooted;
   end
 
   assign pass_slot_write_level = level_q[read_slot_q];
@@ -142,6 +151,7 @@ module fx_update_pass_load
 
   assign pass_slot_loading = pending_q;
   assign pass_slot_usable = usable_q & ~pending_q;
+  assign pass_slot_rooted = rooted_q & ~pending_q;
   assign pass_slot_version = version_q;
   assign pass_slot_top = top_q;
 

@@ -85,6 +85,7 @@ module fx_update_slot
     // First pass path
     input  logic                     pass_slot_loading,
     input  logic                     pass_slot_usable,
+    input  logic                     pass_slot_rooted,
     input  logic [ VersionWidth-1:0] pass_slot_version,
     input  logic [   LevelWidth-1:0] pass_slot_top,
     input  logic                     pass_slot_write,
@@ -373,9 +374,10 @@ module fx_update_slot
   assign local_full = local_q && (level_q == LevelWidth'(1)) &&
       (visit_slot_fill_s1 >= FillWidth'(NodeEntries));
 
-  // Named shared request: pass one's level-1 node, once the load is over. The
-  // name can appear while the slot waits, and then stays until the grant.
-  assign name_fit = !exclusive_q && !local_q && !name_spent_q && pass_slot_usable &&
+  // Named shared request: pass one's level-1 node, once the load is over, even
+  // from a pass that saw a change in progress, because the descent checks it.
+  // The name can appear while the slot waits, and then stays until the grant.
+  assign name_fit = !exclusive_q && !local_q && !name_spent_q && pass_slot_rooted &&
       (pass_slot_top >= LevelWidth'(2));
 
   // A named holder on a tree of height 2 or less has no level-1 node below
@@ -466,7 +468,9 @@ module fx_update_slot
             height_q <= cache_slot_tree_height;
             level_q <= LevelWidth'(cache_slot_tree_height - HeightWidth'(1));
             next_id_q <= cache_slot_tree_root;
-            path_busy_q <= cache_slot_tree_busy;
+            // A change in progress beside a named holder is a local one under
+            // another level-1 node, which writes no node of the path
+            path_busy_q <= cache_slot_tree_busy && !named_q;
             own_resume_q <= own_reuse && !own_skip;
             if (limbo_short) begin
               // The tree grew since the limbo reservation, so we let go and reserve more
