@@ -284,15 +284,20 @@ module fx_update_checker
       (mod_write.node.header.level == '0) ||
       (mod_write.node.header.level == LevelWidth'(1) && mod_write.id == tlatch_parent[token_slot]));
 
-  // A split under a local latch never writes a leaf that a shared holder has
-  // latched
+  // A local holder never writes a leaf that a shared holder has latched, by a
+  // split or by a leaf edit
   logic local_on_latched;
+  logic local_edit_on_latched;
 
   always_comb begin
     local_on_latched = 1'b0;
+    local_edit_on_latched = 1'b0;
     for (int s = 0; s < NumUpdateSlots; s++) begin
       if (3'(s) != token_slot && leaf_held[s] && leaf_key[s] == mod_write.id) begin
         local_on_latched = 1'b1;
+      end
+      if (3'(s) != leaf_write_slot && leaf_held[s] && leaf_key[s] == upd_cache_write.id) begin
+        local_edit_on_latched = 1'b1;
       end
     end
   end
@@ -300,6 +305,10 @@ module fx_update_checker
   a_local_leaf_unlatched :
   assert property (@(posedge clk) disable iff (!rst_n)
       mod_write_valid && tlatch_held_local[token_slot] |-> !local_on_latched);
+  a_local_edit_unlatched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_write && cache_upd_write_ready && tlatch_held_local[leaf_write_slot] |->
+      !local_edit_on_latched);
 
   // No count-add goes to the parent that another slot holds locally, whose
   // image the engine may be rebuilding
