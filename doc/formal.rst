@@ -48,13 +48,13 @@ Runs
      - smtbmc yices
      - k-induction, depth 4
      - full proof
-     - 1 s
+     - 3 s
    * - ``formal/update_latch.sby``, task ``tree_cover``
      - the same
      - smtbmc yices
      - reachability, up to 8 cycles
      - every cover reached
-     - under 1 s
+     - 4 s
    * - ``formal/update_latch.sby``, task ``leaf_one_prove``
      - ``fx_update_latch_formal``, 4 slots, 1 entry, 3-bit keys
      - smtbmc yices
@@ -77,7 +77,8 @@ Runs
 Times are the processor time that SymbiYosys reports for one ``make
 formal``, about two minutes for all seven. That run took 4 min 57 s of
 wall-clock time on a machine shared at a load average of about 17 to 33 on
-eight cores. The work directories go to
+eight cores. The two tree latch tasks, with the named shared mode, were
+timed in a run of ``make formal FORMAL_SPECS=formal/update_latch.sby``. The work directories go to
 ``build/formal``. A run passes only when SymbiYosys ends with ``DONE (PASS``,
 so an undecided induction counts as a failure.
 
@@ -160,18 +161,22 @@ Tree latch
 The harness drives ``fx_update_tree_latch`` at four slots, two trees
 (``TreeWidth`` of 1) and four parents (``ParentWidth`` of 2) and keeps its
 own record of the latches from the ports: a grant sets a slot's latch with
-the mode, tree and parent of its request, and a release clears it. Two
-latches of one tree conflict when either is exclusive, when one is shared
-and the other local, and when both are local on the same parent. Slots start and end freely, and the harness keeps their
-age order as ``fx_update`` does, so a starting slot is younger than every
-busy one. The inputs are those of a well-behaved slot, written as
-assumptions:
+the mode, tree and parent of its request, and a release clears it. A shared
+request can name a level-1 node too. Two latches of one tree conflict when
+either is exclusive, when one is local and the other shared without a name,
+and when one is local and the other local or named shared on the same node.
+Slots start and end freely, and the harness keeps their age order as
+``fx_update`` does, so a starting slot is younger than every busy one. The
+inputs are those of a well-behaved slot, written as assumptions:
 
 - a slot asks only while it is busy and holds no tree latch, and never in
   the cycle of its own release,
-- a request is never exclusive and local at once,
-- a request that is not granted stays in the next cycle with the same mode,
-  tree and parent,
+- a request is never exclusive and local at once, and only a shared request
+  is named,
+- a request that is not granted stays in the next cycle with the same mode
+  and tree, a local or named one with the same parent, and a named one
+  stays named (a waiting shared request may take a name, as a slot does when
+  pass one's path arrives),
 - a slot releases only the latch it holds,
 - a slot that releases only to ask again (``reask``) asks in the next cycle
   with the mode, tree and parent it showed while releasing,
@@ -189,8 +194,9 @@ overtake it at the release.
      - Property
    * - ``exclusive_alone``
      - No two holders of one tree conflict: an exclusive holder is the only
-       holder of its tree, a shared holder never meets a local one, and two
-       local holders name different parents.
+       holder of its tree, an unnamed shared holder never meets a local one,
+       and a local holder meets no local or named shared holder on its
+       parent.
    * - ``grant_age_order``
      - No slot is granted while an older waiter of its tree waits in a
        conflicting mode, a re-asking slot in the cycle of its release
@@ -205,8 +211,8 @@ overtake it at the release.
        granted in its cycle, so the rule is exact as well as safe.
    * - ``held_agrees``, ``mode_agrees``
      - The table holds a latch exactly from its grant to its release, with
-       the mode, tree and (for a local latch) parent of the grant, so every
-       latch is released exactly once.
+       the mode, tree and (for a local or named latch) parent of the grant,
+       so every latch is released exactly once.
 
 The induction also needs ``slot_state`` (only busy slots hold or wait) and
 the order invariants ``order_irreflexive``, ``order_total`` and
@@ -214,8 +220,9 @@ the order invariants ``order_irreflexive``, ``order_total`` and
 ids only for equality, and any two slots are either on one tree or not.
 Parents are compared only for equality too, and four values give each slot
 a parent of its own. The cover task also reaches two local holders on one
-tree, a local grant beside a local holder and a local grant in the cycle a
-shared holder releases.
+tree, a local grant beside a local holder, a local grant in the cycle a
+shared holder releases, a named shared holder beside a local one and a named
+shared waiter held back by a local holder on its node.
 
 Leaf latch
 ----------

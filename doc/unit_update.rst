@@ -13,7 +13,9 @@ overflow or drain sends the op to a structural mode, where it reserves its
 exact need and runs in ``fx_update_modify``, one slot at a time across all
 trees. A split whose parent has room takes the local mode, which names the
 parent, so splits under different parents of one tree wait for the engine
-side by side. Every other structural change takes the exclusive mode. The
+side by side. A shared request names the level-1 node of pass one's path
+when it has one, so leaf edits under other parents go on beside those
+splits. Every other structural change takes the exclusive mode. The
 rules of the protocol model are followed as they stand there, and the model
 has no local mode yet.
 
@@ -85,8 +87,12 @@ not hand its leaf's fill to the engine. A slot moves through these states.
        the reservation, or resumes its descent below the root (see Path
        reuse). A local attempt whose path does not serve descends from the
        root, or asks for the exclusive mode if the tree is down to height 2.
+       A named shared holder on a tree of height 2 or less asks again
+       without a name.
    * - read
-     - Read the next node of the descent, without a latch
+     - Read the next node of the descent, without a latch. A named shared
+       descent whose level-2 node leads to another level-1 node asks again
+       without a name.
    * - leaf try
      - Shared mode: latch the leaf, or park on it
    * - edit read, edit wait, edit run
@@ -123,11 +129,12 @@ Tree latches
 ------------
 
 ``fx_update_tree_latch`` keeps, per slot, whether it holds a tree latch, in
-which mode, on which tree and, for the local mode, on which parent. A local
-latch names a level-1 node that is not the root. Two latches of one tree
-conflict when either is exclusive, when one is shared and the other local,
-and when both are local and name the same parent. Shared latches never
-conflict with each other, and neither do local latches on different parents.
+which mode, on which tree and, for the local mode and a named shared latch,
+on which level-1 node. A local latch names a level-1 node that is not the
+root. Two latches of one tree conflict when either is exclusive, when one is
+local and the other shared without a name, and when one is local and the
+other local or named shared on the same node. Shared latches never conflict
+with each other, and neither do latches on different level-1 nodes.
 
 .. list-table::
    :header-rows: 1
@@ -136,9 +143,13 @@ conflict with each other, and neither do local latches on different parents.
      - Granted when its tree has
    * - shared
      - no local or exclusive holder, and no older local or exclusive waiter
+   * - shared named Q
+     - no exclusive holder, no local holder on Q, and no older waiter that
+       is exclusive or local on Q
    * - local on parent P
-     - no shared or exclusive holder, no local holder on P, and no older
-       waiter that is shared, exclusive or local on P
+     - no exclusive holder, no unnamed shared holder, no local or named
+       shared holder on P, and no older waiter that is exclusive, unnamed
+       shared, or local or named shared on P
    * - exclusive
      - no holder and no older waiter of any mode
 
@@ -152,7 +163,8 @@ So every waiter that conflicts with no older one and no holder is granted in
 its cycle, two grants of one cycle never conflict, and a wait is bounded by
 the slots ahead of it. The parent takes 32 bits per slot in the table, and
 the grant decision adds one 32-bit compare per pair of slots beside the tree
-compare.
+compare. A waiting shared request may take its name once pass one's path
+has been loaded, and keeps it and its node until the grant.
 
 A slot asks for the exclusive mode for an insert into an empty tree and
 after it has found its leaf unsafe under the shared latch, unless the local
@@ -168,9 +180,30 @@ right node and the parent, and adds its count to levels 2 and up. Two local
 changes on parents P1 and P2 therefore touch disjoint nodes: each parent has
 its own leaves, the new nodes come from the pool, and the levels that
 receive count-adds are never written by a local change. The leaf keeps its
-id, so a neighbour's right link stays good. Shared holders are kept out,
-because their count-adds reach level 1 and their leaf edits could meet the
-split's leaf.
+id, so a neighbour's right link stays good. A shared holder under the same
+parent is kept out, because its count-add to the parent could be lost in the
+split's rewrite and its leaf could be the one split.
+
+A shared holder under another level-1 node Q writes only its own leaf and
+count-adds to Q and the levels above, which no local change writes. So the
+first shared request of an op names Q, taken from pass one's level-1 row
+once the load has ended, and is granted beside local holders on other
+parents. A pass that saw a change in progress gives a name as well, because
+the descent checks it. The name arrives while the slot waits, and a request
+without one (a later attempt, a pass that began below the root, a tree of
+height 2 at pass one) keeps the unnamed rule. At its tree
+read a named holder takes pass one's path when the version rule allows it,
+and that path leads through Q. Otherwise it descends from the root, and the
+level-2 node it reads must lead to Q, or it lets go and asks again without a
+name. A tree now of height 2 or less has no level-1 node below the root, so
+it lets go there as well. While it holds, no local latch on Q is granted, no
+node at level 2 or up is written, and Q and its leaves see only leaf edits
+under leaf latches, so the descent and the edit see a tree that no running
+change touches. A change in progress at its tree read is a local one under
+another parent. It keeps pass one's path from being taken, but not the path
+of the slot's own descent, which the change cannot write. For example, two inserts into full leaves under P1 and P2 hold local
+latches and wait for the structural engine, while an overwrite under Q
+descends, edits its leaf and issues its count-adds beside them.
 
 Under the local latch the slot checks its path as under the exclusive latch
 (see Path reuse), with one difference: a change in progress on the tree at
@@ -250,10 +283,11 @@ internal node is taken without a compare, as in the search pipeline, because
 a leftmost node handed in by software may hold any key there (for example the
 tree's first key, with smaller keys inserted later). The sibling
 is the left neighbour, or the right one when the entry is the first, which
-is the node that a borrow or merge at the level below takes. Under the shared
-and exclusive latches no structural change can run on the tree, and under
-the local latch only changes under other parents run, which write no node
-that the slot reads before it gives up the local mode. So the check never
+is the node that a borrow or merge at the level below takes. Under the
+unnamed shared and the exclusive latches no structural change can run on the
+tree, and under the local and named shared latches only local changes under
+other parents run, which write no node that the slot reads before it gives
+up its latch. So the check never
 fails on a well-formed tree. We keep it because a tree handed in
 against the rules can still fail it. A failure releases everything and
 starts again from the latch ask state, and the 64th failure of one op ends
@@ -331,8 +365,9 @@ with it the table's rows, stays with the op until it retires.
 
 When a slot starts, ``fx_update_pass_load`` reads the op's rows into the
 slot's path record, leaf first, one row per cycle for all slots in round
-robin. It stops after the leaf row when the pass did not begin at the root
-or saw a change in progress. The slot holds its tree read back until the
+robin. It stops after the leaf row when the pass did not begin at the root.
+A pass that saw a change in progress is loaded for the name of the shared
+request (see Tree latches), but its path is not taken. The slot holds its tree read back until the
 load is over, which takes two cycles per level and normally ends while the
 slot still waits for its latch. At its first tree read under the shared
 latch the slot takes pass one's path when all of these hold:
@@ -374,7 +409,8 @@ written dead before it is freed. So a level whose parent was not written
 still leads to the same node. At the tree read of a local or exclusive
 attempt the slot checks that the root and height are those of its descent
 and that no change is in progress (under the local latch, none at its
-descent), and then:
+descent). A change in progress at a named shared descent does not count,
+because it is a local change under another level-1 node. Then:
 
 - with no level written, it goes straight to the reservation with the
   recorded fills and reads no node;
@@ -506,7 +542,11 @@ the end step come at least one cycle later, the slot ends its step, lets go
 of its exclusive latch and completes no sooner than the cycle after the end
 step, and no other slot reads a tree whose exclusive latch is held. A search
 or scan read of that cycle therefore sees what a read one cycle earlier saw
-without the register, against every node write and free of the change.
+without the register, against every node write and free of the change. A
+local or named shared holder beside a local change can read the tree in that
+cycle and miss the change's begin or end. That change writes no node of the
+holder's path, so the holder goes on as if its read had come a cycle
+earlier.
 
 A borrow or merge reads the parent and the sibling before the node. Before
 it reads the node, the engine checks the sibling like a descent node: tree
@@ -704,6 +744,16 @@ path, from a slot's path record through the parent compare into the table,
 has 898.5 ps to spare. The whole design has not been synthesized with the
 local mode.
 
+The named shared mode adds a named bit to each entry of the tree latch
+table, a rooted bit per slot to the pass loader and two bits to each slot.
+``make synth-update`` gives 27,968 registers and a worst setup slack of
++67.9 ps at 400 MHz, again on the datapath path from ``lane_edited_q`` to
+``sum_node_q``, which the change does not touch, so we have not found why it
+is 17.6 ps below the figure above. ``u_tree_latch`` has 336 registers and
+968.1 ps to spare, and synthesis estimates the layout at 182 ps to spare.
+The layout, the equivalence checks and the whole design have not been run
+with the named mode.
+
 What is serialized
 ------------------
 
@@ -712,10 +762,12 @@ splits under different parents hold their local latches together, and all
 structural changes of all trees are serialized by the structural engine.
 Descents, leaf latch waits, reservations, count-adds and leaf edits of all
 slots run together, and every leaf edit of a tree runs beside the others
-under the shared latch. A split waits for the shared holders ahead of it to
-drain and then holds its latch for the tree read, any part of the descent
-that another change has invalidated, the reservation, the wait for the
-structural engine and the engine's reads and writes. Edits of one leaf
+under the shared latch. A split whose parent has room waits only for the
+unnamed shared holders ahead of it and those under its own parent, and an
+edit under another parent runs beside it. A split holds its latch for the
+tree read, any part of the descent that another change has invalidated, the
+reservation, the wait for the structural engine and the engine's reads and
+writes. Edits of one leaf
 serialize on their latch. Count-adds pass through the node cache one at a
 time.
 
@@ -740,19 +792,17 @@ engine and one to release. In the first few hundred commands nearly every
 insert splits, and the exclusive latch was held 82% of the time from the
 first split to 4,600 cycles into the mix.
 
-With the local mode the same run takes 158 local and 8 exclusive grants.
-The local holders of the tree now queue for the one structural engine, which
-is busy 38% of the mix, and while any of them holds or waits older, the
-tree's shared requests wait too, because a leaf edit's count-adds reach
-level 1. The same probe counted 34,762 slot cycles of shared waiting, 8,598
-of local waiting and 6,442 of waiting for the engine's token. The worst
-commands go down from 837 to 715 cycles on seed 1 and from 859 to 712 on
-seed 2 (``make top-latency_mix_full_leaves``), which is still above the
-600-cycle target. On four trees the engine is shared by the trees, and
-``make top-latency_mix_full_leaves_four_trees`` gives 595 and 673 (591 and
-672 before). Meeting the target needs the engine to work on more than one
-change at a time, and shared holders that can run beside a split under
-another parent.
+With the local mode the same run takes 158 local and 8 exclusive grants,
+and the local holders of the tree queue for the one structural engine. A
+first shared request that names its level-1 node runs beside them, so only
+unnamed shared requests (restarts, passes that began below the root) and
+those under a parent with a local holder still wait for the splits.
+``make top-latency_mix_full_leaves`` gives a worst of 522, 404, 343, 483,
+644, 458, 549 and 599 cycles on seeds 1 to 8, so seed 5 still misses the
+600-cycle target with one command (an insert that restarted once and spent
+318 cycles asking for its tree latch). On four trees
+``make top-latency_mix_full_leaves_four_trees`` gives 496 and 398 on seeds
+1 and 2.
 
 Verification
 ------------
@@ -848,8 +898,9 @@ handshakes, the count-add deltas and the NO_SPACE and MEM_ERROR payloads,
 and these rules of the latches, the count-adds and the structural engine:
 
 - A leaf latch has one holder, and no two tree latch holders of one tree
-  conflict (an exclusive holder is alone, a local one meets no shared one,
-  and two local ones name different parents). A tree latch is held on the
+  conflict (an exclusive holder is alone, a local one meets no unnamed
+  shared one, and a local one and a local or named shared one name
+  different level-1 nodes). A tree latch is held on the
   slot's own tree, in the mode and on the parent of its grant. Grants follow
   the age order, with a slot that releases to ask again counted as a waiter.
 - A leaf latch is held only under its slot's shared tree latch, a try comes
@@ -859,8 +910,9 @@ and these rules of the latches, the count-adds and the structural engine:
   exclusive holder, and every structural write and tree table change from
   the local or exclusive holder that owns the structural engine.
 - Under a local latch the structural engine writes only leaves and the
-  named parent and sets no root, and no count-add goes to a parent that
-  another slot holds locally.
+  named parent and sets no root, writes no leaf that another slot has
+  latched, and no count-add goes to a parent that another slot holds
+  locally.
 - A count-add is issued under its slot's tree latch, the cache reports a
   count-add done only while one is held, and no tree latch is released while
   its slot still owes or waits for a count-add.
@@ -877,8 +929,9 @@ and these rules of the latches, the count-adds and the structural engine:
   of every cascade level above the leaves still passes its check when the
   level reads its node.
 - The tree table port shows exactly the change made in the previous cycle.
-  In the cycle a change is made, the engine makes no structural write, free
-  or tree read of that tree. From then until the end of the change is on the
+  In the cycle a change is made, the engine makes no structural write or
+  free, and only a local or named shared holder beside a local change reads
+  that tree. From then until the end of the change is on the
   port, the owning slot neither ends its step, releases its tree latch nor
   is granted its result.
 - A slot parked on a leaf latch waits on an id that a busy slot holds.
@@ -893,7 +946,7 @@ and these rules of the latches, the count-adds and the structural engine:
   tree's version at the slot's tree read, and no change is in progress then.
 - From the moment a slot takes pass one's path until it releases its tree
   latch, it holds the latch shared and no structure change begins or ends
-  on its tree.
+  on its tree, apart from a local change on another node than its name.
 - An exclusive attempt that reads no node of its own path follows no write
   by the engine of any node the slot requested under its last shared
   grant. One that resumes its descent first requests a node it requested
