@@ -801,8 +801,8 @@ those under a parent with a local holder still wait for the splits.
 644, 458, 549 and 599 cycles on seeds 1 to 8, so seed 5 still misses the
 600-cycle target with one command (an insert that restarted once and spent
 318 cycles asking for its tree latch). On four trees
-``make top-latency_mix_full_leaves_four_trees`` gives 496 and 398 on seeds
-1 and 2.
+``make top-latency_mix_full_leaves_four_trees`` gives 496, 398, 407, 397,
+484 and 428 on seeds 1 to 6.
 
 Verification
 ------------
@@ -961,7 +961,7 @@ and these rules of the latches, the count-adds and the structural engine:
 The unit testbench offers no pass one paths (``search_upd_pass_valid`` is
 held low), so every slot descends here. Reuse runs in the top-level tests,
 and at the end of each run the checker prints how many slot starts took pass
-one's path. ``make top-latency_mix_one_tree`` reported 478 of 1,168 on seed 1
-and 483 of 1,231 on seed 2. The others met a structure change since pass one,
+one's path. ``make top-latency_mix_one_tree`` reported 537 of 1,183 on seed 1
+and 574 of 1,231 on seed 2. The others met a structure change since pass one,
 came from a lookup that began below the root, or were on a tree of height
 one or less, where there is no descent to skip.
