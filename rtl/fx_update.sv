@@ -164,6 +164,7 @@ module fx_update
   logic              [        Slots-1:0]                                       tlatch_request;
   logic              [        Slots-1:0]                                       tlatch_exclusive;
   logic              [        Slots-1:0]                                       tlatch_local;
+  logic              [        Slots-1:0]                                       tlatch_named;
   logic              [        Slots-1:0][  NodeIdWidth-1:0]                    tlatch_parent;
   logic              [        Slots-1:0]                                       tlatch_release;
   logic              [        Slots-1:0]                                       tlatch_reask;
@@ -171,6 +172,7 @@ module fx_update
   logic              [        Slots-1:0]                                       tlatch_held;
   logic              [        Slots-1:0]                                       tlatch_held_exclusive;
   logic              [        Slots-1:0]                                       tlatch_held_local;
+  logic              [        Slots-1:0]                                       tlatch_held_named;
   logic              [        Slots-1:0][  TreeIdWidth-1:0]                    tlatch_tree;
   logic              [        Slots-1:0][  NodeIdWidth-1:0]                    tlatch_held_parent;
 
@@ -234,6 +236,7 @@ module fx_update
   // First pass paths
   logic [Slots-1:0]                   pass_loading;
   logic [Slots-1:0]                   pass_usable;
+  logic [Slots-1:0]                   pass_rooted;
   logic [Slots-1:0][VersionWidth-1:0] pass_version;
   logic [Slots-1:0][  LevelWidth-1:0] pass_top;
   logic [Slots-1:0]                   pass_write;
@@ -261,6 +264,7 @@ module fx_update
       .search_upd_pass_level     (search_upd_pass_level),
       .pass_slot_loading         (pass_loading),
       .pass_slot_usable          (pass_usable),
+      .pass_slot_rooted          (pass_rooted),
       .pass_slot_version         (pass_version),
       .pass_slot_top             (pass_top),
       .pass_slot_write           (pass_write),
@@ -325,6 +329,7 @@ module fx_update
         .slot_tlatch_request_valid    (tlatch_request[s]),
         .slot_tlatch_request_exclusive(tlatch_exclusive[s]),
         .slot_tlatch_request_local    (tlatch_local[s]),
+        .slot_tlatch_request_named    (tlatch_named[s]),
         .slot_tlatch_request_parent   (tlatch_parent[s]),
         .slot_tlatch_release          (tlatch_release[s]),
         .slot_tlatch_reask            (tlatch_reask[s]),
@@ -347,6 +352,7 @@ module fx_update
         .cache_slot_wake_error        (cache_wake.error),
         .pass_slot_loading            (pass_loading[s]),
         .pass_slot_usable             (pass_usable[s]),
+        .pass_slot_rooted             (pass_rooted[s]),
         .pass_slot_version            (pass_version[s]),
         .pass_slot_top                (pass_top[s]),
         .pass_slot_write              (pass_write[s]),
@@ -503,6 +509,7 @@ module fx_update
       .slot_tlatch_request_valid    (tlatch_request),
       .slot_tlatch_request_exclusive(tlatch_exclusive),
       .slot_tlatch_request_local    (tlatch_local),
+      .slot_tlatch_request_named    (tlatch_named),
       .slot_tlatch_request_tree     (tree),
       .slot_tlatch_request_parent   (tlatch_parent),
       .slot_tlatch_release          (tlatch_release),
@@ -512,6 +519,7 @@ module fx_update
       .tlatch_slot_held             (tlatch_held),
       .tlatch_slot_exclusive        (tlatch_held_exclusive),
       .tlatch_slot_local            (tlatch_held_local),
+      .tlatch_slot_named            (tlatch_held_named),
       .tlatch_slot_tree             (tlatch_tree),
       .tlatch_slot_parent           (tlatch_held_parent)
   );
@@ -671,8 +679,8 @@ module fx_update
 
   logic unused_tree_read;
   assign unused_tree_read = ^{cache_upd_tree_read.path, cache_upd_tree_read.tree.pin,
-                              tlatch_held_exclusive, tlatch_held_local, tlatch_tree,
-                              tlatch_held_parent, count_left};
+                              tlatch_held_exclusive, tlatch_held_local, tlatch_held_named,
+                              tlatch_tree, tlatch_held_parent, count_left};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
