@@ -772,25 +772,13 @@ serialize on their latch. Count-adds pass through the node cache one at a
 time.
 
 A probe on the slots, run once in ``make top-latency_mix_full_leaves`` on
-seed 1 and not kept in the testbench, gave the length of the exclusive holds.
-The run's 166 exclusive holds last 41.6 cycles on average, of which about 29
-are spent in the structural engine (a split whose parent has room takes 27
-with its token cycle, a cascade more). The rest goes to the tree read, the
-part of the descent that is read again, the reservation, the wait for the
-engine and the release. In the first few hundred commands nearly every
-insert splits, so the inserts queue for the one exclusive latch of the tree
-(the README's known issues give the worst figures). Meeting the target needs
-splits under different parents to run beside each other and the engine to
-work on more than one change at a time.
-
-seed 1 before the local mode and not kept in the testbench, gave the make-up
-of a split's exclusive hold. The run's 163 exclusive holds last 49.3 cycles
-on average: 38.0 in the structural engine (a split whose parent has room
-takes 35, a cascade more), 3 for the tree read, 3.3 for the part of the
-descent that is read again, 3 for the reservation, one waiting for the
-engine and one to release. In the first few hundred commands nearly every
-insert splits, and the exclusive latch was held 82% of the time from the
-first split to 4,600 cycles into the mix.
+seed 1 with the shorter structural changes and not kept in the testbench,
+gave the length of a split's hold before the local mode: the run's 166
+exclusive holds last 41.6 cycles on average, of which about 29 are spent in
+the structural engine (a split whose parent has room takes 27 with its token
+cycle, a cascade more). The rest goes to the tree read, the part of the
+descent that is read again, the reservation, the wait for the engine and the
+release. In the first few hundred commands nearly every insert splits.
 
 With the local mode the same run takes 158 local and 8 exclusive grants,
 and the local holders of the tree queue for the one structural engine. A
