@@ -35,7 +35,7 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # or else its first errors.
 KNOWN_FAILING ?=
 # latency_mix misses 600 cycles with the first commands on trees that nothing has read yet.
-# latency_mix_full_leaves misses 600 cycles with INSERTs into full leaves and the commands queued behind them.
+# latency_mix_full_leaves meets 600 cycles on seeds 1 and 2 but misses on seed 5, with INSERTs into full leaves queued for their tree latch.
 KNOWN_FAILING += latency_mix latency_mix_full_leaves
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
