@@ -40,9 +40,10 @@ every result matches a serial execution in commit-sequence order.
   two levels, 32 misses in flight, a per-tree cached path and count-adds.
 - Inserts and deletes with splits, borrows, merges, root split and collapse
   in eight update slots, under a per-tree latch that leaf edits share and
-  structural changes hold alone. A leaf edit latches only its leaf and takes
-  a one-cycle path of its own, and structural changes share one node
-  datapath.
+  structural changes hold alone, except that a leaf split whose parent has
+  room holds it beside splits and leaf edits under other parents. A leaf
+  edit latches only its leaf and takes a one-cycle path of its own, and
+  structural changes share one node datapath.
 - A bounded node request arbitration in the node cache: latched update reads
   go first, the scan and search ports get the free slots in turn, and no
   port waits more than 36 cycles.
@@ -118,10 +119,13 @@ commands posted on each ring and every command of the mix counted (see
 | the same from eight rings | one per 6 cycles or better | one per 3.00 cycles | `make top-throughput_eight_rings` |
 | the same at height four, one ring and eight rings | one per 6 cycles or better | one per 3.41 to 3.42 and 3.40 to 3.42 cycles | `make top-throughput_depth4_one_ring`, `make top-throughput_depth4_eight_rings` |
 | SEARCH on a tree over eight times the cache, 150 ns memory | at least 70% of read bandwidth | 100% | `make top-bandwidth` |
-| 70/30 SEARCH and INSERT at full load with splits, four trees that nothing has read | no command over 600 cycles | missed: worst 820 and 806 cycles, mean 165.9 and 174.3, 26 and 29 of 4,000 over 600 | `make top-latency_mix` |
-| the same on one tree | no command over 600 cycles | worst 501 and 391 cycles | `make top-latency_mix_one_tree` |
-| the same on one tree of 167 full leaves, every node read once before, 1,400 SEARCHes and 600 INSERTs | no command over 600 cycles | missed: worst 837 and 859 cycles, mean 192.8 and 183.5, 88 and 44 of 2,000 over 600 | `make top-latency_mix_full_leaves` |
-| the same on four trees of 50 full leaves | no command over 600 cycles | missed on seed 2: worst 591 and 672 cycles, mean 152.5 and 142.3, 0 and 13 of 2,000 over 600 | `make top-latency_mix_full_leaves_four_trees` |
+| 70/30 SEARCH and INSERT at full load with splits, four trees that nothing has read | no command over 600 cycles | missed: worst 801 and 804 cycles, mean 165.7 and 169.3, 26 and 28 of 4,000 over 600 | `make top-latency_mix` |
+| the same on one tree | no command over 600 cycles | worst 495 and 469 cycles | `make top-latency_mix_one_tree` |
+| the same on one tree of 167 full leaves, every node read once before, 1,400 SEARCHes and 600 INSERTs | no command over 600 cycles | worst 522 and 404 cycles, mean 132.9 and 123.2; missed on seed 5 (644 cycles, one command over 600) | `make top-latency_mix_full_leaves`, and `TOP_SEEDS=5` for the miss |
+| the same on four trees of 50 full leaves | no command over 600 cycles | worst 496 and 398 cycles, mean 132.6 and 122.1 | `make top-latency_mix_full_leaves_four_trees` |
+| the same on one tree of 5,000 keys with random leaf fill, `AVAILABLE` 200 | no command over 600 cycles | worst 299 and 285 cycles, mean 108.1 and 109.2, every INSERT OK | `make top-latency_mix_short_pool` |
+| the same on four trees of 1,500 keys, `AVAILABLE` 200 | no command over 600 cycles | worst 240 and 235 cycles, mean 103.1 and 103.0 | `make top-latency_mix_short_pool_four_trees` |
+| 32 INSERTs into leaves with room, four on each ring, `AVAILABLE` 300 and then 200 | no command over 600 cycles | worst 300 and 297 cycles on seed 1, 289 and 279 on seed 2 | `make top-pool_short_burst` |
 
 Other checks and their figures:
 
@@ -132,20 +136,20 @@ Other checks and their figures:
 | formal proofs of dispatch ordering and the pool gate, contexts freed once, tree latch modes (with the local mode) and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models: two runs of the tree latch protocol, four of the dispatcher's pipeline (one with the pool gate) and one of the local latch mode | all pass, longest run 207 s on two threads | `make model` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 cycles on both seeds | `make top-cache_port_saturation` |
-| synthesis at the slow corner, 400 MHz | met: worst setup slack 7.8 ps, 718,312 cells, 140,814 registers (budget 150,000), 210,956 um2 | `make synth` |
+| synthesis at the slow corner, 400 MHz | met: worst setup slack 13.6 ps, 731,687 cells, 141,170 registers (budget 150,000), 212,583 um2 | `make synth` |
 | synthesized whole-design netlist, smoke test and reset from unknown state | both pass on that netlist | `make netlist-smoke`, `make netlist-reset` |
 
 Registers and setup slack per unit in that `make synth` run:
 
 | instance | registers | cells | worst slack (ps) |
 | --- | --- | --- | --- |
-| `u_frontend` | 14,077 | 60,911 | 212.9 |
-| `u_dispatch` | 10,757 | 49,017 | 7.8 |
-| `u_search` | 18,184 | 80,158 | 293.7 |
-| `u_nodecache` | 28,870 | 175,746 | 175.9 |
-| `u_update` (budget 30,000) | 27,659 | 139,488 | 96.3 |
-| `u_scanset` | 25,320 | 104,133 | 135.4 |
-| `u_memory` | 15,945 | 71,167 | 178.1 |
+| `u_frontend` | 14,077 | 61,062 | 157.5 |
+| `u_dispatch` | 10,862 | 51,770 | 48.9 |
+| `u_search` | 18,184 | 80,574 | 179.0 |
+| `u_nodecache` | 28,870 | 175,153 | 94.0 |
+| `u_update` (budget 30,000) | 27,966 | 150,868 | 13.6 |
+| `u_scanset` | 25,256 | 102,849 | 23.8 |
+| `u_memory` | 15,953 | 69,983 | 164.6 |
 
 Layout runs unit by unit, each unit as its own top with its neighbours'
 borders as port delays, from one `config.mk` and one SDC in `syn/layout/`,
@@ -164,9 +168,12 @@ results per unit, and which RTL and constraints each was measured on, are in
 | `fx_scanset` | pass: setup 54.2, hold 40.6; setup 267.5, hold 26.4 | proved | `make pnr-scanset`, `make equiv-scanset` |
 | `fx_memory` | pass: setup 57.5, hold 63.2; setup 122.8, hold 39.5 | proved | `make pnr-memory`, `make equiv-memory` |
 
-Every unit was laid out on the current RTL with the setup and hold budgets
-that `make borders` derived from the unit netlists. Every net is routed with
-no router DRC violation in all seven, and six meet both corners. The hold budgets assume that the clock
+These layouts were made on RTL commit 99a8c0d with the setup and hold
+budgets that `make borders` derived from its unit netlists. Every net is
+routed with no router DRC violation in all seven, and six meet both corners.
+The front end, search pipeline, node cache and scan engine are unchanged
+since. The dispatcher, the memory unit and the update engine have changed,
+and their rows are not figures of the current RTL (see Known issues). The hold budgets assume that the clock
 reaches the earliest register of one unit at most 60 ps after the earliest
 register of any other, which the top-level clock tree must meet.
 
@@ -174,23 +181,19 @@ register of any other, which the top-level clock tree must meet.
 
 Each item is a line and its reason.
 
-- The 70/30 target is missed in three runs. On four trees that nothing has
-  read, the commands over 600 cycles (worst 820, `make top-latency_mix`)
+- The 70/30 target is missed in two runs. On four trees that nothing has
+  read, the commands over 600 cycles (worst 801, `make top-latency_mix`)
   are among the first 32 of the mix. They wait for node fills while the
   read channel carries a beat in nearly every cycle, since each cold
-  descent reads every node of its path in 16 beats. On trees whose leaves
-  are all full, the splits of one tree run one at a time under its
-  exclusive latch and through the one structural engine. A split holds the
-  latch for about 49 cycles, 38 of them in the engine, and the latch is
-  held 82% of the time in the first part of the mix, so up to about 15
-  INSERTs queue behind it, and the SEARCHes of their rings wait behind them
-  to retire in ring order. The best figures after two attempts are worst
-  837 and 859 cycles on one tree (`make top-latency_mix_full_leaves`) and
-  591 and 672 on four trees (`make
-  top-latency_mix_full_leaves_four_trees`, seed 2 missed), on seeds 1 and
-  2. Meeting the target needs splits under different parents to run beside
-  each other and the structural engine to work on more than one change at
-  a time, which is a new latch protocol.
+  descent reads every node of its path in 16 beats. On one tree whose
+  leaves are all full, `make top-latency_mix_full_leaves` meets the target
+  on seeds 1 and 2 (522 and 404 cycles) and on seeds 3, 4 and 6 to 8, and
+  misses it on seed 5 (`TOP_SEEDS=5`) with one command of 644 cycles, an
+  INSERT that restarted once and then waited 318 cycles for its tree
+  latch. Local splits of one tree still take the one structural engine in
+  turn, and leaf edits under a parent with a local holder, and those that
+  cannot name their parent, wait for the splits. The run stays on the
+  known-failing list.
 - On a short pool an INSERT's second pass waits while the free nodes do not
   cover nine for it and nine for every earmark held, and the second passes
   of the INSERTs and DELETEs behind it wait with it. While fewer than nine
@@ -236,14 +239,29 @@ Each item is a line and its reason.
   meets hold only with a repair margin of 60 ps, since extraction took
   about 38 ps off the hold paths into its write-back buffer's macros, which
   was not explained.
+- The dispatcher, the memory unit and the update engine were not laid out
+  again on the current RTL, and their equivalence to routed netlists was not
+  checked on it. `make borders` did not finish within the session's time,
+  and the committed border budgets (`syn/layout/fx_borders.tcl`) still name
+  the memory unit's old plenty bit and give no budget to
+  `mem_disp_pool_free`. Their layout rows above are from RTL commit
+  99a8c0d.
+- The free count that the pool gate compares is two cycles old. That is
+  safe because an INSERT's last reservation comes at least two cycles before
+  its update result, which no assertion checks. The update unit testbench
+  offers no pass one paths, so it never makes a named shared request, and
+  the named mode is reached only by the top-level tests and the tree latch
+  proof. The update checker lets a local or named holder read the tree table
+  in the cycle a local change on another parent sits in its register.
 - The 60 ps bound on the clock skew between units is an estimate and a
   requirement on a top-level clock tree that is not built.
-- The whole design meets 400 MHz in synthesis by only 7.8 ps (`make
-  synth`), on a path from the search pipeline into the dispatcher's scan
-  start table. Slacks of a few tens of picoseconds move between runs with
-  small changes elsewhere.
-- `fx_dispatch.sv` (724 lines), `fx_update_slot.sv` (713) and `fx_update.sv`
-  (672) are past the size at which the house style splits a file.
+- The whole design meets 400 MHz in synthesis by only 13.6 ps (`make
+  synth`), on a path in the update engine from one slot's state to another
+  slot's path record. Slacks of a few tens of picoseconds move between runs
+  with small changes elsewhere.
+- `fx_update_slot.sv` (790 lines), `fx_update_modify.sv` (700),
+  `fx_update.sv` (698) and `fx_dispatch.sv` (696, of which 557 are logic)
+  are past the size at which the house style splits a file.
 - The update engine's equivalence proof treats an unknown value of the RTL
   as free, because its RTL has overlapping `unique case` items and array
   reads past the end where synthesis may build any value.
