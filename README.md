@@ -100,7 +100,12 @@ tree's structure version has not changed since pass one. A slot also keeps
 the path of its own descent across structural changes that write none of
 its nodes, a waiter is granted the tree latch in the cycle its holder
 releases, and an insert's count-adds above its change go out during its
-writes. The testbench figures below were measured on the final tree.
+writes. A leaf split whose parent has room takes the tree latch in a local
+mode beside splits under other parents, a first leaf edit names pass one's
+level-1 node and runs beside them, and the structural engine writes a split
+in 26 cycles. The node pool is handed out with nine-node earmarks rather
+than by running every INSERT alone below 288 free nodes. The testbench
+figures below were measured on the final tree.
 
 ## Measured results
 
