@@ -436,6 +436,13 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
      - The same mix and memory on four trees of 1,500 keys, each of 50 full
        leaves under two or three level-1 nodes of random fill and read whole
        before the mix. Each command picks its tree at random.
+   * - ``latency_mix_short_pool``, ``latency_mix_short_pool_four_trees``
+     - The same mix on one tree of 5,000 keys, or four of 1,500, with random
+       leaf fill, every leaf read first, and ``POOL_SIZE`` written so that
+       ``AVAILABLE`` reads 200. The model bounds the nodes that the mix's
+       INSERTs can take, and the run stops as a wrong case if that is over
+       200. Every INSERT must complete OK, and no command may take over 600
+       cycles.
    * - ``bandwidth``
      - 3,000 random SEARCHes on a height-4 tree of more than 4,096 nodes,
        eight times the node cache, with 60-cycle read latency. Read beats per
@@ -984,8 +991,8 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        INSERT goes into a different full leaf, at most 14 a tree so no root
        fills, and so needs one node. Each leaf answers after 10 to 200
        cycles at random. A first burst of 40 INSERTs from eight rings, five
-       a ring with one doorbell, starts with 287 free nodes, just below the
-       threshold of 288 under which an INSERT runs alone. A second burst of
+       a ring with one doorbell, starts with 287 free nodes, one below the
+       288 that cover the earmarks of 32 commands. A second burst of
        304, 38 a ring, starts with 289, so it begins with INSERTs side by
        side, crosses the threshold and runs out. The replay gives every
        INSERT of the first burst OK, and 289 OK and 15 NO_SPACE in the
@@ -993,6 +1000,36 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        order. Fails unless the serial order runs out in the second burst,
        when an INSERT completes NO_SPACE ahead of one that took a node in
        its ring or by CSN on its tree, and as ``pool_delete_before``.
+   * - ``pool_short_burst``
+     - One tree of 320 keys and height 2, every node read first, memory at
+       60 cycles. 32 INSERTs of new keys into leaves with room, four on each
+       ring with one doorbell per ring, with ``AVAILABLE`` at 300 and then
+       at 200. Fails on a wrong result, a change of ``AVAILABLE``, or a
+       command over 600 cycles from its last descriptor beat to its
+       completion write.
+   * - ``pool_delete_beside``
+     - About 100 free nodes, six rounds of eight DELETEs whose leaves are
+       read for the first time and answer after 400 cycles, half of them
+       forced merges, beside SEARCHes, and in every second round two
+       INSERTs into cold leaves with room. Fails unless every cold leaf
+       read of a round goes out before the first one is answered, or on a
+       wrong result, ``AVAILABLE`` or CSN.
+   * - ``pool_delete_unretired``
+     - An empty pool. A long SCAN on ring 1 holds back DELETEs that each
+       merge two leaves and free one node before they retire. An INSERT on
+       ring 0 that needs one node is taken once ``AVAILABLE`` shows the
+       freed nodes, on the tree of the first DELETE so that its CSN fixes
+       its place in the replay. The model in exact-pool mode, replayed in
+       retirement order, decides OK or NO_SPACE. A last round has the
+       INSERT's ring retire after the DELETEs, where the serial outcome is
+       OK. Fails on any outcome that no serial order in retirement order
+       gives.
+   * - ``pool_mark_leak``
+     - About 100 free nodes. A burst of 32 INSERTs into leaves with room,
+       then rounds in which 80 INSERTs end MEM_ERROR in their lookup beside
+       other INSERTs' completions, then the burst again. Fails on a wrong
+       result or a command over 600 cycles in either burst, which a mark
+       count that leaks an earmark per failed lookup would cause.
    * - ``split_storm_parents``
      - Three rounds, each on four fresh trees of height 3 whose leaves all
        hold 30 keys, under four to eight level-1 nodes that are full, hold
@@ -1286,7 +1323,9 @@ node either, and its INSERTs need one or two. Taking a command that fits
 early only leaves less for those that fail, so the replay is exact there
 too. The other ``pool_*``
 tests free nodes, and they keep every command that takes or frees nodes on
-one ring, so ring order is the retirement order. Across rings and trees the
+one ring, so ring order is the retirement order, except
+``pool_delete_unretired``, which puts its INSERT on the tree of a DELETE so
+that the CSNs fix the order. Across rings and trees the
 ports show no retirement order, so there a wrong NO_SPACE is seen only when
 it breaks ring order or a tree's CSN order, or when the counts of successes
 and failures differ from a serial order.
@@ -1296,9 +1335,9 @@ output of the same inputs (``pool_set_then_inserts``), because the
 specification does not fix the output's shape. That test therefore checks
 the outcomes in retirement order given the design's own output size, and
 that this size is a well-formed one and the same both times. The ports do
-not show whether a command ran alone, so ``pool_threshold`` checks only the
-outcomes and the pool registers on each side of the threshold, and not the
-waiting itself.
+not show whether a command ran alone or waited for the pool, so
+``pool_threshold`` checks only the outcomes and the pool registers on each
+side of 288 free nodes, and not the waiting itself.
 
 The ports do not show whether a leaf edit reused its first pass's path or
 whether a lookup started from the path cache, so ``no_space_recover`` checks
