@@ -246,11 +246,12 @@ Each item is a line and its reason.
   was not explained.
 - The dispatcher, the memory unit and the update engine were not laid out
   again on the current RTL, and their equivalence to routed netlists was not
-  checked on it. `make borders` did not finish within the session's time,
-  and the committed border budgets (`syn/layout/fx_borders.tcl`) still name
-  the memory unit's old plenty bit and give no budget to
-  `mem_disp_pool_free`. Their layout rows above are from RTL commit
-  99a8c0d.
+  checked on it, because the port timing behind the border budgets took
+  most of the time left. The budgets in `syn/layout/fx_borders.tcl` are
+  from the current RTL's netlists, and by them seven signals between units
+  do not fit, two more than before (`upd_cache_write_valid` and
+  `scan_mem_alloc_valid`, see `syn/README.rst`). The layout rows of those
+  three units above are from RTL commit 99a8c0d.
 - The free count that the pool gate compares is two cycles old. That is
   safe because an INSERT's last reservation comes at least two cycles before
   its update result, which no assertion checks. The update unit testbench
