@@ -237,10 +237,11 @@ Each item is a line and its reason.
   registers to `cache_scan_rsp` and `cache_upd_rsp`. Its clock reaches its
   registers over a span of 317 ps between the corners, most of its 400 ps
   allowance, and 122,618 hold buffers were inserted. Its best layout, with
-  the budgets of the earlier netlists, missed setup by 91.6 ps. Five signals
-  between units still do not fit their budgets (`syn/README.rst` lists
+  the budgets of the earlier netlists, missed setup by 91.6 ps. Seven signals
+  between units do not fit the current budgets (`syn/README.rst` lists
   them): the node cache's three request readies, which wait on its own
-  slot-free logic, `cache_scan_rsp` and `upd_cache_write`. The memory unit
+  slot-free logic, `cache_scan_rsp`, `upd_cache_write`,
+  `upd_cache_write_valid` and `scan_mem_alloc_valid`. The memory unit
   meets hold only with a repair margin of 60 ps, since extraction took
   about 38 ps off the hold paths into its write-back buffer's macros, which
   was not explained.
