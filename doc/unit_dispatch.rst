@@ -492,10 +492,10 @@ passes taken behind a waiting INSERT wait with it, and the commands of their
 rings wait behind them to retire in ring order. While fewer than nine nodes
 are free every INSERT runs alone, and a set operation holds back every INSERT
 and DELETE taken while it is in flight, whatever the pool size. The 70/30 and
-throughput runs use large pools and no set operations, and with the gate and
-its DELETE earmarks ``make top-latency_mix_one_tree`` gives worst latencies of
-501 and 391 cycles on seeds 1 and 2 and ``make top-throughput_eight_rings``
-one completion per 3.00 cycles, as with the plenty bit before.
+throughput runs use large pools and no set operations, and ``make
+top-throughput_eight_rings`` gives one completion per 3.00 cycles on seeds 1
+and 2. On a pool of 200 free nodes ``make top-latency_mix_short_pool`` gives
+worst latencies of 299 and 285 cycles.
 
 Pipeline model
 --------------
@@ -584,10 +584,7 @@ with 125 ps to spare. The pool gate's worst path, from
 pool gate's endpoint report the one path from ``mem_disp_pool_free`` ends at a
 gate flag with 1,208 ps of slack, with the 500 ps input delay of the unit
 constraints. No path from ``mem_disp_pool_quiet`` is among the 1,000 worst
-endpoints. With the plenty bit in place of the gate the same run setup gave
-10,825 registers, and without any pool order 10,726. On an earlier tree the
-full age matrix gave 11,073 registers, and the scan output stage with a skid
-entry gave 11,030.
+endpoints.
 
 Verification
 ------------

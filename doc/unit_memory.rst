@@ -560,8 +560,7 @@ On the current unit, with the registered reserve answers, the invalidation
 queue and the dispatcher's free count and quiet flops, ``make synth-memory``
 with ``SYNTH_THREADS=2`` gives 16,203 registers and meets the clock with
 209.2 ps of worst setup slack, on the path from a pending update grant to
-the available count. With the plenty flop in place of the free count the
-same run setup gave 16,195 registers and 311.9 ps on that path. The free
+the available count. The free
 count is taken from the sum beside the clamp, so that it adds no load to the
 clamped count on that path. No free count flop is among the 1,000 worst
 endpoints. ``make synth`` of the whole design has
