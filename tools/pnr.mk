@@ -10,8 +10,11 @@ PNR_WORDS := PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_FLOORPLAN_TCL=$(abspath tools/pnr_f
 
 # pnr_run: unit, netlist, flow config, build folder
 # The flow's make is called once for the whole run, so every stage is redone.
+# Its stages run one after another (-j1): under make -j2 the inner make took
+# two job slots and stopped at once with no rule for a file of an earlier
+# stage (2_1_floorplan.sdc).
 pnr_run = mkdir -p $(4) && \
-  if $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(3)) \
+  if $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(3)) \
        LAYOUT_UNIT=$(1) LAYOUT_NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(4)) \
        OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) $(PNR_WORDS) finish > $(4)/flow.log 2>&1; then \
     echo "layout of $(1) finished"; \
