@@ -11,3 +11,4 @@ dv/checkers/fx_update_checker.sv
 dv/checkers/fx_update_modify_checker.sv
 dv/checkers/fx_update_latch_checker.sv
 dv/checkers/fx_scanset_checker.sv
+dv/checkers/fx_border_checker.sv
