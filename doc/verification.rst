@@ -1253,6 +1253,29 @@ fills and for its replay. Both belong to ``pass1``.
 ``cache_port_saturation`` takes the wait of every request on the three node
 request ports from the first cycle of its valid to its handshake.
 
+Border checker
+~~~~~~~~~~~~~~
+
+``fx_border_checker`` is bound into ``fx_top`` and runs in every top-level
+test. It watches only the wires around the node cache: the three node
+request ports and the wake, the count-add and node write ports, the tree
+table and path cache ports, and the miss, fill, write-back and invalidation
+ports of the memory unit. Its rules are taken from the unit documents alone,
+so a change inside the node cache or the update engine has to keep each of
+these borders as documented, whatever the unit checkers look at inside. The
+checker follows the classes and the service order of the node ports from the
+grants it sees, and it keeps its own copy of the tree table and path cache,
+built from the register writes, updates, publishes and path stores on the
+ports. Every tree read is compared with that copy two cycles later, and
+``cache_fe_tree_read`` one cycle later.
+
+Some cases are left out because the documents do not settle them. The
+service order of two node ports is only known once one of them has been
+served after reset. A path is only known after its first clear, because the
+reset state of the path valid bits is not given. A path store in the cycle
+of an ``end_change`` of its tree, and a path that changes in the cycle of
+its read or the next, are not compared.
+
 Coverage
 ~~~~~~~~
 
