@@ -3,7 +3,8 @@
 // cycle, each group of entries picked in one cycle and added in the next. The
 // split, borrow or merge and the parent edit are views of the edited node and
 // the command, which the controller holds on the port until it takes the
-// result. The node's entries are needed in the command cycle only.
+// result. The node's entries and header are registered with the command, so
+// the views see no path from the node response that the command carries.
 module fx_update_datapath
   import fx_pkg::*;
   import fx_update_pkg::*;
@@ -54,6 +55,7 @@ module fx_update_datapath
   logic             [    FillWidth-1:0]                 edit_fill_q;
   logic                                                 edit_found_q;
   logic             [   ValueWidth-1:0]                 edit_found_value_q;
+  fx_node_header_t                                      node_header_q;
 
   // Child count lanes and sums
   logic             [     SumLanes-1:0][CountWidth-1:0] lane_edited;
@@ -120,6 +122,7 @@ module fx_update_datapath
       edit_fill_q <= edit_fill_d;
       edit_found_q <= edit_found_d;
       edit_found_value_q <= edit_found_value_d;
+      node_header_q <= ctrl_dp_cmd.node.header;
     end
   end
 
@@ -223,7 +226,7 @@ module fx_update_datapath
       .found_value(edit_found_value_q),
       .edited     (edit_entries_q),
       .edited_fill(edit_fill_q),
-      .node_header(ctrl_dp_cmd.node.header),
+      .node_header(node_header_q),
       .sibling    (ctrl_dp_cmd.sibling),
       .parent     (ctrl_dp_cmd.parent),
       .images     (shape_images),
