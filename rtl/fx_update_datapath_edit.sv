@@ -41,7 +41,7 @@ module fx_update_datapath_edit
   always_comb begin
     for (int i = 0; i < NodeEntries; i++) begin
       used[i] = FillWidth'(i) < fill;
-      below[i] = used[i] && (entries[i].key < key);
+      below[i] = used[i] && fx_update_key_below(entries[i].key, key);
       equal[i] = used[i] && (entries[i].key == key);
       through_index[i] = EntryIdxWidth'(i) <= index;
     end

@@ -177,6 +177,24 @@ package fx_update_pkg;
     return trimmed;
   endfunction
 
+  // Key order, a < b. Written as a tree of bit groups because synthesis builds a
+  // plain compare as a carry chain, and on the node response of the visit and
+  // edit units that chain took most of the cycle after the response's budget.
+  function automatic logic fx_update_key_below(input logic [KeyWidth-1:0] a,
+                                               input logic [KeyWidth-1:0] b);
+    logic [KeyWidth-1:0] less;
+    logic [KeyWidth-1:0] same;
+    less = ~a & b;
+    same = ~(a ^ b);
+    for (int span = 1; span < KeyWidth; span = span * 2) begin
+      for (int i = 0; i + span < KeyWidth; i = i + 2 * span) begin
+        less[i] = less[i+span] || (same[i+span] && less[i]);
+        same[i] = same[i+span] && same[i];
+      end
+    end
+    return less[0];
+  endfunction
+
   // Tree table change of a structural step, and what the engine does after it
   typedef enum logic [2:0] {
     RootNone = 3'd0,

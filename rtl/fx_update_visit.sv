@@ -4,6 +4,7 @@
 // registers the result for the slot in the cycle after the response.
 module fx_update_visit
   import fx_pkg::*;
+  import fx_update_pkg::*;
 #(
     localparam int unsigned Slots = NumUpdateSlots,
     localparam int unsigned SlotWidth = $clog2(NumUpdateSlots)
@@ -59,7 +60,8 @@ module fx_update_visit
   always_comb begin
     at_or_below = '0;
     for (int i = 0; i < NodeEntries; i++) begin
-      at_or_below[i] = (FillWidth'(i) < node.header.fill) && (node.entries[i].key <= key);
+      at_or_below[i] = (FillWidth'(i) < node.header.fill) &&
+          !fx_update_key_below(key, node.entries[i].key);
     end
     if (node.header.level != '0) begin
       at_or_below[0] = node.header.fill != '0;
@@ -89,8 +91,8 @@ module fx_update_visit
   end
 
   // Header checks
-  assign low_ok = node.header.flags.low_inf || (key >= node.header.low_fence);
-  assign high_ok = node.header.flags.high_inf || (key < node.header.high_fence);
+  assign low_ok = node.header.flags.low_inf || !fx_update_key_below(key, node.header.low_fence);
+  assign high_ok = node.header.flags.high_inf || fx_update_key_below(key, node.header.high_fence);
   assign header_ok = (node.header.tree == slot_visit_tree[slot]) &&
       (node.header.level == slot_visit_level[slot]) && !node.header.flags.dead &&
       (node.header.fill != '0) && (node.header.fill <= FillWidth'(NodeEntries));
