@@ -119,6 +119,7 @@ module fx_update_ports
 
   logic          [        Slots-1:0][    Slots-1:0] older_q;
   logic                                             req_valid_q;
+  logic                                             req_port_valid_q;
   fx_node_req_t                                     req_q;
   logic                                             count_valid_q;
   logic          [    SlotWidth-1:0]                count_slot_q;
@@ -280,9 +281,11 @@ module fx_update_ports
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
+      req_port_valid_q <= 1'b0;
       req_q <= '0;
     end else if (req_load) begin
       req_valid_q <= mod_ports_req_valid || (ports_slot_grant_read != '0);
+      req_port_valid_q <= mod_ports_req_valid || (ports_slot_grant_read != '0);
       req_q.kind  <= AccessLatchedRead;
       if (mod_ports_req_valid) begin
         req_q.requester <= RequesterWidth'(RequesterUpdateBase) + RequesterWidth'(token_slot_q);
@@ -294,7 +297,11 @@ module fx_update_ports
     end
   end
 
-  assign upd_cache_req_valid = req_valid_q;
+  // The port has its own copy of the valid, whose only load is the pin, so
+  // that it can be placed at the die edge. The node cache's request ready
+  // takes most of the period behind this valid, and the copy that feeds the
+  // arbitration sat too far from the pin for the few hundred ps left.
+  assign upd_cache_req_valid = req_port_valid_q;
   assign upd_cache_req = req_q;
 
   // Count-add register

@@ -58,6 +58,7 @@ module fx_update_checker
     input logic [NumUpdateSlots-1:0][MaxHeight-1:0] count_left,
     input logic                          cache_upd_count_add_done,
     input logic                          count_held_q,
+    input logic                          req_valid_q,
 
     input logic [NumUpdateSlots-1:0]     tlatch_held,
     input logic [NumUpdateSlots-1:0]     tlatch_held_exclusive,
@@ -254,6 +255,10 @@ module fx_update_checker
   a_count_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       cache_upd_count_add_done |-> count_held_q);
+
+  // The port's copy of the request valid never leaves the arbitration's
+  a_request_valid_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_cache_req_valid == req_valid_q);
 
   // Node reads and writes of a slot need the right latch mode
   a_read_latched :
@@ -701,6 +706,7 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .count_left                 (count_left),
     .cache_upd_count_add_done   (cache_upd_count_add_done),
     .count_held_q               (u_ports.count_held_q),
+    .req_valid_q                (u_ports.req_valid_q),
     .tlatch_held                (tlatch_held),
     .tlatch_held_exclusive      (tlatch_held_exclusive),
     .tlatch_held_local          (tlatch_held_local),
