@@ -754,6 +754,27 @@ is 17.6 ps below the figure above. ``u_tree_latch`` has 336 registers and
 The layout, the equivalence checks and the whole design have not been run
 with the named mode.
 
+Three changes for the layout of the unit move no cycle at its ports. The
+datapath registers the node header with its command, so the node write port
+(``upd_cache_write``, and ``upd_cache_write_valid`` through the early first
+image) starts at registers only. Before, the header of the node response
+reached the write port through the shape views in the command cycle, a path
+that never carries a write but set the port's need by the netlist at 1,154 ps
+for the valid and 1,606 ps for the data. ``syn/layout/port_timing.tcl`` now
+gives 901 ps and 1,377 ps. The key compares of the visit and of both edits
+use ``fx_update_key_below``, a tree of six levels in place of the carry chain
+that synthesis builds for a plain compare. And ``upd_cache_req_valid`` is
+driven by a copy of the request valid that has no other load, so that it can
+be placed at the pin. ``make synth-update`` gives 28,139 registers and a
+worst setup slack of +26.6 ps, on the datapath path from ``step_q`` to
+``sum_low_q``, which the changes do not touch. The same path had 141.0 ps
+and 76.7 ps in the runs after the first and the second change. Timed against
+the border budgets, the response's worst paths into the edited node, the leaf
+edit's image and the visit have 423 ps, 361 ps and 335 ps to spare, where the
+RTL before the changes had 275 ps, 293 ps and 282 ps. The layout figures are
+in the synthesis and layout notes. The whole design has not been synthesized
+with these changes.
+
 What is serialized
 ------------------
 

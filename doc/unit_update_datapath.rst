@@ -112,7 +112,8 @@ anywhere but in the datapath's edited node register.
      - Work
    * - 0 (handshake)
      - Edit of the node (key compares or index decode, shift of every entry)
-       into the edited node register
+       into the edited node register, and the node's header into a register
+       of its own
    * - 1 to 4
      - Child counts of eight entries of each image a cycle into the lane
        registers: the edited node, the sibling, and the parent without the
@@ -131,8 +132,12 @@ anywhere but in the datapath's edited node register.
      - Result valid
 
 The result is a view. The split, borrow, merge, new root and parent edit are
-formed without registers from the edited node and the held command, and the
-counts come from the registers of cycle 7. The result is therefore valid eight
+formed without registers from the edited node, the registered header and the
+held command, and the counts come from the registers of cycle 7. The header
+is registered although the controller holds it on the port, because in the
+command cycle the port carries the header of the node response, and through
+the views and ``dp_ctrl_first_final`` that gave the node write port of the
+update engine a path from ``cache_upd_rsp``. The result is therefore valid eight
 cycles after the handshake and stays valid while the controller writes the
 images one by one. The count of a leaf image is its fill, so image 0 of a
 leaf (the new right leaf of a split, for example) takes its count from its
@@ -146,6 +151,9 @@ The structural engine writes it then, while the sums run.
      - Bits
    * - Edited node, its fill, found flag and found value
      - 3,968 + 8 + 1 + 64
+   * - Node header (the fields the views read: fences, their infinity
+       flags, right link, level and tree)
+     - 171
    * - Lanes (edited node, sibling, parent)
      - 3 x 8 x 32
    * - Sums (low, high, whole node, sibling, parent), totals (first, last)
@@ -279,7 +287,11 @@ The edit works on the node image before any step.
 
 The compares form a run of ones from entry 0, so each entry of the output
 chooses between itself, its left neighbour, its right neighbour and the new
-entry. A leaf put on a full leaf leaves 31 entries in the edited node
+entry. Each key compare is ``fx_update_key_below``, which combines the
+per-bit results pairwise in six levels. Synthesis builds a plain ``<`` as a
+carry chain of some twenty cells, and on the node response that chain took
+most of the time that the response's budget leaves the edit (see the update
+engine's section on size and timing). A leaf put on a full leaf leaves 31 entries in the edited node
 register, which ``StepSplit`` must then divide. The controller knows from the
 first pass whether the key is present, so it knows before it issues the
 command whether a split follows.
