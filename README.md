@@ -169,7 +169,7 @@ results per unit, and which RTL and constraints each was measured on, are in
 | `fx_dispatch` | pass: setup 103.2, hold 66.8; setup 325.9, hold 26.1 | proved | `make pnr-dispatch`, `make equiv-dispatch` |
 | `fx_search` | pass: setup 29.9, hold 56.2; setup 226.0, hold 16.9 | proved | `make pnr-search`, `make equiv-search` |
 | `fx_nodecache` | missed: setup -97.8 (1,879 endpoints), hold -5.9 (2 endpoints); setup -14.4, hold 19.8 | proved | `make pnr-nodecache`, `make equiv-nodecache` |
-| `fx_update` | pass: setup 19.6, hold 27.9; setup 264.7, hold 24.1 | proved in two steps | `make pnr-update`, `make equiv-synth-update`, `make equiv-layout-update` |
+| `fx_update` | pass: setup 21.4, hold 25.1; setup 248.5, hold 19.7 | proved in two steps | `make pnr-update`, `make equiv-synth-update`, `make equiv-layout-update` |
 | `fx_scanset` | pass: setup 54.2, hold 40.6; setup 267.5, hold 26.4 | proved | `make pnr-scanset`, `make equiv-scanset` |
 | `fx_memory` | pass: setup 29.4, hold 43.3; setup 127.6, hold 20.0 | proved | `make pnr-memory`, `make equiv-memory` |
 
@@ -177,8 +177,8 @@ The dispatcher and the memory unit were laid out on the current RTL with
 the budgets that `make borders` derives from its unit netlists. The front
 end, search pipeline, node cache and scan engine were laid out on RTL commit
 99a8c0d with that commit's budgets, and their RTL is unchanged since. The
-update engine has changed, and its row is of commit 99a8c0d (see Known
-issues). Every net is routed with no router DRC violation in all seven, and
+update engine was laid out on the current RTL with the budgets that
+`syn/layout/fx_borders.tcl` holds. Every net is routed with no router DRC violation in all seven, and
 six meet both corners. The hold budgets assume that the clock
 reaches the earliest register of one unit at most 60 ps after the earliest
 register of any other, which the top-level clock tree must meet.
@@ -246,13 +246,13 @@ Each item is a line and its reason.
   meets hold only with a repair margin of 60 ps, since extraction took
   about 38 ps off the hold paths into its write-back buffer's macros, which
   was not explained.
-- The update engine was not laid out again on the current RTL, and its
-  routed netlist was not proved equal to it, because the port timing behind
-  the border budgets took most of the time left. The budgets in `syn/layout/fx_borders.tcl` are
-  from the current RTL's netlists, and by them seven signals between units
-  do not fit, two more than before (`upd_cache_write_valid` and
-  `scan_mem_alloc_valid`, see `syn/README.rst`). The update engine's layout
-  row above is from RTL commit 99a8c0d.
+- The budgets in `syn/layout/fx_borders.tcl` were written from the unit
+  netlists of an earlier RTL, and by them seven signals between units do
+  not fit (see `syn/README.rst`). Since then the update engine's netlist
+  gives `upd_cache_write_valid` and `upd_cache_write` 70 ps and 205 ps to
+  spare against the node cache's needs, because its write port no longer
+  has a path from the node response, but `make borders` has not been run
+  again, so the node cache's layout still sees the old budgets.
 - The free count that the pool gate compares is two cycles old. That is
   safe because an INSERT's last reservation comes at least two cycles before
   its update result, which no assertion checks. The update unit testbench
