@@ -17,9 +17,10 @@ EQUIV_WALL_fx_update := 4800
 EQUIV_GOLDEN_X ?= free
 EQUIV_GOLDEN_X_fx_update := dont_care
 
-# Layout cells are read at the slow corner, and the macros last
-EQUIV_LIBS := $(filter-out %fakeram7_256x256.lib %fakeram7_64x256.lib %fakeregfile_32x46.lib \
-  %fakeregfile_64x64.lib %fakeregfile_128x64.lib,$(SYNTH_LIBS))
+# Layout cells are read at the slow corner, and the macros of both blocks last
+EQUIV_LIBS := $(filter-out %/fakeram7_256x256.lib %/fakeram7_64x256.lib %/fakeregfile_32x46.lib \
+  %/fakeregfile_64x64.lib %/fakeregfile_128x64.lib %/fakeram7_256x32.lib %/fakeram_256x64.lib \
+  %/fakeram_256x128.lib,$(SYNTH_LIBS))
 EQUIV_MACRO_LIBS := $(filter-out $(EQUIV_LIBS),$(SYNTH_LIBS))
 comma := ,
 EQUIV_LIB_LIST = $(subst ' ','$(comma) ',$(foreach f,$(EQUIV_LIBS) $(EQUIV_MACRO_LIBS),'$(f)'))
