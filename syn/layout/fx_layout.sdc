@@ -40,9 +40,15 @@ foreach name {BORDER_BUDGETS BORDER_REFERENCES} {
 }
 set unit [current_design]
 
+# Units of the index engine have border budgets. A block such as the
+# hash-join engine has none, so every port keeps the block port delays.
+set has_borders [expr {[llength [array names border_input $unit,*]] > 0
+  || [llength [array names border_output $unit,*]] > 0}]
+
 # Inputs: the receiver gets the period less the driver's budget and the wire
-# The reset comes from the top level's synchronizer, a register on the same
-# tree, so it takes the border's hold budget as well.
+# In a unit with borders the reset comes from the top level's synchronizer, a
+# register on the same tree, so it takes the border's hold budget as well. A
+# block's own reset is a block port.
 set border_inputs {}
 foreach port [delete_from_list [all_inputs] [get_ports clk]] {
   set name [get_name $port]
@@ -57,7 +63,7 @@ foreach port [delete_from_list [all_inputs] [get_ports clk]] {
   if {[info exists border_input($key)]} {
     set delay $border_input($key)
   }
-  if {[info exists border_input($key)] || $base eq "rst_n"} {
+  if {[info exists border_input($key)] || ($has_borders && $base eq "rst_n")} {
     set hold $border_hold_input
     lappend border_inputs $port
   }
