@@ -1,5 +1,6 @@
-# Layout of one unit of Forssa-IDX on ASAP7, from its synthesis netlist
-# The Makefile gives LAYOUT_UNIT (fx_frontend, ...) and LAYOUT_NETLIST.
+# Layout of one unit of Forssa-IDX, or of the hash-join engine, on ASAP7,
+# from its synthesis netlist
+# The Makefile gives LAYOUT_UNIT (fx_frontend, ..., fx_hj_top) and LAYOUT_NETLIST.
 LAYOUT_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
 export PLATFORM = asap7
@@ -12,8 +13,9 @@ export SDC_FILE = $(LAYOUT_DIR)fx_layout.sdc
 export BORDER_BUDGETS ?= $(abspath $(LAYOUT_DIR)fx_borders.tcl)
 export BORDER_REFERENCES ?= $(WORK_HOME)/border_references.tcl
 
-# Macros of the RAM wrapper
-RAM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+# Macros of the RAM wrappers, the hash-join engine's last
+RAM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+  fakeram7_256x32 fakeram_256x64 fakeram_256x128
 export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -24,6 +26,16 @@ export MACRO_PLACE_HALO = $(or $(MACRO_HALO_$(LAYOUT_UNIT)),2 2)
 # moves these macros onto such an offset after placement.
 export MACRO_TRACK_MASTERS = fakeregfile_128x64
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_tracks.tcl
+
+# The hash-join engine has 32 of these macros. Where the wires around one were
+# dense, the router came down onto its pins from M5 tracks above the macro,
+# whose vias crowd the rails, and left 458 shorts and spacing faults on M4
+# with a 2 um halo and 560 with a 6 um halo. A hook blocks those tracks before
+# global routing.
+PRE_GLOBAL_ROUTE_TCL_fx_hj_top = $(LAYOUT_DIR)macro_pin_blockages.tcl
+ifneq ($(PRE_GLOBAL_ROUTE_TCL_$(LAYOUT_UNIT)),)
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(PRE_GLOBAL_ROUTE_TCL_$(LAYOUT_UNIT)))
+endif
 
 # Slow corner for the steps, fast corner for hold
 export CORNER = WC
