@@ -137,8 +137,9 @@ SYNTH_SDC := syn/fx_top.sdc
 
 .PHONY: synth synth-units $(addprefix synth-,$(SYNTH_UNITS))
 
-# Synthesis of the whole design, and of each unit as its own top, outside CI
-synth:
+# Synthesis of the whole design, and of each unit as its own top, outside CI.
+# The hash-join engine is synthesized as well.
+synth: hj-synth
 	@$(call synth_run,fx_top,$(RTL_LIST),$(SYNTH_SDC),$(BUILD)/synth/fx_top)
 	@$(call synth_timing_check,$(BUILD)/synth/fx_top)
 
@@ -155,7 +156,7 @@ RTL_FILES := $(shell cat $(RTL_LIST))
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_UNITS)) hj-pnr
 
 # A unit's netlist is made again when a source or the constraints change
 define pnr_netlist_rule
@@ -378,13 +379,44 @@ hj-coverage:
 	  bash dv/coverage/run.sh
 
 HJ_SYNTH_SDC := syn/fx_hj_top.sdc
+HJ_SYNTH_DIR := $(BUILD)/hj/synth/fx_hj_top
+HJ_NETLIST := $(HJ_SYNTH_DIR)/fx_hj_top.v
+HJ_RTL_FILES := $(shell cat $(HJ_RTL_LIST))
+HJ_PNR_DIR := $(BUILD)/hj/pnr/fx_hj_top
 
-.PHONY: hj-synth
+.PHONY: hj-synth hj-pnr hj-equiv
 
-# Synthesis of the whole block at 400 MHz, outside CI
+# Synthesis of the whole block at 400 MHz, outside CI. The inner stages are
+# kept for the equivalence check of the layout.
 hj-synth:
-	@$(call synth_run,fx_hj_top,$(HJ_RTL_LIST),$(HJ_SYNTH_SDC),$(BUILD)/hj/synth/fx_hj_top)
-	@$(call synth_timing_check,$(BUILD)/hj/synth/fx_hj_top)
+	@$(call synth_run,fx_hj_top,$(HJ_RTL_LIST),$(HJ_SYNTH_SDC),$(HJ_SYNTH_DIR),,stages)
+	@$(call synth_timing_check,$(HJ_SYNTH_DIR))
+
+# The netlist is made again when a source or the constraints change
+$(HJ_NETLIST): $(HJ_RTL_FILES) $(HJ_SYNTH_SDC)
+	@$(call synth_run,fx_hj_top,$(HJ_RTL_LIST),$(HJ_SYNTH_SDC),$(HJ_SYNTH_DIR),,stages)
+
+# Layout of the whole block, with the config and constraints of the index
+# engine's units, outside CI
+hj-pnr: $(HJ_NETLIST)
+	@mkdir -p $(HJ_PNR_DIR)
+	@python3 syn/layout/borders.py --synth $(BUILD)/hj/synth --unit hj_top $(foreach f,$(SYNTH_LIBS),--lib $(f)) \
+	  --references $(HJ_PNR_DIR)/border_references.tcl
+	@$(call pnr_run,fx_hj_top,$<,$(PNR_CONFIG),$(HJ_PNR_DIR))
+	@python3 syn/layout/report.py $(HJ_PNR_DIR)
+
+# The routed block proved equal to its RTL, outside CI, and the same proof in
+# two steps through the synthesized netlist
+.PHONY: hj-equiv-synth hj-equiv-layout
+
+hj-equiv:
+	@$(call equiv_run,fx_hj_top,$(HJ_RTL_LIST),$(HJ_PNR_DIR)/results/asap7/fx_hj_top/base/6_final.v,$(HJ_SYNTH_DIR)/stages,$(BUILD)/hj/equiv/fx_hj_top)
+
+hj-equiv-synth:
+	@$(call equiv_run,fx_hj_top,$(HJ_RTL_LIST),$(HJ_NETLIST),$(HJ_SYNTH_DIR)/stages,$(BUILD)/hj/equiv/fx_hj_top_synth)
+
+hj-equiv-layout:
+	@$(call equiv_netlist_run,fx_hj_top,$(HJ_NETLIST),$(HJ_PNR_DIR)/results/asap7/fx_hj_top/base/6_final.v,$(BUILD)/hj/equiv/fx_hj_top_layout)
 
 # Planted faults of the hash-join units whose own tests pass
 HJ_MUTANT_UNITS ?= hj_table hj_partition hj_frontend hj_stream hj_hash hj_output hj_memory
