@@ -10,6 +10,9 @@ summary and fails if any setup path misses the clock. Arrays of more than
 synthesis times them from the platform's Liberty models. The commands and
 settings of the synthesis tool are kept in ``tools/`` (see
 ``tools/README.rst``). The run takes about 20 seconds on four threads.
+``make synth`` runs it as well, before the index engine. The run keeps the
+inner stages of synthesis in ``stages`` beside the netlist, which guide the
+equivalence check of the layout.
 
 Constraints
 -----------
@@ -230,15 +233,161 @@ adders apart, and the unit now meets the clock by 648.0 ps. In the runs on
 the way there, the partition unit's path from the front end's output base
 moved between 87.8 and 146.8 ps of slack without a change to either unit.
 
+Layout
+------
+
+``make hj-pnr`` lays the block out whole with the OpenROAD flow scripts,
+from the netlist of ``make hj-synth`` (made again when a source or the
+constraints change), into ``build/hj/pnr/fx_hj_top``, and prints its
+sign-off figures with ``syn/layout/report.py``. ``make pnr`` does it after
+the index engine's units. The block takes the settings in
+``syn/layout/config.mk`` and the constraints in ``syn/layout/fx_layout.sdc``
+that the index engine's units take, and passes on the same terms: every net
+routed, no router DRC violation, and no negative setup or hold slack at the
+slow (WC) or fast (BC) corner at 400 MHz after extraction of the routed
+wires, recovery and removal of the asynchronous clears included.
+
+The block has no unit border budgets, so every port, ``rst_n`` included,
+gets 500 ps maximum and 50 ps minimum delays. Inputs are timed against the
+border clock, whose latency follows the arrival of ``clk`` at the registers,
+and the minimum delay of each output against the clock pin of the register
+behind it. ``syn/layout/borders.py`` finds these registers in the synthesis
+netlist and writes them to ``build/hj/pnr/fx_hj_top/border_references.tcl``.
+
+The floorplan is the platform's with the index engine's defaults: 45% core
+utilization (a die of 530 by 530 um), a macro halo of 2 um, a placement
+density of 0.60, pins on M4 to M7 and hold repair to 20 ps above zero. The
+32 ``fakeregfile_128x64`` macros are moved onto the M5 track grid by
+``syn/layout/macro_tracks.tcl``, as in the search pipeline, and before
+global routing ``syn/layout/macro_pin_blockages.tcl`` blocks the M5 tracks
+that lie over each of them within 100 nm of its pin edge.
+
+That hook is needed because the first layout, without it, routed every net
+but left 458 router DRC violations, nearly all spacing, end-of-line and
+short faults on M4 at the pin edges of five of these macros. At each of them
+the router had come down onto the pins by vias from M5 tracks over the
+macro, and the M4 pads of those vias crowd the macro's own supply rails,
+which end 24 nm from its pins. The other macros, turned and moved onto the
+grid in the same way, routed cleanly from the track outside their pins, so
+the faults followed where the wires around a macro were dense. A layout
+with a 6 um halo put the macros elsewhere and left 560 violations at five
+other such macros, and some nets unrouted. With the blockages the pins are
+reached from the track outside them or along M4, and the halo is back at
+2 um.
+
+Results
+~~~~~~~
+
+Printed by ``make hj-pnr PNR_THREADS=2`` on the netlist of the synthesis
+results above. Slacks are in ps, and the cells are those of the synthesis
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Signal nets
+     - Router DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Result
+   * - ``fx_hj_top``
+     - 48,662
+     - 79,208
+     - 0
+     - 362.2
+     - 51.0
+     - 980.4
+     - 16.3
+     - Pass
+
+The worst setup path at the slow corner runs from the register port, from
+``s_axil_wdata[1]`` into the completion unit's ``u_frontend/u_cpl/used_q[12]``.
+The worst hold path at the slow corner runs from ``m_axi_rvalid`` into the
+memory unit's read data register (``u_memory/r_data_q[218]``). At the fast
+corner the worst hold paths end at the write data pins of register file
+macros, such as ``u_partition/total_high_q[11]`` into ``wdata_in[27]`` of a
+partition bounds macro. Hold repair had left these at 20 ps, and the final
+extraction took about 4 ps off them.
+
+The clock tree reaches the registers between 543.9 and 653.4 ps after the
+clock pin at the slow corner and between 303.2 and 383.8 ps at the fast
+one. Hold repair inserted 5,799 buffers (4,416 at the clock tree step and
+1,383 after global routing). The router's antenna check reported no
+violation, read from its log. The run took about seven minutes, with a peak
+of 2.3 GB.
+
+Equivalence
+~~~~~~~~~~~
+
+``make hj-equiv`` checks the routed netlist (``6_final.v``) against the
+RTL as ``make equiv-<unit>`` does for the index engine's units, with the
+inner stages of ``make hj-synth`` as hints. ``make hj-equiv-synth`` checks
+the synthesis netlist against the RTL in the same way, and ``make
+hj-equiv-layout`` the routed netlist against the synthesis netlist with
+registers paired by name.
+
+``make hj-equiv-layout`` proves the routed netlist equal to the synthesis
+netlist, register by register (7 s with ``EQUIV_THREADS=2``). Neither ``make
+hj-equiv`` nor ``make hj-equiv-synth`` proves the block, so the link from the
+synthesis netlist to the RTL is missing. Both end without an answer (exit 2)
+after some 40 s, before any comparison, because the checker's control rule
+is not met::
+
+  control-hazard u_rst_sync/sync_q$_DFF_PN0_ has no partner of its own in the golden
+
+The clears of every register of the block come from this register, the
+last stage of the reset synchronizer. The control rule wants a register in
+front of a clock or clear pin to pair with a register of the RTL that holds
+the same value, so that a pulse on the clear in one design is a pulse in the
+other. The platform's Liberty models describe each flip-flop by its inverted
+state (next state ``!D``, output ``QN``), so every register of the netlist
+holds the complement of its RTL register. Under free pairing that does not
+matter for data, but it leaves the synchronizer's register without a
+partner. The kit has no flip-flop with an asynchronous clear and a true
+output. A design of three registers, a two-stage reset synchronizer and a
+register that it clears, synthesized by the same script, ends in the same
+way, and so it does with ``controls: plain`` or with the synchronizer's
+registers kept. In the index engine's units the clears come from the
+``rst_n`` port, so they never meet the rule.
+
+Two runs outside the make targets show how far the proof gets. Neither
+counts as a proof of the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job, routed netlist against the RTL
+     - Result
+     - Time (s)
+   * - ``make hj-equiv`` job with ``control_rule: off``, so that pulses on
+       clocks and clears are not looked for
+     - Equivalent
+     - 21
+   * - ``make hj-equiv`` job with the slow-corner flip-flops read from a
+       copy of their Liberty file in which each state is the true value
+       (next state ``D``, clear and preset swapped), the control rule on
+     - Equivalent
+     - 88
+
+The copy in the second run changes no pin function of any cell. With it the
+three-register design is proved, and two planted faults in its netlist (the
+clear and the preset of the cleared register swapped, and its data pin wired
+to its clear) are found. It is not used by ``make hj-equiv``, because the
+check would then rest on our own rewrite of the kit's models.
+
 What was not run
 ----------------
 
-The block has not been placed or routed yet, so there is no timing with
-real wires or a built clock tree, no hold analysis and no fast corner.
-Synthesis reports design-rule figures before any repair (1,341 nets over
-the slew limit and 5 over the capacitance limit, the unbuffered reset net
-among them). Note that ``m_axi_rready`` and ``m_axi_bready`` are driven by
-that reset net, so their output paths are only timed properly once it is
-buffered. The synthesis run checks its own netlist against the RTL, and
-proves all but one logic cone, which it only simulates. No separate
-equivalence check of the netlist was run, and the netlist was not simulated.
+The equivalence of the routed netlist with the RTL is not proved, for the
+reason above. Neither the synthesis netlist nor the routed netlist was
+simulated. No DRC beyond the router's own check and no LVS were run, and
+IR drop, power and crosstalk were not looked at. The RAM macros have one
+Liberty corner, which is used at both corners. The synthesis run checks its
+own netlist against the RTL (``self_check proved`` in its summary), which is
+the synthesis tool's own claim. Synthesis reports design-rule figures before
+any repair (1,341 nets over the slew limit and 5 over the capacitance
+limit), and the routed block reports none.

@@ -369,7 +369,9 @@ tests, target runs and a run from a random start state), `make hj-formal`
 order) and `make hj-coverage` (line and branch coverage of `rtl/hj` and the
 verification plan's cover points) are part of `make ci`, and so are the
 block's planted faults (`make hj-mutants`).
-`make hj-synth` synthesizes the block outside CI, and `make
+`make hj-synth` synthesizes the block outside CI (also part of `make
+synth`), `make hj-pnr` lays it out whole (also part of `make pnr`), `make
+hj-equiv` checks the routed netlist against the RTL, and `make
 hj-verilator-smoke` builds the top-level testbench under Verilator.
 
 ## Measured results
@@ -386,6 +388,7 @@ corner.
 | records of one probe tuple with many matches | one INNER record per cycle | 1.000 | `make hj-top-rate_matches` |
 | idle PROBE of one matching tuple, descriptor's last beat to completion write | at most 200 cycles | 154 cycles | `make hj-top-latency_probe` |
 | synthesis at 400 MHz | no failing endpoint | worst slack +224.3 ps, 48,662 cells, 11,803 registers, 221 macros, 123,367 um2 | `make hj-synth` |
+| layout of the whole block at 400 MHz | every net routed, no router DRC violation, no negative slack at WC and BC | 79,208 nets routed, 0 DRC, setup +362.2 ps (WC) and +980.4 ps (BC), hold +51.0 ps (WC) and +16.3 ps (BC) | `make hj-pnr` |
 
 Other checks:
 
@@ -397,7 +400,11 @@ Other checks:
 
 ## Known issues
 
-- The block has not been laid out or proved equal to its netlist yet.
+- The routed block is not proved equal to its RTL. `make hj-equiv` ends
+  without an answer, because the equivalence checker's control rule finds
+  no RTL partner for the reset synchronizer's register, which holds the
+  complement in the kit's flip-flop models. The routed netlist is proved
+  equal to the synthesis netlist (`make hj-equiv-layout`).
 - Its formal proofs are bounded (16, 14 and 24 cycles) at small sizes, and
   the partition unit, the table and the output unit's partition lines have
   none. `doc/hj/verification.rst` lists what they leave out.
