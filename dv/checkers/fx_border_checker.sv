@@ -667,7 +667,8 @@ module fx_border_checker
       end
     end
   end
-  assign wb_hold = wb_hold_q + 1'b1;
+  // Saturates, a hold has no upper bound (Memory unit, Forwarding and the write-back buffer)
+  assign wb_hold = wb_hold_q == WaitWidth'(WbHoldMin) ? wb_hold_q : wb_hold_q + 1'b1;
 
   always_comb begin
     queued_free = QueuedIds;
