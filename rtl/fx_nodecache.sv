@@ -194,6 +194,8 @@ module fx_nodecache
   logic [NumRequesters-1:0] wake_mask_s2;
   logic rsp_valid_s4;
   fx_node_rsp_t rsp_s4;
+  fx_node_t rsp_node_upd_s4;
+  fx_node_t rsp_node_scan_s4;
 
   // Miss queue
   logic miss_queue_full;
@@ -319,7 +321,9 @@ module fx_nodecache
       .read_requester_s0     (read_requester_s0),
       .port_urgent           (port_urgent),
       .rsp_valid_s4          (rsp_valid_s4),
-      .rsp_s4                (rsp_s4)
+      .rsp_s4                (rsp_s4),
+      .rsp_node_upd_s4       (rsp_node_upd_s4),
+      .rsp_node_scan_s4      (rsp_node_scan_s4)
   );
 
   fx_nodecache_decide u_decide (
@@ -545,6 +549,8 @@ module fx_nodecache
       .wake_mask_s2       (wake_mask_s2),
       .rsp_valid_s4       (rsp_valid_s4),
       .rsp_s4             (rsp_s4),
+      .rsp_node_upd_s4    (rsp_node_upd_s4),
+      .rsp_node_scan_s4   (rsp_node_scan_s4),
       .cache_wake_valid   (cache_wake_valid),
       .cache_wake         (cache_wake),
       .cache_mem_wb_valid (cache_mem_wb_valid),

@@ -52,6 +52,8 @@ module fx_nodecache_bank
     // Response, wake and write-back
     output logic          rsp_valid_s4,
     output fx_node_rsp_t  rsp_s4,
+    output fx_node_t      rsp_node_upd_s4,
+    output fx_node_t      rsp_node_scan_s4,
     output logic          cache_wake_valid,
     output fx_wake_t      cache_wake,
     output logic          cache_mem_wb_valid,
@@ -85,6 +87,8 @@ module fx_nodecache_bank
   fx_node_rsp_e rsp_outcome_s4;
   logic [RequesterWidth-1:0] rsp_requester_s4;
   fx_node_t data_s4;
+  (* keep *) fx_node_t node_upd_s4;
+  (* keep *) fx_node_t node_scan_s4;
   fx_node_t read_node_s3;
   logic [CountWidth-1:0] header_count_s4;
   logic [CountWidth-1:0] entry_count_s3;
@@ -217,9 +221,16 @@ module fx_nodecache_bank
     end
   end
 
+  // The update and scan ports take the node from copies of the data
+  // register, each with only its port's pins as load, so that the tools can
+  // place them at the die edge. Their receivers leave a short budget, which
+  // the one register beside the banks missed by its wire to the far pins.
+  // The copies are kept, since synthesis would otherwise join equal registers.
   always_ff @(posedge clk) begin
     if (bank_read_s3 && !victim_s3) begin
       data_s4 <= bank_rdata;
+      node_upd_s4 <= bank_rdata;
+      node_scan_s4 <= bank_rdata;
       header_count_s4 <= read_node_s3.header.count;
       entry_count_s4 <= entry_count_s3;
     end
@@ -242,6 +253,8 @@ module fx_nodecache_bank
   assign rsp_s4.requester = rsp_requester_s4;
   assign rsp_s4.outcome = rsp_outcome_s4;
   assign rsp_s4.node = data_s4;
+  assign rsp_node_upd_s4 = node_upd_s4;
+  assign rsp_node_scan_s4 = node_scan_s4;
 
   // Write-back buffer of one victim or flushed line
   always_ff @(posedge clk or negedge rst_n) begin

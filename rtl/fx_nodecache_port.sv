@@ -41,7 +41,9 @@ module fx_nodecache_port
     output logic         [RequesterWidth-1:0] read_requester_s0,
     output logic                              port_urgent,
     input  logic                              rsp_valid_s4,
-    input  fx_node_rsp_t                      rsp_s4
+    input  fx_node_rsp_t                      rsp_s4,
+    input  fx_node_t                          rsp_node_upd_s4,
+    input  fx_node_t                          rsp_node_scan_s4
 );
 
   localparam int unsigned RspStages = 4;
@@ -188,8 +190,13 @@ module fx_nodecache_port
   assign cache_upd_rsp_valid = rsp_valid_s4 && (tag_port_q[RspStages-1] == PortUpdate);
   assign cache_scan_rsp_valid = rsp_valid_s4 && (tag_port_q[RspStages-1] == PortScan);
   assign cache_search_rsp_valid = rsp_valid_s4 && (tag_port_q[RspStages-1] == PortSearch);
-  assign cache_upd_rsp = rsp_s4;
-  assign cache_scan_rsp = rsp_s4;
+  always_comb begin
+    cache_upd_rsp = rsp_s4;
+    cache_upd_rsp.node = rsp_node_upd_s4;
+    cache_scan_rsp = rsp_s4;
+    cache_scan_rsp.node = rsp_node_scan_s4;
+  end
+
   assign cache_search_rsp = rsp_s4;
 
 endmodule
