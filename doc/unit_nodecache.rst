@@ -79,6 +79,12 @@ each cycle. A node request accepted in cycle ``t`` is answered in cycle
      - output
      - response valid of the port that made the request
 
+The data register is built three times. The search port and the count-add
+write take the node from the first, and the update and scan ports each from a
+copy of their own. A copy has only its port's pins as load, so that layout can
+place it at the die edge, since the receivers of these two ports leave the
+node cache little of the period.
+
 Because hits, merges into a miss slot, allocations and installs are all
 decided in the tag compare stage, there is no window between them. A request
 that misses while the fill for its node is in flight finds the miss slot and
