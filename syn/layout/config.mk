@@ -73,6 +73,15 @@ endif
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
+# Setup repair aims 80 ps past zero in the node cache, because the final
+# extraction takes tens of ps off its paths between the die edge and the
+# registers beside the banks (upd_cache_write into the hold buffer, the
+# write-back register to cache_mem_wb).
+SETUP_MARGIN_fx_nodecache = 80
+ifneq ($(SETUP_MARGIN_$(LAYOUT_UNIT)),)
+export SETUP_SLACK_MARGIN = $(SETUP_MARGIN_$(LAYOUT_UNIT))
+endif
+
 # Hold repair aims 20 ps past zero, because the final extraction moved some
 # register-to-output paths of fx_search below zero at the fast corner. In the
 # memory unit the final extraction took about 40 ps off the hold slack that
