@@ -331,28 +331,23 @@ hj-equiv-layout`` the routed netlist against the synthesis netlist with
 registers paired by name.
 
 ``make hj-equiv-layout`` proves the routed netlist equal to the synthesis
-netlist, register by register (7 s with ``EQUIV_THREADS=2``). Neither ``make
-hj-equiv`` nor ``make hj-equiv-synth`` proves the block, so the link from the
-synthesis netlist to the RTL is missing. Both end without an answer (exit 2)
-after some 40 s, before any comparison, because the checker's control rule
-is not met::
+netlist, register by register. Neither ``make hj-equiv`` nor ``make
+hj-equiv-synth`` proves the block, so the link from the synthesis netlist to
+the RTL is missing. Both end without an answer, before any comparison,
+because the checker does not accept the reset synchronizer's last register
+(``u_rst_sync/sync_q``) in front of the clears of every other register.
 
-  control-hazard u_rst_sync/sync_q$_DFF_PN0_ has no partner of its own in the golden
-
-The clears of every register of the block come from this register, the
-last stage of the reset synchronizer. The control rule wants a register in
-front of a clock or clear pin to pair with a register of the RTL that holds
-the same value, so that a pulse on the clear in one design is a pulse in the
-other. The platform's Liberty models describe each flip-flop by its inverted
-state (next state ``!D``, output ``QN``), so every register of the netlist
-holds the complement of its RTL register. Under free pairing that does not
-matter for data, but it leaves the synchronizer's register without a
-partner. The kit has no flip-flop with an asynchronous clear and a true
-output. A design of three registers, a two-stage reset synchronizer and a
-register that it clears, synthesized by the same script, ends in the same
-way, and so it does with ``controls: plain`` or with the synchronizer's
-registers kept. In the index engine's units the clears come from the
-``rst_n`` port, so they never meet the rule.
+The checker wants a register that drives a clock or clear pin to pair with
+an RTL register holding the same value, so that a pulse on the clear in one
+design is a pulse in the other. The platform's Liberty models describe each
+flip-flop by its inverted state (next state ``!D``, output ``QN``), so every
+register of the netlist holds the complement of its RTL register. For data
+registers that does not matter, but it leaves the synchronizer's register
+without a partner, and the kit has no flip-flop with an asynchronous clear
+and a true output. A design of three registers, a two-stage reset
+synchronizer and a register that it clears, synthesized by the same script,
+ends in the same way. In the index engine's units the clears come from the
+``rst_n`` port, so the question does not arise there.
 
 Two runs outside the make targets show how far the proof gets. Neither
 counts as a proof of the block.
@@ -363,13 +358,13 @@ counts as a proof of the block.
    * - Job, routed netlist against the RTL
      - Result
      - Time (s)
-   * - ``make hj-equiv`` job with ``control_rule: off``, so that pulses on
-       clocks and clears are not looked for
+   * - ``make hj-equiv`` job with the check for pulses on clocks and
+       clears turned off
      - Equivalent
      - 21
    * - ``make hj-equiv`` job with the slow-corner flip-flops read from a
        copy of their Liberty file in which each state is the true value
-       (next state ``D``, clear and preset swapped), the control rule on
+       (next state ``D``, clear and preset swapped), the pulse check on
      - Equivalent
      - 88
 

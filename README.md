@@ -141,20 +141,20 @@ Other checks and their figures:
 | formal proofs of dispatch ordering and the pool gate, contexts freed once, tree latch modes (with the local mode) and age order, leaf latch exclusivity and hand-off | all pass (dispatcher bounded at 20 cycles) | `make formal` |
 | protocol models: two runs of the tree latch protocol, four of the dispatcher's pipeline (one with the pool gate) and one of the local latch mode | all pass, longest run 207 s on two threads | `make model` |
 | node cache port wait under saturating update and scan traffic, bound 36 cycles | worst 34 cycles on both seeds | `make top-cache_port_saturation` |
-| synthesis at the slow corner, 400 MHz | met: worst setup slack 13.6 ps, 731,687 cells, 141,170 registers (budget 150,000), 212,583 um2 | `make synth` |
+| synthesis at the slow corner, 400 MHz | met: worst setup slack 0.2 ps, 748,846 cells, 149,630 registers (budget 150,000), 214,925 um2 | `make synth` |
 | synthesized whole-design netlist, smoke test and reset from unknown state | both pass on that netlist | `make netlist-smoke`, `make netlist-reset` |
 
 Registers and setup slack per unit in that `make synth` run:
 
 | instance | registers | cells | worst slack (ps) |
 | --- | --- | --- | --- |
-| `u_frontend` | 14,077 | 61,062 | 157.5 |
-| `u_dispatch` | 10,862 | 51,770 | 48.9 |
-| `u_search` | 18,184 | 80,574 | 179.0 |
-| `u_nodecache` | 28,870 | 175,153 | 94.0 |
-| `u_update` (budget 30,000) | 27,966 | 150,868 | 13.6 |
-| `u_scanset` | 25,256 | 102,849 | 23.8 |
-| `u_memory` | 15,953 | 69,983 | 164.6 |
+| `u_frontend` | 14,077 | 61,092 | 49.3 |
+| `u_dispatch` | 10,862 | 51,394 | 0.2 |
+| `u_search` | 18,216 | 81,472 | 196.9 |
+| `u_nodecache` | 37,062 | 200,853 | 39.4 |
+| `u_update` (budget 30,000) | 28,138 | 136,331 | 8.0 |
+| `u_scanset` | 25,320 | 106,213 | 32.0 |
+| `u_memory` | 15,953 | 71,297 | 156.8 |
 
 Layout runs unit by unit, each unit as its own top with its neighbours'
 borders as port delays, from one `config.mk` and one SDC in `syn/layout/`,
@@ -231,28 +231,19 @@ Each item is a line and its reason.
   of its split. By the cache's rules a node whose reads always fail would
   then be fetched without end while its tree latch is held, and no test
   covers that case.
-- The node cache misses its layout (`make pnr-nodecache`): setup by 97.8 ps
-  at the slow corner on 1,879 endpoints and by 14.4 ps at the fast one, and
-  hold by 5.9 ps on two endpoints at the slow corner. The worst paths run
-  from `upd_cache_write` into its hold buffer and from its bank output
-  registers to `cache_scan_rsp` and `cache_upd_rsp`. Its clock reaches its
-  registers over a span of 317 ps between the corners, most of its 400 ps
-  allowance, and 122,618 hold buffers were inserted. Its best layout, with
-  the budgets of the earlier netlists, missed setup by 91.6 ps. Seven signals
-  between units do not fit the current budgets (`syn/README.rst` lists
-  them): the node cache's three request readies, which wait on its own
-  slot-free logic, `cache_scan_rsp`, `upd_cache_write`,
-  `upd_cache_write_valid` and `scan_mem_alloc_valid`. The memory unit
-  meets hold only with a repair margin of 60 ps, since extraction took
-  about 38 ps off the hold paths into its write-back buffer's macros, which
-  was not explained.
-- The budgets in `syn/layout/fx_borders.tcl` were written from the unit
-  netlists of an earlier RTL, and by them seven signals between units do
-  not fit (see `syn/README.rst`). Since then the update engine's netlist
-  gives `upd_cache_write_valid` and `upd_cache_write` 70 ps and 205 ps to
-  spare against the node cache's needs, because its write port no longer
-  has a path from the node response, but `make borders` has not been run
-  again, so the node cache's layout still sees the old budgets.
+- Three signals between units do not fit the border budgets of the current
+  unit netlists (`syn/README.rst` lists them): the node cache's scan and
+  search request readies, which wait on its own slot-free logic, and
+  `scan_mem_alloc_valid`. Their deficit is taken from the allowances that
+  cover the border clock's span over the corners.
+- The node cache meets its layout only with setup repair aiming 80 ps past
+  zero, and by 24.8 ps at the slow corner, because the final extraction
+  takes tens of picoseconds off its paths between the die edge and the
+  registers beside its banks. Its clock reaches its registers over some
+  300 ps between the corners, most of its 400 ps allowance.
+- The memory unit meets hold only with a repair margin of 60 ps, since
+  extraction took about 38 ps off the hold paths into its write-back
+  buffer's macros, which was not explained.
 - The free count that the pool gate compares is two cycles old. That is
   safe because an INSERT's last reservation comes at least two cycles before
   its update result, which no assertion checks. The update unit testbench
@@ -262,10 +253,11 @@ Each item is a line and its reason.
   in the cycle a local change on another parent sits in its register.
 - The 60 ps bound on the clock skew between units is an estimate and a
   requirement on a top-level clock tree that is not built.
-- The whole design meets 400 MHz in synthesis by only 13.6 ps (`make
-  synth`), on a path in the update engine from one slot's state to another
-  slot's path record. Slacks of a few tens of picoseconds move between runs
-  with small changes elsewhere.
+- The whole design meets 400 MHz in synthesis by only 0.2 ps (`make
+  synth`), on a path from the search pipeline's context state into the
+  address of the dispatcher's scan start RAM, which crosses a unit border.
+  Slacks of a few tens of picoseconds move between runs with small changes
+  elsewhere, so a change in either unit can make `make synth` fail.
 - `fx_update_slot.sv` (790 lines), `fx_update_modify.sv` (700),
   `fx_update.sv` (698) and `fx_dispatch.sv` (696, of which 557 are logic)
   are past the size at which the house style splits a file.
@@ -401,10 +393,12 @@ Other checks:
 ## Known issues
 
 - The routed block is not proved equal to its RTL. `make hj-equiv` ends
-  without an answer, because the equivalence checker's control rule finds
-  no RTL partner for the reset synchronizer's register, which holds the
-  complement in the kit's flip-flop models. The routed netlist is proved
-  equal to the synthesis netlist (`make hj-equiv-layout`).
+  without an answer, because the equivalence checker does not accept the
+  reset synchronizer's register in front of the clears, which holds the
+  complement of its RTL register in the kit's flip-flop models (see
+  `doc/hj/synthesis.rst`). The routed netlist is proved equal to the
+  synthesis netlist (`make hj-equiv-layout`). The block's netlists were not
+  simulated.
 - Its formal proofs are bounded (16, 14 and 24 cycles) at small sizes, and
   the partition unit, the table and the output unit's partition lines have
   none. `doc/hj/verification.rst` lists what they leave out.
