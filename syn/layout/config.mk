@@ -27,12 +27,13 @@ export MACRO_PLACE_HALO = $(or $(MACRO_HALO_$(LAYOUT_UNIT)),2 2)
 export MACRO_TRACK_MASTERS = fakeregfile_128x64
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_tracks.tcl
 
-# The hash-join engine has 32 of these macros. Where the wires around one were
-# dense, the router came down onto its pins from M5 tracks above the macro,
-# whose vias crowd the rails, and left 458 shorts and spacing faults on M4
-# with a 2 um halo and 560 with a 6 um halo. A hook blocks those tracks before
-# global routing.
+# Where the wires around one of these macros are dense, the router comes down
+# onto its pins from M5 tracks above the macro, whose vias crowd the rails and
+# leave shorts and spacing faults on M4. A hook blocks those tracks before
+# global routing in the two designs that have these macros, the hash-join
+# engine (32) and the search pipeline (2).
 PRE_GLOBAL_ROUTE_TCL_fx_hj_top = $(LAYOUT_DIR)macro_pin_blockages.tcl
+PRE_GLOBAL_ROUTE_TCL_fx_search = $(LAYOUT_DIR)macro_pin_blockages.tcl
 ifneq ($(PRE_GLOBAL_ROUTE_TCL_$(LAYOUT_UNIT)),)
 export PRE_GLOBAL_ROUTE_TCL = $(abspath $(PRE_GLOBAL_ROUTE_TCL_$(LAYOUT_UNIT)))
 endif
