@@ -262,24 +262,18 @@ density of 0.60, pins on M4 to M7 and hold repair to 20 ps above zero. The
 global routing ``syn/layout/macro_pin_blockages.tcl`` blocks the M5 tracks
 that lie over each of them within 100 nm of its pin edge.
 
-That hook is needed because the first layout, without it, routed every net
-but left 458 router DRC violations, nearly all spacing, end-of-line and
-short faults on M4 at the pin edges of five of these macros. At each of them
-the router had come down onto the pins by vias from M5 tracks over the
-macro, and the M4 pads of those vias crowd the macro's own supply rails,
-which end 24 nm from its pins. The other macros, turned and moved onto the
-grid in the same way, routed cleanly from the track outside their pins, so
-the faults followed where the wires around a macro were dense. A layout
-with a 6 um halo put the macros elsewhere and left 560 violations at five
-other such macros, and some nets unrouted. With the blockages the pins are
-reached from the track outside them or along M4, and the halo is back at
-2 um.
+The hook is needed because, where the wires around such a macro are dense,
+the router comes down onto its pins by vias from M5 tracks over the macro,
+and the M4 pads of those vias crowd the macro's own supply rails, which end
+24 nm from its pins. With the blockages the pins are reached from the track
+outside them or along M4.
 
 Results
 ~~~~~~~
 
-Printed by ``make hj-pnr PNR_THREADS=2`` on the netlist of the synthesis
-results above. Slacks are in ps, and the cells are those of the synthesis
+Printed by ``make hj-pnr`` with ``PNR_THREADS=2``, run beside the index
+engine's layouts on a fresh clone of commit 0df4ceb after plain ``make
+synth``, on the netlist of the synthesis results above. Slacks are in ps, and the cells are those of the synthesis
 run.
 
 .. list-table::
@@ -315,10 +309,8 @@ extraction took about 4 ps off them.
 
 The clock tree reaches the registers between 543.9 and 653.4 ps after the
 clock pin at the slow corner and between 303.2 and 383.8 ps at the fast
-one. Hold repair inserted 5,799 buffers (4,416 at the clock tree step and
-1,383 after global routing). The router's antenna check reported no
-violation, read from its log. The run took about seven minutes, with a peak
-of 2.3 GB.
+one. The router's antenna check reported no
+violation, read from its log.
 
 Equivalence
 ~~~~~~~~~~~
