@@ -165,23 +165,22 @@ results per unit, and which RTL and constraints each was measured on, are in
 
 | unit | layout at 400 MHz: setup and hold slack at the slow corner, then at the fast corner (ps) | equivalence of the routed netlist | make targets |
 | --- | --- | --- | --- |
-| `fx_frontend` | pass: setup 43.7, hold 19.8; setup 223.9, hold 14.3 | proved | `make pnr-frontend`, `make equiv-frontend` |
-| `fx_dispatch` | pass: setup 103.2, hold 66.8; setup 325.9, hold 26.1 | proved | `make pnr-dispatch`, `make equiv-dispatch` |
-| `fx_search` | pass: setup 29.9, hold 56.2; setup 226.0, hold 16.9 | proved | `make pnr-search`, `make equiv-search` |
-| `fx_nodecache` | missed: setup -97.8 (1,879 endpoints), hold -5.9 (2 endpoints); setup -14.4, hold 19.8 | proved | `make pnr-nodecache`, `make equiv-nodecache` |
-| `fx_update` | pass: setup 21.4, hold 25.1; setup 248.5, hold 19.7 | proved in two steps | `make pnr-update`, `make equiv-synth-update`, `make equiv-layout-update` |
-| `fx_scanset` | pass: setup 54.2, hold 40.6; setup 267.5, hold 26.4 | proved | `make pnr-scanset`, `make equiv-scanset` |
-| `fx_memory` | pass: setup 29.4, hold 43.3; setup 127.6, hold 20.0 | proved | `make pnr-memory`, `make equiv-memory` |
+| `fx_frontend` | pass: setup 39.4, hold 55.8; setup 222.1, hold 13.4 | proved | `make pnr-frontend`, `make equiv-frontend` |
+| `fx_dispatch` | pass: setup 117.7, hold 71.3; setup 325.2, hold 22.5 | proved | `make pnr-dispatch`, `make equiv-dispatch` |
+| `fx_search` | pass: setup 10.2, hold 35.7; setup 229.2, hold 17.6 | proved | `make pnr-search`, `make equiv-search` |
+| `fx_nodecache` | pass: setup 24.8, hold 18.9; setup 105.4, hold 20.8 | proved | `make pnr-nodecache`, `make equiv-nodecache` |
+| `fx_update` | pass: setup 20.1, hold 37.9; setup 251.1, hold 29.2 | proved in two steps | `make pnr-update`, `make equiv-synth-update`, `make equiv-layout-update` |
+| `fx_scanset` | pass: setup 43.4, hold 40.4; setup 268.2, hold 26.9 | proved | `make pnr-scanset`, `make equiv-scanset` |
+| `fx_memory` | pass: setup 58.3, hold 28.4; setup 138.8, hold 14.5 | proved | `make pnr-memory`, `make equiv-memory` |
 
-The dispatcher and the memory unit were laid out on the current RTL with
-the budgets that `make borders` derives from its unit netlists. The front
-end, search pipeline, node cache and scan engine were laid out on RTL commit
-99a8c0d with that commit's budgets, and their RTL is unchanged since. The
-update engine was laid out on the current RTL with the budgets that
-`syn/layout/fx_borders.tcl` holds. Every net is routed with no router DRC violation in all seven, and
-six meet both corners. The hold budgets assume that the clock
-reaches the earliest register of one unit at most 60 ps after the earliest
-register of any other, which the top-level clock tree must meet.
+Every unit was laid out on the current RTL with the budgets of
+`syn/layout/fx_borders.tcl`, which `make borders` wrote from the current unit
+netlists, after plain `make synth` on a fresh clone (see `syn/README.rst`
+for how the runs were split to fit the session). Every net is routed with no
+router DRC violation in all seven, and all seven meet both corners. The
+hold budgets assume that the clock reaches the earliest register of one
+unit at most 60 ps after the earliest register of any other, which the
+top-level clock tree must meet.
 
 ## Known issues
 
