@@ -243,6 +243,10 @@ Each item is a line and its reason.
 - The memory unit meets hold only with a repair margin of 60 ps, since
   extraction took about 38 ps off the hold paths into its write-back
   buffer's macros, which was not explained.
+- The border checker around the node cache (`dv/checkers/fx_border_checker.sv`)
+  leaves out cases that the unit documents do not settle or state in two
+  ways (`doc/verification.rst` lists them), and its rule that an update and a
+  publish in one cycle name different trees is never reached by the tests.
 - The free count that the pool gate compares is two cycles old. That is
   safe because an INSERT's last reservation comes at least two cycles before
   its update result, which no assertion checks. The update unit testbench
