@@ -254,9 +254,10 @@ A node request that misses gets one of three outcomes.
 The victim is the first invalid way that is neither pinned, filling nor
 young, or else the pseudo-LRU choice among those ways. A dirty victim is read in the
 same slot and goes to the memory unit on ``cache_mem_wb``. Misses wait in a
-queue of slot numbers and are not shown on ``cache_mem_miss`` while a victim
-is still between the banks and the memory unit, so a later miss on the
-victim's id is always served from the write-back buffer.
+queue of slot numbers. A miss is first shown on ``cache_mem_miss`` only while
+no victim is between the banks and the memory unit, and a miss already shown
+stays until it is taken, so a later miss on the victim's id is always served
+from the write-back buffer.
 
 A line is young from its install until the second tick of a free-running
 counter that ticks every 8 cycles, so for 9 to 16 cycles. Young ways are not
