@@ -22,6 +22,7 @@ TOP_TESTS ?= smoke lookup_random lookup_miss update_random edges empty_single ch
 	scan_beside_merges ring_reenable_refused set_reuse_freed status_cover \
 	ring_restart_fetch ring_restart_waiting fence_inf_values pred_right_link update_fault_sibling_upper \
 	entry0_first_key cpl_backpressure reserve_contention root_change_lookups port_mix_saturation \
+	miss_beside_victim \
 	no_space_ring_order no_space_rings_order no_space_set_order \
 	pool_delete_before pool_delete_after pool_set_then_inserts pool_set_limbo pool_threshold \
 	split_storm_parents split_storm_neighbours split_storm_cascade split_storm_short_pool \

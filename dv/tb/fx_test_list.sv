@@ -101,6 +101,7 @@ class fx_tests;
       "reserve_contention": begin fx_test_reserve_contention t = new(env); test = t; end
       "root_change_lookups": begin fx_test_root_change_lookups t = new(env); test = t; end
       "port_mix_saturation": begin fx_test_port_mix_saturation t = new(env); test = t; end
+      "miss_beside_victim": begin fx_test_miss_beside_victim t = new(env); test = t; end
       "no_space_ring_order": begin fx_test_no_space_ring_order t = new(env); test = t; end
       "no_space_rings_order": begin fx_test_no_space_rings_order t = new(env); test = t; end
       "no_space_set_order": begin fx_test_no_space_set_order t = new(env); test = t; end

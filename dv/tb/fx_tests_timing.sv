@@ -1,4 +1,4 @@
-// Completion backpressure, node reservation races, root changes under lookups and node port load
+// Completion backpressure, node reservation races, root changes under lookups, node port load and misses held beside victims
 
 class fx_timing_test extends fx_latch_test;
   function new(fx_env env);
@@ -814,6 +814,128 @@ class fx_test_port_mix_saturation extends fx_perf_test;
       fx_report::error($sformatf("%0d search port requests waited longer than %0d cycles, worst %0d",
                                  fx_perf_log::port_over[0], bound, fx_perf_log::port_worst[0]));
     env.check_trees();
+    min_commands = pushed;
+  endtask
+endclass
+
+// Filled by the border watch bound into fx_top
+class fx_border_log;
+  static bit present;
+  static longint unsigned victims_beside_held_miss;
+  static longint unsigned first_at;
+  static longint unsigned first_shown_at;
+  static longint unsigned longest_hold;
+endclass
+
+// Dirty victims that leave for the memory unit while a miss shown before
+// them waits on a stalled read channel. Four trees of 2,500 keys take every
+// command kind from eight rings at full rate, and each AXI channel stalls
+// in stretches of 40 to 600 cycles.
+class fx_test_miss_beside_victim extends fx_update_test;
+  localparam int unsigned Trees = 4;
+  localparam int unsigned Leaves = 150;
+  localparam int unsigned Channels = 5;
+  bit stalls_on;
+  longint unsigned stalls[Channels];
+  longint unsigned pushed;
+
+  function new(fx_env env);
+    super.new(env);
+  endfunction
+
+  function void set_channel(int unsigned channel, int unsigned pct);
+    case (channel)
+      0: env.mem.ar_ready_pct = pct;
+      1: env.mem.r_valid_pct = pct;
+      2: env.mem.aw_ready_pct = pct;
+      3: env.mem.w_ready_pct = pct;
+      default: env.mem.b_valid_pct = pct;
+    endcase
+  endfunction
+
+  task stall_channel(int unsigned channel);
+    while (stalls_on) begin
+      env.cycles($urandom_range(900, 100));
+      if (!stalls_on) break;
+      set_channel(channel, 0);
+      env.cycles($urandom_range(600, 40));
+      set_channel(channel, 100);
+      stalls[channel]++;
+    end
+  endtask
+
+  // 150 leaves of 16 or 17 keys, 2,500 in all, so that the four trees hold
+  // more nodes than the node cache has lines
+  function void plan_tree();
+    int unsigned fills[$];
+    for (int i = 0; i < Leaves; i++) fills.push_back(i < Leaves / 3 ? 16 : 17);
+    fills.shuffle();
+    env.builder.leaf_fills = fills;
+    env.builder.inner_fills = '{30, 30, 30, 30, 30};
+  endfunction
+
+  function fx_cmd any_command(int unsigned tree);
+    int unsigned pick = $urandom_range(99);
+    if (pick < 30) return env.lookup(tree);
+    if (pick < 50) return insert_new(tree);
+    if (pick < 60) return cmd(OpInsert, tree, env.pick_key(tree));
+    if (pick < 88) return delete_existing(tree);
+    return random_scan(tree);
+  endfunction
+
+  task body();
+    string channel_names[Channels] = '{"AR", "R", "AW", "W", "B"};
+    env.builder.fill = fx_tree_builder::FillRandom;
+    env.builder.root_children_min = 5;
+    env.builder.root_children_max = 5;
+    for (int t = 0; t < Trees; t++) begin
+      plan_tree();
+      env.build(t, 3);
+      if (env.model.trees[t].size() != 2500)
+        fx_report::error($sformatf("tree %0d built with %0d keys", t, env.model.trees[t].size()));
+    end
+    env.hand_in_built();
+    foreach (env.agents[r]) begin
+      env.agents[r].sq_log = 7;
+      env.agents[r].cq_log = 7;
+      env.agents[r].max_batch = 16;
+    end
+    env.mem.read_latency = 10;
+    env.mem.read_jitter = 100;
+    env.enable_rings();
+
+    stalls_on = 1;
+    for (int c = 0; c < Channels; c++) begin
+      automatic int unsigned channel = c;
+      fork
+        stall_channel(channel);
+      join_none
+    end
+
+    for (int phase = 0; phase < 5; phase++) begin
+      repeat (800) begin
+        post_any(any_command($urandom_range(Trees - 1)));
+        pushed++;
+      end
+      settle();
+      $display("phase %0d: %0d done, keys %0d %0d %0d %0d, %0d victims beside a held miss", phase,
+               env.completed(), env.model.trees[0].size(), env.model.trees[1].size(),
+               env.model.trees[2].size(), env.model.trees[3].size(),
+               fx_border_log::victims_beside_held_miss);
+    end
+    stalls_on = 0;
+    for (int c = 0; c < Channels; c++) set_channel(c, 100);
+
+    foreach (stalls[c]) begin
+      $display("%s channel: %0d stalls", channel_names[c], stalls[c]);
+      if (stalls[c] == 0) fx_report::error($sformatf("the %s channel never stalled", channel_names[c]));
+    end
+    if (!fx_border_log::present) fx_report::error("the border watch is not bound into fx_top");
+    $display("miss_beside_victim: %0d victims left beside a held miss, the first at cycle %0d beside a miss shown at cycle %0d, longest hold %0d cycles",
+             fx_border_log::victims_beside_held_miss, fx_border_log::first_at, fx_border_log::first_shown_at,
+             fx_border_log::longest_hold);
+    if (fx_border_log::victims_beside_held_miss == 0)
+      fx_report::error("no victim entered the write-back register beside a held miss");
     min_commands = pushed;
   endtask
 endclass
