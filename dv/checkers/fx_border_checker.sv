@@ -641,9 +641,13 @@ module fx_border_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_take && fill_error_q[mem_cache_fill.mshr] |-> mem_cache_fill.error);
 
-  // Node cache, Misses and wakes
+  // A miss shown before the victim is held up by the handshake, and it
+  // names another node, since the victim's line is resident
+  // Node cache, Misses and wakes; Forssa-IDX microarchitecture, Handshakes
   a_miss_behind_victim :
-  assert property (@(posedge clk) disable iff (!rst_n) cache_mem_wb_valid |-> !cache_mem_miss_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cache_mem_wb_valid && cache_mem_miss_valid |->
+      $past(cache_mem_miss_valid && !mem_cache_miss_ready) && cache_mem_miss.id != cache_mem_wb.id);
 
   // Node cache, Misses and wakes
   a_no_victim_of_open_miss :
