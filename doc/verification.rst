@@ -1095,6 +1095,16 @@ a run after 4,000,000 cycles (``+MAX_CYCLES``).
        than 100,000 cycles from posting to completion
        (``+CMD_WATCHDOG``). Each ring keeps four commands posted. The run
        prints the worst command and the worst wait of each port.
+   * - ``miss_beside_victim``
+     - Four trees of height 3 with 2,500 keys each, in 150 leaves of 16 or 17
+       keys, so that they hold more nodes than the node cache has lines.
+       Eight rings post lookups of every kind, INSERTs, DELETEs and SCANs at
+       full rate in five phases of 800 commands, with the tree checker after
+       each. Reads answer after 10 to 110 cycles, and each AXI channel stalls
+       for 40 to 600 cycles with 100 to 900 cycles between stalls. A watch
+       bound into ``fx_top`` counts the write-backs that rise while a miss
+       shown in an earlier cycle is still held, and the test fails if there
+       is none or if a channel never stalled.
 
 Targets
 ~~~~~~~
@@ -1268,6 +1278,17 @@ grants it sees, and it keeps its own copy of the tree table and path cache,
 built from the register writes, updates, publishes and path stores on the
 ports. Every tree read is compared with that copy two cycles later, and
 ``cache_fe_tree_read`` one cycle later.
+
+The node cache shows no new miss while a victim is on its way to the memory
+unit, so that a later miss on the victim's node finds it in the write-back
+buffer. A miss shown earlier is held by its handshake until the memory unit
+takes it, and a victim can enter the write-back register beside it when the
+read channel stalls. The checker therefore accepts a miss in a cycle of
+``cache_mem_wb_valid`` only when the same miss was shown and not taken in
+the cycle before and names another node than the victim. For example, a
+miss shown at cycle 100 and held until cycle 400 may see a victim rise at
+cycle 250, while a miss first shown at cycle 251 with the victim still in
+the register breaks the rule.
 
 Some cases are left out because the documents do not settle them. The
 service order of two node ports is only known once one of them has been
