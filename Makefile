@@ -222,7 +222,7 @@ $(addprefix equiv-layout-,$(PNR_UNITS)): equiv-layout-%:
 # netlist does not keep, so they are left out.
 NETLIST := $(BUILD)/synth/fx_top/fx_top.v
 NETLIST_FILES := $(filter %_pkg.sv,$(RTL_FILES)) $(NETLIST) -f $(MACRO_LIST) $(NETLIST_SIM_WORDS)
-NETLIST_TB_FILES := $(filter-out %fx_perf_monitor.sv,$(shell cat $(TB_LIST)))
+NETLIST_TB_FILES := $(filter-out %fx_perf_monitor.sv %fx_border_watch.sv,$(shell cat $(TB_LIST)))
 
 .PHONY: netlist-smoke netlist-reset
 

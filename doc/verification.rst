@@ -59,6 +59,11 @@ Components
      - ``fx_perf_log.sv``, ``fx_tests_perf.sv``
      - Command timelines and node port waits from ``fx_perf_monitor``, the
        target tests and ``cache_port_saturation``
+   * - ``fx_border_log``, ``fx_border_watch``
+     - ``fx_tests_timing.sv``, ``fx_border_watch.sv``
+     - Count of victims that enter the write-back register beside a miss
+       shown before them, for ``miss_beside_victim``. The watch is bound into
+       ``fx_top`` and is left out of the netlist build.
 
 Memory model
 ~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-// Border events that the top-level tests ask for, counted on the wires of fx_top
+// Border events that the top-level tests count on the wires of fx_top
 
 module fx_border_watch
   import fx_tb_pkg::*;
