@@ -57,6 +57,8 @@ package fx_pkg;
   localparam int unsigned RequesterWidth = 6;
   localparam int unsigned RequesterUpdateBase = 32;
   localparam int unsigned RequesterScansetBase = 48;
+  // Second read of the structural engine, issued beside its slot's own
+  localparam int unsigned RequesterModify = RequesterUpdateBase + NumUpdateSlots;
 
   // Front end
   localparam int unsigned DescPoolEntries = 32;

@@ -189,6 +189,8 @@ module fx_update
 
   // Structural engine and leaf edits
   logic                                                                        mod_busy;
+  logic                                                                        mod_ending;
+  logic              [    SlotWidth-1:0]                                       mod_owner;
   logic                                                                        mod_done_valid;
   logic                                                                        mod_done_cascade;
   logic                                                                        mod_done_fault;
@@ -198,6 +200,7 @@ module fx_update
   logic                                                                        mod_alloc_fire;
   logic                                                                        mod_free_fire;
   logic                                                                        mod_req_valid;
+  logic                                                                        mod_req_engine;
   logic              [  NodeIdWidth-1:0]                                       mod_req_id;
   logic                                                                        mod_req_taken;
   logic                                                                        mod_read_error;
@@ -365,15 +368,15 @@ module fx_update
         .edit_slot_presence_bad       (presence_bad),
         .edit_slot_done               (edit_done_valid && (edit_done_slot == SlotWidth'(s))),
         .mod_slot_cmd_valid           (mod_cmd_valid),
-        .mod_slot_done                (mod_done_valid && (token_slot == SlotWidth'(s))),
+        .mod_slot_done                (mod_done_valid && (mod_owner == SlotWidth'(s))),
         .mod_slot_done_cascade        (mod_done_cascade),
         .mod_slot_done_fault          (mod_done_fault),
         .mod_slot_done_count          (mod_done_count),
-        .mod_slot_count_early         (mod_early_valid && (token_slot == SlotWidth'(s))),
+        .mod_slot_count_early         (mod_early_valid && (mod_owner == SlotWidth'(s))),
         .mod_slot_count_early_mask    (mod_count_early),
-        .mod_slot_alloc               (mod_alloc_fire && (token_slot == SlotWidth'(s))),
-        .mod_slot_free                (mod_free_fire && (token_slot == SlotWidth'(s))),
-        .mod_slot_read_error          (mod_read_error && (token_slot == SlotWidth'(s))),
+        .mod_slot_alloc               (mod_alloc_fire && (mod_owner == SlotWidth'(s))),
+        .mod_slot_free                (mod_free_fire && (mod_owner == SlotWidth'(s))),
+        .mod_slot_read_error          (mod_read_error && (mod_owner == SlotWidth'(s))),
         .edit_slot_write_seen         (write_seen_q),
         .edit_slot_write_id           (write_id_q),
         .slot_edit_wait               (edit_wait[s]),
@@ -470,9 +473,11 @@ module fx_update
       .ports_latch_release_slot     (release_slot),
       .ports_latch_release_key      (release_key),
       .mod_ports_req_valid          (mod_req_valid),
+      .mod_ports_req_engine         (mod_req_engine),
       .mod_ports_req_id             (mod_req_id),
       .ports_mod_req_taken          (mod_req_taken),
       .mod_ports_busy               (mod_busy),
+      .mod_ports_ending             (mod_ending),
       .ports_mod_token_start        (token_start),
       .ports_mod_token_slot         (token_slot),
       .upd_cache_tree_read_valid    (upd_cache_tree_read_valid),
@@ -583,6 +588,8 @@ module fx_update
       .slot_mod_sibling_id        (sibling_id[token_slot]),
       .slot_mod_sibling_left      (sibling_left[token_slot]),
       .mod_slot_busy              (mod_busy),
+      .mod_slot_ending            (mod_ending),
+      .mod_slot_owner             (mod_owner),
       .mod_slot_done_valid        (mod_done_valid),
       .mod_slot_done_cascade      (mod_done_cascade),
       .mod_slot_done_fault        (mod_done_fault),
@@ -592,6 +599,7 @@ module fx_update
       .mod_slot_alloc_fire        (mod_alloc_fire),
       .mod_slot_free_fire         (mod_free_fire),
       .mod_req_valid              (mod_req_valid),
+      .mod_req_engine             (mod_req_engine),
       .mod_req_id                 (mod_req_id),
       .mod_req_taken              (mod_req_taken),
       .cache_upd_rsp_valid        (cache_upd_rsp_valid),

@@ -33,6 +33,8 @@ module fx_update_modify
     input  logic [NodeIdWidth-1:0]                    slot_mod_sibling_id,
     input  logic                                      slot_mod_sibling_left,
     output logic                                      mod_slot_busy,
+    output logic                                      mod_slot_ending,
+    output logic [  SlotWidth-1:0]                    mod_slot_owner,
     output logic                                      mod_slot_done_valid,
     output logic                                      mod_slot_done_cascade,
     output logic                                      mod_slot_done_fault,
@@ -44,6 +46,7 @@ module fx_update_modify
 
     // Latched reads through the request register
     output logic                           mod_req_valid,
+    output logic                           mod_req_engine,
     output logic         [NodeIdWidth-1:0] mod_req_id,
     input  logic                           mod_req_taken,
     input  logic                           cache_upd_rsp_valid,
@@ -95,6 +98,9 @@ module fx_update_modify
     ModNext,
     ModEnd,
     ModDone,
+    ModPairRead,
+    ModPairWait,
+    ModPairWake,
     ModHalt
   } fx_mod_state_e;
 
@@ -122,6 +128,16 @@ module fx_update_modify
   logic                                                 first_done_q;
   logic              [            1:0]                  free_pending_q;
   logic              [            1:0][NodeIdWidth-1:0] free_id_q;
+
+  // Node read issued beside the parent read, and the wakes owed after a pair
+  // that did not go through: bit 0 for the slot's requester, bit 1 for the engine's
+  logic              [            1:0]                  owed_q;
+
+  // Count-adds owed at the end, kept from the cycle before the done cycle,
+  // because the next slot can take the token then
+  logic              [  MaxHeight-1:0]                  done_count_q;
+  logic              [  MaxHeight-1:0]                  done_count;
+  logic                                                 fresh;
 
   // Sibling sweep of a merge cascade before its first write
   logic                                                 sweep_q;
@@ -164,6 +180,15 @@ module fx_update_modify
 
   logic                                                 my_response;
   logic                                                 my_wake;
+  logic                                                 pair_start;
+  logic                                                 pair_state;
+  logic                                                 parent_response;
+  logic                                                 pair_response;
+  logic                                                 pair_hit;
+  logic                                                 slot_wake;
+  logic                                                 engine_wake;
+  logic              [            1:0]                  owed_left;
+  logic                                                 pair_error;
   logic              [            1:0]                  read_target;
   logic                                                 node_hit;
   logic                                                 write_is_root;
@@ -194,11 +219,13 @@ module fx_update_modify
   // Levels
   assign parent_level = level_q + LevelWidth'(1);
 
-  // Step plan, made in the start cycle for the first level
-  assign plan_load = (state_q == ModPlan) || ((state_q == ModIdle) && slot_mod_start);
-  assign plan_level = (state_q == ModIdle) ? slot_mod_level : level_q;
-  assign plan_down = (state_q != ModIdle) && down_q;
-  assign plan_written = (state_q == ModIdle) ? '0 : written_q;
+  // Step plan, made in the start cycle for the first level. The next slot's
+  // start can come in the done cycle of the last one.
+  assign fresh = (state_q == ModIdle) || (state_q == ModDone);
+  assign plan_load = (state_q == ModPlan) || (fresh && slot_mod_start);
+  assign plan_level = fresh ? slot_mod_level : level_q;
+  assign plan_down = !fresh && down_q;
+  assign plan_written = fresh ? '0 : written_q;
 
   fx_update_modify_plan u_plan (
       .slot_mod_kind     (slot_mod_kind),
@@ -247,13 +274,14 @@ module fx_update_modify
     dp_cmd.node = '0;
     if (plan_reads_q[0]) begin
       dp_cmd.node.entries = cache_upd_rsp.node.entries;
-      dp_cmd.node.header  = (state_q == ModResponse) ? cache_upd_rsp.node.header : node_header_q;
+      dp_cmd.node.header  = ((state_q == ModResponse) || (state_q == ModPairWait)) ?
+          cache_upd_rsp.node.header : node_header_q;
     end
     dp_cmd.sibling = plan_reads_q[1] ? sibling_image_q : '0;
     dp_cmd.parent  = plan_reads_q[2] ? parent_image_q : '0;
   end
 
-  assign dp_cmd_valid = (state_q == ModCommand) || node_hit;
+  assign dp_cmd_valid = (state_q == ModCommand) || node_hit || pair_hit;
 
   assign mod_edit_cmd_valid = dp_cmd_valid;
   assign mod_edit_cmd = dp_cmd;
@@ -276,14 +304,36 @@ module fx_update_modify
 
   assign reads_left = read_pending_q & ~(3'b001 << read_target);
 
-  assign mod_req_valid = (state_q == ModRead);
+  assign mod_req_valid = (state_q == ModRead) || (state_q == ModPairRead);
+  assign mod_req_engine = (state_q == ModPairRead);
   always_comb begin
-    unique case (read_target)
+    unique case ((state_q == ModPairRead) ? 2'd0 : read_target)
       2'd0: mod_req_id = slot_mod_path_id[level_q];
       2'd1: mod_req_id = sweep_q ? sweep_sibling_id_q : slot_mod_sibling_id;
       default: mod_req_id = slot_mod_path_id[check_parent_level];
     endcase
   end
+
+  // Pair of a parent and a node read. The node read goes out right behind the
+  // parent read under the engine's own requester, because the node cache parks
+  // at most one read of a requester. Responses come back in request order, so
+  // the node's answer finds the parent in its register when both hit. If either
+  // does not hit, the engine waits for every wake the pair is owed and reads
+  // what is left one at a time.
+  assign pair_start = (state_q == ModRead) && mod_req_taken && (read_target == 2'd2) &&
+      (read_pending_q == 3'b101) && !sweep_q;
+  assign pair_state = (state_q == ModPairRead) || (state_q == ModPairWait);
+  assign parent_response = cache_upd_rsp_valid && pair_state &&
+      (cache_upd_rsp.requester == RequesterWidth'(RequesterBase) + RequesterWidth'(slot_q));
+  assign pair_response = cache_upd_rsp_valid && (state_q == ModPairWait) &&
+      (cache_upd_rsp.requester == RequesterWidth'(RequesterModify));
+  assign pair_hit = pair_response && (cache_upd_rsp.outcome == RspHit) && !read_pending_q[2] &&
+      (alloc_need_q == '0);
+
+  assign slot_wake = cache_wake_valid && cache_wake.mask[RequesterUpdateBase+int'(slot_q)];
+  assign engine_wake = cache_wake_valid && cache_wake.mask[RequesterModify];
+  assign owed_left = owed_q & ~{engine_wake, slot_wake};
+  assign pair_error = cache_wake.error && ((owed_q[0] && slot_wake) || (owed_q[1] && engine_wake));
 
   assign my_response = cache_upd_rsp_valid && (state_q == ModResponse) &&
       (cache_upd_rsp.requester == RequesterWidth'(RequesterBase) + RequesterWidth'(slot_q));
@@ -311,7 +361,7 @@ module fx_update_modify
       .parent_sibling_id(parent_sibling_id)
   );
 
-  assign mod_read_error = my_wake && cache_wake.error;
+  assign mod_read_error = (my_wake && cache_wake.error) || pair_error;
   // The node goes into the datapath only once the new ids are in, and an answer that comes
   // before them is read again
   assign node_hit = my_response && (cache_upd_rsp.outcome == RspHit) && (read_target == 2'd0) &&
@@ -383,7 +433,8 @@ module fx_update_modify
   // New ids are taken beside the reads. None is taken while a read waits for its wake, so
   // that no node is taken in the cycle of a read error.
   assign upd_mem_alloc_valid = (alloc_need_q != '0) &&
-      ((state_q == ModAlloc) || (state_q == ModRead) || (state_q == ModResponse));
+      ((state_q == ModAlloc) || (state_q == ModRead) || (state_q == ModResponse) ||
+       (pair_state && (owed_q == '0)));
   assign mod_slot_alloc_fire = upd_mem_alloc_valid && mem_upd_alloc_ready;
   assign upd_mem_free_valid = (state_q == ModFree) && (free_pending_q != '0);
   assign upd_mem_free_id = free_pending_q[0] ? free_id_q[0] : free_id_q[1];
@@ -395,8 +446,18 @@ module fx_update_modify
       .written            (written_q),
       .kind               (slot_mod_kind),
       .height             (slot_mod_height),
-      .mod_slot_done_count(mod_slot_done_count)
+      .mod_slot_done_count(done_count)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_count_q <= '0;
+    end else if (state_q != ModDone) begin
+      done_count_q <= done_count;
+    end
+  end
+
+  assign mod_slot_done_count = done_count_q;
 
   // An insert's last level has read everything by its first write, so the
   // count-adds above the change can go out while the images are written
@@ -415,6 +476,8 @@ module fx_update_modify
   assign mod_slot_done_cascade = cascade_step && !fault_q;
   assign mod_slot_done_fault = fault_q;
   assign mod_slot_busy = (state_q != ModIdle);
+  assign mod_slot_ending = (state_q == ModEnd);
+  assign mod_slot_owner = slot_q;
 
   // The writes start on the announcement of the result, so its valid is not used here
   logic unused_result;
@@ -441,6 +504,7 @@ module fx_update_modify
       first_done_q <= 1'b0;
       free_pending_q <= '0;
       free_id_q <= '0;
+      owed_q <= '0;
       sweep_q <= 1'b0;
       swept_q <= 1'b0;
       check_level_q <= '0;
@@ -479,7 +543,8 @@ module fx_update_modify
       if (begin_now) change_open_q <= 1'b1;
 
       unique case (state_q)
-        ModIdle: begin
+        ModIdle, ModDone: begin
+          if (state_q == ModDone) state_q <= ModIdle;
           if (slot_mod_start) begin
             slot_q <= slot_mod_slot;
             level_q <= slot_mod_level;
@@ -501,7 +566,33 @@ module fx_update_modify
         end
 
         ModRead: begin
-          if (mod_req_taken) state_q <= ModResponse;
+          if (pair_start) state_q <= ModPairRead;
+          else if (mod_req_taken) state_q <= ModResponse;
+        end
+
+        ModPairRead: begin
+          if (pair_error) state_q <= ModHalt;
+          else if (mod_req_taken) state_q <= ModPairWait;
+        end
+
+        ModPairWait: begin
+          if (pair_error) begin
+            state_q <= ModHalt;
+          end else if (pair_response) begin
+            if (pair_hit && dp_cmd_ready) begin
+              read_pending_q[0] <= 1'b0;
+              state_q <= ModResult;
+            end else if (owed_q[0] || (cache_upd_rsp.outcome == RspParked)) begin
+              state_q <= ModPairWake;
+            end else begin
+              state_q <= ModRead;
+            end
+          end
+        end
+
+        ModPairWake: begin
+          if (pair_error) state_q <= ModHalt;
+          else if (owed_left == '0) state_q <= ModRead;
         end
 
         // Nothing is written yet, so a failed check ends the change as one failed check of
@@ -638,14 +729,15 @@ module fx_update_modify
           state_q <= ModDone;
         end
 
-        ModDone: begin
-          state_q <= ModIdle;
-        end
-
         default: begin
           state_q <= ModHalt;
         end
       endcase
+
+      // Parent answer of a pair, and the wakes a pair is owed
+      if (parent_response && (cache_upd_rsp.outcome == RspHit)) read_pending_q[2] <= 1'b0;
+      owed_q <= owed_left | {pair_response && (cache_upd_rsp.outcome == RspParked),
+                             parent_response && (cache_upd_rsp.outcome == RspParked)};
 
       if (plan_load) begin
         plan_edit_q <= plan.edit;
@@ -681,6 +773,8 @@ module fx_update_modify
         default: parent_image_q <= cache_upd_rsp.node;
       endcase
     end
+    if (parent_response && cache_upd_rsp.outcome == RspHit) parent_image_q <= cache_upd_rsp.node;
+    if (pair_response && cache_upd_rsp.outcome == RspHit) node_header_q <= cache_upd_rsp.node.header;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -75,9 +75,11 @@ module fx_update_ports
 
     // Structural engine reads
     input  logic                   mod_ports_req_valid,
+    input  logic                   mod_ports_req_engine,
     input  logic [NodeIdWidth-1:0] mod_ports_req_id,
     output logic                   ports_mod_req_taken,
     input  logic                   mod_ports_busy,
+    input  logic                   mod_ports_ending,
     output logic                   ports_mod_token_start,
     output logic [  SlotWidth-1:0] ports_mod_token_slot,
 
@@ -246,7 +248,8 @@ module fx_update_ports
   assign ports_slot_grant_limbo_return = fx_oldest(slot_ports_want_limbo_return, older_q);
   assign ports_slot_grant_count = count_load ? fx_oldest(slot_ports_want_count, older_q) : '0;
   assign ports_slot_grant_plain = fx_oldest(slot_ports_want_plain, older_q);
-  assign ports_slot_grant_token = (!mod_ports_busy && !token_start_q) ? fx_oldest(
+  // The token moves on in the end cycle of a change, so the next slot starts in its done cycle
+  assign ports_slot_grant_token = ((!mod_ports_busy || mod_ports_ending) && !token_start_q) ? fx_oldest(
       slot_ports_want_token, older_q
   ) : '0;
   assign ports_slot_grant_result = result_load ? fx_oldest(slot_ports_want_result, older_q) : '0;
@@ -288,7 +291,8 @@ module fx_update_ports
       req_port_valid_q <= mod_ports_req_valid || (ports_slot_grant_read != '0);
       req_q.kind  <= AccessLatchedRead;
       if (mod_ports_req_valid) begin
-        req_q.requester <= RequesterWidth'(RequesterUpdateBase) + RequesterWidth'(token_slot_q);
+        req_q.requester <= mod_ports_req_engine ? RequesterWidth'(RequesterModify) :
+            RequesterWidth'(RequesterUpdateBase) + RequesterWidth'(token_slot_q);
         req_q.id <= mod_ports_req_id;
       end else begin
         req_q.requester <= RequesterWidth'(RequesterUpdateBase) + RequesterWidth'(read_slot);

@@ -375,8 +375,7 @@ module fx_update_slot
       (visit_slot_fill_s1 >= FillWidth'(NodeEntries));
 
   // Named shared request: pass one's level-1 node, once the load is over, even
-  // from a pass that saw a change in progress, because the descent checks it.
-  // The name can appear while the slot waits, and then stays until the grant.
+  // from a pass that saw a change in progress, because the descent checks it
   assign name_fit = !exclusive_q && !local_q && !name_spent_q && pass_slot_rooted &&
       (pass_slot_top >= LevelWidth'(2));
 
@@ -750,7 +749,9 @@ module fx_update_slot
       (cache_slot_tree_height > HeightWidth'(1));
 
   // Tree latch
-  assign slot_tlatch_request_valid = (state_q == SlotLatchAsk);
+  // A first request waits for pass one's path, so that it carries the name. An
+  // unnamed shared holder would keep every local change of the tree out.
+  assign slot_tlatch_request_valid = (state_q == SlotLatchAsk) && !(pass_slot_loading && !name_spent_q);
   assign slot_tlatch_request_exclusive = exclusive_q && !local_q;
   assign slot_tlatch_request_local = local_q;
   assign slot_tlatch_request_named = name_fit;

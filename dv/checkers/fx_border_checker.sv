@@ -137,8 +137,7 @@ module fx_border_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_cache_req_valid |-> upd_cache_req.kind == AccessLatchedRead &&
                             upd_cache_req.requester >= RequesterWidth'(RequesterUpdateBase) &&
-                            upd_cache_req.requester <
-                            RequesterWidth'(RequesterUpdateBase + NumUpdateSlots));
+                            upd_cache_req.requester <= RequesterWidth'(RequesterModify));
 
   // Scan and set engine, Ports
   a_scan_requester :

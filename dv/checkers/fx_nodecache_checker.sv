@@ -253,8 +253,7 @@ module fx_nodecache_checker
   a_upd_requester_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_cache_req_valid |-> (upd_cache_req.requester >= RequesterWidth'(RequesterUpdateBase)) &&
-                            (upd_cache_req.requester <
-                             RequesterWidth'(RequesterUpdateBase + NumUpdateSlots)) &&
+                            (upd_cache_req.requester <= RequesterWidth'(RequesterModify)) &&
                             (upd_cache_req.kind == AccessLatchedRead));
 
   a_scan_requester_range :

@@ -166,11 +166,11 @@ module fx_update_checker
       upd_disp_result_valid && !disp_upd_result_ready |=>
       upd_disp_result_valid && $stable(upd_disp_result));
 
-  // Requests name update slots and latched reads
+  // Requests name update slots or the structural engine, and latched reads
   a_req_requester :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_cache_req_valid |-> upd_cache_req.requester >= RequesterWidth'(RequesterUpdateBase) &&
-      upd_cache_req.requester < RequesterWidth'(RequesterUpdateBase + NumUpdateSlots) &&
+      upd_cache_req.requester <= RequesterWidth'(RequesterModify) &&
       upd_cache_req.kind == AccessLatchedRead);
   a_count_delta :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,7 +263,9 @@ module fx_update_checker
   // Node reads and writes of a slot need the right latch mode
   a_read_latched :
   assert property (@(posedge clk) disable iff (!rst_n)
-      upd_cache_req_valid |-> tlatch_held[upd_cache_req.requester - RequesterWidth'(RequesterUpdateBase)]);
+      upd_cache_req_valid |-> ((upd_cache_req.requester == RequesterWidth'(RequesterModify)) ?
+      mod_busy && tlatch_structural[token_slot] :
+      tlatch_held[upd_cache_req.requester - RequesterWidth'(RequesterUpdateBase)]));
   a_leaf_write_latched :
   assert property (@(posedge clk) disable iff (!rst_n)
       leaf_write && cache_upd_write_ready |->
@@ -727,7 +729,7 @@ bind fx_update fx_update_checker u_fx_update_checker (
     .handoff_slot               (handoff_slot),
     .try_key                    (try_key),
     .mod_busy                   (mod_busy),
-    .token_slot                 (token_slot),
+    .token_slot                 (u_modify.slot_q),
     .mod_write_valid            (mod_write_valid),
     .mod_write                  (mod_write),
     .mod_write_ready            (mod_write_ready),

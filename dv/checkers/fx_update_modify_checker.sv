@@ -39,13 +39,18 @@ module fx_update_modify_checker
   // no read after that
   logic            early_seen_q;
   logic [MaxHeight-1:0] early_mask_q;
+  logic            insert_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_seen_q <= 1'b0;
       early_mask_q <= '0;
+      insert_q <= 1'b0;
     end else begin
-      if (start) early_seen_q <= 1'b0;
+      if (start) begin
+        early_seen_q <= 1'b0;
+        insert_q <= insert;
+      end
       if (early_valid) begin
         early_seen_q <= 1'b1;
         early_mask_q <= early_mask;
@@ -59,7 +64,7 @@ module fx_update_modify_checker
   assert property (@(posedge clk) disable iff (!rst_n) early_seen_q |-> !read_request);
   a_early_matches_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && insert && !done_fault |-> early_seen_q && (early_mask_q == done_count));
+      done_valid && insert_q && !done_fault |-> early_seen_q && (early_mask_q == done_count));
 
 endmodule
 
@@ -75,7 +80,7 @@ bind fx_update_modify fx_update_modify_checker u_fx_update_modify_checker (
     .sweep(sweep_q),
     .node_write(mod_edit_write_valid),
     .tree_update(u_tree.change_valid),
-    .start(slot_mod_start && (state_q == ModIdle)),
+    .start(slot_mod_start && fresh),
     .insert(slot_mod_kind == 2'd1),
     .read_request(mod_req_valid),
     .early_valid(mod_slot_count_early_valid),
@@ -175,7 +180,7 @@ bind fx_update fx_update_tree_order_checker u_fx_update_tree_order_checker (
     .upd_mem_free_valid         (upd_mem_free_valid),
     .mod_write_valid            (mod_write_valid),
     .mod_done_valid             (mod_done_valid),
-    .token_slot                 (token_slot),
+    .token_slot                 (u_modify.slot_q),
     .tlatch_release             (tlatch_release),
     .grant_result               (grant_result)
 );
