@@ -141,6 +141,7 @@ module tb_fx_update;
   bit                   error_injected = 1'b0;
   bit                   inject_mod_error = 1'b0;
   bit                   mod_error_injected = 1'b0;
+  bit                   inject_pair_error = 1'b0;
   int unsigned          fatal_seen = 0;
   bit                   halt_watch = 1'b0;
   int unsigned          halt_activity = 0;
@@ -282,7 +283,8 @@ module tb_fx_update;
           wake_due[slot] = cycle + 5 + $urandom_range(6);
           wake_error_due[slot] = 1'b1;
         end else if (inject_mod_error && !mod_error_injected && dut.mod_busy &&
-                     slot == RequesterUpdateBase + int'(dut.token_slot)) begin
+                     (inject_pair_error ? (slot == RequesterModify) :
+                      (slot == RequesterUpdateBase + int'(dut.token_slot)))) begin
           // A read of the structural engine, which uses the requester of the slot it serves
           rsp.outcome = RspParked;
           mod_error_injected = 1'b1;
@@ -1460,8 +1462,56 @@ module tb_fx_update;
     expect_halt("read error in a modification", 2);
   endtask
 
+  // A split whose parent has room, with a wake with error for the node read
+  // that the structural engine sends beside the parent read
+  // Fill of the leaf that holds key, from the node store
+  function automatic int leaf_fill(int tree, logic [63:0] key);
+    int unsigned id;
+    id = table_q[tree].root;
+    for (int level = int'(table_q[tree].height) - 1; level > 0; level--) begin
+      fx_node_t n;
+      int pick;
+      n = store[id];
+      pick = 0;
+      for (int i = 1; i < int'(n.header.fill); i++) if (n.entries[i].key <= key) pick = i;
+      id = n.entries[pick].value[NodeIdWidth-1:0];
+    end
+    return int'(store[id].header.fill);
+  endfunction
+
+  task automatic build_full_right_leaf(int tree);
+    int unsigned added = 0;
+    build_full_root(tree);
+    push(tree, 64'h1000, OpInsert, 64'h2);
+    batch_check("root split before the paired read");
+    while (leaf_fill(tree, 64'h2000) < NodeEntries && added < NodeEntries) begin
+      added++;
+      push(tree, 64'h1000 + 64'(added), OpInsert, 64'(added));
+      batch_check("full right leaf under a root with room");
+    end
+    if (height_of(tree) != 2) begin
+      $error("tree %0d height %0d before the paired read", tree, height_of(tree));
+      errors++;
+    end
+  endtask
+
+  task automatic test_pair_read_error(int tree);
+    int unsigned start;
+    inject_pair_error = 1'b1;
+    inject_mod_error = 1'b1;
+    push(tree, 64'h2000, OpInsert, 64'h3);
+    start = cycle;
+    while (!mod_error_injected && cycle - start < 4000) @(posedge clk);
+    if (!mod_error_injected) begin
+      $error("no paired node read for the split under the root of tree %0d", tree);
+      errors++;
+    end
+    expect_halt("read error in a paired node read", 2);
+  endtask
+
   initial begin
     int unsigned cascade_count;
+    bit pair_variant;
     if (!$value$plusargs("CASCADE=%d", cascade_count)) cascade_count = 8000;
     disp_upd_start_valid = 1'b0;
     disp_upd_start = '0;
@@ -1498,9 +1548,14 @@ module tb_fx_update;
     test_race_after_reuse();
     test_tree_fault();
     test_sibling_fault();
+    // The halted engine keeps its token, so a run halts it once, on either
+    // of its two kinds of read
+    pair_variant = $urandom_range(1);
     build_full_root(60);
+    if (pair_variant) build_full_right_leaf(61);
     test_read_error();
-    test_modify_read_error(60);
+    if (pair_variant) test_pair_read_error(61);
+    else test_modify_read_error(60);
 
     $display("steps: none %0d split %0d borrow left %0d right %0d merge left %0d right %0d new leaf %0d",
              cov_step[0], cov_step[1], cov_step[2], cov_step[3], cov_step[4], cov_step[5],
