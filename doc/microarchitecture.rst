@@ -242,8 +242,9 @@ so every port with a valid request is served within 36 cycles.
      - Exactly one result per start.
    * - ``upd_cache_req_valid``, ``cache_upd_req_ready``
      - ``fx_node_req_t``
-     - Latched node reads of update slots (requesters 32 to 39), each from a
-       slot that holds a tree latch. Served ahead of the other two ports
+     - Latched node reads of update slots (requesters 32 to 39) and the
+       structural engine's second read (requester 40), each from a slot that
+       holds a tree latch. Served ahead of the other two ports
        unless one of them has waited out its limit, within 36 cycles.
    * - ``cache_upd_rsp_valid``
      - ``fx_node_rsp_t``

@@ -75,8 +75,9 @@ not hand its leaf's fill to the engine. A slot moves through these states.
    * - State
      - Work
    * - latch ask
-     - Request the tree latch in the slot's mode and wait for the grant. The
-       slot holds nothing here.
+     - Request the tree latch in the slot's mode and wait for the grant. A
+       first attempt raises its request once pass one's path has been
+       loaded. The slot holds nothing here.
    * - tree read
      - Read root, height, structure version and the change-in-progress
        count. Under the shared latch an empty tree sends the op to the
@@ -163,8 +164,10 @@ So every waiter that conflicts with no older one and no holder is granted in
 its cycle, two grants of one cycle never conflict, and a wait is bounded by
 the slots ahead of it. The parent takes 32 bits per slot in the table, and
 the grant decision adds one 32-bit compare per pair of slots beside the tree
-compare. A waiting shared request may take its name once pass one's path
-has been loaded, and keeps it and its node until the grant.
+compare. The first request of an op whose pass one left a path is raised
+only once that path has been loaded, so it carries its name from its first
+cycle. A first request granted before the load ended would hold an unnamed
+shared latch and keep every local change of the tree out until it let go.
 
 A slot asks for the exclusive mode for an insert into an empty tree and
 after it has found its leaf unsafe under the shared latch, unless the local
@@ -189,7 +192,7 @@ count-adds to Q and the levels above, which no local change writes. So the
 first shared request of an op names Q, taken from pass one's level-1 row
 once the load has ended, and is granted beside local holders on other
 parents. A pass that saw a change in progress gives a name as well, because
-the descent checks it. The name arrives while the slot waits, and a request
+the descent checks it. A request
 without one (a later attempt, a pass that began below the root, a tree of
 height 2 at pass one) keeps the unnamed rule. At its tree
 read a named holder takes pass one's path when the version rule allows it,
@@ -486,10 +489,23 @@ a step that ends before its first write.
 The engine plans the first level in the cycle that it takes the token, and
 each later level in a plan cycle of its own. It asks the allocator for new
 ids beside its reads, and the node goes into the datapath only once they are
-in, so a node answer that comes first is read again. The reads go out one at
-a time, because the engine reads with the requester of its slot and the node
-cache parks at most one read of a requester at a time. A second read sent
-behind the first could be parked while the first waits for its fill.
+in, so a node answer that comes first is read again. A level that reads its
+parent and its node and no sibling (a split, or an edit whose parent gains a
+count) sends the node read in the cycle after the parent read, under a
+requester of the engine's own (``RequesterModify``, 40), because the node
+cache parks at most one read of a requester at a time. The answers come back
+in request order, so when both hit the parent is in its register as the
+node's answer goes into the datapath. When either does not hit, the engine
+waits for every wake the pair is owed, halts on a wake with ``error`` as
+for any of its reads, and reads what is left one at a time under the slot's
+requester. Every other read goes out alone.
+
+The token passes to the next slot in the cycle of ``end_change``, so the next
+change is planned in the done cycle of the last one. The engine keeps its
+own slot number for the done, count-add, allocation, free and read error
+signals, and the count-adds owed at the end are registered in the cycle
+before the done cycle, because the slot fields it reads then already belong
+to the next holder.
 
 The write sequence of a step has a place for a tree table change before
 each of the three images and one after them. The datapath tells the engine
@@ -512,19 +528,21 @@ it goes first in the usual order. Either way the images are written in the
 order of the table above.
 
 A probe on the engine, run once in ``make top-latency_mix_full_leaves`` on
-seed 1 and not kept in the testbench, gave the cycles of a split whose parent
-has room, where every node is resident. After the cycle in which it takes the
-token and makes its plan, such a split takes 26 cycles in the engine up to
-and including its done cycle.
+seed 17 and not kept in the testbench, gave the cycles of a split whose
+parent has room, where every node is resident. After the cycle in which it
+takes the token and makes its plan, such a split takes 21 cycles in the engine
+up to and including its done cycle, in which the next split can be planned.
+Before the paired reads and the early token it took 26, and the next plan
+came three cycles after the done cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Cycles
      - Work
-   * - 12
-     - Parent and node reads, six each from the request to the answer, with
-       the allocation beside the first
+   * - 7
+     - Parent and node reads, the node's request one cycle behind the
+       parent's, with the allocation beside them
    * - 7
      - Datapath, with the new right leaf written in the first of them
    * - 5
@@ -639,7 +657,7 @@ A node read in pass two or in a modification that ends in a wake with
 ``error`` halts the op where it stands, because its tree may be half
 changed. A slot that waits for a descent or leaf read goes to its halt
 state, and the structural engine, whose reads carry the requester of the
-slot it serves, goes to its own halt state and stops that slot with
+slot it serves or its own, goes to its own halt state and stops that slot with
 ``mod_slot_read_error``. Either way ``upd_fe_fatal.modify_read_error`` is
 high for one cycle, one cycle after the wake. The front end turns it into
 the fatal status and interrupt and stops dispatch.
@@ -888,8 +906,12 @@ those fields as software may hand them in.
        deletes give up comes from a model of the sibling rule in the
        testbench.
    * - An insert into that full root, with a wake with ``error`` for the
-       first read of the structural engine
-     - The halt of the structural engine
+       first read of the structural engine, or, in a run that draws the
+       other case (seeds 1 and 3), an insert into a full leaf under a root
+       with room, with a wake with ``error`` for the node read that the
+       engine sends beside the parent read
+     - The halt of the structural engine after a lone read or a paired
+       one. A halted engine keeps its token, so a run has one of the two.
 
 The test fails unless each structure step, a root split, a collapse, an
 emptied tree, a split at level 2, leaf edits under both latch modes, an
