@@ -36,8 +36,12 @@ TARGET_TESTS ?= latency throughput_one_ring throughput_eight_rings throughput_de
 # or else its first errors.
 KNOWN_FAILING ?=
 # latency_mix misses 600 cycles with the first commands on trees that nothing has read yet.
-# latency_mix_full_leaves meets 600 cycles on seeds 1 and 2 but misses on seed 5, with INSERTs into full leaves queued for their tree latch.
+# latency_mix_full_leaves meets 600 cycles on 22 of its 24 seeds and misses on seeds 17 and 19, where
+# the first INSERTs of the mix wait behind splits of full level-1 nodes, which take the tree latch exclusively.
 KNOWN_FAILING += latency_mix latency_mix_full_leaves
+# Seeds of a target test that runs more than TOP_SEEDS, unless TOP_SEEDS is given on the command line
+SEEDS_latency_mix_full_leaves ?= $(shell seq 1 24)
+test_seeds = $(if $(filter command line,$(origin TOP_SEEDS)),$(TOP_SEEDS),$(or $(SEEDS_$(1)),$(TOP_SEEDS)))
 RTL_LIST := rtl/fx.f
 MACRO_LIST := dv/macros/macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
@@ -85,7 +89,7 @@ targets: $(addprefix top-,$(TARGET_TESTS))
 
 $(addprefix top-,$(TOP_TESTS) $(TARGET_TESTS)): top-%:
 	@mkdir -p $(BUILD)/top/$*
-	@for seed in $(TOP_SEEDS); do \
+	@for seed in $(call test_seeds,$*); do \
 	  log=$(BUILD)/top/$*/seed$$seed.log; \
 	  if echo " $(KNOWN_FAILING) " | grep -q " $* "; then \
 	    if $(call sim_run,$(TOP_FILES),tb_fx_top,$$seed,+TEST=$*,$$log) && grep -q '^PASSED' $$log; then \
