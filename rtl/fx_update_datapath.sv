@@ -187,20 +187,22 @@ module fx_update_datapath
     end
   end
 
-  // The whole node is summed next to its halves, so that a total is one add
+  // The whole node is summed next to its halves, so that a total is one add.
+  // The lanes go through carry-save compressors to one prefix add per sum,
+  // because the nine-operand sum as plain adds missed the clock in synthesis.
+  fx_update_count_pair_t lanes_edited_pair;
+  fx_update_count_pair_t lanes_sibling_pair;
+  fx_update_count_pair_t lanes_parent_pair;
+
   always_comb begin
-    sum_low_d = sum_low_q;
-    sum_high_d = sum_high_q;
-    sum_node_d = sum_node_q;
-    sum_sibling_d = sum_sibling_q;
-    sum_parent_d = sum_parent_q;
-    for (int j = 0; j < SumLanes; j++) begin
-      sum_low_d = sum_low_d + lane_edited_q[j];
-      sum_high_d = sum_high_d + lane_edited_q[j];
-      sum_node_d = sum_node_d + lane_edited_q[j];
-      sum_sibling_d = sum_sibling_d + lane_sibling_q[j];
-      sum_parent_d = sum_parent_d + lane_parent_q[j];
-    end
+    lanes_edited_pair = fx_update_count_lanes(lane_edited_q);
+    lanes_sibling_pair = fx_update_count_lanes(lane_sibling_q);
+    lanes_parent_pair = fx_update_count_lanes(lane_parent_q);
+    sum_low_d = fx_update_count_accumulate(sum_low_q, lanes_edited_pair);
+    sum_high_d = fx_update_count_accumulate(sum_high_q, lanes_edited_pair);
+    sum_node_d = fx_update_count_accumulate(sum_node_q, lanes_edited_pair);
+    sum_sibling_d = fx_update_count_accumulate(sum_sibling_q, lanes_sibling_pair);
+    sum_parent_d = fx_update_count_accumulate(sum_parent_q, lanes_parent_pair);
   end
 
   always_ff @(posedge clk) begin

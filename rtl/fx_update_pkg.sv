@@ -229,4 +229,73 @@ package fx_update_pkg;
     logic [MaxHeight-1:0] written;
   } fx_update_plan_t;
 
+  // Carry-save step of three counts, carry shifted into place
+  typedef struct packed {
+    logic [CountWidth-1:0] sum;
+    logic [CountWidth-1:0] carry;
+  } fx_update_count_pair_t;
+
+  function automatic fx_update_count_pair_t fx_update_count_compress(
+      input logic [CountWidth-1:0] first, input logic [CountWidth-1:0] second,
+      input logic [CountWidth-1:0] third);
+    fx_update_count_pair_t pair;
+    logic [CountWidth-2:0] majority;
+    pair.sum = first ^ second ^ third;
+    majority = (first[CountWidth-2:0] & second[CountWidth-2:0]) |
+        (first[CountWidth-2:0] & third[CountWidth-2:0]) |
+        (second[CountWidth-2:0] & third[CountWidth-2:0]);
+    pair.carry = {majority, 1'b0};
+    return pair;
+  endfunction
+
+  // Two-operand count sum as a Kogge-Stone prefix tree, because synthesis may
+  // build the plain operator as a ripple chain
+  function automatic logic [CountWidth-1:0] fx_update_count_add(input logic [CountWidth-1:0] first,
+                                                                input logic [CountWidth-1:0] second);
+    logic [CountWidth-1:0] generate_bits;
+    logic [CountWidth-1:0] propagate_bits;
+    logic [CountWidth-1:0] half_sum;
+    half_sum = first ^ second;
+    generate_bits = first & second;
+    propagate_bits = half_sum;
+    for (int span = 1; span < CountWidth; span = span * 2) begin
+      logic [CountWidth-1:0] generate_next;
+      logic [CountWidth-1:0] propagate_next;
+      for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+        if (bit_index >= span) begin
+          generate_next[bit_index] = generate_bits[bit_index] |
+              (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+          propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+        end else begin
+          generate_next[bit_index]  = generate_bits[bit_index];
+          propagate_next[bit_index] = propagate_bits[bit_index];
+        end
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return half_sum ^ {generate_bits[CountWidth-2:0], 1'b0};
+  endfunction
+
+  // Eight counts to a carry-save pair in four compressor levels
+  function automatic fx_update_count_pair_t fx_update_count_lanes(
+      input logic [7:0][CountWidth-1:0] lanes);
+    fx_update_count_pair_t first, second, third, fourth, fifth, sixth;
+    first = fx_update_count_compress(lanes[0], lanes[1], lanes[2]);
+    second = fx_update_count_compress(lanes[3], lanes[4], lanes[5]);
+    third = fx_update_count_compress(first.sum, first.carry, second.sum);
+    fourth = fx_update_count_compress(second.carry, lanes[6], lanes[7]);
+    fifth = fx_update_count_compress(third.sum, third.carry, fourth.sum);
+    sixth = fx_update_count_compress(fifth.sum, fifth.carry, fourth.carry);
+    return sixth;
+  endfunction
+
+  // A running sum plus a carry-save pair
+  function automatic logic [CountWidth-1:0] fx_update_count_accumulate(
+      input logic [CountWidth-1:0] total, input fx_update_count_pair_t pair);
+    fx_update_count_pair_t step;
+    step = fx_update_count_compress(total, pair.sum, pair.carry);
+    return fx_update_count_add(step.sum, step.carry);
+  endfunction
+
 endpackage
