@@ -219,6 +219,15 @@ the op in the compare stage whose conflicts with the next cycle's hazard
 holders are empty. On the update port a lookup result of this cycle makes
 its context a candidate of the next cycle.
 
+The search and scan candidates leave out the context that either of the two
+ports offers in this cycle, taken or not. A taken offer has started, and a
+held one is offered again whatever the candidates are, so the choice is the
+same, and the start readies of the search pipeline and the scan output
+register reach only the hold select and not the age compare. With the
+readies in front of the compare, ``make synth`` of the whole design missed
+the clock by 173 ps from the search pipeline's publish stage, through the
+ready, into the offered context.
+
 The lookup results are not read with the offer. They sit in flops and are
 selected by the registered offer, as the op tables are. A lookup result of
 cycle T is written at the end of T, the same edge that registers an offer

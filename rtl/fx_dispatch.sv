@@ -312,7 +312,9 @@ module fx_dispatch
   // will be in the next cycle. A row that holds only the retiring context
   // empties at the retire handshake.
   ctx_mask_t hold_next;
-  ctx_mask_t started_next;
+  logic scan_offer_valid;
+  ctx_id_t search_start_ctx;
+  ctx_id_t scan_start_ctx;
   ctx_mask_t row_empty_next;
   ctx_mask_t first_ready_next;
   ctx_mask_t search_candidate_next;
@@ -325,7 +327,13 @@ module fx_dispatch
   logic ready_s1;
 
   assign hold_next = (ctx_hold_q | row_write_onehot_s2) & ~release_onehot_s3;
-  assign started_next = ctx_started_q | search_start_onehot | scan_start_onehot | invalid_done_s2;
+  // The candidates leave out each port's current offer whether it is taken or
+  // not. A held offer is offered again, so the candidates do not matter then,
+  // and the start readies reach only the hold select instead of the age compare.
+  ctx_mask_t offered_next;
+  assign offered_next = ctx_started_q | invalid_done_s2 |
+      (disp_search_start_valid ? (ctx_mask_t'(1) << search_start_ctx) : '0) |
+      (scan_offer_valid ? (ctx_mask_t'(1) << scan_start_ctx) : '0);
 
   always_comb begin
     for (int i = 0; i < Contexts; i++) begin
@@ -347,7 +355,7 @@ module fx_dispatch
 
   assign set_hold = mem_disp_pool_quiet ? '0 : ctx_set_q;
 
-  assign first_ready_next = hold_next & ~started_next & row_empty_next;
+  assign first_ready_next = hold_next & ~offered_next & row_empty_next;
   assign search_candidate_next = first_ready_next & ~ctx_scan_q;
   assign scan_candidate_next = first_ready_next & ctx_scan_q & ~set_hold;
   assign upd_candidate_next = (ctx_upd_wait_q | upd_wait_set) & ~ctx_gate_q & ~upd_start_onehot &
@@ -358,8 +366,6 @@ module fx_dispatch
       !(|(conflict_s1 & hold_next));
 
   // Start ports, oldest ready context first on each
-  ctx_id_t search_start_ctx;
-  ctx_id_t scan_start_ctx;
   ctx_id_t upd_start_ctx;
   fx_op_data_t search_start_data;
   fx_op_data_t scan_start_data;
@@ -400,7 +406,6 @@ module fx_dispatch
   );
 
   // The scan offer is taken by the scan output register below, not by the port
-  logic scan_offer_valid;
   logic scan_stage_ready;
 
   fx_dispatch_start #(
