@@ -78,4 +78,21 @@ package fx_scanset_pkg;
     CtlCheck = 4'd15
   } fx_scanset_ctl_e;
 
+  // Key order, a < b, as a tree of bit groups. Synthesis builds a plain
+  // compare as a carry chain, which missed the clock in the stream's trim.
+  function automatic logic fx_scanset_key_below(input logic [KeyWidth-1:0] a,
+                                                input logic [KeyWidth-1:0] b);
+    logic [KeyWidth-1:0] less;
+    logic [KeyWidth-1:0] same;
+    less = ~a & b;
+    same = ~(a ^ b);
+    for (int span = 1; span < KeyWidth; span = span * 2) begin
+      for (int i = 0; i + span < KeyWidth; i = i + 2 * span) begin
+        less[i] = less[i+span] || (same[i+span] && less[i]);
+        same[i] = same[i+span] && same[i];
+      end
+    end
+    return less[0];
+  endfunction
+
 endpackage

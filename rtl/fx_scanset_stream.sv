@@ -158,7 +158,7 @@ module fx_scanset_stream
     end
     if (trim_compare_q) begin
       for (int i = 0; i < NodeEntries; i++) begin
-        trim_below_q[i] <= current_q.entries[i].key < key_q;
+        trim_below_q[i] <= fx_scanset_key_below(current_q.entries[i].key, key_q);
       end
     end
   end
