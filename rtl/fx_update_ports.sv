@@ -158,6 +158,7 @@ module fx_update_ports
   logic          [    SlotWidth-1:0]                count_slot;
   logic          [   LevelWidth-1:0]                count_level;
   logic          [        Slots-1:0]                read_exclusive;
+  logic          [        Slots-1:0]                read_pick;
   logic          [        Slots-1:0]                reserve_asked;
   logic          [        Slots-1:0]                reserve_answered;
   logic          [        Slots-1:0]                reserve_pick;
@@ -231,9 +232,10 @@ module fx_update_ports
   assign ports_slot_grant_tree = fx_oldest(slot_ports_want_tree, older_q);
   // Local and exclusive holders read first, so a structural change never queues behind edits
   assign read_exclusive = slot_ports_want_read & slot_ports_exclusive;
-  assign ports_slot_grant_read = (req_load && !mod_ports_req_valid) ? fx_oldest(
-      (read_exclusive != '0) ? read_exclusive : slot_ports_want_read, older_q
-  ) : '0;
+  // The pick does not wait for the port's ready, which only enables the register
+  assign read_pick = fx_oldest((read_exclusive != '0) ? read_exclusive : slot_ports_want_read,
+                               older_q);
+  assign ports_slot_grant_read = (req_load && !mod_ports_req_valid) ? read_pick : '0;
   assign reserve_asked = reserve_valid_q ? (Slots'(1) << reserve_slot_q) : '0;
   assign reserve_answered = reserve_answer_q ? (Slots'(1) << reserve_answer_slot_q) : '0;
   assign reserve_pick = fx_oldest(
@@ -255,7 +257,7 @@ module fx_update_ports
   assign ports_slot_grant_result = result_load ? fx_oldest(slot_ports_want_result, older_q) : '0;
 
   assign tree_slot = fx_slot_of(ports_slot_grant_tree);
-  assign read_slot = fx_slot_of(ports_slot_grant_read);
+  assign read_slot = fx_slot_of(read_pick);
   assign count_slot = fx_slot_of(ports_slot_grant_count);
   assign count_level = slot_ports_count_pick[count_slot];
   assign reserve_slot = fx_slot_of(reserve_pick);
@@ -287,8 +289,8 @@ module fx_update_ports
       req_port_valid_q <= 1'b0;
       req_q <= '0;
     end else if (req_load) begin
-      req_valid_q <= mod_ports_req_valid || (ports_slot_grant_read != '0);
-      req_port_valid_q <= mod_ports_req_valid || (ports_slot_grant_read != '0);
+      req_valid_q <= mod_ports_req_valid || (read_pick != '0);
+      req_port_valid_q <= mod_ports_req_valid || (read_pick != '0);
       req_q.kind  <= AccessLatchedRead;
       if (mod_ports_req_valid) begin
         req_q.requester <= mod_ports_req_engine ? RequesterWidth'(RequesterModify) :
