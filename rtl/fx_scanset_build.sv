@@ -251,7 +251,7 @@ module fx_scanset_build
     end else begin
       read_valid_q <= read_issue;
       if (alloc_fire) begin
-        build_alloc_count_q <= build_alloc_count_q + NodeIdWidth'(1);
+        build_alloc_count_q <= fx_scanset_increment(build_alloc_count_q);
       end
       unique case (state_q)
         BuildRun: begin

@@ -140,7 +140,7 @@ module fx_scanset_fetch
   always_comb begin
     for (int i = 0; i < NodeEntries; i++) begin
       rsp_take[i] = (FillWidth'(i) < rsp_header.fill) &&
-          ((i == 0) || (key_mode_q && (cache_scan_rsp.node.entries[i].key <= key_q)));
+          ((i == 0) || (key_mode_q && !fx_scanset_key_below(key_q, cache_scan_rsp.node.entries[i].key)));
     end
   end
 
@@ -181,7 +181,8 @@ module fx_scanset_fetch
     end
   end
 
-  // Node checks on the response
+  // Node checks on the response, with the key compares as trees, because a
+  // carry chain per compare left the response's border budget too short
   logic                   header_ok;
   logic                   fence_ok;
   logic [NodeEntries-1:0] entry_bad;
@@ -192,12 +193,12 @@ module fx_scanset_fetch
     logic start_ok;
     logic chain_ok;
 
-    low_ok = rsp_header.flags.low_inf || (rsp_header.low_fence <= key_q);
-    high_ok = rsp_header.flags.high_inf || (key_q < rsp_header.high_fence);
+    low_ok = rsp_header.flags.low_inf || !fx_scanset_key_below(key_q, rsp_header.low_fence);
+    high_ok = rsp_header.flags.high_inf || fx_scanset_key_below(key_q, rsp_header.high_fence);
     start_ok = key_mode_q ? (low_ok && high_ok) : rsp_header.flags.low_inf;
     chain_ok = !rsp_header.flags.low_inf && (rsp_header.low_fence == fence_q[rsp_stream]);
     fence_ok = rsp_header.flags.low_inf || rsp_header.flags.high_inf ||
-        (rsp_header.low_fence < rsp_header.high_fence);
+        fx_scanset_key_below(rsp_header.low_fence, rsp_header.high_fence);
     header_ok = (rsp_header.tree == tree_q[rsp_stream]) &&
         (rsp_header.level == level_q[rsp_stream]) && !rsp_header.flags.dead &&
         (rsp_header.fill != '0) && (rsp_header.fill <= FillWidth'(NodeEntries)) &&
@@ -206,13 +207,13 @@ module fx_scanset_fetch
     // An entry below the low fence past entry 0 also breaks the order
     for (int i = 0; i < NodeEntries; i++) begin
       entry_bad[i] = !rsp_header.flags.high_inf &&
-          (cache_scan_rsp.node.entries[i].key >= rsp_header.high_fence);
+          !fx_scanset_key_below(cache_scan_rsp.node.entries[i].key, rsp_header.high_fence);
       if (i == 0) begin
         entry_bad[i] = entry_bad[i] || (!rsp_header.flags.low_inf &&
-            (cache_scan_rsp.node.entries[i].key < rsp_header.low_fence));
+            fx_scanset_key_below(cache_scan_rsp.node.entries[i].key, rsp_header.low_fence));
       end else begin
         entry_bad[i] = entry_bad[i] ||
-            (cache_scan_rsp.node.entries[i].key <= cache_scan_rsp.node.entries[i-1].key);
+            !fx_scanset_key_below(cache_scan_rsp.node.entries[i-1].key, cache_scan_rsp.node.entries[i].key);
       end
     end
   end

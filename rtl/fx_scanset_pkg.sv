@@ -79,7 +79,8 @@ package fx_scanset_pkg;
   } fx_scanset_ctl_e;
 
   // Key order, a < b, as a tree of bit groups. Synthesis builds a plain
-  // compare as a carry chain, which missed the clock in the stream's trim.
+  // compare as a carry chain, which is too slow in the stream's trim and on
+  // the node response of the fetch.
   function automatic logic fx_scanset_key_below(input logic [KeyWidth-1:0] a,
                                                 input logic [KeyWidth-1:0] b);
     logic [KeyWidth-1:0] less;
@@ -93,6 +94,23 @@ package fx_scanset_pkg;
       end
     end
     return less[0];
+  endfunction
+
+  // Node count plus one, from a prefix AND of the bits below each bit. Written
+  // out because synthesis folds the enable of a plain increment into its
+  // carry chain, which put the allocator's ready in front of 32 bits of it.
+  function automatic logic [NodeIdWidth-1:0] fx_scanset_increment(
+      input logic [NodeIdWidth-1:0] count);
+    logic [NodeIdWidth-1:0] all_below;
+    all_below = {count[NodeIdWidth-2:0], 1'b1};
+    for (int span = 1; span < NodeIdWidth; span = span * 2) begin
+      logic [NodeIdWidth-1:0] all_next;
+      for (int i = 0; i < NodeIdWidth; i++) begin
+        all_next[i] = (i >= span) ? (all_below[i] && all_below[i-span]) : all_below[i];
+      end
+      all_below = all_next;
+    end
+    return count ^ all_below;
   endfunction
 
 endpackage
